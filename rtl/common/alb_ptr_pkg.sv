@@ -216,6 +216,7 @@ package alb_ptr_pkg;
     CNT_STASH_INSERTS   = 7'd24,
     CNT_RELOCATIONS     = 7'd25,
     CNT_MALFORMED_REPORT = 7'd26,
+    CNT_HOST_DROPPED    = 7'd27,
     CNT_REASON_BASE     = 7'd32   // 32 + reason, one per reject reason
   } counter_e;
   localparam int unsigned COUNTERS = 64;
@@ -309,7 +310,7 @@ package alb_ptr_pkg;
     logic [7:0] exec_type;
     logic [7:0] ord_status;
     logic [7:0] cxl_rej_to;
-    logic [7:0] msg_type_char;
+    logic [15:0] msg_type_str;
     logic [CLORDID_CHARS*8-1:0] cl_ord_id;
     logic [CLORDID_CHARS*8-1:0] orig_cl_ord_id;
     logic [SYMBOL_CHARS*8-1:0] symbol;
@@ -333,14 +334,15 @@ package alb_ptr_pkg;
     reject_kind_e kind;
     reason_e reason;
     logic [SEQ_W-1:0] ref_seq;
-    logic [7:0] ref_msg_type;
+    logic [15:0] ref_msg_type;
     logic [7:0] side;
     logic [CLORDID_CHARS*8-1:0] cl_ord_id;
     logic [CLORDID_CHARS*8-1:0] orig_cl_ord_id;
     logic [SYMBOL_CHARS*8-1:0] symbol;
   } reject_t;
 
-  // Message stream into an editor, descriptor valid on the first beat
+  // Message stream into an editor; session and seg_end on every beat, the
+  // rest of the descriptor on the first beat of a message
   typedef struct packed {
     logic [SESSION_W-1:0] session;
     logic renumber;
@@ -352,6 +354,7 @@ package alb_ptr_pkg;
     logic [KEEP_W-1:0] keep;
     logic first;
     logic last;
+    logic seg_end;
     edit_desc_t desc;
   } edit_beat_t;
 
