@@ -275,6 +275,7 @@ package alb_ptr_pkg;
 
   // Decoder to hold writer, message bytes with boundaries
   typedef struct packed {
+    logic [MSG_LEN_W-1:0] body_length;
     logic [OFFSET_W-1:0] body_length_offset;
     logic [FIELD_LEN_W-1:0] body_length_len;
     logic [OFFSET_W-1:0] seq_offset;
