@@ -1,0 +1,983 @@
+Albireo-PTR interface specification
+===================================
+
+Albireo-PTR is an inline pre-trade risk gate for FIX 4.4 order flow. It sits
+between client strategies and an exchange on one 25 Gb/s TCP port pair, on one
+clock of 390.625 MHz. Client orders arrive on client in, are checked against
+per-instrument, per-account and per-session limits, and leave on exchange out
+with three fields rewritten, or are answered with a reject report on client
+out. Execution reports from the exchange update the gate's exposure and are
+passed to the client, renumbered the same way. The host configures the tables
+and limits over AXI4-Lite and runs the FIX session layer through two streams.
+
+This document specifies everything that is seen at the ports and registers.
+The testbench and the reference model are written from it.
+
+A worked example
+----------------
+
+With SOH shown as ``|``, a client sends this on session 3::
+
+  8=FIX.4.4|9=..|35=D|34=812|49=DESK7|56=XCHG|11=A91|1=ACC3|55=ESZ6|54=1|38=40|40=2|44=6012.25|10=..|
+
+ESZ6 has a tick of 0.25 and a collar of 150 basis points around 6010.00. The
+order passes, so it leaves on exchange out unchanged except for three fields:
+34 takes the gate's next outbound number for session 3, and 9 and 10 are
+recomputed. The same order with ``44=6012.30`` never reaches the exchange.
+The client receives a 35=8 report with 39=8 and 150=8, its ClOrdID, the
+OrdRejReason (103) of the failed check and a text in 58. ``44=6012.2500000000``
+passes, because the extra digits are zero, and ``44=6012.2500000001`` is
+rejected as off-tick, never rounded.
+
+Parameters and fixed limits
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Range
+     - Meaning
+   * - ``SESSIONS``
+     - 64
+     - 8 to 64
+     - session IDs 0 to SESSIONS-1
+   * - ``ORDERS``
+     - 8192
+     - 1024 to 8192, power of two
+     - open-order table entries
+   * - ``INSTRUMENTS``
+     - 4096
+     - 256 to 4096, power of two
+     - instrument entries
+   * - ``PRICE_SCALE``
+     - 9
+     - 4 to 9
+     - fractional digits of a price
+
+There are 256 accounts. A message is at most 1,024 bytes. ClOrdID and
+OrigClOrdID are at most 20 characters, Symbol and Account at most 16, and a
+numeric value at most 32 characters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Representation
+   * - price (44, 31)
+     - signed 64-bit integer, value x 10^PRICE_SCALE
+   * - quantity (38, 32, 151)
+     - unsigned 48-bit integer, value x 10^4
+   * - sequence number (34, 36)
+     - unsigned 32-bit integer
+   * - contract multiplier
+     - unsigned 16-bit integer
+   * - notional
+     - unsigned 128-bit integer, \|price\| x quantity x multiplier, at
+       10^-(PRICE_SCALE+4)
+   * - net position, open buy and sell quantity
+     - signed 64-bit, in quantity units
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``i_clk``
+     - in
+     - the only clock, 390.625 MHz
+   * - ``i_rst_n``
+     - in
+     - synchronous active-low reset
+   * - ``s_client_*``
+     - AXI4-Stream in
+     - client in: ``tdata`` 64, ``tkeep`` 8, ``tlast``, ``tuser`` 6 (session)
+   * - ``m_exchange_*``
+     - AXI4-Stream out
+     - exchange out, same fields
+   * - ``s_exchange_*``
+     - AXI4-Stream in
+     - exchange in, same fields
+   * - ``m_client_*``
+     - AXI4-Stream out
+     - client out, same fields
+   * - ``m_admin_*``
+     - AXI4-Stream out
+     - admin queue: ``tdata`` 64, ``tkeep`` 8, ``tlast``
+   * - ``s_host_*``
+     - AXI4-Stream in
+     - host transmit queue: ``tdata`` 64, ``tkeep`` 8, ``tlast``
+   * - ``s_axil_*``
+     - AXI4-Lite slave
+     - 16-bit address, 32-bit data, registers and tables
+   * - ``o_irq``
+     - out
+     - level interrupt, admin queue not empty
+
+Byte 0 of a beat is ``tdata[7:0]`` and comes first in the byte stream.
+
+Session streams
+~~~~~~~~~~~~~~~
+
+Each of the four traffic ports carries in-order TCP payload of up to 64
+sessions. A segment is the beats up to and including one with ``tlast``.
+Every beat of a segment carries the same session in ``tuser``, its ``tkeep``
+is contiguous from byte 0, and only the ``tlast`` beat may be partial.
+Session ``i`` on client in and session ``i`` on exchange in are the two halves
+of one FIX session pair, and the gate's own messages for that pair leave on
+session ``i`` of the outputs.
+
+An input beat is dropped and counted (bad beats) when its session is
+``SESSIONS`` or more, when its ``tkeep`` is zero or not contiguous from byte
+0, or when it is partial without ``tlast``. The bytes around it are then
+parsed as if it had never arrived, which normally garbles the message.
+
+Outputs emit whole messages per session, in order. A segment on an output
+ends at the end of a message or where the output switches to another session.
+On exchange out, messages of different sessions interleave in quanta of four
+beats. On client out, messages are never interleaved.
+
+Flow control
+~~~~~~~~~~~~
+
+The inputs drop ``tready`` only while their hold buffer is nearly full, while
+the op queue of that direction is nearly full, or while client ops wait for
+reject credits (see `Capacity and rates`_). Outputs honour ``tready`` with the
+usual AXI4-Stream rules. The admin queue never pushes back into the data path.
+During reset and the init sweep every input is not ready and every output is
+idle.
+
+Messages
+--------
+
+A message starts at a field with tag 8 whose value is exactly ``FIX.4.4``.
+Its second field must be 9 (BodyLength) and its third 35 (MsgType). It ends
+at the SOH of the first field with tag 10. Bytes outside a message are
+discarded and counted, and the gate resynchronizes at the next tag-8 field.
+
+BodyLength is the number of bytes from the byte after the SOH that ends the
+9 field up to and including the SOH before ``10=``. CheckSum is the sum of
+every byte from the ``8`` up to and including that SOH, modulo 256, written as
+exactly three digits.
+
+A message is garbled when any of these holds:
+
+- BodyLength or CheckSum does not match, the value of 9 is not one to four
+  digits, or the value of 10 is not exactly three digits;
+- 8, 9 and 35 are not the first three fields, or 34 is missing;
+- 8, 9, 35 or 34 appears twice;
+- a tag is empty, longer than five digits or not all digits, or a value is
+  empty;
+- the message grows past 1,024 bytes (it ends, garbled, at that byte);
+- a tag-8 field appears inside it (the message ends, garbled, before that
+  field, and a new message starts there).
+
+A garbled message is dropped and counted, and consumes no sequence number in
+either direction.
+
+Captured fields
+~~~~~~~~~~~~~~~
+
+The gate reads these tags. Every other tag passes through untouched.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tag
+     - Name
+     - Kind
+   * - 34, 36
+     - MsgSeqNum, NewSeqNo
+     - integer
+   * - 43, 123
+     - PossDupFlag, GapFillFlag
+     - one character
+   * - 11, 41
+     - ClOrdID, OrigClOrdID
+     - string, at most 20 characters
+   * - 1, 55
+     - Account, Symbol
+     - string, at most 16 characters
+   * - 54, 40, 150, 39, 434
+     - Side, OrdType, ExecType, OrdStatus, CxlRejResponseTo
+     - one character
+   * - 38, 32, 151
+     - OrderQty, LastQty, LeavesQty
+     - quantity
+   * - 44, 31
+     - Price, LastPx
+     - price
+
+A message is malformed when one of its captured tags appears twice, a string
+is too long, a character field does not hold exactly one character, a number
+does not convert (see below), or a tag that its type requires is missing:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Direction and MsgType
+     - Required tags
+   * - client D
+     - 11, 1, 55, 54, 38, 40, and 44 when 40=2
+   * - client G
+     - 11, 41, 1, 55, 54, 38, 40, and 44 when 40=2
+   * - client F
+     - 11, 41, 55, 54
+   * - exchange 8
+     - 11, 150, 39, 151, and 31 and 32 when 150=F
+   * - exchange 9
+     - 11, 41, 39, 434
+   * - either, 4
+     - 36
+
+Numbers
+~~~~~~~
+
+A price is an optional leading ``-``, digits and at most one ``.``, with at
+least one digit. A quantity is the same without a sign, and an integer is
+digits only. The value is scaled exactly: a price to 10^PRICE_SCALE, a
+quantity to 10^4. Leading zeros never count.
+
+A number is bad, which makes its message malformed, when it has a second
+point, a ``-`` anywhere but first or in a quantity or integer, any other
+character than a digit, no digit, more than 32 characters, or a point in an
+integer, or when it overflows: a scaled price whose magnitude is 10^18 or
+more (so at most 18 significant digits), a scaled quantity of 2^48 or more,
+or an integer of 2^32 or more.
+
+Digits beyond the scale are never rounded. Zeros there are ignored. A nonzero
+digit there makes a price off-tick and a quantity off-lot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Text, PRICE_SCALE 9
+     - Result
+   * - ``6012.25``
+     - 6012250000000
+   * - ``6012.2500000000``
+     - 6012250000000
+   * - ``6012.2500000001``
+     - off-tick
+   * - ``-0.5``
+     - -500000000
+   * - ``1.2.3``, ``12-``, ``1e3``
+     - bad
+   * - ``999999999.999999999``
+     - 999999999999999999
+   * - ``1000000000``
+     - bad (10^18 scaled)
+
+Sequence numbers and session state
+----------------------------------
+
+Each direction keeps the next expected inbound 34 of every session, and each
+output keeps the next outbound 34 of every session. All of them are 1 after
+reset.
+
+A message that is not garbled is checked against the expected inbound number
+of its direction before anything else:
+
+- equal: the number is consumed (expected + 1) and the message is handled by
+  its type;
+- lower with 43=Y: the message is dropped and counted (PossDup);
+- otherwise: the message is copied to the admin queue (cause sequence gap),
+  not forwarded, the session is stopped and the expected number is left as
+  it is.
+
+A SequenceReset (35=4) in either direction is not checked. When its 36
+converts cleanly it sets the expected inbound number of its direction to 36,
+it is copied to the admin queue and the session is stopped. Orders behind it
+are then rejected as stopped instead of being diverted, until the host
+releases the session.
+
+Every session has one stop bit for both directions. All sessions are stopped
+after reset. A session stops on Logon (A), ResendRequest (2), SequenceReset
+(4) or Logout (5) in either direction, and on a sequence gap. The host clears
+the bit by writing the session to ``SESSION_RELEASE``, which applies to every
+op issued after the write is answered. The host writes the expected inbound
+numbers with ``CMD_SESSION_WRITE`` and the outbound ones with
+``CMD_OUT_SEQ_WRITE``, normally while the session is stopped.
+
+Outcomes
+--------
+
+Every message that is not garbled becomes one op, and ops pass the decision
+pipeline in the order in which their messages completed, across both
+directions. So each direction's decisions come out in completion order, and
+session order is kept.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Direction
+     - MsgType
+     - Outcome
+   * - client
+     - D
+     - checked, then forwarded with an order entry inserted and exposure
+       reserved, or rejected with a 35=8 report
+   * - client
+     - G
+     - checked like D on the new values, or rejected with a 35=9 report
+   * - client
+     - F
+     - forwarded when well formed and the session is not stopped, else
+       rejected with a 35=9 report; no risk check or kill holds it back
+   * - client
+     - 0, 1, 3, H
+     - forwarded
+   * - either
+     - A, 2, 4, 5
+     - copied to the admin queue, not forwarded, session stopped
+   * - client
+     - any other (including 8, 9, j)
+     - rejected with a 35=j report
+   * - exchange
+     - 8, 9
+     - exposure updated when the order is known and the report well formed,
+       forwarded
+   * - exchange
+     - 3, j
+     - forwarded and copied to the admin queue; the session keeps running
+   * - exchange
+     - any other
+     - forwarded
+
+Every forwarded message is renumbered (see `Outbound editing`_). Exchange
+messages of a stopped session are handled normally, so fills are never lost.
+A malformed execution report is forwarded and counted without touching
+exposure, and so is a report whose order is unknown.
+
+A G targets the entry found by its 41 on its own session. The new order
+keeps the target's account, instrument and side; the G's own 1, 55 and 54
+are not compared. The new ClOrdID is inserted as a pending entry with its full
+new reservation, and the target keeps its own reservation until the exchange
+answers.
+
+Checks and reject reasons
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checks of D and G run together, and the report carries the first failing
+reason in this order. F is rejected only as stopped or malformed, and an
+unsupported MsgType always as unsupported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Reason
+     - Fails when
+     - 103 after reset
+     - Text (58)
+   * - 1
+     - session stopped
+     - the session's stop bit is set
+     - 2
+     - SESSION STOPPED
+   * - 2
+     - session kill
+     - the session's kill bit is set
+     - 2
+     - SESSION KILLED
+   * - 3
+     - account kill
+     - the account's kill bit is set
+     - 2
+     - ACCOUNT KILLED
+   * - 4
+     - malformed
+     - see `Captured fields`_; for D and G also a bad 38 or 44
+     - 0
+     - MALFORMED
+   * - 5
+     - OrdType
+     - 40 is not 2 (limit)
+     - 11
+     - UNSUPPORTED ORDTYPE
+   * - 6
+     - unknown symbol
+     - 55 is not in the Symbol table
+     - 1
+     - UNKNOWN SYMBOL
+   * - 7
+     - unknown account
+     - 1 is not in the Account table
+     - 15
+     - UNKNOWN ACCOUNT
+   * - 8
+     - duplicate ClOrdID
+     - 11 is live or pending on the session, or an earlier op in flight
+       inserts it
+     - 6
+     - DUPLICATE CLORDID
+   * - 9
+     - unknown target
+     - G only: 41 is not found
+     - 5
+     - UNKNOWN ORDER
+   * - 10
+     - off-tick
+     - price not a multiple of tick, or a nonzero price digit beyond the scale
+     - 99
+     - OFF TICK
+   * - 11
+     - off-lot
+     - quantity not a multiple of lot, or a nonzero quantity digit beyond four
+       decimals
+     - 99
+     - OFF LOT
+   * - 12
+     - maximum quantity
+     - quantity above the instrument's maximum
+     - 3
+     - MAX QTY
+   * - 13
+     - collar
+     - \|p - ref\| x 10,000 > band x \|ref\| (band 0 disables)
+     - 99
+     - PRICE COLLAR
+   * - 14
+     - position
+     - buy: net + open buy + qty > limit; sell: open sell + qty - net > limit
+     - 3
+     - POSITION LIMIT
+   * - 15
+     - open notional
+     - account open notional + N > open limit
+     - 3
+     - OPEN NOTIONAL LIMIT
+   * - 16
+     - gross notional
+     - account gross notional + N > gross limit
+     - 3
+     - GROSS NOTIONAL LIMIT
+   * - 17
+     - table full
+     - no free order entry or index slot
+     - 99
+     - TABLE FULL
+   * - 18
+     - throttle
+     - the session's token bucket is empty
+     - 99
+     - THROTTLED
+   * - 19
+     - unsupported
+     - client MsgType outside the table above
+     - 0
+     - UNSUPPORTED MSGTYPE
+
+N is the order's notional, \|price\| x quantity x multiplier. A tick or lot of
+zero disables that check. The position check uses signed arithmetic wide
+enough never to wrap. Every check counts every earlier decision: an op sees
+the reservations and releases of every op issued before it, even those still
+in the pipeline.
+
+The token bucket of a session holds up to ``depth`` tokens and refills by
+``rate`` / 65,536 tokens per clock cycle, computed when an op uses it. Only an
+order that passes every other check takes a token. A depth of 0, the value
+after reset, disables the throttle.
+
+Exposure
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Kept per
+     - Changed by
+   * - open notional
+     - account
+     - + N at accept; set from LeavesQty on every report; - when the entry
+       ends
+   * - filled notional
+     - account
+     - + \|LastPx\| x LastQty x multiplier on every fill; cleared by the host
+   * - gross notional
+     - account
+     - open notional + filled notional
+   * - net position
+     - instrument
+     - + LastQty on a buy fill, - LastQty on a sell fill
+   * - open buy, open sell
+     - instrument
+     - like open notional, in quantity
+
+An accepted D reserves N and an accepted G reserves its new N in full.
+
+Every 35=8 and 35=9 from the exchange looks up both 11 and 41 on its session.
+A report acts on the entry found by 11, or on the entry found by 41 when 11 is
+not found (a cancel's own ClOrdID is never in the table).
+
+- 150=F (trade): net position moves by LastQty and filled notional grows by
+  \|LastPx\| x LastQty x multiplier.
+- LeavesQty (151) is authoritative: on every 35=8 the entry's open quantity
+  becomes LeavesQty and its reservation \|price\| x LeavesQty x multiplier at
+  the entry's own price, with open buy or sell following.
+- 150=4 (canceled), 8 (rejected), C (expired) and 3 (done for day), and a
+  LeavesQty of 0, end the entry: its reservation is released and its index
+  entry removed.
+- 150=5 (replaced) makes the entry of 11 live with its LeavesQty and ends the
+  entry of 41 if it still exists.
+- 150=E (pending replace) applies LeavesQty to the entry of 41 only. The
+  pending entry of 11 keeps its full reservation, so an exchange that reports
+  the old quantity while the replace is pending never lowers the gate's view
+  of what may become open.
+- 35=9 with 434=2 ends the pending entry found by 11 and touches nothing
+  else. With 434=1 it changes nothing.
+
+An exchange refusal with 35=3 or 35=j reaches the host through the admin
+queue. It names the refused message by RefSeqNum (45), the outbound number
+that the gate gave it, and the host ends the order with ``CMD_ORDER_END``.
+
+Outbound editing
+----------------
+
+Every message that leaves on exchange out or client out (forwarded orders and
+reports, reject reports, and host messages sent with the renumber bit) is
+renumbered from the output's per-session counter:
+
+- the value of 34 becomes the counter in decimal without leading zeros, and
+  the counter advances by one;
+- 9 becomes the received BodyLength plus the change in the length of 34's
+  value;
+- 10 is recomputed over the bytes emitted before it, three digits.
+
+Every other byte leaves as it came. Client out has one counter per session,
+shared by forwarded reports, reject reports and host messages, in emission
+order.
+
+Reject reports
+~~~~~~~~~~~~~~
+
+Reject reports leave on client out, on the session of the rejected message,
+between whole messages. With ``<...>`` for values and 34 numbered by the
+editor:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rejected
+     - Report
+   * - D
+     - ``8=FIX.4.4|9=..|35=8|34=..|49=<s>|56=<t>|52=<time>|37=NONE|11=<ClOrdID>|17=<n>|150=8|39=8|55=<Symbol>|54=<side>|151=0|14=0|6=0|103=<code>|58=<text>|10=..|``
+   * - G, F
+     - ``8=FIX.4.4|9=..|35=9|34=..|49=<s>|56=<t>|52=<time>|37=NONE|11=<ClOrdID>|41=<OrigClOrdID>|39=8|434=<2 for G, 1 for F>|102=<code>|58=<text>|10=..|``
+   * - other MsgType
+     - ``8=FIX.4.4|9=..|35=j|34=..|49=<s>|56=<t>|52=<time>|45=<RefSeqNum>|372=<RefMsgType>|380=3|58=<text>|10=..|``
+
+``<s>`` and ``<t>`` are the session's CompIDs (``GATE`` and ``CLIENT`` after
+reset), ``<time>`` is the ``SENDING_TIME`` register, ``<n>`` counts 35=8
+rejects from 1 after reset, and ``<code>`` is ``REJECT_CODE`` of the reason in
+decimal without leading zeros. A string field that the rejected message did
+not carry is sent empty.
+
+Admin queue
+-----------
+
+Messages for the host leave on ``m_admin`` as one header beat followed by
+the message as received, with ``tlast`` on its last beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Header bits
+     - Field
+   * - 7:0
+     - cause: 1 session message (A, 2, 4, 5), 2 sequence gap, 3 exchange
+       reject (3 or j)
+   * - 8
+     - direction: 0 client in, 1 exchange in
+   * - 21:16
+     - session
+   * - 42:32
+     - message length in bytes
+
+The queue holds 4 KiB. A message that does not fit is dropped whole and
+counted, and its session still stops when its type says so.
+
+Host transmit queue
+-------------------
+
+The host sends messages on ``s_host`` as one header beat followed by a
+complete message, with ``tlast`` on its last beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Header bits
+     - Field
+   * - 0
+     - destination: 0 client out, 1 exchange out
+   * - 13:8
+     - session
+   * - 16
+     - renumber: take 34 from the output's counter and recompute 9 and 10
+
+Without the renumber bit the message leaves unchanged, which is how the host
+resends messages with their original numbers. A message over 1,024 bytes, on
+a session of ``SESSIONS`` or more, or with the renumber bit but without 9, 34
+or 10, is dropped and counted. This is how the host logs a session on at the
+exchange, answers the client's Logon and answers a ResendRequest.
+
+Registers
+---------
+
+Registers are 32 bits wide at byte addresses. Unmapped reads return 0, and
+writes to read-only or unmapped addresses are ignored. Both answer OKAY. The
+port answers from the first cycle after reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Description
+   * - 0x0000
+     - ID
+     - RO
+     - 0x414C4231
+   * - 0x0004
+     - BUILD
+     - RO
+     - [7:0] SESSIONS, [11:8] PRICE_SCALE, [19:16] log2 ORDERS, [27:24] log2
+       INSTRUMENTS
+   * - 0x0008
+     - CONTROL
+     - RW
+     - [0] interrupt enable
+   * - 0x000C
+     - STATUS
+     - RO
+     - [0] init done, [1] command busy, [2] admin queue not empty
+   * - 0x0010
+     - CMD
+     - WO
+     - [4:0] command; starts it with CMD_INDEX and CMD_DATA; SLVERR while
+       busy
+   * - 0x0014
+     - CMD_INDEX
+     - RW
+     - [15:0]
+   * - 0x0018
+     - CMD_RESULT
+     - RO
+     - [0] busy, [2:1] status of the last command
+   * - 0x0040 + 4k
+     - CMD_DATA[k]
+     - RW
+     - k = 0 to 15
+   * - 0x0080 + 4k
+     - CMD_RDATA[k]
+     - RO
+     - the answer, k = 0 to 15
+   * - 0x0100, 0x0104
+     - SESSION_KILL
+     - RW
+     - one bit per session, 31:0 then 63:32
+   * - 0x0108, 0x010C
+     - SESSION_STOPPED
+     - RO
+     - one bit per session
+   * - 0x0110
+     - SESSION_RELEASE
+     - WO
+     - [5:0] session to release
+   * - 0x0114
+     - SESSION_FLUSH
+     - WO
+     - [5:0] session whose partial messages are dropped
+   * - 0x0120 + 4k
+     - ACCOUNT_KILL[k]
+     - RW
+     - accounts 32k to 32k+31, k = 0 to 7
+   * - 0x0200 + 4r
+     - REJECT_CODE[r]
+     - RW
+     - [7:0] value of 103 or 102 sent for reason r
+   * - 0x0300 + 4k
+     - SENDING_TIME
+     - RW
+     - 21 characters, character i in byte i, k = 0 to 5
+   * - 0x0400 + 8c
+     - COUNTER[c]
+     - RO
+     - low 32 bits; reading it latches the high word
+   * - 0x0404 + 8c
+     - COUNTER_HIGH[c]
+     - RO
+     - bits 47:32 as latched
+
+``o_irq`` is high while CONTROL[0] is set and the admin queue holds a
+message.
+
+Counters
+~~~~~~~~
+
+Counters are 48 bits and zero after reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - c
+     - Counts
+   * - 0, 10
+     - client / exchange messages that reached the pipeline
+   * - 1, 11
+     - client / exchange messages forwarded
+   * - 2
+     - client messages rejected
+   * - 12
+     - execution reports whose order is unknown
+   * - 3, 13
+     - garbled messages, client / exchange
+   * - 4, 14
+     - bytes discarded outside messages
+   * - 5, 15
+     - bad beats dropped
+   * - 6, 16
+     - PossDup messages dropped
+   * - 7, 17
+     - sequence gaps
+   * - 8, 18
+     - messages dropped because the hold buffer overflowed
+   * - 9, 19
+     - messages copied to the admin queue
+   * - 20
+     - admin messages dropped for lack of space
+   * - 21, 27
+     - host messages sent, dropped
+   * - 22
+     - reject reports sent
+   * - 23
+     - orders refused as table full
+   * - 24, 25
+     - ClOrdID inserts into the stash, relocations
+   * - 26
+     - malformed execution reports
+   * - 32 + r
+     - rejects for reason r
+
+Commands and tables
+-------------------
+
+Tables are read and written through a command mailbox. The host fills
+``CMD_INDEX`` and ``CMD_DATA``, writes the command code to ``CMD``, polls
+``CMD_RESULT`` until busy clears and reads the answer from ``CMD_RDATA``. The
+status is 0 OK, 1 not found, 2 exists or 3 refused. An index out of range is
+refused. Commands written before the init sweep ends wait for it. In the
+layouts below, ``wK`` is ``CMD_DATA[K]`` (or ``CMD_RDATA[K]`` for answers), a
+multi-word value starts with its low word, and a string is left-aligned with
+character i in byte i mod 4 of word i/4 and zero-padded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Command
+     - Index
+     - Data
+   * - 1
+     - INSTR_WRITE
+     - instrument
+     - w0-1 tick, w2-3 lot (48 bits), w4[15:0] multiplier, w4[31:16] collar
+       band in basis points, w5-6 reference price, w7-8 maximum quantity,
+       w9-10 position limit (48 bits)
+   * - 2
+     - INSTR_READ
+     - instrument
+     - answer as written, and w11-12, w13-14 the tick and lot reciprocals
+   * - 3, 5
+     - SYMBOL_SLOT_WR, ACCOUNT_SLOT_WR
+     - bucket
+     - w0[0] way, w0[1] slot, w0[2] valid, w1 instrument or account index,
+       w2-5 key
+   * - 4, 6
+     - SYMBOL_SLOT_RD, ACCOUNT_SLOT_RD
+     - bucket
+     - w0[1:0] way and slot; answer w0[2] valid, w1 index, w2-5 key
+   * - 7
+     - ACCOUNT_WRITE
+     - account
+     - w0-3 open-notional limit, w4-7 gross-notional limit (128 bits each)
+   * - 8
+     - ACCOUNT_READ
+     - account
+     - answer w0-7 the limits, w8-11 open notional, w12-15 gross notional
+   * - 9
+     - GROSS_CLEAR
+     - account
+     - filled notional set to 0
+   * - 10
+     - POSITION_READ
+     - instrument
+     - answer w0-1 net position, w2-3 open buy, w4-5 open sell
+   * - 11
+     - ORDER_INSERT
+     - session
+     - w0-4 ClOrdID, w5[7:0] account, w6 instrument, w7[7:0] side, w8-9
+       price, w10-11 open quantity; status 2 for a duplicate, 3 when full
+   * - 12
+     - ORDER_READ
+     - session
+     - w0-4 ClOrdID; answer w5-11 as above, w7[8] pending, w12 order index
+   * - 13
+     - ORDER_END
+     - session
+     - w0-4 ClOrdID; ends the entry and releases its exposure
+   * - 14
+     - SESSION_WRITE
+     - session
+     - w0 mask (bit 0: w1, bit 1: w2, bit 2: w3-4), w1 expected inbound 34 on
+       client in, w2 on exchange in, w3[15:0] token rate, w4[15:0] depth
+   * - 15
+     - SESSION_READ
+     - session
+     - answer w1-4 as written, w5 whole tokens now
+   * - 16
+     - HASH_PROBE
+     -
+     - w0[1:0] table (0 ClOrdID, 1 Symbol, 2 Account), w1-6 key; answer
+       w0[15:0] and w1[15:0] the hashes of ways 0 and 1
+   * - 17
+     - COMP_ID_WRITE
+     - session
+     - w0-3 SenderCompID, w4-7 TargetCompID of reject reports
+   * - 18
+     - OUT_SEQ_WRITE
+     - session
+     - w0[0] output (0 exchange out, 1 client out), w1 next outbound 34
+   * - 19
+     - OUT_SEQ_READ
+     - session
+     - w0[0] output; answer w1
+
+ORDER_INSERT reserves exposure like an accepted D without running the checks,
+and ORDER_END releases it like a cancel. Writing the token settings fills the
+bucket.
+
+Hash tables
+~~~~~~~~~~~
+
+Symbol, Account and ClOrdID are each found in a two-way cuckoo table. Each way
+has B buckets of two slots, with B = INSTRUMENTS/2, 128 and ORDERS/2. The
+bucket of a key in way w is the low log2(B) bits of its H3 hash for that table
+and way.
+
+The hash is an XOR over the set bits of a 168-bit key. Key bit i contributes
+row i, the low 16 bits of the (i+1)th state of the xorshift generator
+``x ^= x << 13; x ^= x >> 17; x ^= x << 5`` on 32 bits, started from the
+table and way's seed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Way 0 seed
+     - Way 1 seed
+   * - ClOrdID
+     - 0x6A09E667
+     - 0xBB67AE85
+   * - Symbol
+     - 0x3C6EF372
+     - 0xA54FF53A
+   * - Account
+     - 0x510E527F
+     - 0x9B05688C
+
+A Symbol or Account key is the string in bits 127:0, character i in bits
+8i+7:8i, zero above. A ClOrdID key adds the session in bits 165:160.
+``HASH_PROBE`` returns the two hashes of any key.
+
+The host places Symbol and Account entries itself, writing a whole slot at a
+time, and keeps every key in one of its two buckets. The gate inserts and
+removes ClOrdID entries itself. An insert takes a free slot in either bucket.
+When all four slots are taken the key goes to an eight-entry stash, and a
+background mover relocates occupants to their other way in free cycles. Table
+full is reported when no order entry is free or the stash is full. With twice
+as many slots as entries, the stash should not fill before the order table
+does in practice, and the stash-insert counter shows when it is used.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - host table or limit write, and an op in flight
+     - ops issued before the command see the old contents, ops issued after
+       its answer the new, and no op sees a mix; an op issued in between sees
+       one or the other
+   * - kill bit, and a message streaming in
+     - sampled when the message's op issues after its last byte, so the
+       message is rejected or passed whole, never truncated
+   * - release, and an op in flight
+     - applies to ops issued after the write is answered
+   * - flush, and a segment of that session
+     - the partial message is dropped and the rest of that segment is
+       discarded up to the next tag-8 field
+   * - fill and replace of one order
+     - handled in completion order by the rules of `Exposure`_; each order
+       of arrival has one defined result
+   * - two D with one ClOrdID in flight together
+     - the first inserts the key, the second is rejected as duplicate
+   * - ORDER_INSERT and a D with the same ClOrdID
+     - in issue order: the later one is refused or rejected as duplicate
+   * - outbound counter write, and a message being edited
+     - applies to messages whose first byte reaches the editor after the
+       answer
+
+Reset and init sweep
+--------------------
+
+There is one clock domain, and ``i_rst_n`` resets all of it. Reset clears
+every table's valid bits, every exposure value, every counter, the queues
+and the partial messages, sets every sequence counter to 1 and stops every
+session. After reset ends, an init sweep of about ORDERS cycles clears the
+tables. During reset and the sweep the stream inputs are not ready and the
+outputs idle. The AXI4-Lite port answers from the first cycle after reset,
+``STATUS[0]`` shows the end of the sweep, and a command written before it
+waits for it.
+
+Capacity and rates
+------------------
+
+Each direction holds messages in a 32 KiB buffer of 64-byte pages. An input
+stays ready while the unfinished messages of all sessions, plus the decided
+messages not yet sent, leave more than the in-flight margin free. With 64
+sessions that is about 400 bytes of unfinished message per session. When the
+buffer is held entirely by unfinished messages, the gate drops the unfinished
+message that holds the most pages, counts it as overflowed, and goes on, so
+traffic always progresses.
+
+A reject report is longer than the order that it answers (about 150 bytes
+against 100). When exchange in runs at the target load, client out can carry
+reject reports for about 18% of 100-byte client orders. Beyond that the reject
+queue fills, client ops wait at issue and client in is backpressured, while
+exchange traffic goes on unhindered.
+
+Latency
+-------
+
+Decision latency runs from the cycle that accepts a message's last input beat
+to the cycle its decision leaves the decision pipeline (``u_risk.o_dec_valid``
+inside the top). First-byte latency runs to the first beat of the forwarded
+message on exchange out. The targets are 24 and 28 cycles, as maxima under
+the target load: 64 sessions on each input in round robin, 256-byte segments
+each followed by the idle cycles of 78 bytes of link overhead, orders of 100
+to 400 bytes, both directions at once.
+
+A message also waits for the earlier messages of its own session, which share
+its byte stream. A message that follows a longer one of its session in the
+same segment can start only (L_prev - L)/8 cycles after its budget, so the
+first-byte bound holds while that difference stays under about 56 bytes.
