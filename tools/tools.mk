@@ -1,0 +1,17 @@
+# Commands of the simulator and the synthesis tool, for the project Makefile
+
+# Simulator: compile and run in one step; exits non-zero on $error or a failed assertion
+SIM          ?= poppy
+SIM_RUN       = $(SIM) sim
+SIM_SEED_OPT  = --seed
+SIM_TOP_OPT   = --top
+SIM_RANDOM_STATE_OPT = --two-state=random:$(SEED) --two-state-module alb_ptr
+
+# Elaboration check: no latch, no combinational loop, no undriven or multiply driven net
+SYNTH        ?= gatesyn
+ELAB_RUN      = $(SYNTH) lint --rules chip --no-latches
+
+.PHONY: tools-check
+tools-check:
+	@command -v $(SIM) >/dev/null || { echo "missing simulator: $(SIM)"; exit 1; }
+	@command -v $(SYNTH) >/dev/null || { echo "missing synthesis tool: $(SYNTH)"; exit 1; }
