@@ -1,0 +1,49 @@
+# Albireo-PTR build and test targets
+
+.DEFAULT_GOAL := all
+
+include tools/tools.mk
+
+SEED  ?= 1
+TEST  ?=
+BUILD ?= build
+
+RTL_LIST := rtl/alb_ptr.f
+TOP      := alb_ptr
+
+# Parameter ends checked by lint
+BUILDS := default small large
+PARAMS_default :=
+PARAMS_small   := -GSESSIONS=8 -GORDERS=1024 -GINSTRUMENTS=256 -GPRICE_SCALE=4
+PARAMS_large   := -GSESSIONS=64 -GORDERS=8192 -GINSTRUMENTS=4096 -GPRICE_SCALE=9
+
+export SIM_RUN SIM_SEED_OPT SIM_TOP_OPT
+
+.PHONY: all lint lint-verilator lint-slang test elab clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for b in $(BUILDS); do \
+	  echo "verilator lint, build $$b"; \
+	  verilator --lint-only -Wall --top-module $(TOP) lint/waivers.vlt -f $(RTL_LIST) $(PARAMS_$$b) || exit 1; \
+	done
+
+lint-slang:
+	@for b in $(BUILDS); do \
+	  echo "slang lint, build $$b"; \
+	  slang --quiet --top $(TOP) -f $(RTL_LIST) $(PARAMS_$$b) || exit 1; \
+	done
+
+test:
+	@bash dv/regress.sh "$(TEST)" "$(SEED)" "$(BUILD)/test"
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(ELAB_RUN) --top $(TOP) -f $(RTL_LIST) > $(BUILD)/elab/elab.log 2>&1 || (cat $(BUILD)/elab/elab.log; exit 1)
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,2 @@
+`verilator_config
+// Each waiver names its reason.

@@ -1,0 +1,12 @@
+rtl/common/alb_ptr_pkg.sv
+rtl/common/alb_ram_1rw.sv
+rtl/common/alb_ram_1r1w.sv
+rtl/common/alb_fifo.sv
+-f rtl/framer/framer.f
+-f rtl/field_decoder/field_decoder.f
+-f rtl/decimal/decimal.f
+-f rtl/lookup/lookup.f
+-f rtl/risk/risk.f
+-f rtl/hold_editor/hold_editor.f
+-f rtl/host/host.f
+rtl/top/alb_ptr.sv
