@@ -1,7 +1,4 @@
-rtl/common/alb_ptr_pkg.sv
-rtl/common/alb_ram_1rw.sv
-rtl/common/alb_ram_1r1w.sv
-rtl/common/alb_fifo.sv
+-f rtl/common/common.f
 -f rtl/framer/framer.f
 -f rtl/field_decoder/field_decoder.f
 -f rtl/decimal/decimal.f
