@@ -1,0 +1,3 @@
+rtl/common/alb_ram_1rw.sv
+rtl/common/alb_ram_1r1w.sv
+dv/unit/ram/tb_ram.sv
