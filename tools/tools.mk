@@ -15,3 +15,6 @@ ELAB_RUN      = $(SYNTH) lint --rules chip --no-latches
 tools-check:
 	@command -v $(SIM) >/dev/null || { echo "missing simulator: $(SIM)"; exit 1; }
 	@command -v $(SYNTH) >/dev/null || { echo "missing synthesis tool: $(SYNTH)"; exit 1; }
+
+# Synthesis on the ASAP7 slow corner: top, file list, SDC, output folder, parameters
+SYNTH_SCRIPT  = TMPDIR=/tmp $(SYNTH) tools/synth.tcl
