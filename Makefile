@@ -19,7 +19,7 @@ PARAMS_large   := -GSESSIONS=64 -GORDERS=8192 -GINSTRUMENTS=4096 -GPRICE_SCALE=9
 
 export SIM_RUN SIM_SEED_OPT SIM_TOP_OPT
 
-.PHONY: all lint lint-verilator lint-slang test elab clean
+.PHONY: all lint lint-verilator lint-slang test elab synth clean
 
 all: lint test elab
 
@@ -44,6 +44,14 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	$(ELAB_RUN) --top $(TOP) -f $(RTL_LIST) > $(BUILD)/elab/elab.log 2>&1 || (cat $(BUILD)/elab/elab.log; exit 1)
 	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+# Full-size and smallest builds, timed at the slow corner before placement
+synth:
+	@for b in default small; do \
+	  $(SYNTH_SCRIPT) $(TOP) $(RTL_LIST) syn/alb_ptr.sdc $(BUILD)/synth/$$b $(subst -G,,$(PARAMS_$$b)) \
+	    > $(BUILD)/synth/$$b.log 2>&1 || { tail -20 $(BUILD)/synth/$$b.log; exit 1; }; \
+	  echo "synth $$b: $$(tr '\n' ' ' < $(BUILD)/synth/$$b/slack.rpt)"; \
+	done
 
 clean:
 	rm -rf $(BUILD)
