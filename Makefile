@@ -47,6 +47,7 @@ elab:
 
 # Full-size and smallest builds, timed at the slow corner before placement
 synth:
+	@mkdir -p $(BUILD)/synth
 	@for b in default small; do \
 	  $(SYNTH_SCRIPT) $(TOP) $(RTL_LIST) syn/alb_ptr.sdc $(BUILD)/synth/$$b $(subst -G,,$(PARAMS_$$b)) \
 	    > $(BUILD)/synth/$$b.log 2>&1 || { tail -20 $(BUILD)/synth/$$b.log; exit 1; }; \

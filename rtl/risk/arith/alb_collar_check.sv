@@ -26,7 +26,7 @@ module alb_collar_check
 
   // Stage 1
   logic [PRICE_W:0] distance_up;
-  logic [PRICE_W:0] distance_down;
+  logic [PRICE_W-1:0] distance_down;
   logic [PRICE_W-1:0] ref_negated;
   logic [PRICE_W-1:0] distance_r;
   logic [PRICE_W-1:0] ref_abs_r;
@@ -58,14 +58,15 @@ module alb_collar_check
   end
 
   // Stage 1: magnitudes
-  // Both differences are formed in 65 bits and the positive one is kept, so
-  // the magnitude reaches 2^64 - 1 without wrapping.
+  // The difference needs 65 bits, but its magnitude fits in 64. We form
+  // price - ref with its sign and ref - price beside it, and keep the one
+  // that is positive.
   assign distance_up   = {i_price[PRICE_W-1], i_price} - {i_ref[PRICE_W-1], i_ref};
-  assign distance_down = {i_ref[PRICE_W-1], i_ref} - {i_price[PRICE_W-1], i_price};
+  assign distance_down = $unsigned(i_ref) - $unsigned(i_price);
   assign ref_negated   = '0 - i_ref;
 
   always_ff @(posedge i_clk) begin
-    distance_r     <= distance_up[PRICE_W] ? distance_down[PRICE_W-1:0] : distance_up[PRICE_W-1:0];
+    distance_r     <= distance_up[PRICE_W] ? distance_down : distance_up[PRICE_W-1:0];
     ref_abs_r      <= i_ref[PRICE_W-1] ? ref_negated : i_ref;
     band_r         <= i_band;
     band_zero_s1_r <= (i_band == '0);

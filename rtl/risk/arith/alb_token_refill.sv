@@ -4,7 +4,12 @@
 // them with the tokens and clamps the result to the bucket depth.
 module alb_token_refill
   import alb_ptr_pkg::*;
-(
+#(
+    localparam int unsigned TOKEN_W = 32,
+    localparam int unsigned STAMP_W = 48,
+    localparam int unsigned RATE_W  = 16,
+    localparam int unsigned DEPTH_W = 16
+) (
     input  logic                i_clk,
     input  logic                i_rst_n,
     input  logic                i_valid,
@@ -17,10 +22,6 @@ module alb_token_refill
     output logic [ TOKEN_W-1:0] o_tokens
 );
 
-  localparam int unsigned TOKEN_W = 32;
-  localparam int unsigned STAMP_W = 48;
-  localparam int unsigned RATE_W = 16;
-  localparam int unsigned DEPTH_W = 16;
   localparam int unsigned FRACTION_W = TOKEN_W - DEPTH_W;
   localparam int unsigned LIMB_W = 16;
   localparam int unsigned PART_W = LIMB_W + RATE_W;
@@ -33,7 +34,8 @@ module alb_token_refill
   logic [STAGES-1:0] valid_r;
 
   // Stage 1
-  logic [STAMP_W-1:0] elapsed;
+  logic wrapped;
+  logic [STAMP_W-SPAN_W-1:0] elapsed_high;
   logic [PART_W-1:0] now_part_r[SPAN_LIMBS];
   logic [PART_W-1:0] last_part_r[SPAN_LIMBS];
   logic wrapped_r;
@@ -43,9 +45,6 @@ module alb_token_refill
   logic [DEPTH_W-1:0] depth_r;
 
   // Stage 2
-  logic [SUM_W-1:0] now_gain;
-  logic [SUM_W-1:0] last_gain;
-  logic [SUM_W-1:0] wrap_gain;
   logic [SUM_W-1:0] total;
   logic [TOKEN_W-1:0] cap;
   logic [TOKEN_W-1:0] tokens_nxt;
@@ -65,34 +64,34 @@ module alb_token_refill
   // the low 32 bits of now and of last separately and subtract the products in
   // the next stage. When the low halves wrap, rate x 2^32 is added back. Any
   // elapsed time of 2^32 cycles or more with a nonzero rate fills the bucket.
-  assign elapsed = i_now - i_last;
+  assign wrapped      = i_now[SPAN_W-1:0] < i_last[SPAN_W-1:0];
+  assign elapsed_high = i_now[STAMP_W-1:SPAN_W] - i_last[STAMP_W-1:SPAN_W] - (STAMP_W - SPAN_W)'(wrapped);
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < SPAN_LIMBS; k++) begin
       now_part_r[k]  <= i_now[k*LIMB_W+:LIMB_W] * i_rate;
       last_part_r[k] <= i_last[k*LIMB_W+:LIMB_W] * i_rate;
     end
-    wrapped_r   <= i_now[SPAN_W-1:0] < i_last[SPAN_W-1:0];
-    long_wait_r <= (elapsed[STAMP_W-1:SPAN_W] != '0) && (i_rate != '0);
+    wrapped_r   <= wrapped;
+    long_wait_r <= (elapsed_high != '0) && (i_rate != '0);
     rate_r      <= i_rate;
     tokens_r    <= i_tokens;
     depth_r     <= i_depth;
   end
 
   // Stage 2: sum and clamp
+  // Partial sums may wrap, but the final one is below 2^49 and exact.
   always_comb begin
-    now_gain  = '0;
-    last_gain = '0;
+    total = SUM_W'(tokens_r);
     for (int k = 0; k < SPAN_LIMBS; k++) begin
-      now_gain  = now_gain | (SUM_W'(now_part_r[k]) << (LIMB_W * k));
-      last_gain = last_gain | (SUM_W'(last_part_r[k]) << (LIMB_W * k));
+      total = total + (SUM_W'(now_part_r[k]) << (LIMB_W * k));
+      total = total - (SUM_W'(last_part_r[k]) << (LIMB_W * k));
+    end
+    if (wrapped_r) begin
+      total = total + (SUM_W'(rate_r) << SPAN_W);
     end
   end
 
-  // Odd limbs overlap even ones only with two limbs, so the OR above builds
-  // one row per stamp for two limbs. Wider spans would need a second row.
-  assign wrap_gain = wrapped_r ? (SUM_W'(rate_r) << SPAN_W) : '0;
-  assign total = SUM_W'(tokens_r) + now_gain - last_gain + wrap_gain;
   assign cap = {depth_r, {FRACTION_W{1'b0}}};
   assign tokens_nxt = (long_wait_r || total > SUM_W'(cap)) ? cap : total[TOKEN_W-1:0];
 
