@@ -19,7 +19,7 @@ PARAMS_large   := -GSESSIONS=64 -GORDERS=8192 -GINSTRUMENTS=4096 -GPRICE_SCALE=9
 
 export SIM_RUN SIM_SEED_OPT SIM_TOP_OPT
 
-.PHONY: all lint lint-verilator lint-slang test elab synth clean
+.PHONY: all lint lint-verilator lint-slang test elab synth mutants clean
 
 all: lint test elab
 
@@ -53,6 +53,10 @@ synth:
 	    > $(BUILD)/synth/$$b.log 2>&1 || { tail -20 $(BUILD)/synth/$$b.log; exit 1; }; \
 	  echo "synth $$b: $$(tr '\n' ' ' < $(BUILD)/synth/$$b/slack.rpt)"; \
 	done
+
+# Deliberate test bugs, each run on a copy against its unit test
+mutants:
+	@bash dv/mutants/run.sh $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)

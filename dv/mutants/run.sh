@@ -1,0 +1,48 @@
+#!/usr/bin/env bash
+# Applies each mutant of the enabled units to a copy of the tree and runs its
+# test. A mutant is killed when the testbench runs and reports a failure; a
+# build error or a time-out is not a kill.
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root" || exit 2
+: "${SIM_RUN:?SIM_RUN is not set; run through make}"
+work=${1:-build/mutants}
+mkdir -p "$work"
+killed=0
+survived=0
+unbuilt=0
+while IFS=$'\t' read -r id unit file line kind old new test; do
+  case "$id" in ''|'#'*) continue ;; esac
+  grep -qxF "$unit" dv/mutants/enabled.list || continue
+  copy="$work/$id"
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r rtl dv "$copy"/
+  current=$(sed -n "${line}p" "$copy/$file")
+  if [[ "$current" != *"$old"* ]]; then
+    echo "GONE     $id $file:$line no longer holds the old text"
+    unbuilt=$((unbuilt + 1))
+    continue
+  fi
+  python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
+import sys
+path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+lines[line - 1] = lines[line - 1].replace(old, new, 1)
+open(path, "w").write("\n".join(lines))
+PY
+  log="$copy/run.log"
+  (cd "$copy" && timeout 900 $SIM_RUN -f "dv/unit/$test/files.f" $SIM_TOP_OPT "tb_$test" $SIM_SEED_OPT 1) > "$log" 2>&1
+  if grep -qE '^[0-9]+ passed, [1-9][0-9]* failed|watchdog|ERROR: .*Time:|Error: .*Time:' "$log"; then
+    echo "KILLED   $id ($unit, $test)"
+    killed=$((killed + 1))
+  elif grep -qE '^[0-9]+ passed, 0 failed' "$log"; then
+    echo "SURVIVED $id ($unit, $file:$line)"
+    survived=$((survived + 1))
+  else
+    echo "UNBUILT  $id ($unit): no test result, see $log"
+    unbuilt=$((unbuilt + 1))
+  fi
+done < dv/mutants/mutants.tsv
+echo "mutants: $killed killed, $survived survived, $unbuilt not run"
+[ "$survived" -eq 0 ] && [ "$unbuilt" -eq 0 ]
