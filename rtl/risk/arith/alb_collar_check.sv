@@ -84,7 +84,7 @@ module alb_collar_check
   // Stage 3: sum each side
   // Even and odd limbs do not overlap, so each side is a single two-row add.
   always_comb begin
-    logic [SIDE_W-1:0] moved_row[2];
+    logic [SIDE_W-1:0] moved_row  [2];
     logic [SIDE_W-1:0] allowed_row[2];
     moved_row   = '{default: '0};
     allowed_row = '{default: '0};

@@ -184,10 +184,10 @@ module alb_mod_check
 `ifndef SYNTHESIS
   // The estimate is carried beside the datapath so that the assertions can
   // rebuild value = quotient x divisor + remainder in full width.
-  logic [WIDTH-1:0] quotient_s3_r;
-  logic [WIDTH-1:0] quotient_s4_r;
-  logic [WIDTH-1:0] quotient_s5_r;
-  logic [WIDTH-1:0] value_s5_r;
+  logic [ WIDTH-1:0] quotient_s3_r;
+  logic [ WIDTH-1:0] quotient_s4_r;
+  logic [ WIDTH-1:0] quotient_s5_r;
+  logic [ WIDTH-1:0] value_s5_r;
   logic [WIDE_W-1:0] rebuilt;
 
   always_ff @(posedge i_clk) begin
@@ -205,6 +205,11 @@ module alb_mod_check
     assert (WIDTH % LIMB_W == 0)
     else $error("alb_mod_check: WIDTH must be whole limbs");
   end
+
+  // Input range
+  a_value_range :
+  assert property (@(posedge i_clk) !i_rst_n || !i_valid || !i_value[WIDTH-1])
+  else $error("alb_mod_check: value of 2^(WIDTH-1) or more");
 
   // Reciprocal method equals the true remainder
   // value = (q + c) x divisor + r with r < divisor makes r the true remainder,

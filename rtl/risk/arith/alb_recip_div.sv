@@ -5,13 +5,13 @@
 module alb_recip_div
   import alb_ptr_pkg::*;
 (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
-    input  logic                i_start,
-    input  logic [RECIP_W-1:0]  i_divisor,
-    output logic                o_busy,
-    output logic                o_done,
-    output logic [RECIP_W-1:0]  o_recip
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_start,
+    input  logic [RECIP_W-1:0] i_divisor,
+    output logic               o_busy,
+    output logic               o_done,
+    output logic [RECIP_W-1:0] o_recip
 );
 
   localparam int unsigned STEPS = RECIP_W;

@@ -10,16 +10,16 @@ module alb_token_refill
     localparam int unsigned RATE_W  = 16,
     localparam int unsigned DEPTH_W = 16
 ) (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
-    input  logic                i_valid,
-    input  logic [ TOKEN_W-1:0] i_tokens,
-    input  logic [ STAMP_W-1:0] i_last,
-    input  logic [ STAMP_W-1:0] i_now,
-    input  logic [  RATE_W-1:0] i_rate,
-    input  logic [ DEPTH_W-1:0] i_depth,
-    output logic                o_valid,
-    output logic [ TOKEN_W-1:0] o_tokens
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_valid,
+    input  logic [TOKEN_W-1:0] i_tokens,
+    input  logic [STAMP_W-1:0] i_last,
+    input  logic [STAMP_W-1:0] i_now,
+    input  logic [ RATE_W-1:0] i_rate,
+    input  logic [DEPTH_W-1:0] i_depth,
+    output logic               o_valid,
+    output logic [TOKEN_W-1:0] o_tokens
 );
 
   localparam int unsigned FRACTION_W = TOKEN_W - DEPTH_W;
@@ -64,7 +64,7 @@ module alb_token_refill
   // the low 32 bits of now and of last separately and subtract the products in
   // the next stage. When the low halves wrap, rate x 2^32 is added back. Any
   // elapsed time of 2^32 cycles or more with a nonzero rate fills the bucket.
-  assign wrapped      = i_now[SPAN_W-1:0] < i_last[SPAN_W-1:0];
+  assign wrapped = i_now[SPAN_W-1:0] < i_last[SPAN_W-1:0];
   assign elapsed_high = i_now[STAMP_W-1:SPAN_W] - i_last[STAMP_W-1:SPAN_W] - (STAMP_W - SPAN_W)'(wrapped);
 
   always_ff @(posedge i_clk) begin

@@ -1,0 +1,3 @@
+rtl/common/alb_ptr_pkg.sv
+-f rtl/risk/arith/arith.f
+dv/unit/arith/tb_arith.sv
