@@ -32,3 +32,10 @@ interface alb_axil_if (
   logic [31:0] rdata;
   logic [ 1:0] rresp;
 endinterface
+
+interface alb_ctrl_if (
+    input logic clk
+);
+  logic rst_n;
+  logic irq;
+endinterface

@@ -1,0 +1,327 @@
+// Stream drivers, stream monitors and the register-port host
+
+longint unsigned g_cycle;
+
+class alb_beat;
+  bit [63:0] data;
+  bit [7:0] keep;
+  bit last;
+  bit [5:0] user;
+  int idle_before;
+endclass
+
+// Drives one input stream from a queue of beats
+class alb_stream_driver;
+  virtual alb_stream_if vif;
+  string name;
+  alb_beat beats[$];
+  alb_beat current;
+  int wait_cycles;
+  bit hold;
+  int gap_percent;
+  longint accepted;
+  longint stalled;
+  bit count_stalls;
+
+  function new(string name, virtual alb_stream_if vif);
+    this.name = name;
+    this.vif = vif;
+  endfunction
+
+  function void clear();
+    beats.delete();
+    current = null;
+    wait_cycles = 0;
+  endfunction
+
+  function bit idle();
+    return beats.size() == 0 && current == null;
+  endfunction
+
+  // Cut bytes into beats of one segment; only the tlast beat may be partial
+  function void push_segment(int session, string bytes, int idle_before, bit last = 1);
+    for (int i = 0; i < bytes.len(); i += 8) begin
+      alb_beat beat = new();
+      int n = bytes.len() - i < 8 ? bytes.len() - i : 8;
+      beat.data = 0;
+      for (int b = 0; b < n; b++) beat.data[8*b+:8] = bytes[i+b];
+      beat.keep = 8'((1 << n) - 1);
+      beat.last = last && (i + 8 >= bytes.len());
+      beat.user = 6'(session);
+      beat.idle_before = i == 0 ? idle_before : 0;
+      beats.push_back(beat);
+    end
+  endfunction
+
+  function void push_beat(bit [63:0] data, bit [7:0] keep, bit last, int session,
+                          int idle_before = 0);
+    alb_beat beat = new();
+    beat.data = data;
+    beat.keep = keep;
+    beat.last = last;
+    beat.user = 6'(session);
+    beat.idle_before = idle_before;
+    beats.push_back(beat);
+  endfunction
+
+  task run();
+    vif.tvalid = 0;
+    vif.tdata = 0;
+    vif.tkeep = 0;
+    vif.tlast = 0;
+    vif.tuser = 0;
+    forever begin
+      @(posedge vif.clk);
+      if (vif.tvalid && vif.tready) begin
+        current = null;
+        accepted++;
+      end else if (vif.tvalid && count_stalls) begin
+        stalled++;
+      end
+      @(negedge vif.clk);
+      if (current == null && beats.size() > 0) begin
+        current = beats.pop_front();
+        wait_cycles = current.idle_before;
+      end
+      if (current != null && wait_cycles > 0) begin
+        wait_cycles--;
+        vif.tvalid = 0;
+      end else if (current != null && !hold && !(gap_percent > 0 && $urandom_range(99) < gap_percent
+                                                 && !vif.tvalid)) begin
+        vif.tvalid = 1;
+        vif.tdata = current.data;
+        vif.tkeep = current.keep;
+        vif.tlast = current.last;
+        vif.tuser = current.user;
+      end else begin
+        vif.tvalid = 0;
+      end
+    end
+  endtask
+endclass
+
+// Accepts an output stream with random backpressure and splits it into messages per session
+class alb_output_monitor;
+  virtual alb_stream_if vif;
+  string name;
+  int out;
+  int sessions;
+  int ready_percent = 100;
+  alb_scoreboard sb;
+  string buffer[64];
+  longint first_cycle[64];
+  int last_session;
+  bit open_segment;
+  longint beats;
+  bit interleave_allowed;
+
+  function new(string name, int out, virtual alb_stream_if vif, alb_scoreboard sb, int sessions);
+    this.name = name;
+    this.out = out;
+    this.vif = vif;
+    this.sb = sb;
+    this.sessions = sessions;
+    interleave_allowed = out == OUT_EXCHANGE;
+    reset();
+  endfunction
+
+  function void reset();
+    foreach (buffer[s]) buffer[s] = "";
+    open_segment = 0;
+  endfunction
+
+  task run();
+    vif.tready = 0;
+    forever begin
+      @(posedge vif.clk);
+      if (vif.tvalid && vif.tready) take_beat();
+      @(negedge vif.clk);
+      vif.tready = $urandom_range(99) < ready_percent;
+    end
+  endtask
+
+  function void take_beat();
+    int s = vif.tuser;
+    int n = 0;
+    beats++;
+    while (n < 8 && vif.tkeep[n]) n++;
+    if (vif.tkeep != 8'((1 << n) - 1) || n == 0 || (n < 8 && !vif.tlast)) begin
+      alb_log::check(0, $sformatf("%s: bad tkeep %02x tlast %0d", name, vif.tkeep, vif.tlast));
+      return;
+    end
+    if (s >= sessions) begin
+      alb_log::check(0, $sformatf("%s: session %0d out of range", name, s));
+      return;
+    end
+    if (open_segment && s != last_session)
+      alb_log::check(0, $sformatf("%s: session %0d starts inside a segment of session %0d", name,
+                                  s, last_session));
+    if (!interleave_allowed && s != last_session && buffer[last_session].len() > 0)
+      alb_log::check(0, $sformatf("%s: session %0d interleaved into a message of session %0d",
+                                  name, s, last_session));
+    last_session = s;
+    open_segment = !vif.tlast;
+    if (buffer[s].len() == 0) first_cycle[s] = g_cycle;
+    for (int b = 0; b < n; b++) buffer[s] = {buffer[s], string'(vif.tdata[8*b+:8])};
+    split(s, vif.tlast);
+  endfunction
+
+  function void split(int s, bit last);
+    int end_mark;
+    string text;
+    if (buffer[s].len() < 10) return;
+    if (buffer[s].substr(0, 9) != {"8=FIX.4.4", string'(SOH)}) begin
+      alb_log::check(0, $sformatf("%s session %0d: stream does not start a message: %s", name, s,
+                                  show(buffer[s])));
+      buffer[s] = "";
+      return;
+    end
+    end_mark = find_text(buffer[s], {string'(SOH), "10="});
+    if (end_mark < 0 || buffer[s].len() < end_mark + 8) return;
+    text = buffer[s].substr(0, end_mark + 7);
+    if (buffer[s].len() != end_mark + 8 || !last)
+      alb_log::check(0, $sformatf("%s session %0d: message does not end its segment: %s", name, s,
+                                  show(buffer[s])));
+    buffer[s] = buffer[s].len() > end_mark + 8 ? buffer[s].substr(end_mark + 8,
+                                                                   buffer[s].len() - 1) : "";
+    sb.receive(out, s, text, first_cycle[s]);
+  endfunction
+endclass
+
+// Admin queue consumer
+class alb_admin_monitor;
+  virtual alb_stream_if vif;
+  int ready_percent = 100;
+  alb_scoreboard sb;
+  bit in_message;
+  bit [63:0] header;
+  string text;
+
+  function new(virtual alb_stream_if vif, alb_scoreboard sb);
+    this.vif = vif;
+    this.sb = sb;
+  endfunction
+
+  function void reset();
+    in_message = 0;
+    text = "";
+  endfunction
+
+  task run();
+    vif.tready = 0;
+    forever begin
+      @(posedge vif.clk);
+      if (vif.tvalid && vif.tready) take_beat();
+      @(negedge vif.clk);
+      vif.tready = $urandom_range(99) < ready_percent;
+    end
+  endtask
+
+  function void take_beat();
+    if (!in_message) begin
+      header = vif.tdata;
+      text = "";
+      in_message = 1;
+      if (vif.tlast) alb_log::check(0, "admin: header beat with tlast");
+      return;
+    end
+    for (int b = 0; b < 8; b++) if (vif.tkeep[b]) text = {text, string'(vif.tdata[8*b+:8])};
+    if (vif.tlast) begin
+      in_message = 0;
+      sb.receive_admin(header[7:0], header[8], header[21:16], header[42:32], text);
+    end
+  endfunction
+endclass
+
+// AXI4-Lite master with one access at a time
+class alb_axil_host;
+  virtual alb_axil_if vif;
+  semaphore lock;
+  int timeout_cycles = 2000;
+
+  function new(virtual alb_axil_if vif);
+    this.vif = vif;
+    lock = new(1);
+  endfunction
+
+  function void idle();
+    vif.awvalid = 0;
+    vif.awaddr = 0;
+    vif.wvalid = 0;
+    vif.wdata = 0;
+    vif.wstrb = 0;
+    vif.bready = 0;
+    vif.arvalid = 0;
+    vif.araddr = 0;
+    vif.rready = 0;
+  endfunction
+
+  task write(int address, bit [31:0] data, output bit [1:0] response);
+    bit address_done = 0;
+    bit data_done = 0;
+    int order = $urandom_range(2);
+    int address_delay = order == 2 ? $urandom_range(2, 1) : 0;
+    int data_delay = order == 1 ? $urandom_range(2, 1) : 0;
+    int waited = 0;
+    lock.get();
+    while (!(address_done && data_done)) begin
+      @(negedge vif.clk);
+      vif.awaddr = 16'(address);
+      vif.wdata = data;
+      vif.wstrb = 4'hf;
+      vif.awvalid = !address_done && address_delay == 0;
+      vif.wvalid = !data_done && data_delay == 0;
+      vif.bready = 1;
+      if (address_delay > 0) address_delay--;
+      if (data_delay > 0) data_delay--;
+      @(posedge vif.clk);
+      if (vif.awvalid && vif.awready) address_done = 1;
+      if (vif.wvalid && vif.wready) data_done = 1;
+      if (++waited > timeout_cycles) break;
+    end
+    @(negedge vif.clk);
+    vif.awvalid = 0;
+    vif.wvalid = 0;
+    response = 2'b11;
+    while (waited++ <= timeout_cycles) begin
+      @(posedge vif.clk);
+      if (vif.bvalid) begin
+        response = vif.bresp;
+        break;
+      end
+    end
+    @(negedge vif.clk);
+    vif.bready = 0;
+    lock.put();
+    alb_log::check(waited <= timeout_cycles, $sformatf("register write 0x%04x hung", address));
+  endtask
+
+  task read(int address, output bit [31:0] data, output bit [1:0] response);
+    int waited = 0;
+    lock.get();
+    @(negedge vif.clk);
+    vif.araddr = 16'(address);
+    vif.arvalid = 1;
+    vif.rready = 1;
+    forever begin
+      @(posedge vif.clk);
+      if (vif.arready || ++waited > timeout_cycles) break;
+    end
+    @(negedge vif.clk);
+    vif.arvalid = 0;
+    data = 0;
+    response = 2'b11;
+    while (waited++ <= timeout_cycles) begin
+      if (vif.rvalid) begin
+        data = vif.rdata;
+        response = vif.rresp;
+        break;
+      end
+      @(posedge vif.clk);
+    end
+    @(negedge vif.clk);
+    vif.rready = 0;
+    lock.put();
+    alb_log::check(waited <= timeout_cycles, $sformatf("register read 0x%04x hung", address));
+  endtask
+endclass

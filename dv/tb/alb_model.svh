@@ -1,0 +1,550 @@
+// Transaction-level reference model of the gate
+
+class alb_order;
+  int session;
+  string cl_ord_id;
+  int account;
+  int instrument;
+  byte side;
+  s192_t price;
+  s192_t quantity;
+  s192_t reservation;
+  bit pending;
+endclass
+
+class alb_instrument;
+  s192_t tick;
+  s192_t lot;
+  int multiplier;
+  int band;
+  s192_t reference;
+  s192_t max_quantity;
+  s192_t position_limit;
+endclass
+
+class alb_model;
+  int sessions;
+  int orders;
+  int instruments;
+  int price_scale;
+  alb_scoreboard sb;
+
+  // Session state
+  longint unsigned expected_in[2][64];
+  bit stopped[64];
+  bit session_kill[64];
+  bit account_kill[ACCOUNTS];
+
+  // Tables
+  alb_instrument instrument_table[int];
+  int symbol_slot_index[int];
+  string symbol_slot_key[int];
+  int account_slot_index[int];
+  string account_slot_key[int];
+  alb_order order_table[string];
+
+  // Exposure
+  s192_t open_limit[ACCOUNTS];
+  s192_t gross_limit[ACCOUNTS];
+  s192_t open_notional[ACCOUNTS];
+  s192_t filled_notional[ACCOUNTS];
+  s192_t net_position[int];
+  s192_t open_buy[int];
+  s192_t open_sell[int];
+
+  // Throttle, modelled only where a test sets it
+  longint token_rate[64];
+  longint token_depth[64];
+  longint tokens[64];
+  longint token_cycle[64];
+
+  // Reject reports
+  int reject_code[REASONS];
+  string sender_comp[64];
+  string target_comp[64];
+  string sending_time;
+  longint exec_id;
+
+  longint counters[COUNTERS];
+  int last_reason;
+  bit last_forwarded;
+
+  function new(int sessions, int orders, int instruments, int price_scale, alb_scoreboard sb);
+    this.sessions = sessions;
+    this.orders = orders;
+    this.instruments = instruments;
+    this.price_scale = price_scale;
+    this.sb = sb;
+    reset();
+  endfunction
+
+  function void reset();
+    for (int s = 0; s < 64; s++) begin
+      expected_in[0][s] = 1;
+      expected_in[1][s] = 1;
+      stopped[s] = 1;
+      session_kill[s] = 0;
+      token_rate[s] = 0;
+      token_depth[s] = 0;
+      tokens[s] = 0;
+      token_cycle[s] = 0;
+      sender_comp[s] = "GATE";
+      target_comp[s] = "CLIENT";
+    end
+    for (int a = 0; a < ACCOUNTS; a++) begin
+      account_kill[a] = 0;
+      open_limit[a] = 0;
+      gross_limit[a] = 0;
+      open_notional[a] = 0;
+      filled_notional[a] = 0;
+    end
+    instrument_table.delete();
+    symbol_slot_index.delete();
+    symbol_slot_key.delete();
+    account_slot_index.delete();
+    account_slot_key.delete();
+    order_table.delete();
+    net_position.delete();
+    open_buy.delete();
+    open_sell.delete();
+    for (int r = 0; r < REASONS; r++) reject_code[r] = default_reject_code(r);
+    sending_time = "19700101-00:00:00.000";
+    exec_id = 0;
+    foreach (counters[c]) counters[c] = 0;
+  endfunction
+
+  // Lookups
+
+  function int buckets(int table_id);
+    return table_id == HT_SYMBOL ? instruments / 2 : (table_id == HT_ACCOUNT ? 128 : orders / 2);
+  endfunction
+
+  function int slot_key(int table_id, int way, int bucket, int slot);
+    return (way * buckets(table_id) + bucket) * 2 + slot;
+  endfunction
+
+  function int bucket_of(int table_id, int way, string key);
+    return h3_hash(table_id, way, string_key(key)) & (buckets(table_id) - 1);
+  endfunction
+
+  function int find_slot(int table_id, string key);
+    for (int way = 0; way < 2; way++) begin
+      int bucket = bucket_of(table_id, way, key);
+      for (int slot = 0; slot < 2; slot++) begin
+        int k = slot_key(table_id, way, bucket, slot);
+        if (table_id == HT_SYMBOL && symbol_slot_key.exists(k) && symbol_slot_key[k] == key)
+          return symbol_slot_index[k];
+        if (table_id == HT_ACCOUNT && account_slot_key.exists(k) && account_slot_key[k] == key)
+          return account_slot_index[k];
+      end
+    end
+    return -1;
+  endfunction
+
+  function void write_slot(int table_id, int bucket, int way, int slot, bit valid, int index,
+                           string key);
+    int k = slot_key(table_id, way, bucket, slot);
+    if (table_id == HT_SYMBOL) begin
+      if (valid) begin
+        symbol_slot_key[k] = key;
+        symbol_slot_index[k] = index;
+      end else begin
+        symbol_slot_key.delete(k);
+        symbol_slot_index.delete(k);
+      end
+    end else begin
+      if (valid) begin
+        account_slot_key[k] = key;
+        account_slot_index[k] = index;
+      end else begin
+        account_slot_key.delete(k);
+        account_slot_index.delete(k);
+      end
+    end
+  endfunction
+
+  function alb_instrument instrument(int index);
+    if (!instrument_table.exists(index)) instrument_table[index] = new();
+    return instrument_table[index];
+  endfunction
+
+  function string order_key(int session, string cl_ord_id);
+    return $sformatf("%0d:%s", session, cl_ord_id);
+  endfunction
+
+  function alb_order find_order(int session, string cl_ord_id);
+    string k = order_key(session, cl_ord_id);
+    return order_table.exists(k) ? order_table[k] : null;
+  endfunction
+
+  function s192_t notional(s192_t price, s192_t quantity, int multiplier);
+    return s192_t'(abs_value(price)) * quantity * multiplier;
+  endfunction
+
+  // Exposure bookkeeping
+
+  function void add_open(alb_order order, s192_t sign);
+    if (!open_buy.exists(order.instrument)) open_buy[order.instrument] = 0;
+    if (!open_sell.exists(order.instrument)) open_sell[order.instrument] = 0;
+    if (order.side == "1") open_buy[order.instrument] += sign * order.quantity;
+    else open_sell[order.instrument] += sign * order.quantity;
+    open_notional[order.account] += sign * order.reservation;
+  endfunction
+
+  function alb_order insert_order(int session, string cl_ord_id, int account, int instrument_index,
+                                  byte side, s192_t price, s192_t quantity, bit pending);
+    alb_order order = new();
+    order.session = session;
+    order.cl_ord_id = cl_ord_id;
+    order.account = account;
+    order.instrument = instrument_index;
+    order.side = side;
+    order.price = price;
+    order.quantity = quantity;
+    order.pending = pending;
+    order.reservation = notional(price, quantity, instrument(instrument_index).multiplier);
+    order_table[order_key(session, cl_ord_id)] = order;
+    add_open(order, 1);
+    return order;
+  endfunction
+
+  function void set_leaves(alb_order order, s192_t leaves);
+    add_open(order, -1);
+    order.quantity = leaves;
+    order.reservation = notional(order.price, leaves, instrument(order.instrument).multiplier);
+    add_open(order, 1);
+  endfunction
+
+  function void end_order(alb_order order);
+    add_open(order, -1);
+    order_table.delete(order_key(order.session, order.cl_ord_id));
+  endfunction
+
+  function s192_t net(int index);
+    return net_position.exists(index) ? net_position[index] : 0;
+  endfunction
+
+  function s192_t buy_open(int index);
+    return open_buy.exists(index) ? open_buy[index] : 0;
+  endfunction
+
+  function s192_t sell_open(int index);
+    return open_sell.exists(index) ? open_sell[index] : 0;
+  endfunction
+
+  // Token bucket in 1/65536 tokens
+  function void write_tokens(int session, longint rate, longint depth, longint cycle);
+    token_rate[session] = rate;
+    token_depth[session] = depth;
+    tokens[session] = depth * 65536;
+    token_cycle[session] = cycle;
+  endfunction
+
+  function bit take_token(int session, longint cycle);
+    longint full = token_depth[session] * 65536;
+    if (token_depth[session] == 0) return 1;
+    tokens[session] += token_rate[session] * (cycle - token_cycle[session]);
+    if (tokens[session] > full) tokens[session] = full;
+    token_cycle[session] = cycle;
+    if (tokens[session] < 65536) return 0;
+    tokens[session] -= 65536;
+    return 1;
+  endfunction
+
+  // Field checks
+
+  function bit malformed(alb_rx_msg m, string msg_type);
+    int captured[] = '{36, 43, 123, 11, 41, 1, 55, 54, 40, 150, 39, 434, 38, 32, 151, 44, 31};
+    int chars[] = '{43, 123, 54, 40, 150, 39, 434};
+    int required[$];
+    foreach (captured[i]) if (m.count(captured[i]) > 1) return 1;
+    if (m.value(11).len() > 20 || m.value(41).len() > 20) return 1;
+    if (m.value(1).len() > 16 || m.value(55).len() > 16) return 1;
+    foreach (chars[i]) if (m.has(chars[i]) && m.value(chars[i]).len() != 1) return 1;
+    if (bad_number(m, 36, NUM_INT) || bad_number(m, 38, NUM_QTY) || bad_number(m, 32, NUM_QTY) ||
+        bad_number(m, 151, NUM_QTY) || bad_number(m, 44, NUM_PRICE) || bad_number(m, 31, NUM_PRICE))
+      return 1;
+    if (m.dir == DIR_CLIENT && msg_type == "D") begin
+      required = '{11, 1, 55, 54, 38, 40};
+      if (m.value(40) == "2") required.push_back(44);
+    end else if (m.dir == DIR_CLIENT && msg_type == "G") begin
+      required = '{11, 41, 1, 55, 54, 38, 40};
+      if (m.value(40) == "2") required.push_back(44);
+    end else if (m.dir == DIR_CLIENT && msg_type == "F") begin
+      required = '{11, 41, 55, 54};
+    end else if (m.dir == DIR_EXCHANGE && msg_type == "8") begin
+      required = '{11, 150, 39, 151};
+      if (m.value(150) == "F") begin
+        required.push_back(31);
+        required.push_back(32);
+      end
+    end else if (m.dir == DIR_EXCHANGE && msg_type == "9") begin
+      required = '{11, 41, 39, 434};
+    end else if (msg_type == "4") begin
+      required = '{36};
+    end
+    foreach (required[i]) if (!m.has(required[i])) return 1;
+    return 0;
+  endfunction
+
+  function bit bad_number(alb_rx_msg m, int tag, num_kind_e kind);
+    num_t n;
+    if (!m.has(tag)) return 0;
+    n = convert_number(m.value(tag), kind, price_scale);
+    return n.bad;
+  endfunction
+
+  function num_t number(alb_rx_msg m, int tag, num_kind_e kind);
+    num_t n;
+    if (!m.has(tag)) begin
+      n.present = 0;
+      n.bad = 0;
+      n.off_scale = 0;
+      n.value = 0;
+      return n;
+    end
+    return convert_number(m.value(tag), kind, price_scale);
+  endfunction
+
+  // Outputs
+
+  function void admin_copy(alb_rx_msg m, int cause);
+    counters[dir_counter(CNT_ADMIN_COPIES, m.dir)]++;
+    sb.expect_admin(m.dir, cause, m.session, m.text);
+  endfunction
+
+  function void forward(alb_rx_msg m);
+    last_forwarded = 1;
+    counters[dir_counter(CNT_FORWARDED, m.dir)]++;
+    sb.expect_out(m.dir == DIR_CLIENT ? OUT_EXCHANGE : OUT_CLIENT, m.session, SRC_FORWARD, m.text,
+                  1, m.cycle, $sformatf("forwarded message %0d", m.id));
+  endfunction
+
+  function void reject(alb_rx_msg m, string msg_type, int reason);
+    alb_fix_msg report = new();
+    string report_type = msg_type == "D" ? "8" : ((msg_type == "G" || msg_type == "F") ? "9" : "j");
+    int s = m.session;
+    last_reason = reason;
+    report.add("35", report_type);
+    report.add("34", "1");
+    report.add("49", sender_comp[s]);
+    report.add("56", target_comp[s]);
+    report.add("52", sending_time);
+    if (report_type == "8") begin
+      exec_id++;
+      report.add("37", "NONE");
+      report.add("11", m.value(11));
+      report.add("17", $sformatf("%0d", exec_id));
+      report.add("150", "8");
+      report.add("39", "8");
+      report.add("55", m.value(55));
+      report.add("54", m.value(54));
+      report.add("151", "0");
+      report.add("14", "0");
+      report.add("6", "0");
+      report.add("103", $sformatf("%0d", reject_code[reason]));
+    end else if (report_type == "9") begin
+      report.add("37", "NONE");
+      report.add("11", m.value(11));
+      report.add("41", m.value(41));
+      report.add("39", "8");
+      report.add("434", msg_type == "G" ? "2" : "1");
+      report.add("102", $sformatf("%0d", reject_code[reason]));
+    end else begin
+      num_t seq_number = number(m, 34, NUM_INT);
+      report.add("45", $sformatf("%0d", seq_number.value));
+      report.add("372", msg_type);
+      report.add("380", "3");
+    end
+    report.add("58", reason_text(reason));
+    counters[CNT_C_REJECTED]++;
+    counters[CNT_REJECTS_SENT]++;
+    counters[CNT_REASON_BASE+reason]++;
+    if (reason == RSN_TABLE_FULL) counters[CNT_TABLE_FULL]++;
+    sb.expect_out(OUT_CLIENT, s, SRC_REJECT, report.build(), 1, m.cycle,
+                  $sformatf("reject %s of message %0d", reason_text(reason), m.id));
+  endfunction
+
+  // One op, in completion order
+  function void process(alb_rx_msg m, longint issue_cycle);
+    int d = m.dir;
+    int s = m.session;
+    string msg_type;
+    num_t seq_number;
+    last_reason = 0;
+    last_forwarded = 0;
+    if (m.garbled) begin
+      counters[dir_counter(CNT_GARBLED, d)]++;
+      return;
+    end
+    counters[dir_counter(CNT_OPS, d)]++;
+    msg_type = m.value(35);
+    seq_number = number(m, 34, NUM_INT);
+
+    // Sequence reset is not seq_number-checked
+    if (msg_type == "4") begin
+      num_t new_seq = number(m, 36, NUM_INT);
+      if (new_seq.present && !new_seq.bad && m.count(36) == 1) expected_in[d][s] = new_seq.value;
+      admin_copy(m, ADM_SESSION_MSG);
+      stopped[s] = 1;
+      return;
+    end
+
+    if (!seq_number.bad && seq_number.value == expected_in[d][s]) begin
+      expected_in[d][s]++;
+    end else if (!seq_number.bad && seq_number.value < expected_in[d][s] && m.value(43) == "Y") begin
+      counters[dir_counter(CNT_POSS_DUP, d)]++;
+      return;
+    end else begin
+      counters[dir_counter(CNT_SEQ_GAP, d)]++;
+      admin_copy(m, ADM_SEQ_GAP);
+      stopped[s] = 1;
+      return;
+    end
+
+    if (msg_type == "A" || msg_type == "2" || msg_type == "5") begin
+      admin_copy(m, ADM_SESSION_MSG);
+      stopped[s] = 1;
+      return;
+    end
+
+    if (d == DIR_CLIENT) process_client(m, msg_type, issue_cycle);
+    else process_exchange(m, msg_type);
+  endfunction
+
+  function void process_client(alb_rx_msg m, string msg_type, longint issue_cycle);
+    int s = m.session;
+    if (msg_type == "D" || msg_type == "G") begin
+      int reason = check_order(m, msg_type, issue_cycle);
+      if (reason != 0) reject(m, msg_type, reason);
+      else forward(m);
+    end else if (msg_type == "F") begin
+      if (stopped[s]) reject(m, msg_type, RSN_STOPPED);
+      else if (malformed(m, msg_type)) reject(m, msg_type, RSN_MALFORMED);
+      else forward(m);
+    end else if (msg_type == "0" || msg_type == "1" || msg_type == "3" || msg_type == "H") begin
+      forward(m);
+    end else begin
+      reject(m, msg_type, RSN_UNSUPPORTED);
+    end
+  endfunction
+
+  // Checks of D and G; inserts the entry when every check passes
+  function int check_order(alb_rx_msg m, string msg_type, longint issue_cycle);
+    int s = m.session;
+    bit is_replace = msg_type == "G";
+    alb_order target = null;
+    int account;
+    int instrument_index;
+    byte side;
+    alb_instrument entry;
+    num_t price;
+    num_t quantity;
+    s192_t order_notional;
+    s192_t limit;
+
+    if (is_replace) begin
+      if (m.has(41)) target = find_order(s, m.value(41));
+      account = target != null ? target.account : -1;
+      instrument_index = target != null ? target.instrument : -1;
+      side = target != null ? target.side : 0;
+    end else begin
+      account = find_slot(HT_ACCOUNT, m.value(1));
+      instrument_index = find_slot(HT_SYMBOL, m.value(55));
+      side = m.value(54).len() > 0 ? m.value(54)[0] : 0;
+    end
+
+    if (stopped[s]) return RSN_STOPPED;
+    if (session_kill[s]) return RSN_SESSION_KILL;
+    if (account >= 0 && account_kill[account]) return RSN_ACCOUNT_KILL;
+    if (malformed(m, msg_type)) return RSN_MALFORMED;
+    if (m.value(40) != "2") return RSN_ORD_TYPE;
+    if (!is_replace && instrument_index < 0) return RSN_UNKNOWN_SYMBOL;
+    if (!is_replace && account < 0) return RSN_UNKNOWN_ACCOUNT;
+    if (find_order(s, m.value(11)) != null) return RSN_DUPLICATE;
+    if (is_replace && target == null) return RSN_UNKNOWN_TARGET;
+
+    entry = instrument(instrument_index);
+    price = number(m, 44, NUM_PRICE);
+    quantity = number(m, 38, NUM_QTY);
+    if (entry.tick != 0 && (price.off_scale || abs_value(price.value) % entry.tick != 0))
+      return RSN_OFF_TICK;
+    if (entry.lot != 0 && (quantity.off_scale || quantity.value % entry.lot != 0))
+      return RSN_OFF_LOT;
+    if (quantity.value > entry.max_quantity) return RSN_MAX_QTY;
+    if (entry.band != 0 &&
+        s192_t'(abs_value(price.value - entry.reference)) * 10000 >
+        s192_t'(abs_value(entry.reference)) * entry.band)
+      return RSN_COLLAR;
+    if (side == "1") begin
+      if (net(instrument_index) + buy_open(instrument_index) + quantity.value > entry.position_limit)
+        return RSN_POSITION;
+    end else begin
+      if (sell_open(instrument_index) + quantity.value - net(instrument_index) >
+          entry.position_limit)
+        return RSN_POSITION;
+    end
+    order_notional = notional(price.value, quantity.value, entry.multiplier);
+    if (open_notional[account] + order_notional > open_limit[account]) return RSN_OPEN_NOTIONAL;
+    if (open_notional[account] + filled_notional[account] + order_notional > gross_limit[account])
+      return RSN_GROSS_NOTIONAL;
+    if (order_table.num() >= orders) return RSN_TABLE_FULL;
+    if (!take_token(s, issue_cycle)) return RSN_THROTTLE;
+
+    void'(insert_order(s, m.value(11), account, instrument_index, side, price.value,
+                       quantity.value, is_replace));
+    return 0;
+  endfunction
+
+  function void process_exchange(alb_rx_msg m, string msg_type);
+    int s = m.session;
+    if (msg_type == "8" || msg_type == "9") begin
+      if (malformed(m, msg_type)) begin
+        counters[CNT_MALFORMED_REPORT]++;
+      end else begin
+        alb_order by_id = find_order(s, m.value(11));
+        alb_order by_orig = m.has(41) ? find_order(s, m.value(41)) : null;
+        if (by_id == null && by_orig == null) counters[CNT_X_UNKNOWN_ORDER]++;
+        else if (msg_type == "8") apply_report(m, by_id, by_orig);
+        else if (m.value(434) == "2" && by_id != null && by_id.pending) end_order(by_id);
+      end
+      forward(m);
+    end else if (msg_type == "3" || msg_type == "j") begin
+      forward(m);
+      admin_copy(m, ADM_EXCH_REJECT);
+    end else begin
+      forward(m);
+    end
+  endfunction
+
+  function void apply_report(alb_rx_msg m, alb_order by_id, alb_order by_orig);
+    alb_order order = by_id != null ? by_id : by_orig;
+    string exec_type = m.value(150);
+    s192_t leaves = number(m, 151, NUM_QTY).value;
+    if (exec_type == "F") begin
+      s192_t last_quantity = number(m, 32, NUM_QTY).value;
+      s192_t last_price = number(m, 31, NUM_PRICE).value;
+      int index = order.instrument;
+      if (!net_position.exists(index)) net_position[index] = 0;
+      net_position[index] += order.side == "1" ? last_quantity : -last_quantity;
+      filled_notional[order.account] +=
+          notional(last_price, last_quantity, instrument(index).multiplier);
+    end
+    if (exec_type == "E") begin
+      if (by_orig != null) begin
+        set_leaves(by_orig, leaves);
+        if (leaves == 0) end_order(by_orig);
+      end
+    end else if (exec_type == "5" && by_id != null) begin
+      by_id.pending = 0;
+      set_leaves(by_id, leaves);
+      if (by_orig != null && by_orig != by_id) end_order(by_orig);
+      if (leaves == 0) end_order(by_id);
+    end else begin
+      set_leaves(order, leaves);
+      if (exec_type == "4" || exec_type == "8" || exec_type == "C" || exec_type == "3" ||
+          leaves == 0)
+        end_order(order);
+    end
+  endfunction
+endclass

@@ -1,0 +1,168 @@
+// Check log and the output scoreboard
+
+class alb_log;
+  static int passed;
+  static int failed;
+  static int quiet_after = 40;
+
+  static function void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= quiet_after) $error("%s", what);
+      else if (failed == quiet_after + 1) $error("further failures are counted only");
+      else $error("failure %0d", failed);
+    end
+  endfunction
+endclass
+
+class alb_expected;
+  string text;
+  bit renumber;
+  longint in_cycle;
+  string what;
+endclass
+
+class alb_admin_expected;
+  int cause;
+  int session;
+  string text;
+endclass
+
+// Sources feeding one output session: forwarded traffic, reject reports, host messages
+localparam int SRC_FORWARD = 0;
+localparam int SRC_REJECT = 1;
+localparam int SRC_HOST = 2;
+localparam int OUT_EXCHANGE = 0;
+localparam int OUT_CLIENT = 1;
+
+class alb_scoreboard;
+  int sessions;
+  alb_expected pending[2*64*3][$];
+  longint unsigned next_seq[2][64];
+  alb_admin_expected admin_pending[2][$];
+  int received[2];
+  string last_text[2][64];
+  int admin_received;
+  longint first_byte_max;
+  int first_byte_count;
+  // Forwarded exchange-out orders seen, for the exchange model
+  mailbox #(string) exchange_seen[64];
+  bit watch_exchange;
+
+  function new(int sessions);
+    this.sessions = sessions;
+    for (int s = 0; s < 64; s++) exchange_seen[s] = new();
+    reset();
+  endfunction
+
+  function void reset();
+    foreach (pending[i]) pending[i].delete();
+    foreach (admin_pending[d]) admin_pending[d].delete();
+    for (int o = 0; o < 2; o++) for (int s = 0; s < 64; s++) next_seq[o][s] = 1;
+  endfunction
+
+  function int slot(int out, int session, int source);
+    return (out * 64 + session) * 3 + source;
+  endfunction
+
+  function void expect_out(int out, int session, int source, string text, bit renumber,
+                           longint in_cycle, string what);
+    alb_expected item = new();
+    item.text = text;
+    item.renumber = renumber;
+    item.in_cycle = in_cycle;
+    item.what = what;
+    pending[slot(out, session, source)].push_back(item);
+  endfunction
+
+  function void expect_admin(int dir, int cause, int session, string text);
+    alb_admin_expected item = new();
+    item.cause = cause;
+    item.session = session;
+    item.text = text;
+    admin_pending[dir].push_back(item);
+  endfunction
+
+  function int outstanding();
+    int n = 0;
+    foreach (pending[i]) n += pending[i].size();
+    foreach (admin_pending[d]) n += admin_pending[d].size();
+    return n;
+  endfunction
+
+  // A whole message arrived on an output session
+  function void receive(int out, int session, string text, longint first_cycle);
+    string names[2] = '{"exchange out", "client out"};
+    string candidates = "";
+    received[out]++;
+    last_text[out][session] = text;
+    for (int source = 0; source < 3; source++) begin
+      int index = slot(out, session, source);
+      alb_expected item;
+      string wanted;
+      if (pending[index].size() == 0) continue;
+      item = pending[index][0];
+      wanted = item.renumber ? renumber_message(item.text, next_seq[out][session]) : item.text;
+      if (wanted == text) begin
+        void'(pending[index].pop_front());
+        if (item.renumber) next_seq[out][session]++;
+        alb_log::check(1, "");
+        if (out == OUT_EXCHANGE && source == SRC_FORWARD) begin
+          longint latency = first_cycle - item.in_cycle;
+          if (latency > first_byte_max) first_byte_max = latency;
+          first_byte_count++;
+        end
+        if (out == OUT_EXCHANGE && watch_exchange) void'(exchange_seen[session].try_put(text));
+        return;
+      end
+      candidates = {candidates, $sformatf("\n  expected (%s): %s", item.what, show(wanted))};
+    end
+    alb_log::check(0, $sformatf("%s session %0d: unexpected message %s%s", names[out], session,
+                                show(text), candidates == "" ? "\n  nothing expected" :
+                                candidates));
+    // Drop the oldest candidate so one fault does not cascade
+    for (int source = 0; source < 3; source++) begin
+      int index = slot(out, session, source);
+      if (pending[index].size() > 0) begin
+        if (pending[index][0].renumber) next_seq[out][session]++;
+        void'(pending[index].pop_front());
+        break;
+      end
+    end
+  endfunction
+
+  function void receive_admin(int cause, int dir, int session, int length, string text);
+    alb_admin_expected item;
+    admin_received++;
+    if (dir > 1 || admin_pending[dir].size() == 0) begin
+      alb_log::check(0, $sformatf("admin: unexpected message cause %0d dir %0d session %0d: %s",
+                                  cause, dir, session, show(text)));
+      return;
+    end
+    item = admin_pending[dir].pop_front();
+    alb_log::check(
+        item.cause == cause && item.session == session && item.text == text &&
+        length == text.len(),
+        $sformatf(
+            "admin dir %0d: got cause %0d session %0d length %0d %s\n  expected cause %0d session %0d length %0d %s",
+            dir, cause, session, length, show(text), item.cause, item.session, item.text.len(),
+            show(item.text)));
+  endfunction
+
+  function void report_leftovers();
+    string names[3] = '{"forwarded", "reject", "host"};
+    foreach (pending[i]) begin
+      if (pending[i].size() > 0)
+        alb_log::check(0, $sformatf("%s session %0d: %0d %s messages never arrived, first %s",
+                                    i / 192 == 0 ? "exchange out" : "client out", (i / 3) % 64,
+                                    pending[i].size(), names[i%3], show(pending[i][0].text)));
+    end
+    foreach (admin_pending[d]) begin
+      if (admin_pending[d].size() > 0)
+        alb_log::check(0, $sformatf("admin dir %0d: %0d messages never arrived, first %s", d,
+                                    admin_pending[d].size(), show(admin_pending[d][0].text)));
+    end
+  endfunction
+endclass

@@ -1,0 +1,6 @@
+-f rtl/alb_ptr.f
++incdir+dv/tb
++incdir+dv/tests
+dv/tb/alb_tb_if.sv
+dv/tb/alb_tb_pkg.sv
+dv/tb/tb.sv

@@ -1,0 +1,67 @@
+// Test selection by name
+
+function automatic alb_test create_test(string name, alb_env env);
+  alb_test_example_order example_order;
+  alb_test_collar_reject collar_reject;
+  alb_test_trailing_zeros trailing_zeros;
+  alb_test_split_fields split_fields;
+  alb_test_bad_checksum bad_checksum;
+  alb_test_random_orders random_orders;
+  alb_test_exposure exposure;
+  alb_test_session_admin session_admin;
+  alb_test_reject_flood reject_flood;
+  alb_test_reset_traffic reset_traffic;
+  alb_test_throughput throughput;
+  alb_test_registers registers;
+  case (name)
+    "example_order": begin
+      example_order = new(env);
+      return example_order;
+    end
+    "collar_reject": begin
+      collar_reject = new(env);
+      return collar_reject;
+    end
+    "trailing_zeros": begin
+      trailing_zeros = new(env);
+      return trailing_zeros;
+    end
+    "split_fields": begin
+      split_fields = new(env);
+      return split_fields;
+    end
+    "bad_checksum": begin
+      bad_checksum = new(env);
+      return bad_checksum;
+    end
+    "random_orders": begin
+      random_orders = new(env);
+      return random_orders;
+    end
+    "exposure": begin
+      exposure = new(env);
+      return exposure;
+    end
+    "session_admin": begin
+      session_admin = new(env);
+      return session_admin;
+    end
+    "reject_flood": begin
+      reject_flood = new(env);
+      return reject_flood;
+    end
+    "reset_traffic": begin
+      reset_traffic = new(env);
+      return reset_traffic;
+    end
+    "throughput": begin
+      throughput = new(env);
+      return throughput;
+    end
+    "registers": begin
+      registers = new(env);
+      return registers;
+    end
+    default: return null;
+  endcase
+endfunction

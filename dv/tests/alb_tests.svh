@@ -1,0 +1,400 @@
+// Top-level tests, chosen with +TEST=<name>
+
+class alb_test;
+  alb_env env;
+  int sessions;
+  int price_scale;
+
+  function new(alb_env env);
+    this.env = env;
+    sessions = env.sessions;
+    price_scale = env.price_scale;
+  endfunction
+
+  virtual task run();
+  endtask
+
+  // Values at the gate's scales
+  function s192_t price(string text);
+    num_t n = convert_number(text, NUM_PRICE, price_scale);
+    return n.value;
+  endfunction
+
+  function s192_t quantity(string text);
+    num_t n = convert_number(text, NUM_QTY, price_scale);
+    return n.value;
+  endfunction
+
+  function s192_t huge();
+    return s192_t'(1) << 120;
+  endfunction
+
+  // Message builders; 34 comes from the session's next inbound number
+  function alb_fix_msg header(int dir, int session, string msg_type);
+    alb_fix_msg m = new();
+    m.add("35", msg_type);
+    m.add("34", $sformatf("%0d", env.next_seq[dir][session]++));
+    m.add("49", dir == DIR_CLIENT ? "DESK7" : "XCHG");
+    m.add("56", dir == DIR_CLIENT ? "XCHG" : "GATE");
+    return m;
+  endfunction
+
+  function alb_fix_msg new_order(int session, string id, string account, string symbol,
+                                 string side, string qty, string px);
+    alb_fix_msg m = header(DIR_CLIENT, session, "D");
+    m.add("11", id);
+    m.add("1", account);
+    m.add("55", symbol);
+    m.add("54", side);
+    m.add("38", qty);
+    m.add("40", "2");
+    m.add("44", px);
+    return m;
+  endfunction
+
+  function alb_fix_msg replace(int session, string id, string orig, string account, string symbol,
+                               string side, string qty, string px);
+    alb_fix_msg m = header(DIR_CLIENT, session, "G");
+    m.add("11", id);
+    m.add("41", orig);
+    m.add("1", account);
+    m.add("55", symbol);
+    m.add("54", side);
+    m.add("38", qty);
+    m.add("40", "2");
+    m.add("44", px);
+    return m;
+  endfunction
+
+  function alb_fix_msg cancel(int session, string id, string orig, string symbol, string side);
+    alb_fix_msg m = header(DIR_CLIENT, session, "F");
+    m.add("11", id);
+    m.add("41", orig);
+    m.add("55", symbol);
+    m.add("54", side);
+    return m;
+  endfunction
+
+  task send_client(int session, alb_fix_msg m);
+    env.send(DIR_CLIENT, session, m.build());
+    env.emit(DIR_CLIENT);
+  endtask
+
+  // ESZ6 and ACC3 from the worked example, on instrument 17 and account 3
+  task setup_example(int session = 3, longint first_seq = 812);
+    env.instrument_write(17, price("0.25"), quantity("1"), 50, 150, price("6010.00"),
+                         quantity("100000"), quantity("1000000"));
+    env.key_add(HT_SYMBOL, "ESZ6", 17);
+    env.key_add(HT_ACCOUNT, "ACC3", 3);
+    env.account_write(3, huge(), huge());
+    env.session_write(session, 3, first_seq, 1);
+    env.release_session(session);
+    env.next_seq[DIR_CLIENT][session] = first_seq;
+  endtask
+
+  // Last whole message seen on an output session
+  function string last_out(int out, int session);
+    return env.sb.last_text[out][session];
+  endfunction
+
+  function void expect_field(string text, string tag, string value, string what);
+    alb_log::check(env.field_of(text, tag) == value, $sformatf(
+                   "%s: field %s is '%s', expected '%s' in %s", what, tag, env.field_of(
+                   text, tag), value, show(text)));
+  endfunction
+endclass
+
+// The requirements' example order passes with 34, 9 and 10 rewritten
+class alb_test_example_order extends alb_test;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    alb_fix_msg m;
+    alb_fix_msg expected;
+    bit [31:0] data[16];
+    env.wait_init();
+    setup_example();
+    m = new();
+    m.add("35", "D");
+    m.add("34", "812");
+    m.add("49", "DESK7");
+    m.add("56", "XCHG");
+    m.add("11", "A91");
+    m.add("1", "ACC3");
+    m.add("55", "ESZ6");
+    m.add("54", "1");
+    m.add("38", "40");
+    m.add("40", "2");
+    m.add("44", "6012.25");
+    env.next_seq[DIR_CLIENT][3] = 813;
+    send_client(3, m);
+    env.drain();
+
+    // Independent of the model: same fields, 34 from the outbound counter (1 after reset)
+    expected = m.copy();
+    expected.set("34", "1");
+    alb_log::check(last_out(OUT_EXCHANGE, 3) == expected.build(), $sformatf(
+                   "example order: exchange out %s, expected %s", show(last_out(OUT_EXCHANGE, 3)),
+                   show(expected.build())));
+
+    // A longer outbound number changes 9
+    data[0] = 0;
+    data[1] = 123456;
+    env.command_expect(CMD_OUT_SEQ_WRITE, 3, data, 2, CST_OK, "outbound number");
+    env.sb.next_seq[OUT_EXCHANGE][3] = 123456;
+    m.set("34", "813");
+    m.set("11", "A92");
+    env.next_seq[DIR_CLIENT][3] = 814;
+    send_client(3, m);
+    env.drain();
+    expected = m.copy();
+    expected.set("34", "123456");
+    alb_log::check(last_out(OUT_EXCHANGE, 3) == expected.build(), $sformatf(
+                   "renumbered order: exchange out %s, expected %s", show(last_out(OUT_EXCHANGE, 3)
+                   ), show(expected.build())));
+    env.check_account(3);
+    env.check_position(17);
+  endtask
+endclass
+
+// Off-tick first, then a collar reject on tick, with the reject report's fields
+class alb_test_collar_reject extends alb_test;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  task order_expect(string id, string px, int reason);
+    string text;
+    send_client(3, new_order(3, id, "ACC3", "ESZ6", "1", "40", px));
+    env.drain();
+    alb_log::check(env.model.last_reason == reason, $sformatf(
+                   "model outcome for %s at %s: reason %0d, test expects %0d", id, px,
+                   env.model.last_reason, reason));
+    if (reason == 0) return;
+    text = last_out(OUT_CLIENT, 3);
+    expect_field(text, "35", "8", id);
+    expect_field(text, "39", "8", id);
+    expect_field(text, "150", "8", id);
+    expect_field(text, "11", id, id);
+    expect_field(text, "103", $sformatf("%0d", env.model.reject_code[reason]), id);
+    expect_field(text, "58", reason_text(reason), id);
+  endtask
+
+  virtual task run();
+    bit [31:0] value;
+    env.wait_init();
+    setup_example();
+    order_expect("A91", "6012.30", RSN_OFF_TICK);
+    order_expect("A92", "6110.00", RSN_COLLAR);
+    order_expect("A93", "6100.00", 0);
+    order_expect("A94", "6100.25", RSN_COLLAR);
+    order_expect("A95", "5919.75", RSN_COLLAR);
+    order_expect("A96", "5920.00", 0);
+
+    // A rewritten per-check code goes into 103
+    env.reg_write(REG_REJECT_CODE + 4 * RSN_COLLAR, 42);
+    env.model.reject_code[RSN_COLLAR] = 42;
+    env.reg_read(REG_REJECT_CODE + 4 * RSN_COLLAR, value);
+    alb_log::check(value[7:0] == 42, $sformatf("REJECT_CODE read back %0d", value));
+    order_expect("A97", "6200.00", RSN_COLLAR);
+    env.check_account(3);
+  endtask
+endclass
+
+// Zeros beyond the scale are ignored, one nonzero digit is off-tick
+class alb_test_trailing_zeros extends alb_test;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    string zeros = "";
+    env.wait_init();
+    setup_example();
+    for (int i = 0; i < price_scale - 1; i++) zeros = {zeros, "0"};
+    send_client(3, new_order(3, "T1", "ACC3", "ESZ6", "1", "40", {"6012.25", zeros, "00"}));
+    send_client(3, new_order(3, "T2", "ACC3", "ESZ6", "1", "40", {"6012.25", zeros, "01"}));
+    send_client(3, new_order(3, "T3", "ACC3", "ESZ6", "2", "40.00000", "6012.2500"));
+    send_client(3, new_order(3, "T4", "ACC3", "ESZ6", "2", "40.00001", "6012.25"));
+    send_client(3, new_order(3, "T5", "ACC3", "ESZ6", "2", "40.5", "6012.25"));
+    send_client(3, new_order(3, "T6", "ACC3", "ESZ6", "2", "0040", "006012.25"));
+    env.drain();
+    alb_log::check(env.model.counters[CNT_REASON_BASE+RSN_OFF_TICK] == 1 &&
+                   env.model.counters[CNT_REASON_BASE+RSN_OFF_LOT] == 2 &&
+                   env.model.counters[CNT_FORWARDED] == 3,
+                   "model disagrees with the test's own outcome of the trailing-zero orders");
+    env.check_account(3);
+    env.check_position(17);
+  endtask
+endclass
+
+// Every split offset of one order, with 1 to 4 beats of another session between the parts
+class alb_test_split_fields extends alb_test;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    string other = "";
+    int other_at = 0;
+    int count = 0;
+    env.wait_init();
+    setup_example(3, 1);
+    env.session_write(5, 3, 1, 1);
+    env.release_session(5);
+    env.driver[0].gap_percent = 10;
+    env.exchange_out.ready_percent = 80;
+    for (int i = 0; i < 400; i++)
+      other = {other, new_order(5, $sformatf("B%0d", i), "ACC3", "ESZ6", "2", "1", "6011.50").build()};
+    begin
+      alb_fix_msg probe = new_order(3, "S0", "ACC3", "ESZ6", "1", "1", "6012.25");
+      string text = probe.build();
+      env.next_seq[DIR_CLIENT][3]--;
+      for (int k = 1; k < text.len(); k++) begin
+        alb_fix_msg m = new_order(3, $sformatf("S%0d", k), "ACC3", "ESZ6", "1", "1", "6012.25");
+        string order = m.build();
+        int beats = $urandom_range(4, 1);
+        int cut = k < order.len() ? k : order.len() - 1;
+        string filler;
+        env.driver[0].push_segment(3, order.substr(0, cut - 1), 0);
+        if (other_at + 8 * beats > other.len()) other_at = other.len() - 8 * beats;
+        filler = other.substr(other_at, other_at + 8 * beats - 1);
+        other_at += 8 * beats;
+        env.driver[0].push_segment(5, filler, 0);
+        env.driver[0].push_segment(3, order.substr(cut, order.len() - 1), 0);
+        count++;
+        if (count % 32 == 0) env.wait_inputs_idle();
+      end
+      env.driver[0].push_segment(5, other.substr(other_at, other.len() - 1), 0);
+    end
+    env.drain();
+    env.check_account(3);
+    env.check_position(17);
+  endtask
+endclass
+
+// Framing errors, garbage and bad beats
+class alb_test_bad_checksum extends alb_test;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  task send_raw(string text);
+    env.send(DIR_CLIENT, 3, text);
+    env.emit(DIR_CLIENT);
+  endtask
+
+  // A garbled copy of the next order, then the order itself on the same 34
+  task garbled_then_good(string id, alb_fix_msg bad);
+    alb_fix_msg good;
+    send_raw(bad.build());
+    env.next_seq[DIR_CLIENT][3]--;
+    good = new_order(3, id, "ACC3", "ESZ6", "1", "1", "6012.25");
+    send_client(3, good);
+  endtask
+
+  virtual task run();
+    alb_fix_msg m;
+    string pad = "";
+    env.wait_init();
+    setup_example(3, 1);
+    env.segment_min[DIR_CLIENT] = 8;
+    env.segment_max[DIR_CLIENT] = 96;
+
+    // Bad checksum, then a good order on the same 34
+    m = new_order(3, "C1", "ACC3", "ESZ6", "1", "1", "6012.25");
+    m.checksum_delta = 1;
+    env.next_seq[DIR_CLIENT][3]--;
+    garbled_then_good("C1", m);
+
+    // Body length
+    m = new_order(3, "C2", "ACC3", "ESZ6", "1", "1", "6012.25");
+    m.body_length_delta = -1;
+    env.next_seq[DIR_CLIENT][3]--;
+    garbled_then_good("C2", m);
+    m = new_order(3, "C3", "ACC3", "ESZ6", "1", "1", "6012.25");
+    m.body_length_text = "00000";
+    env.next_seq[DIR_CLIENT][3]--;
+    garbled_then_good("C3", m);
+
+    // Checksum of two digits
+    m = new_order(3, "C4", "ACC3", "ESZ6", "1", "1", "6012.25");
+    m.checksum_text = "07";
+    env.next_seq[DIR_CLIENT][3]--;
+    garbled_then_good("C4", m);
+
+    // Missing and repeated 34, 35 out of place
+    m = new_order(3, "C5", "ACC3", "ESZ6", "1", "1", "6012.25");
+    m.remove("34");
+    env.next_seq[DIR_CLIENT][3]--;
+    garbled_then_good("C5", m);
+    m = new_order(3, "C6", "ACC3", "ESZ6", "1", "1", "6012.25");
+    m.add("34", "99");
+    env.next_seq[DIR_CLIENT][3]--;
+    garbled_then_good("C6", m);
+    m = new_order(3, "C7", "ACC3", "ESZ6", "1", "1", "6012.25");
+    m.tags[0] = "49";
+    m.values[0] = "DESK7";
+    m.tags[2] = "35";
+    m.values[2] = "D";
+    env.next_seq[DIR_CLIENT][3]--;
+    garbled_then_good("C7", m);
+
+    // Bad tags and an empty value
+    m = new_order(3, "C8", "ACC3", "ESZ6", "1", "1", "6012.25");
+    m.add("58x", "text");
+    env.next_seq[DIR_CLIENT][3]--;
+    garbled_then_good("C8", m);
+    m = new_order(3, "C9", "ACC3", "ESZ6", "1", "1", "6012.25");
+    m.add("123456", "text");
+    env.next_seq[DIR_CLIENT][3]--;
+    garbled_then_good("C9", m);
+    m = new_order(3, "C10", "ACC3", "ESZ6", "1", "1", "6012.25");
+    m.add("58", "");
+    env.next_seq[DIR_CLIENT][3]--;
+    garbled_then_good("C10", m);
+
+    // Garbage between messages, each piece ending a field
+    send_raw({"garbage", string'(SOH), "58=loose", string'(SOH), "=x", string'(SOH)});
+    send_client(3, new_order(3, "C11", "ACC3", "ESZ6", "1", "1", "6012.25"));
+    send_raw({"8=FIX.4.2", string'(SOH), "9=5", string'(SOH)});
+    send_client(3, new_order(3, "C12", "ACC3", "ESZ6", "1", "1", "6012.25"));
+
+    // A message cut short by a new tag-8 field
+    m = new_order(3, "C13", "ACC3", "ESZ6", "1", "1", "6012.25");
+    env.next_seq[DIR_CLIENT][3]--;
+    m.omit_checksum = 1;
+    send_raw(m.build());
+    send_client(3, new_order(3, "C13", "ACC3", "ESZ6", "1", "1", "6012.25"));
+
+    // Over-long message, then the rest is discarded up to the next order
+    for (int i = 0; i < 1100; i++) pad = {pad, string'(8'(65 + i % 26))};
+    m = new_order(3, "C14", "ACC3", "ESZ6", "1", "1", "6012.25");
+    m.add("58", pad);
+    env.next_seq[DIR_CLIENT][3]--;
+    garbled_then_good("C14", m);
+
+    // Exactly 1,024 bytes passes
+    m = new_order(3, "C15", "ACC3", "ESZ6", "1", "1", "6012.25");
+    m.add("58", "x");
+    begin
+      int length = m.build().len();
+      m.set("58", pad.substr(0, 1024 - length));
+    end
+    alb_log::check(m.build().len() == 1024, $sformatf("1,024-byte case built %0d bytes", m.build(
+                   ).len()));
+    send_client(3, m);
+    env.drain();
+
+    // Bad beats between messages
+    env.driver[0].push_beat(64'h0101010101010101, 8'h00, 1, 3);
+    env.driver[0].push_beat(64'h0101010101010101, 8'h05, 1, 3);
+    env.driver[0].push_beat(64'h0101010101010101, 8'h0f, 0, 3);
+    if (sessions < 64) env.driver[0].push_beat(64'h0101010101010101, 8'hff, 1, sessions);
+    send_client(3, new_order(3, "C16", "ACC3", "ESZ6", "1", "1", "6012.25"));
+    env.drain();
+    env.check_account(3);
+  endtask
+endclass

@@ -1,0 +1,375 @@
+// Constrained-random order flow, exposure and throughput
+
+class alb_test_random_base extends alb_test;
+  int session_count;
+  int account_count;
+  int instrument_count;
+  string account_names[$];
+  string symbol_names[$];
+  int instrument_index[$];
+  int account_index[$];
+  string sent_ids[64][$];
+  int id_counter;
+
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  // Scaled integer to decimal text; trailing zeros kept or cut at random
+  function string format_value(s192_t value, int scale, bit keep_zeros = 0);
+    s192_t magnitude = s192_t'(abs_value(value));
+    s192_t unit = 1;
+    string whole;
+    string fraction;
+    for (int i = 0; i < scale; i++) unit = unit * 10;
+    whole = $sformatf("%0d", magnitude / unit);
+    fraction = $sformatf("%0d", magnitude % unit);
+    while (fraction.len() < scale) fraction = {"0", fraction};
+    if (!keep_zeros) while (fraction.len() > 0 && fraction[fraction.len()-1] == "0")
+      fraction = fraction.substr(0, fraction.len() - 2);
+    return {value < 0 ? "-" : "", whole, fraction.len() > 0 ? {".", fraction} : ""};
+  endfunction
+
+  function string format_price(s192_t value);
+    return format_value(value, price_scale, $urandom_range(3) == 0);
+  endfunction
+
+  function string format_quantity(s192_t value);
+    return format_value(value, 4, $urandom_range(3) == 0);
+  endfunction
+
+  task setup_universe(int session_count, int account_count, int instrument_count);
+    string ticks[] = '{"0.01", "0.05", "0.25", "1", "0.5", "0.0001"};
+    string lots[] = '{"1", "10", "0.5", "100", "1"};
+    int multipliers[] = '{1, 5, 50, 100, 1000};
+    int bands[] = '{0, 100, 150, 500, 2000};
+    this.session_count = session_count;
+    this.account_count = account_count;
+    this.instrument_count = instrument_count;
+    for (int i = 0; i < instrument_count; i++) begin
+      s192_t tick = price(ticks[$urandom_range(ticks.size() - 1)]);
+      s192_t lot = quantity(lots[$urandom_range(lots.size() - 1)]);
+      s192_t reference = tick * $urandom_range(500000, 1000);
+      int index = (i * 37 + 5) % instruments_in_build();
+      symbol_names.push_back($sformatf("SYM%0d", i));
+      instrument_index.push_back(index);
+      env.instrument_write(index, tick, lot, multipliers[$urandom_range(multipliers.size() - 1)],
+                           bands[$urandom_range(bands.size() - 1)], reference,
+                           lot * $urandom_range(100, 20), lot * $urandom_range(400, 60));
+      env.key_add(HT_SYMBOL, symbol_names[i], index);
+    end
+    for (int a = 0; a < account_count; a++) begin
+      s192_t typical = s192_t'(1) << $urandom_range(100, 60);
+      account_names.push_back($sformatf("ACCT%0d", a));
+      account_index.push_back(10 + 3 * a);
+      env.key_add(HT_ACCOUNT, account_names[a], account_index[a]);
+      env.account_write(account_index[a], typical, typical + (typical >> 1));
+    end
+    for (int s = 0; s < session_count; s++) begin
+      env.session_write(s, 3, 1, 1);
+      env.release_session(s);
+    end
+    tune_limits();
+  endtask
+
+  function int instruments_in_build();
+    return env.instruments;
+  endfunction
+
+  // Account limits near a few orders' notional, so the limits are reached
+  task tune_limits();
+    for (int a = 0; a < account_count; a++) begin
+      alb_instrument entry = env.model.instrument(instrument_index[a%instrument_count]);
+      s192_t typical = s192_t'(abs_value(entry.reference)) * entry.max_quantity / 2 *
+          entry.multiplier;
+      env.account_write(account_index[a], typical * $urandom_range(12, 3),
+                        typical * $urandom_range(30, 8));
+    end
+  endtask
+
+  // A price near the edges: on tick, off by one tick, off by one unit, at the collar bounds
+  function s192_t pick_price(alb_instrument entry);
+    s192_t deviation = entry.band == 0 ? entry.tick * 20 :
+        s192_t'(abs_value(entry.reference)) * entry.band / 10000;
+    s192_t edge_value = deviation / entry.tick * entry.tick;
+    case ($urandom_range(7))
+      0: return entry.reference + edge_value;
+      1: return entry.reference - edge_value;
+      2: return entry.reference + edge_value + entry.tick;
+      3: return entry.reference - edge_value - entry.tick;
+      4: return entry.reference + entry.tick * $urandom_range(3) + 1;
+      default: return entry.reference + entry.tick * ($urandom_range(20) - 10);
+    endcase
+  endfunction
+
+  function s192_t pick_quantity(alb_instrument entry);
+    case ($urandom_range(7))
+      0: return entry.max_quantity;
+      1: return entry.max_quantity + entry.lot;
+      2: return entry.max_quantity - entry.lot;
+      3: return entry.lot * $urandom_range(3, 1) + 1;
+      default: return entry.lot * $urandom_range(10, 1);
+    endcase
+  endfunction
+
+  function alb_fix_msg random_message(int s);
+    int kind = $urandom_range(99);
+    int pick = $urandom_range(instrument_count - 1);
+    alb_instrument entry = env.model.instrument(instrument_index[pick]);
+    string account = $urandom_range(49) == 0 ? "NOBODY" :
+        account_names[$urandom_range(account_count - 1)];
+    string symbol = $urandom_range(49) == 0 ? "NOSYM" : symbol_names[pick];
+    string side = $urandom_range(1) ? "1" : "2";
+    string id = $sformatf("R%0d", id_counter++);
+    alb_fix_msg m;
+    if ($urandom_range(99) < 3 && sent_ids[s].size() > 0)
+      id = sent_ids[s][$urandom_range(sent_ids[s].size() - 1)];
+    if (kind < 60 || sent_ids[s].size() == 0) begin
+      m = new_order(s, id, account, symbol, side, format_quantity(pick_quantity(entry)),
+                    format_price(pick_price(entry)));
+    end else if (kind < 80) begin
+      string orig = sent_ids[s][$urandom_range(sent_ids[s].size() - 1)];
+      alb_order target = env.model.find_order(s, orig);
+      if (target != null) entry = env.model.instrument(target.instrument);
+      m = replace(s, id, orig, account, symbol, side, format_quantity(pick_quantity(entry)),
+                  format_price(pick_price(entry)));
+    end else if (kind < 92) begin
+      m = cancel(s, id, sent_ids[s][$urandom_range(sent_ids[s].size() - 1)], symbol, side);
+    end else if (kind < 95) begin
+      m = header(DIR_CLIENT, s, "0");
+    end else if (kind < 97) begin
+      m = header(DIR_CLIENT, s, "B");
+      m.add("58", "news");
+    end else begin
+      m = new_order(s, id, account, symbol, side, "1.2.3", format_price(entry.reference));
+    end
+    if ($urandom_range(9) == 0) m.shuffle_body();
+    sent_ids[s].push_back(id);
+    return m;
+  endfunction
+
+  task check_all_exposure();
+    for (int a = 0; a < account_count; a++) env.check_account(account_index[a]);
+    for (int i = 0; i < instrument_count; i++) env.check_position(instrument_index[i]);
+  endtask
+
+  task traffic(int messages);
+    for (int n = 0; n < messages; n++) begin
+      int s = $urandom_range(session_count - 1);
+      env.send(DIR_CLIENT, s, random_message(s).build());
+      if (n % 8 == 7) env.emit(DIR_CLIENT);
+      if (n % 64 == 63) env.wait_inputs_idle();
+    end
+    env.emit(DIR_CLIENT);
+  endtask
+endclass
+
+class alb_test_random_orders extends alb_test_random_base;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    int messages = 800;
+    void'($value$plusargs("MESSAGES=%d", messages));
+    env.wait_init();
+    setup_universe(sessions < 16 ? sessions : 16, 6, 6);
+    env.segment_min[DIR_CLIENT] = 16;
+    env.segment_max[DIR_CLIENT] = 256;
+    env.segment_min[DIR_EXCHANGE] = 24;
+    env.segment_max[DIR_EXCHANGE] = 256;
+    env.driver[0].gap_percent = 5;
+    env.exchange_out.ready_percent = 70;
+    env.client_out.ready_percent = 70;
+    env.sb.watch_exchange = 1;
+    env.exchange_auto = 1;
+    traffic(messages);
+    env.drain();
+    check_all_exposure();
+  endtask
+endclass
+
+// Exposure at drained points, limit edges, host order commands and gross clear
+class alb_test_exposure extends alb_test_random_base;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  task order_read(int session, string id);
+    int status;
+    bit [31:0] data[16];
+    bit [31:0] answer[16];
+    alb_order order = env.model.find_order(session, id);
+    s192_t read_price;
+    s192_t read_quantity;
+    string_words(id, 5, data, 0);
+    env.command(CMD_ORDER_READ, session, data, 5, status, answer, 13);
+    if (order == null) begin
+      alb_log::check(status == CST_NOT_FOUND, $sformatf("order read %s: status %0d, not expected",
+                                                        id, status));
+      return;
+    end
+    read_price = s192_t'($signed({answer[9], answer[8]}));
+    read_quantity = {answer[11], answer[10]};
+    alb_log::check(status == CST_OK && answer[5][7:0] == order.account &&
+                   answer[6] == order.instrument && answer[7][7:0] == order.side &&
+                   answer[7][8] == order.pending && read_price == order.price &&
+                   read_quantity == order.quantity, $sformatf(
+                   "order read %s: status %0d account %0d instrument %0d side %0d pending %0d price %0d qty %0d, model %0d %0d %0d %0d %0d %0d",
+                   id, status, answer[5][7:0], answer[6], answer[7][7:0], answer[7][8],
+                   read_price, read_quantity, order.account, order.instrument, order.side,
+                   order.pending, order.price, order.quantity));
+  endtask
+
+  task directed_limits();
+    alb_instrument entry;
+    s192_t order_notional;
+    int s = 0;
+    bit [31:0] data[16];
+    env.instrument_write(3, price("0.5"), quantity("1"), 10, 0, price("100"), quantity("1000"),
+                         quantity("25"));
+    env.key_add(HT_SYMBOL, "EDGE", 3);
+    env.key_add(HT_ACCOUNT, "EDGEACC", 200);
+    entry = env.model.instrument(3);
+    order_notional = env.model.notional(price("100"), quantity("10"), 10);
+    env.account_write(200, order_notional * 2, order_notional * 3);
+    env.next_seq[DIR_CLIENT][s] = env.model.expected_in[DIR_CLIENT][s];
+
+    // Open notional: exactly at the limit passes, one unit more fails
+    send_client(s, new_order(s, "E1", "EDGEACC", "EDGE", "1", "10", "100"));
+    send_client(s, new_order(s, "E2", "EDGEACC", "EDGE", "1", "10", "100.5"));
+    send_client(s, new_order(s, "E3", "EDGEACC", "EDGE", "1", "10", "100"));
+    env.drain();
+    // Position: 20 open buy, limit 25
+    send_client(s, new_order(s, "E4", "EDGEACC", "EDGE", "1", "6", "1"));
+    send_client(s, new_order(s, "E5", "EDGEACC", "EDGE", "2", "25", "1"));
+    send_client(s, new_order(s, "E6", "EDGEACC", "EDGE", "2", "26", "1"));
+    env.drain();
+    env.check_account(200);
+    env.check_position(3);
+    order_read(s, "E1");
+    order_read(s, "E2");
+
+    // Host inserts, reads and ends orders
+    env.order_insert(s, "H1", 200, 3, "2", price("99.5"), quantity("2"));
+    env.order_insert(s, "H1", 200, 3, "2", price("99.5"), quantity("2"));
+    order_read(s, "H1");
+    env.check_account(200);
+    string_words("H1", 5, data, 0);
+    env.command_expect(CMD_ORDER_END, s, data, 5, CST_OK, "order end H1");
+    env.model.end_order(env.model.find_order(s, "H1"));
+    env.command_expect(CMD_ORDER_END, s, data, 5, CST_NOT_FOUND, "order end H1 again");
+    order_read(s, "H1");
+    env.check_account(200);
+    env.check_position(3);
+
+    // Gross clear after a fill
+    begin
+      alb_fix_msg fill = env.execution(s, "E1", "", "F", "1", "EDGE", "1", 40000);
+      fill.add("31", "100");
+      fill.add("32", "6");
+      env.send_exchange(s, fill);
+    end
+    env.drain();
+    env.check_account(200);
+    env.check_position(3);
+    data[0] = 0;
+    env.command_expect(CMD_GROSS_CLEAR, 200, data, 0, CST_OK, "gross clear");
+    env.model.filled_notional[200] = 0;
+    env.check_account(200);
+  endtask
+
+  virtual task run();
+    env.wait_init();
+    setup_universe(sessions < 8 ? sessions : 8, 5, 5);
+    directed_limits();
+    env.segment_min[DIR_CLIENT] = 32;
+    env.segment_max[DIR_CLIENT] = 200;
+    env.exchange_out.ready_percent = 60;
+    env.client_out.ready_percent = 80;
+    env.sb.watch_exchange = 1;
+    env.exchange_auto = 1;
+    for (int round = 0; round < 6; round++) begin
+      traffic(150);
+      env.drain();
+      check_all_exposure();
+      for (int s = 0; s < session_count; s++)
+        if (sent_ids[s].size() > 0) order_read(s, sent_ids[s][$urandom_range(sent_ids[s].size() - 1)]);
+    end
+  endtask
+endclass
+
+// The target load on both inputs, with latency maxima against 24 and 28 cycles
+class alb_test_throughput extends alb_test;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    int per_session = 12;
+    int length[64];
+    void'($value$plusargs("MESSAGES=%d", per_session));
+    env.wait_init();
+    env.instrument_write(9, price("0.01"), quantity("1"), 1, 0, price("50"), quantity("1000000"),
+                         quantity("100000000"));
+    env.key_add(HT_SYMBOL, "LOAD", 9);
+    env.key_add(HT_ACCOUNT, "LOADACC", 7);
+    env.account_write(7, huge(), huge());
+    env.open_sessions(sessions);
+    for (int d = 0; d < 2; d++) begin
+      env.segment_min[d] = 256;
+      env.segment_max[d] = 256;
+      env.paced[d] = 1;
+    end
+    foreach (length[s]) length[s] = $urandom_range(400, 100);
+    for (int n = 0; n < per_session; n++) begin
+      for (int s = 0; s < sessions; s++) begin
+        alb_fix_msg order = new_order(s, $sformatf("L%0d_%0d", s, n), "LOADACC", "LOAD", "1", "1",
+                                      "50.25");
+        alb_fix_msg report = header(DIR_EXCHANGE, s, "8");
+        int target;
+        // Neighbouring lengths stay within 48 bytes
+        length[s] += $urandom_range(96) - 48;
+        if (length[s] < 100) length[s] = 100;
+        if (length[s] > 400) length[s] = 400;
+        target = length[s];
+        order.add("58", "x");
+        order.set("58", pad_to(order, target));
+        env.send(DIR_CLIENT, s, order.build());
+        report.add("37", "X");
+        report.add("11", $sformatf("U%0d_%0d", s, n));
+        report.add("17", "E");
+        report.add("150", "0");
+        report.add("39", "0");
+        report.add("151", "1");
+        report.add("58", "x");
+        report.set("58", pad_to(report, target));
+        env.send(DIR_EXCHANGE, s, report.build());
+      end
+    end
+    @(negedge env.ctrl_vif.clk);
+    env.driver[0].count_stalls = 1;
+    env.driver[1].count_stalls = 1;
+    env.emit(DIR_CLIENT);
+    env.emit(DIR_EXCHANGE);
+    env.drain();
+    $display("input stall cycles: client %0d, exchange %0d", env.driver[0].stalled,
+             env.driver[1].stalled);
+    alb_log::check(env.driver[0].stalled == 0 && env.driver[1].stalled == 0,
+                   "an input dropped tready under the target load");
+    alb_log::check(env.decision_max[0] <= 24 && env.decision_max[1] <= 24, $sformatf(
+                   "decision latency %0d / %0d cycles exceeds 24", env.decision_max[0],
+                   env.decision_max[1]));
+    alb_log::check(env.sb.first_byte_max <= 28, $sformatf(
+                   "first-byte latency %0d cycles exceeds 28", env.sb.first_byte_max));
+    alb_log::check(env.decisions[0] == sessions * per_session && env.decisions[1] ==
+                   sessions * per_session, "decision count under load");
+  endtask
+
+  function string pad_to(alb_fix_msg m, int target);
+    string pad = "";
+    int length = m.build().len();
+    for (int i = 1; i < target - length + 1; i++) pad = {pad, "p"};
+    return {"x", pad};
+  endfunction
+endclass

@@ -1,0 +1,460 @@
+// Session layer, host streams, kills, resets and registers
+
+class alb_test_session_admin extends alb_test;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  function alb_fix_msg session_message(int dir, int session, string msg_type);
+    alb_fix_msg m = header(dir, session, msg_type);
+    if (msg_type == "A") begin
+      m.add("98", "0");
+      m.add("108", "30");
+    end
+    return m;
+  endfunction
+
+  task check_stopped();
+    bit [31:0] low;
+    bit [31:0] high;
+    bit [63:0] want = 0;
+    env.reg_read(REG_SESSION_STOPPED, low);
+    env.reg_read(REG_SESSION_STOPPED + 4, high);
+    for (int s = 0; s < sessions; s++) want[s] = env.model.stopped[s];
+    alb_log::check({high, low} == want, $sformatf("SESSION_STOPPED %016x, model %016x", {high, low},
+                                                  want));
+  endtask
+
+  task check_out_seq(int session, int out);
+    int status;
+    bit [31:0] data[16];
+    bit [31:0] answer[16];
+    data[0] = out == OUT_CLIENT;
+    env.command(CMD_OUT_SEQ_READ, session, data, 1, status, answer, 2);
+    alb_log::check(status == CST_OK && answer[1] == env.sb.next_seq[out][session], $sformatf(
+                   "outbound number of session %0d output %0d: %0d, expected %0d", session, out,
+                   answer[1], env.sb.next_seq[out][session]));
+  endtask
+
+  virtual task run();
+    int s = 2;
+    alb_fix_msg m;
+    string resend;
+    env.wait_init();
+    env.instrument_write(17, price("0.25"), quantity("1"), 50, 150, price("6010.00"),
+                         quantity("100000"), quantity("1000000"));
+    env.key_add(HT_SYMBOL, "ESZ6", 17);
+    env.key_add(HT_ACCOUNT, "ACC3", 3);
+    env.account_write(3, huge(), huge());
+    check_stopped();
+
+    // Logon both ways through the host
+    send_client(s, session_message(DIR_CLIENT, s, "A"));
+    env.drain();
+    m = new();
+    m.add("35", "A");
+    m.add("34", "1");
+    m.add("49", "GATE");
+    m.add("56", "DESK7");
+    m.add("98", "0");
+    m.add("108", "30");
+    env.send_host(0, s, 1, m.build());
+    m.set("56", "XCHG");
+    env.send_host(1, s, 1, m.build());
+    env.send_exchange(s, session_message(DIR_EXCHANGE, s, "A"));
+    env.drain();
+    check_stopped();
+    env.release_session(s);
+    check_stopped();
+
+    // An order passes, a heartbeat is forwarded
+    send_client(s, new_order(s, "N1", "ACC3", "ESZ6", "1", "5", "6010"));
+    send_client(s, header(DIR_CLIENT, s, "0"));
+    env.drain();
+
+    // Sequence gap: copied to admin, the session stops, the next order is rejected as stopped
+    env.next_seq[DIR_CLIENT][s] += 5;
+    send_client(s, new_order(s, "N2", "ACC3", "ESZ6", "1", "5", "6010"));
+    env.next_seq[DIR_CLIENT][s] -= 6;
+    send_client(s, new_order(s, "N3", "ACC3", "ESZ6", "1", "5", "6010"));
+    send_client(s, cancel(s, "N4", "N1", "ESZ6", "1"));
+    send_client(s, header(DIR_CLIENT, s, "0"));
+    env.drain();
+    check_stopped();
+
+    // PossDup below the expected number is dropped
+    m = new_order(s, "N5", "ACC3", "ESZ6", "1", "5", "6010");
+    m.set("34", "2");
+    m.add("43", "Y");
+    env.next_seq[DIR_CLIENT][s]--;
+    send_client(s, m);
+    env.drain();
+
+    // Sequence reset sets the expected number and stops the session
+    m = header(DIR_CLIENT, s, "4");
+    m.add("36", "50");
+    m.add("123", "N");
+    send_client(s, m);
+    env.drain();
+    env.release_session(s);
+    env.next_seq[DIR_CLIENT][s] = 50;
+    send_client(s, new_order(s, "N6", "ACC3", "ESZ6", "2", "5", "6010"));
+    env.drain();
+
+    // Resend request from the exchange; the host resends an old message unchanged
+    m = session_message(DIR_EXCHANGE, s, "2");
+    m.add("7", "1");
+    m.add("16", "0");
+    env.send_exchange(s, m);
+    env.drain();
+    resend = last_out(OUT_EXCHANGE, s);
+    env.send_host(1, s, 0, resend);
+    env.drain();
+    check_out_seq(s, OUT_EXCHANGE);
+    check_out_seq(s, OUT_CLIENT);
+    env.release_session(s);
+
+    // Exchange session reject and business reject reach the host, the session keeps running
+    m = header(DIR_EXCHANGE, s, "3");
+    m.add("45", "2");
+    m.add("58", "bad field");
+    env.send_exchange(s, m);
+    m = header(DIR_EXCHANGE, s, "j");
+    m.add("45", "2");
+    m.add("380", "3");
+    env.send_exchange(s, m);
+    send_client(s, new_order(s, "N7", "ACC3", "ESZ6", "1", "5", "6010"));
+    env.drain();
+    check_stopped();
+
+    // Host messages that are dropped
+    m = new();
+    m.add("35", "0");
+    m.add("49", "GATE");
+    env.send_host(0, s, 1, m.build());
+    if (sessions < 64) env.send_host(0, sessions, 0, m.build());
+    m.add("58", "x");
+    m.add("34", "1");
+    begin
+      string pad = "";
+      for (int i = 0; i < 1100; i++) pad = {pad, "y"};
+      m.set("58", pad);
+    end
+    env.send_host(1, s, 1, m.build());
+    env.drain();
+
+    // Logout from the exchange stops the session
+    env.send_exchange(s, session_message(DIR_EXCHANGE, s, "5"));
+    send_client(s, new_order(s, "N8", "ACC3", "ESZ6", "1", "5", "6010"));
+    env.drain();
+    check_stopped();
+
+    // Flush drops a partial message
+    env.release_session(s);
+    m = new_order(s, "N9", "ACC3", "ESZ6", "1", "5", "6010");
+    begin
+      string text = m.build();
+      env.driver[0].push_segment(s, text.substr(0, 40), 0);
+      env.wait_inputs_idle();
+      repeat (20) @(posedge env.ctrl_vif.clk);
+      env.reg_write(REG_SESSION_FLUSH, s);
+      env.parser[0].flush(s);
+      env.parser[1].flush(s);
+      env.next_seq[DIR_CLIENT][s]--;
+      send_client(s, new_order(s, "N9", "ACC3", "ESZ6", "1", "5", "6010"));
+    end
+    env.drain();
+    check_out_seq(s, OUT_CLIENT);
+    env.check_account(3);
+    env.check_position(17);
+  endtask
+endclass
+
+// Reject reports under client-out backpressure with exchange traffic, then kills mid-message
+class alb_test_reject_flood extends alb_test;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  // Streams the first part, sets the kill, then sends the rest
+  task kill_mid_message(int s, alb_fix_msg m, bit session_kill, int account, bit value);
+    string text = m.build();
+    env.driver[0].push_segment(s, text.substr(0, 29), 0, 0);
+    env.wait_inputs_idle();
+    if (session_kill) env.set_session_kill(s, value);
+    else env.set_account_kill(account, value);
+    env.driver[0].push_segment(s, text.substr(30, text.len() - 1), 0);
+    env.drain();
+  endtask
+
+  virtual task run();
+    int count = sessions < 8 ? sessions : 8;
+    int rejects = 300;
+    void'($value$plusargs("MESSAGES=%d", rejects));
+    env.wait_init();
+    setup_example(0, 1);
+    env.open_sessions(count);
+    env.client_out.ready_percent = 25;
+    env.segment_min[DIR_CLIENT] = 64;
+    env.segment_max[DIR_CLIENT] = 256;
+    for (int n = 0; n < rejects; n++) begin
+      int s = n % count;
+      env.send(DIR_CLIENT, s, new_order(s, $sformatf("F%0d", n), "ACC3", "NOSUCH", "1", "1", "1").build());
+      if (n % 4 == 0) begin
+        alb_fix_msg beat = header(DIR_EXCHANGE, s, "0");
+        env.send(DIR_EXCHANGE, s, beat.build());
+      end
+      if (n % 16 == 15) begin
+        env.emit(DIR_CLIENT);
+        env.emit(DIR_EXCHANGE);
+      end
+    end
+    env.emit(DIR_CLIENT);
+    env.emit(DIR_EXCHANGE);
+    env.drain();
+    env.client_out.ready_percent = 100;
+
+    // Kill bits set while a message streams in
+    kill_mid_message(1, new_order(1, "K1", "ACC3", "ESZ6", "1", "1", "6010"), 1, 0, 1);
+    send_client(1, cancel(1, "K2", "K1", "ESZ6", "1"));
+    env.drain();
+    kill_mid_message(1, new_order(1, "K3", "ACC3", "ESZ6", "1", "1", "6010"), 1, 0, 0);
+    kill_mid_message(1, new_order(1, "K4", "ACC3", "ESZ6", "1", "1", "6010"), 0, 3, 1);
+    kill_mid_message(1, new_order(1, "K5", "ACC3", "ESZ6", "1", "1", "6010"), 0, 3, 0);
+    env.check_account(3);
+  endtask
+endclass
+
+// Reset in mid-traffic, with an access on every port in the first cycle after it
+class alb_test_reset_traffic extends alb_test_random_base;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  task first_cycle_access();
+    bit [31:0] id_value;
+    bit read_done = 0;
+    bit write_done = 0;
+    bit address_done = 0;
+    bit data_done = 0;
+    int waited = 0;
+    alb_fix_msg m = header(DIR_CLIENT, 0, "D");
+    alb_fix_msg x = header(DIR_EXCHANGE, 0, "0");
+    m.add("11", "Z1");
+    m.add("1", "ACCT0");
+    m.add("55", "SYM0");
+    m.add("54", "1");
+    m.add("38", "1");
+    m.add("40", "2");
+    m.add("44", "1");
+    env.host.lock.get();
+    @(negedge env.ctrl_vif.clk);
+    env.in_reset = 1;
+    env.ctrl_vif.rst_n = 0;
+    env.driver[0].clear();
+    env.driver[1].clear();
+    env.host_driver.clear();
+    repeat (6) @(negedge env.ctrl_vif.clk);
+    env.reset_state();
+    env.next_seq[DIR_CLIENT][0] = 2;
+    env.next_seq[DIR_EXCHANGE][0] = 2;
+    // Beats wait at the inputs through reset and the init sweep
+    env.driver[0].push_segment(0, m.build(), 0);
+    env.driver[1].push_segment(0, x.build(), 0);
+    env.send_host(0, 0, 1, x.build());
+    repeat (2) @(negedge env.ctrl_vif.clk);
+    env.ctrl_vif.rst_n = 1;
+    env.in_reset = 0;
+    env.axil_vif.araddr = REG_ID;
+    env.axil_vif.arvalid = 1;
+    env.axil_vif.rready = 1;
+    env.axil_vif.awaddr = REG_CONTROL;
+    env.axil_vif.awvalid = 1;
+    env.axil_vif.wdata = 1;
+    env.axil_vif.wstrb = 4'hf;
+    env.axil_vif.wvalid = 1;
+    env.axil_vif.bready = 1;
+    while (!(read_done && write_done) && waited++ < 200) begin
+      @(posedge env.ctrl_vif.clk);
+      if (env.axil_vif.arvalid && env.axil_vif.arready) env.axil_vif.arvalid <= 0;
+      if (env.axil_vif.rvalid && env.axil_vif.rready) begin
+        id_value = env.axil_vif.rdata;
+        read_done = 1;
+        env.axil_vif.rready <= 0;
+      end
+      if (env.axil_vif.awvalid && env.axil_vif.awready) env.axil_vif.awvalid <= 0;
+      if (env.axil_vif.wvalid && env.axil_vif.wready) env.axil_vif.wvalid <= 0;
+      if (env.axil_vif.bvalid && env.axil_vif.bready) begin
+        write_done = 1;
+        env.axil_vif.bready <= 0;
+      end
+      alb_log::check(!(env.client_in_vif.tvalid && env.client_in_vif.tready) &&
+                     !(env.exchange_in_vif.tvalid && env.exchange_in_vif.tready) &&
+                     !(env.host_vif.tvalid && env.host_vif.tready),
+                     "an input accepted a beat right after reset");
+    end
+    @(negedge env.ctrl_vif.clk);
+    env.host.idle();
+    env.host.lock.put();
+    alb_log::check(read_done && id_value == 32'h414C4231, $sformatf(
+                   "ID read in the first cycle after reset: done %0d value %08x", read_done,
+                   id_value));
+    alb_log::check(write_done, "CONTROL write in the first cycle after reset never answered");
+  endtask
+
+  virtual task run();
+    env.wait_init();
+    setup_universe(sessions < 8 ? sessions : 8, 3, 3);
+    env.exchange_out.ready_percent = 70;
+    env.sb.watch_exchange = 1;
+    env.exchange_auto = 1;
+    traffic(120);
+    repeat (300) @(posedge env.ctrl_vif.clk);
+    env.exchange_auto = 0;
+    first_cycle_access();
+    env.wait_init();
+    env.reg_write(REG_CONTROL, 0);
+    env.drain();
+
+    // Everything was cleared: set up again and run traffic
+    account_names.delete();
+    symbol_names.delete();
+    instrument_index.delete();
+    account_index.delete();
+    foreach (sent_ids[s]) sent_ids[s].delete();
+    env.exchange_auto = 1;
+    setup_universe(sessions < 8 ? sessions : 8, 3, 3);
+    env.next_seq[DIR_CLIENT][0] = env.model.expected_in[DIR_CLIENT][0];
+    traffic(200);
+    env.drain();
+    check_all_exposure();
+  endtask
+endclass
+
+// Register map, reset values, mailbox answers and the interrupt
+class alb_test_registers extends alb_test;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  task read_expect(int address, bit [31:0] want, string what);
+    bit [31:0] value;
+    env.reg_read(address, value);
+    alb_log::check(value == want, $sformatf("%s (0x%04x): %08x, expected %08x", what, address,
+                                            value, want));
+  endtask
+
+  virtual task run();
+    bit [31:0] data[16];
+    bit [31:0] answer[16];
+    bit [31:0] value;
+    int status;
+    string time_text = "20261220-07:35:01.250";
+    read_expect(REG_ID, 32'h414C4231, "ID");
+    read_expect(REG_BUILD, {4'd0, 4'($clog2(env.instruments)), 4'd0, 4'($clog2(env.orders)), 4'd0,
+                            4'(price_scale), 8'(sessions)}, "BUILD");
+    env.wait_init();
+    read_expect(REG_STATUS, 32'h1, "STATUS after init");
+    read_expect('h0030, 0, "unmapped");
+    env.reg_write('h0030, 32'h1234);
+    read_expect('h0030, 0, "unmapped after a write");
+    env.reg_write(REG_ID, 32'h1234);
+    read_expect(REG_ID, 32'h414C4231, "ID after a write");
+    env.reg_write(REG_CONTROL, 1);
+    read_expect(REG_CONTROL, 1, "CONTROL");
+    env.reg_write(REG_CMD_INDEX, 32'hffff_abcd);
+    read_expect(REG_CMD_INDEX, 32'h0000_abcd, "CMD_INDEX");
+    for (int r = 1; r < REASONS; r++)
+      read_expect(REG_REJECT_CODE + 4 * r, default_reject_code(r), $sformatf("REJECT_CODE[%0d]", r));
+    for (int k = 0; k < 6; k++) begin
+      string reset_text = "19700101-00:00:00.000";
+      bit [31:0] word = 0;
+      for (int b = 0; b < 4; b++) if (4 * k + b < 21) word[8*b+:8] = reset_text[4*k+b];
+      read_expect(REG_SENDING_TIME + 4 * k, word, $sformatf("SENDING_TIME[%0d]", k));
+    end
+    read_expect(REG_SESSION_STOPPED, sessions >= 32 ? 32'hffff_ffff : (32'h1 << sessions) - 1,
+                "SESSION_STOPPED low");
+    read_expect(REG_SESSION_STOPPED + 4, sessions == 64 ? 32'hffff_ffff :
+                (sessions > 32 ? (32'h1 << (sessions - 32)) - 1 : 0), "SESSION_STOPPED high");
+
+    // Hash probe against the specified generator
+    for (int t = 0; t < 3; t++) begin
+      for (int n = 0; n < 4; n++) begin
+        string key = $sformatf("K%0dX%0d", t, $urandom);
+        bit [167:0] wide_key = string_key(key);
+        if (t == HT_ORDER) wide_key[165:160] = 6'($urandom_range(sessions - 1));
+        data[0] = t;
+        for (int k = 0; k < 6; k++) data[1+k] = wide_key[32*k+:32];
+        env.command(CMD_HASH_PROBE, 0, data, 7, status, answer, 2);
+        alb_log::check(status == CST_OK && answer[0][15:0] == h3_hash(t, 0, wide_key) &&
+                       answer[1][15:0] == h3_hash(t, 1, wide_key), $sformatf(
+                       "hash probe table %0d key %s: %04x %04x, expected %04x %04x", t, key,
+                       answer[0][15:0], answer[1][15:0], h3_hash(t, 0, wide_key), h3_hash(t, 1,
+                                                                                          wide_key)));
+      end
+    end
+
+    // Instrument and slot read back
+    env.instrument_write(5, price("0.05"), quantity("10"), 25, 300, -price("12.5"), quantity("500"),
+                         quantity("900"));
+    env.command(CMD_INSTR_READ, 5, data, 0, status, answer, 11);
+    alb_log::check(status == CST_OK && {answer[1], answer[0]} == price("0.05") &&
+                   answer[2] == quantity("10") && answer[4] == {16'd300, 16'd25} &&
+                   $signed({answer[6], answer[5]}) == -price("12.5") && answer[7] == quantity("500")
+                   && answer[9] == quantity("900"), "instrument read back");
+    env.key_add(HT_SYMBOL, "NEG", 5);
+    begin
+      int bucket = env.model.bucket_of(HT_SYMBOL, 0, "NEG");
+      data[0] = 0;
+      env.command(CMD_SYMBOL_SLOT_RD, bucket, data, 1, status, answer, 6);
+      alb_log::check(status == CST_OK && answer[0][2] && answer[1] == 5 && answer[2] == {
+                     8'd0, "GEN"}, $sformatf("symbol slot read: valid %0d index %0d key %08x",
+                                             answer[0][2], answer[1], answer[2]));
+    end
+    env.command(CMD_INSTR_READ, env.instruments, data, 0, status, answer, 0);
+    alb_log::check(status == CST_REFUSED, "instrument index out of range not refused");
+
+    // CompIDs and sending time in a reject report
+    string_words("RISKGATE", 4, data, 0);
+    string_words("DESK9", 4, data, 4);
+    env.command_expect(CMD_COMP_ID_WRITE, 4, data, 8, CST_OK, "comp id write");
+    env.model.sender_comp[4] = "RISKGATE";
+    env.model.target_comp[4] = "DESK9";
+    for (int k = 0; k < 6; k++) begin
+      bit [31:0] word = 0;
+      for (int b = 0; b < 4; b++) if (4 * k + b < 21) word[8*b+:8] = time_text[4*k+b];
+      env.reg_write(REG_SENDING_TIME + 4 * k, word);
+    end
+    env.model.sending_time = time_text;
+    env.session_write(4, 3, 1, 1);
+    env.release_session(4);
+    env.next_seq[DIR_CLIENT][4] = 1;
+    send_client(4, new_order(4, "Q1", "ACC3", "NEG", "1", "1", "1"));
+    send_client(4, header(DIR_CLIENT, 4, "B"));
+    env.drain();
+
+    // Throttle: depth 2, no refill
+    env.key_add(HT_ACCOUNT, "ACC3", 3);
+    env.account_write(3, huge(), huge());
+    env.session_write(4, 4, 0, 0, 0, 2);
+    env.command(CMD_SESSION_READ, 4, data, 0, status, answer, 6);
+    alb_log::check(status == CST_OK && answer[4][15:0] == 2 && answer[5] == 2, $sformatf(
+                   "session read: depth %0d tokens %0d", answer[4][15:0], answer[5]));
+    for (int n = 0; n < 4; n++)
+      send_client(4, new_order(4, $sformatf("T%0d", n), "ACC3", "NEG", "1", "10", "-12.5"));
+    env.drain();
+    alb_log::check(env.model.counters[CNT_REASON_BASE+RSN_THROTTLE] == 2, "throttle in the model");
+
+    // Interrupt follows the admin queue
+    env.admin.ready_percent = 0;
+    send_client(4, header(DIR_CLIENT, 4, "5"));
+    repeat (400) @(posedge env.ctrl_vif.clk);
+    alb_log::check(env.ctrl_vif.irq === 1'b1, "o_irq low with a message waiting");
+    env.reg_read(REG_STATUS, value);
+    alb_log::check(value[2], "STATUS[2] clear with a message waiting");
+    env.admin.ready_percent = 100;
+    env.drain();
+    alb_log::check(env.ctrl_vif.irq === 1'b0, "o_irq high with the queue empty");
+    env.reg_write(REG_CONTROL, 0);
+  endtask
+endclass
