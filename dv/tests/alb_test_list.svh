@@ -13,6 +13,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_reset_traffic reset_traffic;
   alb_test_throughput throughput;
   alb_test_registers registers;
+  alb_test_tb_selftest tb_selftest;
   case (name)
     "example_order": begin
       example_order = new(env);
@@ -61,6 +62,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "registers": begin
       registers = new(env);
       return registers;
+    end
+    "tb_selftest": begin
+      tb_selftest = new(env);
+      return tb_selftest;
     end
     default: return null;
   endcase

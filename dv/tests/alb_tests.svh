@@ -398,3 +398,71 @@ class alb_test_bad_checksum extends alb_test;
     env.check_account(3);
   endtask
 endclass
+
+// Checks of the testbench's own converter, framing and editing against the specification's examples
+class alb_test_tb_selftest extends alb_test;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  function void number_case(string text, bit bad, bit off_scale, s192_t value);
+    num_t n = convert_number(text, NUM_PRICE, 9);
+    alb_log::check(n.bad == bad && n.off_scale == off_scale && (bad || n.value == value),
+                   $sformatf("convert %s: bad %0d off %0d value %0d", text, n.bad, n.off_scale,
+                             n.value));
+  endfunction
+
+  function alb_rx_msg parse_one(string text);
+    alb_parser p = new(DIR_CLIENT, 64);
+    foreach (text[i]) p.push_byte(1, text[i], 0);
+    return p.done.size() == 1 ? p.done[0] : null;
+  endfunction
+
+  virtual task run();
+    alb_fix_msg m;
+    alb_fix_msg renumbered;
+    alb_rx_msg rx;
+    num_t q;
+    number_case("6012.25", 0, 0, 64'd6012250000000);
+    number_case("6012.2500000000", 0, 0, 64'd6012250000000);
+    number_case("6012.2500000001", 0, 1, 64'd6012250000000);
+    number_case("-0.5", 0, 0, -64'sd500000000);
+    number_case("-0", 0, 0, 0);
+    number_case("1.2.3", 1, 0, 0);
+    number_case("12-", 1, 0, 0);
+    number_case("1e3", 1, 0, 0);
+    number_case("999999999.999999999", 0, 0, 64'd999999999999999999);
+    number_case("1000000000", 1, 0, 0);
+    number_case("", 1, 0, 0);
+    number_case("-", 1, 0, 0);
+    q = convert_number("28147497671.0656", NUM_QTY, 9);
+    alb_log::check(q.bad, "quantity of 2^48 units is bad");
+    q = convert_number("28147497671.0655", NUM_QTY, 9);
+    alb_log::check(!q.bad && q.value == (s192_t'(1) << 48) - 1, "largest quantity");
+    q = convert_number("4294967296", NUM_INT, 9);
+    alb_log::check(q.bad, "integer of 2^32 is bad");
+
+    // Framing
+    m = new_order(3, "A91", "ACC3", "ESZ6", "1", "40", "6012.25");
+    rx = parse_one(m.build());
+    alb_log::check(rx != null && !rx.garbled && rx.value(44) == "6012.25", "good message parsed");
+    m.checksum_delta = 1;
+    rx = parse_one(m.build());
+    alb_log::check(rx != null && rx.garbled, "bad checksum garbles");
+    m.checksum_delta = 0;
+    m.body_length_delta = 1;
+    rx = parse_one(m.build());
+    alb_log::check(rx != null && rx.garbled, "bad body length garbles");
+
+    // Editing: the example with 34=812 renumbered to 1
+    m = new_order(3, "A91", "ACC3", "ESZ6", "1", "40", "6012.25");
+    m.set("34", "812");
+    renumbered = m.copy();
+    renumbered.set("34", "1");
+    alb_log::check(renumber_message(m.build(), 1) == renumbered.build(), $sformatf(
+                   "renumber: %s", show(renumber_message(m.build(), 1))));
+    // BodyLength counted by hand: 78 bytes from 35=D to the SOH after 44=6012.25
+    alb_log::check(find_text(m.build(), {string'(SOH), "9=78", string'(SOH)}) > 0, $sformatf(
+                   "example BodyLength: %s", show(m.build())));
+  endtask
+endclass
