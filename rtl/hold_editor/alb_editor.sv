@@ -1,0 +1,365 @@
+// Field editor for 34, 9 and 10 on one output stream.
+// The first stage looks up the session's message context, drops the old
+// digits of the rewritten values, squeezes the beat and adds its bytes to the
+// running checksum. On a message's first beat it also takes the session's BCD
+// counter, and a two-cycle side pipeline prepares the new digits of 34 and 9
+// before any beat needs them. The packer inserts the digits and packs beats.
+module alb_editor
+  import alb_ptr_pkg::*;
+  import alb_editor_pkg::*;
+#(
+    parameter int unsigned SESSIONS = 64,
+    parameter bit OUTPUT = 0
+) (
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_valid,
+    output logic              o_ready,
+    input  edit_beat_t        i_beat,
+    output logic              m_tvalid,
+    input  logic              m_tready,
+    output logic       [63:0] m_tdata,
+    output logic       [ 7:0] m_tkeep,
+    output logic              m_tlast,
+    output logic       [ 5:0] m_tuser,
+    input  logic              i_cmd_valid,
+    input  host_cmd_t         i_cmd,
+    output logic              o_rsp_valid,
+    output host_rsp_t         o_rsp
+);
+
+  localparam int unsigned SESSION_INDEX_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
+
+  // Message context of every session
+  logic [SESSIONS-1:0] active_r;
+  logic [SESSIONS-1:0] renumber_r;
+  logic [BEAT_INDEX_W-1:0] beat_index_r[SESSIONS];
+  edit_positions_t positions_r[SESSIONS];
+  logic [7:0] running_r[SESSIONS];
+  logic [7:0] digit_sum_r[SESSIONS];
+  logic [SEQ_BCD_W-1:0] seq_digits_r[SESSIONS];
+  logic [SEQ_LEN_W-1:0] seq_len_r[SESSIONS];
+  logic [BODY_BCD_W-1:0] body_digits_r[SESSIONS];
+  logic [BODY_LEN_W-1:0] body_len_r[SESSIONS];
+
+  // First stage
+  logic accept;
+  logic packer_ready;
+  logic [SESSION_INDEX_W-1:0] session;
+  logic renumber;
+  logic [BEAT_INDEX_W-1:0] beat_index;
+  edit_positions_t positions;
+  logic [7:0] running;
+  logic [KEEP_W-1:0] removed;
+  logic [KEEP_W-1:0] kept;
+  logic [KEEP_W-1:0] summed;
+  logic [EDIT_FIELDS-1:0][KEEP_W-1:0] anchor_lane;
+  logic [KEEP_W-1:0][LANE_COUNT_W-1:0] slot;
+  logic [7:0] beat_sum;
+  logic [7:0] running_next;
+  compact_beat_t compact;
+
+  // Counter and digit preparation
+  logic [SEQ_BCD_W-1:0] counter_value;
+  logic [SEQ_LEN_W-1:0] counter_len;
+  logic start_renumber;
+
+  logic prep1_valid_r;
+  logic [SESSION_INDEX_W-1:0] prep1_session_r;
+  logic [SEQ_BCD_W-1:0] prep1_seq_r;
+  logic [SEQ_LEN_W-1:0] prep1_seq_len_r;
+  logic [BODY_BIN_W-1:0] prep1_body_r;
+  logic [BODY_BCD_W-1:0] prep1_body_bcd;
+  logic [BODY_LEN_W-1:0] prep1_body_len;
+
+  logic prep2_valid_r;
+  logic [SESSION_INDEX_W-1:0] prep2_session_r;
+  logic [SEQ_BCD_W-1:0] prep2_seq_r;
+  logic [SEQ_LEN_W-1:0] prep2_seq_len_r;
+  logic [BODY_BCD_W-1:0] prep2_body_r;
+  logic [BODY_LEN_W-1:0] prep2_body_len_r;
+  logic [7:0] prep2_digit_sum;
+
+  // The high session bits are zero when SESSIONS is below 64
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SESSION_W-1:0] packer_session;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign o_ready = packer_ready;
+  assign accept = i_valid && o_ready;
+  assign session = i_beat.desc.session[SESSION_INDEX_W-1:0];
+  assign start_renumber = accept && i_beat.first && i_beat.desc.renumber;
+
+  // Context of this beat
+  always_comb begin
+    if (i_beat.first) begin
+      renumber = i_beat.desc.renumber;
+      beat_index = '0;
+      positions = positions_from_marks(i_beat.desc.marks);
+      running = '0;
+    end else begin
+      renumber = renumber_r[session];
+      beat_index = beat_index_r[session];
+      positions = positions_r[session];
+      running = running_r[session];
+    end
+  end
+
+  // Lane classes
+  always_comb begin
+    removed = '0;
+    anchor_lane = '0;
+    if (renumber) begin
+      removed = (lanes_below(positions.body_end,
+                             beat_index) & ~lanes_below(positions.body_start, beat_index)) | (
+          lanes_below(positions.seq_end, beat_index) & ~lanes_below(positions.seq_start, beat_index)
+          ) | (lanes_below(positions.checksum_end,
+                           beat_index) & ~lanes_below(positions.checksum_start, beat_index));
+      anchor_lane[EDIT_BODY_LENGTH] = lane_at(positions.body_start, beat_index) & i_beat.keep;
+      anchor_lane[EDIT_SEQ] = lane_at(positions.seq_start, beat_index) & i_beat.keep;
+      anchor_lane[EDIT_CHECKSUM] = lane_at(positions.checksum_start, beat_index) & i_beat.keep;
+    end
+    kept   = i_beat.keep & ~removed;
+    summed = kept & lanes_below(positions.checksum_tag, beat_index);
+  end
+
+  // Running checksum
+  always_comb begin
+    beat_sum = '0;
+    for (int lane = 0; lane < KEEP_W; lane++) begin
+      if (summed[lane]) begin
+        beat_sum = beat_sum + i_beat.data[lane*8+:8];
+      end
+    end
+    running_next = running + beat_sum;
+  end
+
+  // Squeeze out removed lanes
+  always_comb begin
+    for (int lane = 0; lane < KEEP_W; lane++) begin
+      slot[lane] = '0;
+      for (int lower = 0; lower < lane; lower++) begin
+        slot[lane] = slot[lane] + LANE_COUNT_W'(kept[lower]);
+      end
+    end
+
+    compact = '0;
+    compact.session = i_beat.desc.session;
+    compact.count = slot[KEEP_W-1] + LANE_COUNT_W'(kept[KEEP_W-1]);
+    compact.flush = i_beat.seg_end || i_beat.last;
+    compact.checksum = running_next + digit_sum_r[session];
+    for (int index = 0; index < KEEP_W; index++) begin
+      for (int lane = 0; lane < KEEP_W; lane++) begin
+        if (kept[lane] && (slot[lane] == LANE_COUNT_W'(index))) begin
+          compact.bytes[index] = i_beat.data[lane*8+:8];
+        end
+      end
+    end
+    for (int field = 0; field < EDIT_FIELDS; field++) begin
+      compact.anchor[field] = (anchor_lane[field] != '0);
+      for (int lane = 0; lane < KEEP_W; lane++) begin
+        if (anchor_lane[field][lane]) begin
+          compact.anchor_index[field] = slot[lane][LANE_W-1:0];
+        end
+      end
+    end
+  end
+
+  // Context update
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r   <= '0;
+      renumber_r <= '0;
+      for (int index = 0; index < SESSIONS; index++) begin
+        beat_index_r[index] <= '0;
+      end
+    end else if (accept) begin
+      active_r[session] <= !i_beat.last;
+      renumber_r[session] <= renumber;
+      beat_index_r[session] <= beat_index + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      running_r[session] <= running_next;
+      if (i_beat.first) begin
+        positions_r[session] <= positions;
+      end
+    end
+  end
+
+  // Outbound counters
+  alb_editor_counters #(
+      .SESSIONS(SESSIONS),
+      .OUTPUT  (OUTPUT)
+  ) u_counters (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_read_session(i_beat.desc.session),
+      .o_read_value  (counter_value),
+      .i_advance     (start_renumber),
+      .i_cmd_valid   (i_cmd_valid),
+      .i_cmd         (i_cmd),
+      .o_rsp_valid   (o_rsp_valid),
+      .o_rsp         (o_rsp)
+  );
+
+  assign counter_len = seq_digit_count(counter_value);
+
+  // Digit preparation, first cycle: BodyLength to BCD, digits left-aligned
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prep1_valid_r <= 1'b0;
+    end else begin
+      prep1_valid_r <= start_renumber;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start_renumber) begin
+      prep1_session_r <= session;
+      prep1_seq_r <= counter_value;
+      prep1_seq_len_r <= counter_len;
+      prep1_body_r <= BODY_BIN_W'(i_beat.desc.marks.body_length) + BODY_BIN_W'(counter_len) -
+          BODY_BIN_W'(i_beat.desc.marks.seq_len);
+    end
+  end
+
+  assign prep1_body_bcd = body_to_bcd(prep1_body_r);
+  assign prep1_body_len = body_digit_count(prep1_body_bcd);
+
+  always_ff @(posedge i_clk) begin
+    if (prep1_valid_r) begin
+      seq_digits_r[prep1_session_r] <=
+          prep1_seq_r << (BCD_W * (SEQ_DIGITS - int'(prep1_seq_len_r)));
+      seq_len_r[prep1_session_r] <= prep1_seq_len_r;
+      body_digits_r[prep1_session_r] <=
+          prep1_body_bcd << (BCD_W * (BODY_DIGITS - int'(prep1_body_len)));
+      body_len_r[prep1_session_r] <= prep1_body_len;
+    end
+  end
+
+  // Digit preparation, second cycle: checksum of the new digits
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prep2_valid_r <= 1'b0;
+    end else begin
+      prep2_valid_r <= prep1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (prep1_valid_r) begin
+      prep2_session_r <= prep1_session_r;
+      prep2_seq_r <= prep1_seq_r;
+      prep2_seq_len_r <= prep1_seq_len_r;
+      prep2_body_r <= prep1_body_bcd;
+      prep2_body_len_r <= prep1_body_len;
+    end
+  end
+
+  always_comb begin
+    logic [7:0] digit_count;
+    digit_count = 8'(prep2_seq_len_r) + 8'(prep2_body_len_r);
+    prep2_digit_sum = bcd_digit_sum(prep2_seq_r) + bcd_digit_sum(SEQ_BCD_W'(prep2_body_r)) +
+        (digit_count << 5) + (digit_count << 4);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (prep2_valid_r) begin
+      digit_sum_r[prep2_session_r] <= prep2_digit_sum;
+    end
+  end
+
+  // Digit insertion and packing
+  alb_editor_packer u_packer (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (i_valid),
+      .o_ready      (packer_ready),
+      .i_beat       (compact),
+      .o_session    (packer_session),
+      .i_seq_digits (seq_digits_r[packer_session[SESSION_INDEX_W-1:0]]),
+      .i_seq_len    (seq_len_r[packer_session[SESSION_INDEX_W-1:0]]),
+      .i_body_digits(body_digits_r[packer_session[SESSION_INDEX_W-1:0]]),
+      .i_body_len   (body_len_r[packer_session[SESSION_INDEX_W-1:0]]),
+      .m_tvalid     (m_tvalid),
+      .m_tready     (m_tready),
+      .m_tdata      (m_tdata),
+      .m_tkeep      (m_tkeep),
+      .m_tlast      (m_tlast),
+      .m_tuser      (m_tuser)
+  );
+
+`ifndef SYNTHESIS
+  logic [SESSION_W-1:0] last_session_r;
+  logic last_flush_r;
+  logic seen_beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_beat_r <= 1'b0;
+      last_flush_r <= 1'b1;
+      last_session_r <= '0;
+    end else if (accept) begin
+      seen_beat_r <= 1'b1;
+      last_flush_r <= i_beat.seg_end || i_beat.last;
+      last_session_r <= i_beat.desc.session;
+    end
+  end
+
+  // Input stream rules
+  a_session_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid |-> (int'(i_beat.desc.session) < SESSIONS))
+  else $error("alb_editor: session %0d out of range", i_beat.desc.session);
+
+  a_first_starts_message :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && i_beat.first |-> !active_r[session])
+  else $error("alb_editor: first beat while session %0d is mid-message", session);
+
+  a_no_beat_outside_message :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && !i_beat.first |-> active_r[session])
+  else $error("alb_editor: beat without first for idle session %0d", session);
+
+  a_full_unless_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && !i_beat.last |-> (i_beat.keep == '1))
+  else $error("alb_editor: partial beat %b before the message end", i_beat.keep);
+
+  a_keep_contiguous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept |-> (i_beat.keep != '0) && ((i_beat.keep & (i_beat.keep + 1'b1)) == '0))
+  else $error("alb_editor: input tkeep %b not contiguous from byte 0", i_beat.keep);
+
+  a_switch_at_segment_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && seen_beat_r && (i_beat.desc.session != last_session_r) |-> last_flush_r)
+  else $error("alb_editor: session %0d starts without a segment end", i_beat.desc.session);
+
+  a_valid_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && !o_ready |=> i_valid && $stable(
+      i_beat
+  ))
+  else $error("alb_editor: input beat changed before ready");
+
+  // The digits of 34 and 9 are ready only from the second beat on, and the
+  // digit checksum from the fourth, which every valid message allows
+  a_marks_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_renumber |-> (positions.body_start >= POS_W'(KEEP_W)) &&
+      (positions.body_start < positions.body_end) &&
+      (positions.body_end < positions.seq_start) &&
+      (positions.seq_start < positions.seq_end) &&
+      (positions.seq_end < positions.checksum_tag) &&
+      (positions.checksum_start < positions.checksum_end) &&
+      (positions.checksum_start >= POS_W'(3 * KEEP_W)) &&
+      (i_beat.desc.marks.msg_len <= MSG_LEN_W'(MAX_MSG_BYTES)))
+  else $error("alb_editor: edit marks out of order for session %0d: %p", session, positions);
+`endif
+
+endmodule

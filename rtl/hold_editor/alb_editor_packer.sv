@@ -1,0 +1,310 @@
+// Second editor stage: inserts the new digits and packs full output beats.
+// Each compacted beat is taken in one pass, or in one pass per rewritten value
+// when a beat ends more than one. A pass places its bytes behind the bytes
+// still buffered, and the front eight leave as an output beat. A beat that
+// ends a segment or a message flushes the buffer with tlast.
+module alb_editor_packer
+  import alb_ptr_pkg::*;
+  import alb_editor_pkg::*;
+(
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_valid,
+    output logic                           o_ready,
+    input  compact_beat_t                  i_beat,
+    output logic          [ SESSION_W-1:0] o_session,
+    input  logic          [ SEQ_BCD_W-1:0] i_seq_digits,
+    input  logic          [ SEQ_LEN_W-1:0] i_seq_len,
+    input  logic          [BODY_BCD_W-1:0] i_body_digits,
+    input  logic          [BODY_LEN_W-1:0] i_body_len,
+    output logic                           m_tvalid,
+    input  logic                           m_tready,
+    output logic          [    DATA_W-1:0] m_tdata,
+    output logic          [    KEEP_W-1:0] m_tkeep,
+    output logic                           m_tlast,
+    output logic          [ SESSION_W-1:0] m_tuser
+);
+
+  localparam int unsigned CHUNK_COUNT_W = $clog2(CHUNK_BYTES + 1);
+
+  // Held beat and pass progress
+  logic beat_valid_r;
+  compact_beat_t beat_r;
+  logic [LANE_COUNT_W-1:0] pass_start_r;
+  logic [EDIT_FIELDS-1:0] fields_done_r;
+
+  // Packer buffer
+  logic [BUFFER_BYTES-1:0][7:0] buffer_r;
+  logic [BUFFER_COUNT_W-1:0] count_r;
+  logic flush_r;
+  logic [SESSION_W-1:0] buffer_session_r;
+
+  // Output register
+  logic out_valid_r;
+  logic [DATA_W-1:0] out_data_r;
+  logic [KEEP_W-1:0] out_keep_r;
+  logic out_last_r;
+  logic [SESSION_W-1:0] out_user_r;
+
+  logic take;
+  logic pass_final;
+  logic [EDIT_FIELDS-1:0] remaining;
+  logic [EDIT_FIELDS-1:0] current;
+  logic [EDIT_FIELDS-1:0] following;
+  logic has_following;
+  logic [LANE_COUNT_W-1:0] pass_end;
+  logic [LANE_COUNT_W-1:0] insert_at;
+  logic [SEQ_LEN_W-1:0] insert_len;
+  logic [SEQ_DIGITS-1:0][7:0] digit_bytes;
+  logic [CHECKSUM_DIGITS*BCD_W-1:0] checksum_bcd;
+  logic [CHUNK_BYTES-1:0][7:0] chunk;
+  logic [CHUNK_COUNT_W-1:0] chunk_count;
+  logic [BUFFER_BYTES-1:0][7:0] combined;
+  logic [BUFFER_COUNT_W-1:0] combined_count;
+  logic combined_flush;
+  logic [SESSION_W-1:0] combined_session;
+  logic out_free;
+  logic emit;
+  logic emit_last;
+  logic [LANE_COUNT_W-1:0] emit_count;
+
+  assign o_session = beat_r.session;
+
+  // Pass bounds. Fields end in message order, so the lowest remaining field
+  // is the next one in the beat.
+  always_comb begin
+    remaining = beat_r.anchor & ~fields_done_r;
+    current = remaining & (~remaining + 1'b1);
+    following = remaining & ~current;
+    following = following & (~following + 1'b1);
+    has_following = (following != '0);
+
+    pass_end = beat_r.count;
+    insert_at = beat_r.count;
+    insert_len = '0;
+    for (int field = 0; field < EDIT_FIELDS; field++) begin
+      if (following[field]) begin
+        pass_end = LANE_COUNT_W'(beat_r.anchor_index[field]);
+      end
+      if (current[field]) begin
+        insert_at = LANE_COUNT_W'(beat_r.anchor_index[field]);
+      end
+    end
+
+    if (current[EDIT_BODY_LENGTH]) begin
+      insert_len = SEQ_LEN_W'(i_body_len);
+    end else if (current[EDIT_SEQ]) begin
+      insert_len = i_seq_len;
+    end else if (current[EDIT_CHECKSUM]) begin
+      insert_len = SEQ_LEN_W'(CHECKSUM_DIGITS);
+    end
+    pass_final = !has_following;
+  end
+
+  // New digits of the current field, most significant first
+  assign checksum_bcd = checksum_to_bcd(beat_r.checksum);
+
+  always_comb begin
+    for (int digit = 0; digit < SEQ_DIGITS; digit++) begin
+      digit_bytes[digit] = ASCII_ZERO | 8'(i_seq_digits[SEQ_BCD_W-1-digit*BCD_W-:BCD_W]);
+      if (current[EDIT_BODY_LENGTH] && (digit < BODY_DIGITS)) begin
+        digit_bytes[digit] = ASCII_ZERO | 8'(i_body_digits[BODY_BCD_W-1-digit*BCD_W-:BCD_W]);
+      end
+      if (current[EDIT_CHECKSUM] && (digit < CHECKSUM_DIGITS)) begin
+        digit_bytes[digit] =
+            ASCII_ZERO | 8'(checksum_bcd[CHECKSUM_DIGITS*BCD_W-1-digit*BCD_W-:BCD_W]);
+      end
+    end
+  end
+
+  // Chunk of this pass: bytes before the anchor, new digits, the rest
+  always_comb begin
+    int lead;
+    int tail_start;
+    lead = int'(insert_at) - int'(pass_start_r);
+    tail_start = lead + int'(insert_len);
+    for (int index = 0; index < CHUNK_BYTES; index++) begin
+      chunk[index] = '0;
+      for (int digit = 0; digit < SEQ_DIGITS; digit++) begin
+        if ((digit < int'(insert_len)) && (index == lead + digit)) begin
+          chunk[index] = digit_bytes[digit];
+        end
+      end
+      for (int lane = 0; lane < KEEP_W; lane++) begin
+        if ((index < lead) && (lane == int'(pass_start_r) + index)) begin
+          chunk[index] = beat_r.bytes[lane];
+        end
+        if ((index >= tail_start) && (lane == int'(pass_start_r) + index - int'(insert_len))) begin
+          chunk[index] = beat_r.bytes[lane];
+        end
+      end
+    end
+    chunk_count = CHUNK_COUNT_W'(pass_end - pass_start_r) + CHUNK_COUNT_W'(insert_len);
+  end
+
+  // A pass is taken only when the buffer has room for the largest chunk and
+  // holds no flush, so the decision never waits on m_tready.
+  assign take = beat_valid_r && !flush_r && (count_r <= BUFFER_COUNT_W'(TAKE_LIMIT));
+  assign o_ready = i_rst_n && (!beat_valid_r || (take && pass_final));
+
+  always_comb begin
+    combined = buffer_r;
+    combined_count = count_r;
+    if (take) begin
+      for (int index = 0; index < BUFFER_BYTES; index++) begin
+        for (int offset = 0; offset < CHUNK_BYTES; offset++) begin
+          if (index == int'(count_r) + offset) begin
+            combined[index] = chunk[offset];
+          end
+        end
+      end
+      combined_count = count_r + BUFFER_COUNT_W'(chunk_count);
+    end
+    combined_flush   = flush_r || (take && pass_final && beat_r.flush);
+    combined_session = take ? beat_r.session : buffer_session_r;
+  end
+
+  // Emission. A flush with nothing left to send still ends the segment with
+  // an empty tlast beat; this happens only when a segment's last input beat
+  // carries nothing but removed digits.
+  assign out_free = !out_valid_r || m_tready;
+
+  always_comb begin
+    emit = 1'b0;
+    emit_last = 1'b0;
+    emit_count = '0;
+    if (out_free) begin
+      if (combined_count > BUFFER_COUNT_W'(KEEP_W)) begin
+        emit = 1'b1;
+        emit_count = LANE_COUNT_W'(KEEP_W);
+      end else if (combined_count == BUFFER_COUNT_W'(KEEP_W)) begin
+        emit = 1'b1;
+        emit_last = combined_flush;
+        emit_count = LANE_COUNT_W'(KEEP_W);
+      end else if (combined_flush) begin
+        emit = 1'b1;
+        emit_last = 1'b1;
+        emit_count = LANE_COUNT_W'(combined_count);
+      end
+    end
+  end
+
+  // Held beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_valid_r  <= 1'b0;
+      pass_start_r  <= '0;
+      fields_done_r <= '0;
+    end else if (o_ready) begin
+      beat_valid_r  <= i_valid;
+      pass_start_r  <= '0;
+      fields_done_r <= '0;
+    end else if (take) begin
+      pass_start_r  <= pass_end;
+      fields_done_r <= fields_done_r | current;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_ready && i_valid) begin
+      beat_r <= i_beat;
+    end
+  end
+
+  // Buffer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+      flush_r <= 1'b0;
+      buffer_session_r <= '0;
+    end else begin
+      count_r <= combined_count - BUFFER_COUNT_W'(emit_count);
+      flush_r <= combined_flush && !emit_last;
+      buffer_session_r <= combined_session;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (emit) begin
+      buffer_r <= combined >> DATA_W;
+    end else begin
+      buffer_r <= combined;
+    end
+  end
+
+  // Output register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (out_free) begin
+      out_valid_r <= emit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_free && emit) begin
+      out_data_r <= combined[KEEP_W-1:0];
+      out_keep_r <= KEEP_W'((1 << emit_count) - 1);
+      out_last_r <= emit_last;
+      out_user_r <= combined_session;
+    end
+  end
+
+  assign m_tvalid = out_valid_r;
+  assign m_tdata  = out_data_r;
+  assign m_tkeep  = out_keep_r;
+  assign m_tlast  = out_last_r;
+  assign m_tuser  = out_user_r;
+
+`ifndef SYNTHESIS
+  // AXI4-Stream output
+  a_hold_until_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      m_tvalid && !m_tready |=> m_tvalid && $stable(
+      m_tdata
+  ) && $stable(
+      m_tkeep
+  ) && $stable(
+      m_tlast
+  ) && $stable(
+      m_tuser
+  ))
+  else $error("alb_editor_packer: output changed lead tready");
+
+  a_partial_only_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) m_tvalid && !m_tlast |-> (m_tkeep == '1))
+  else $error("alb_editor_packer: partial beat without tlast");
+
+  a_keep_contiguous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      m_tvalid |-> ((m_tkeep & (m_tkeep + 1'b1)) == '0))
+  else $error("alb_editor_packer: tkeep %b not contiguous from byte 0", m_tkeep);
+
+  // Buffer never overflows, and holds one session
+  a_buffer_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take |-> (int'(count_r) + int'(chunk_count) <= BUFFER_BYTES))
+  else $error("alb_editor_packer: buffer overflow");
+
+  a_chunk_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take |-> (chunk_count <= CHUNK_COUNT_W'(CHUNK_BYTES)) && (pass_end >= pass_start_r))
+  else $error("alb_editor_packer: pass bounds out of order");
+
+  a_one_session :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take && (count_r != '0) |-> (beat_r.session == buffer_session_r))
+  else
+    $error(
+        "alb_editor_packer: session %0d joins a buffer of session %0d",
+        beat_r.session,
+        buffer_session_r
+    );
+
+  a_flush_has_bytes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flush_r && (count_r == '0) |-> out_valid_r)
+  else $error("alb_editor_packer: empty flush pending with a free output");
+`endif
+
+endmodule

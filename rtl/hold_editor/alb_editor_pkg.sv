@@ -1,0 +1,180 @@
+// Types and digit helpers shared by the field editor modules
+package alb_editor_pkg;
+
+  import alb_ptr_pkg::*;
+
+  // Digit strings
+  localparam int unsigned BCD_W = 4;
+  localparam int unsigned SEQ_DIGITS = 10;
+  localparam int unsigned SEQ_BCD_W = SEQ_DIGITS * BCD_W;
+  localparam int unsigned BODY_DIGITS = 4;
+  localparam int unsigned BODY_BCD_W = BODY_DIGITS * BCD_W;
+  localparam int unsigned BODY_BIN_W = 12;
+  localparam int unsigned CHECKSUM_DIGITS = 3;
+  localparam int unsigned SEQ_LEN_W = 4;
+  localparam int unsigned BODY_LEN_W = 3;
+
+  // Beats and lanes
+  localparam int unsigned LANE_W = $clog2(KEEP_W);
+  localparam int unsigned LANE_COUNT_W = LANE_W + 1;
+  localparam int unsigned BEAT_INDEX_W = MSG_LEN_W - LANE_W;
+  localparam int unsigned POS_W = MSG_LEN_W;
+
+  // Largest chunk of one pass, and the packer buffer
+  localparam int unsigned CHUNK_BYTES = KEEP_W + SEQ_DIGITS;
+  localparam int unsigned BUFFER_BYTES = 32;
+  localparam int unsigned BUFFER_COUNT_W = $clog2(BUFFER_BYTES + 1);
+  localparam int unsigned TAKE_LIMIT = BUFFER_BYTES - CHUNK_BYTES;
+
+  localparam logic [7:0] ASCII_ZERO = 8'h30;
+
+  // Fields whose value is rewritten, in message order
+  typedef enum logic [1:0] {
+    EDIT_BODY_LENGTH = 2'd0,
+    EDIT_SEQ         = 2'd1,
+    EDIT_CHECKSUM    = 2'd2
+  } edit_field_e;
+  localparam int unsigned EDIT_FIELDS = 3;
+
+  // Message positions of a renumbered message, from its edit marks
+  typedef struct packed {
+    logic [POS_W-1:0] body_start;
+    logic [POS_W-1:0] body_end;
+    logic [POS_W-1:0] seq_start;
+    logic [POS_W-1:0] seq_end;
+    logic [POS_W-1:0] checksum_tag;
+    logic [POS_W-1:0] checksum_start;
+    logic [POS_W-1:0] checksum_end;
+  } edit_positions_t;
+
+  // One input beat with the old digits squeezed out. The new digits of a
+  // field go in where its first old digit was (anchor_index counts the bytes
+  // kept before it), so an output never waits for bytes that follow.
+  typedef struct packed {
+    logic [SESSION_W-1:0] session;
+    logic [KEEP_W-1:0][7:0] bytes;
+    logic [LANE_COUNT_W-1:0] count;
+    logic [EDIT_FIELDS-1:0] anchor;
+    logic [EDIT_FIELDS-1:0][LANE_W-1:0] anchor_index;
+    logic [7:0] checksum;
+    logic flush;
+  } compact_beat_t;
+
+  // Positions of a message from its marks
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic edit_positions_t positions_from_marks(input edit_marks_t marks);
+    edit_positions_t positions;
+    positions.body_start = POS_W'(marks.body_length_offset);
+    positions.body_end = POS_W'(marks.body_length_offset) + POS_W'(marks.body_length_len);
+    positions.seq_start = POS_W'(marks.seq_offset);
+    positions.seq_end = POS_W'(marks.seq_offset) + POS_W'(marks.seq_len);
+    positions.checksum_tag = POS_W'(marks.checksum_offset);
+    positions.checksum_start = POS_W'(marks.checksum_offset) + POS_W'(3);
+    positions.checksum_end = marks.msg_len - POS_W'(1);
+    return positions;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Lanes of beat beat_index that lie before message position limit
+  function automatic logic [KEEP_W-1:0] lanes_below(input logic [POS_W-1:0] limit,
+                                                    input logic [BEAT_INDEX_W-1:0] beat_index);
+    logic [BEAT_INDEX_W-1:0] limit_beat;
+    limit_beat = limit[POS_W-1:LANE_W];
+    if (limit_beat > beat_index) begin
+      return '1;
+    end else if (limit_beat == beat_index) begin
+      return KEEP_W'((1 << limit[LANE_W-1:0]) - 1);
+    end
+    return '0;
+  endfunction
+
+  // The lane of beat beat_index that holds message position limit
+  function automatic logic [KEEP_W-1:0] lane_at(input logic [POS_W-1:0] limit,
+                                                input logic [BEAT_INDEX_W-1:0] beat_index);
+    if (limit[POS_W-1:LANE_W] == beat_index) begin
+      return KEEP_W'(1 << limit[LANE_W-1:0]);
+    end
+    return '0;
+  endfunction
+
+  // Digits in a BCD string, at least one
+  function automatic logic [SEQ_LEN_W-1:0] seq_digit_count(input logic [SEQ_BCD_W-1:0] value);
+    logic [SEQ_LEN_W-1:0] count;
+    count = SEQ_LEN_W'(1);
+    for (int digit = 1; digit < SEQ_DIGITS; digit++) begin
+      if (value[digit*BCD_W+:BCD_W] != '0) begin
+        count = SEQ_LEN_W'(digit + 1);
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic logic [BODY_LEN_W-1:0] body_digit_count(input logic [BODY_BCD_W-1:0] value);
+    logic [BODY_LEN_W-1:0] count;
+    count = BODY_LEN_W'(1);
+    for (int digit = 1; digit < BODY_DIGITS; digit++) begin
+      if (value[digit*BCD_W+:BCD_W] != '0) begin
+        count = BODY_LEN_W'(digit + 1);
+      end
+    end
+    return count;
+  endfunction
+
+  // One double-dabble step: correct every digit, then shift in one bit. The
+  // bit shifted out is always zero, since the value never exceeds 32 bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SEQ_BCD_W-1:0] dabble_step(input logic [SEQ_BCD_W-1:0] value,
+                                                       input logic bit_in);
+    logic [SEQ_BCD_W-1:0] corrected;
+    for (int digit = 0; digit < SEQ_DIGITS; digit++) begin
+      if (value[digit*BCD_W+:BCD_W] >= BCD_W'(5)) begin
+        corrected[digit*BCD_W+:BCD_W] = value[digit*BCD_W+:BCD_W] + BCD_W'(3);
+      end else begin
+        corrected[digit*BCD_W+:BCD_W] = value[digit*BCD_W+:BCD_W];
+      end
+    end
+    return {corrected[SEQ_BCD_W-2:0], bit_in};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // BodyLength to four BCD digits, unrolled double dabble
+  function automatic logic [BODY_BCD_W-1:0] body_to_bcd(input logic [BODY_BIN_W-1:0] value);
+    logic [BODY_BCD_W-1:0] bcd;
+    bcd = '0;
+    for (int bit_index = BODY_BIN_W - 1; bit_index >= 0; bit_index--) begin
+      for (int digit = 0; digit < BODY_DIGITS; digit++) begin
+        if (bcd[digit*BCD_W+:BCD_W] >= BCD_W'(5)) begin
+          bcd[digit*BCD_W+:BCD_W] = bcd[digit*BCD_W+:BCD_W] + BCD_W'(3);
+        end
+      end
+      bcd = {bcd[BODY_BCD_W-2:0], value[bit_index]};
+    end
+    return bcd;
+  endfunction
+
+  // Checksum to three BCD digits
+  function automatic logic [CHECKSUM_DIGITS*BCD_W-1:0] checksum_to_bcd(input logic [7:0] value);
+    logic [CHECKSUM_DIGITS*BCD_W-1:0] bcd;
+    bcd = '0;
+    for (int bit_index = 7; bit_index >= 0; bit_index--) begin
+      for (int digit = 0; digit < CHECKSUM_DIGITS; digit++) begin
+        if (bcd[digit*BCD_W+:BCD_W] >= BCD_W'(5)) begin
+          bcd[digit*BCD_W+:BCD_W] = bcd[digit*BCD_W+:BCD_W] + BCD_W'(3);
+        end
+      end
+      bcd = {bcd[CHECKSUM_DIGITS*BCD_W-2:0], value[bit_index]};
+    end
+    return bcd;
+  endfunction
+
+  // Sum of the digits of a BCD string, mod 256
+  function automatic logic [7:0] bcd_digit_sum(input logic [SEQ_BCD_W-1:0] value);
+    logic [7:0] sum;
+    sum = '0;
+    for (int digit = 0; digit < SEQ_DIGITS; digit++) begin
+      sum = sum + 8'(value[digit*BCD_W+:BCD_W]);
+    end
+    return sum;
+  endfunction
+
+endpackage
