@@ -1,0 +1,6 @@
++incdir+dv/unit/front
+rtl/common/alb_ptr_pkg.sv
+rtl/common/alb_ram_1r1w.sv
+-f rtl/framer/framer.f
+-f rtl/field_decoder/field_decoder.f
+dv/unit/front/tb_front.sv

@@ -1,0 +1,638 @@
+// One beat of field decoding against the session's context.
+// The message in progress can end in the beat (its tag-10 SOH, a tag-8 field,
+// the 1,024-byte limit, or a failed start text) and a new candidate message
+// can start at the last field that begins in the beat. Up to two fields end
+// per beat (pieces A and B), and their checks are applied in byte order.
+module alb_decoder_step
+  import alb_ptr_pkg::*;
+  import alb_decoder_pkg::*;
+#(
+    parameter int unsigned DIR = 0
+) (
+    input  scan_t       i_scan,
+    input  context_t    i_ctx,
+    output context_t    o_ctx,
+    output hold_beat_t  o_hold,
+    output num_beat_t   o_num,
+    output logic        o_op_valid,
+    output op_t         o_op,
+    output logic [4:0]  o_discard,
+    output logic        o_garbled
+);
+
+  localparam logic [MSG_LEN_W-1:0] MSG_LIMIT = MSG_LEN_W'(MAX_MSG_BYTES);
+  localparam int unsigned TEXT_W = CLORDID_CHARS * 8;
+  localparam int unsigned SYMBOL_W = SYMBOL_CHARS * 8;
+  localparam int unsigned ACCOUNT_W = ACCOUNT_CHARS * 8;
+
+  // End causes of the message in progress, in byte order
+  typedef enum logic [2:0] {
+    END_NONE,
+    END_ABORT,
+    END_LIMIT,
+    END_EIGHT,
+    END_CHECKSUM,
+    END_CROWDED
+  } end_e;
+
+  function automatic logic [VALUE_LEN_W-1:0] add_len(input logic [VALUE_LEN_W-1:0] base,
+                                                     input logic [COUNT_W-1:0] count);
+    logic [VALUE_LEN_W:0] sum;
+    sum = {1'b0, base} + (VALUE_LEN_W + 1)'(count);
+    add_len = sum[VALUE_LEN_W] ? '1 : sum[VALUE_LEN_W-1:0];
+  endfunction
+
+  function automatic logic [CLORDID_CHARS-1:0][7:0] write_text(
+      input logic [CLORDID_CHARS-1:0][7:0] text, input logic [KEEP_W-1:0][7:0] chars,
+      input logic [COUNT_W-1:0] count, input logic [VALUE_LEN_W-1:0] base);
+    for (int c = 0; c < CLORDID_CHARS; c++) begin
+      for (int r = 0; r < KEEP_W; r++) begin
+        if ((COUNT_W'(r) < count) && (32'(base) + r == c)) text[c] = chars[r];
+      end
+    end
+    return text;
+  endfunction
+
+  function automatic logic [HEAD_CHARS-1:0][7:0] write_head(
+      input logic [HEAD_CHARS-1:0][7:0] head, input logic [KEEP_W-1:0][7:0] chars,
+      input logic [COUNT_W-1:0] count, input logic [VALUE_LEN_W-1:0] base);
+    for (int c = 0; c < HEAD_CHARS; c++) begin
+      for (int r = 0; r < KEEP_W; r++) begin
+        if ((COUNT_W'(r) < count) && (32'(base) + r == c)) head[c] = chars[r];
+      end
+    end
+    return head;
+  endfunction
+
+  // Digits of a short value, or a flag when it is not all digits
+  function automatic logic [BODY_LENGTH_W:0] head_number(input logic [HEAD_CHARS-1:0][7:0] head,
+                                                         input logic [VALUE_LEN_W-1:0] len);
+    logic [BODY_LENGTH_W-1:0] value;
+    logic bad;
+    value = '0;
+    bad   = 1'b0;
+    for (int k = 0; k < HEAD_CHARS; k++) begin
+      if (32'(len) > k) begin
+        if (!is_digit(head[k])) bad = 1'b1;
+        value = value * 10 + BODY_LENGTH_W'(head[k][3:0]);
+      end
+    end
+    return {bad, value};
+  endfunction
+
+  // Checks and captures at the SOH of one field inside a message
+  function automatic context_t field_end(input context_t ctx, input field_end_t f);
+    context_t next;
+    logic [2:0] index;
+    logic [BODY_LENGTH_W:0] number;
+    logic first;
+    next   = ctx;
+    index  = (ctx.field_count == 3'd4) ? 3'd4 : ctx.field_count + 1'b1;
+    number = head_number(f.head, f.value_len);
+    first  = !ctx.seen[f.code];
+    if (f.bad || (f.value_len == '0)) next.garbled = 1'b1;
+    if ((index == 3'd2) && (f.code != FLD_BODY_LENGTH)) next.garbled = 1'b1;
+    if ((index == 3'd3) && (f.code != FLD_MSG_TYPE)) next.garbled = 1'b1;
+    case (f.code)
+      FLD_BEGIN_STRING: next.garbled = 1'b1;
+      FLD_BODY_LENGTH: begin
+        if (!first) next.garbled = 1'b1;
+        if (number[BODY_LENGTH_W] || (f.value_len > VALUE_LEN_W'(4))) next.garbled = 1'b1;
+        next.body_length        = number[BODY_LENGTH_W-1:0];
+        next.body_start         = f.end_pos + 1'b1;
+        next.body_length_offset = OFFSET_W'(f.start_pos + MSG_LEN_W'(f.tag_len) + 1'b1);
+        next.body_length_len    = FIELD_LEN_W'(f.value_len);
+      end
+      FLD_MSG_TYPE: begin
+        if (!first) next.garbled = 1'b1;
+        if (f.value_len > VALUE_LEN_W'(2)) next.malformed = 1'b1;
+        if (first) begin
+          next.msg_type_str  = (f.value_len == VALUE_LEN_W'(1)) ? {8'h00, f.head[0]} :
+              {f.head[1], f.head[0]};
+          next.msg_type_long = (f.value_len != VALUE_LEN_W'(1));
+        end
+      end
+      FLD_MSG_SEQ_NUM: begin
+        if (!first) next.garbled = 1'b1;
+        if (first) begin
+          next.seq_offset = OFFSET_W'(f.start_pos + MSG_LEN_W'(f.tag_len) + 1'b1);
+          next.seq_len    = FIELD_LEN_W'(f.value_len);
+        end
+      end
+      default: begin
+        if (is_captured(f.code) && !first) next.malformed = 1'b1;
+      end
+    endcase
+    if (is_char_field(f.code)) begin
+      if (f.value_len != VALUE_LEN_W'(1)) next.malformed = 1'b1;
+      if (first) begin
+        case (f.code)
+          FLD_SIDE:       next.side = f.head[0];
+          FLD_ORD_TYPE:   next.ord_type = f.head[0];
+          FLD_EXEC_TYPE:  next.exec_type = f.head[0];
+          FLD_ORD_STATUS: next.ord_status = f.head[0];
+          FLD_CXL_REJ_TO: next.cxl_rej_to = f.head[0];
+          FLD_POSS_DUP:   next.poss_dup = f.head[0];
+          default:        next.gap_fill = f.head[0];
+        endcase
+      end
+    end
+    if (f.value_len > string_max(f.code) && (string_max(f.code) != '0)) next.malformed = 1'b1;
+    if (is_captured(f.code)) next.seen[f.code] = 1'b1;
+    next.field_count = index;
+    return next;
+  endfunction
+
+  // Tags that the message type requires
+  function automatic logic required_missing(input context_t ctx);
+    logic [FIELD_CODES-1:0] need;
+    msg_type_e msg_type;
+    need     = '0;
+    msg_type = msg_type_of(ctx.msg_type_str[7:0], ctx.msg_type_long);
+    if (DIR == 0) begin
+      case (msg_type)
+        MT_NEW_ORDER, MT_REPLACE: begin
+          need[FLD_CL_ORD_ID] = 1'b1;
+          need[FLD_ACCOUNT]   = 1'b1;
+          need[FLD_SYMBOL]    = 1'b1;
+          need[FLD_SIDE]      = 1'b1;
+          need[FLD_ORDER_QTY] = 1'b1;
+          need[FLD_ORD_TYPE]  = 1'b1;
+          if (ctx.seen[FLD_ORD_TYPE] && (ctx.ord_type == "2")) need[FLD_PRICE] = 1'b1;
+          if (msg_type == MT_REPLACE) need[FLD_ORIG_CL_ORD] = 1'b1;
+        end
+        MT_CANCEL: begin
+          need[FLD_CL_ORD_ID]   = 1'b1;
+          need[FLD_ORIG_CL_ORD] = 1'b1;
+          need[FLD_SYMBOL]      = 1'b1;
+          need[FLD_SIDE]        = 1'b1;
+        end
+        default: ;
+      endcase
+    end else begin
+      case (msg_type)
+        MT_EXEC_REPORT: begin
+          need[FLD_CL_ORD_ID]   = 1'b1;
+          need[FLD_EXEC_TYPE]   = 1'b1;
+          need[FLD_ORD_STATUS]  = 1'b1;
+          need[FLD_LEAVES_QTY]  = 1'b1;
+          if (ctx.seen[FLD_EXEC_TYPE] && (ctx.exec_type == "F")) begin
+            need[FLD_LAST_PX]  = 1'b1;
+            need[FLD_LAST_QTY] = 1'b1;
+          end
+        end
+        MT_CANCEL_REJ: begin
+          need[FLD_CL_ORD_ID]   = 1'b1;
+          need[FLD_ORIG_CL_ORD] = 1'b1;
+          need[FLD_ORD_STATUS]  = 1'b1;
+          need[FLD_CXL_REJ_TO]  = 1'b1;
+        end
+        default: ;
+      endcase
+    end
+    if (msg_type == MT_SEQ_RESET) need[FLD_NEW_SEQ_NO] = 1'b1;
+    return (need & ~ctx.seen) != '0;
+  endfunction
+
+  // Header checks at the SOH of the tag-10 field
+  function automatic logic checksum_garbled(input context_t ctx, input field_end_t f);
+    logic [BODY_LENGTH_W:0] number;
+    logic [MSG_LEN_W-1:0] counted;
+    number  = head_number(f.head, f.value_len);
+    counted = f.start_pos - ctx.body_start;
+    checksum_garbled = ctx.garbled || f.bad || (ctx.field_count < 3'd3) ||
+        !ctx.seen[FLD_MSG_SEQ_NUM] || (f.value_len != VALUE_LEN_W'(3)) ||
+        number[BODY_LENGTH_W] || (number[BODY_LENGTH_W-1:0] != BODY_LENGTH_W'(f.start_sum)) ||
+        (ctx.body_length != BODY_LENGTH_W'(counted));
+  endfunction
+
+  // Empty message state for a new candidate
+  function automatic context_t message_reset(input context_t ctx);
+    context_t next;
+    next                    = ctx;
+    next.in_msg             = 1'b0;
+    next.candidate          = 1'b0;
+    next.candidate_count    = '0;
+    next.garbled            = 1'b0;
+    next.malformed          = 1'b0;
+    next.field_count        = '0;
+    next.pos                = '0;
+    next.sum                = '0;
+    next.seen               = '0;
+    next.body_start         = '0;
+    next.body_length        = '0;
+    next.body_length_offset = '0;
+    next.body_length_len    = '0;
+    next.seq_offset         = '0;
+    next.seq_len            = '0;
+    next.msg_type_str       = '0;
+    next.msg_type_long      = 1'b0;
+    next.side               = '0;
+    next.ord_type           = '0;
+    next.exec_type          = '0;
+    next.ord_status         = '0;
+    next.cxl_rej_to         = '0;
+    next.poss_dup           = '0;
+    next.gap_fill           = '0;
+    next.cl_ord_id          = '0;
+    next.orig_cl_ord_id     = '0;
+    next.symbol             = '0;
+    next.account            = '0;
+    return next;
+  endfunction
+
+  // Captured string that a piece of value writes
+  function automatic context_t capture(input context_t ctx, input field_e code, input logic dup,
+                                       input logic [KEEP_W-1:0][7:0] chars,
+                                       input logic [COUNT_W-1:0] count,
+                                       input logic [VALUE_LEN_W-1:0] base);
+    context_t next;
+    next = ctx;
+    if (!dup) begin
+      case (code)
+        FLD_CL_ORD_ID:   next.cl_ord_id = write_text(ctx.cl_ord_id, chars, count, base);
+        FLD_ORIG_CL_ORD: next.orig_cl_ord_id = write_text(ctx.orig_cl_ord_id, chars, count, base);
+        FLD_SYMBOL:      next.symbol = SYMBOL_W'(write_text(TEXT_W'(ctx.symbol), chars, count, base));
+        FLD_ACCOUNT:     next.account = ACCOUNT_W'(write_text(TEXT_W'(ctx.account), chars, count, base));
+        default: ;
+      endcase
+    end
+    return next;
+  endfunction
+
+  // Piece A, continuing the field of the context
+  logic                             fresh;
+  logic         [    TAG_LEN_W-1:0] a_tag_len;
+  logic         [    TAG_BCD_W-1:0] a_tag_bcd;
+  logic                             a_tag_bad;
+  field_e                           a_code;
+  logic                             a_is_eight;
+  logic                             a_has_value;
+  field_e                           a_field;
+  logic                             a_field_bad;
+  logic                             a_dup;
+  logic         [  VALUE_LEN_W-1:0] a_base;
+  field_end_t                       end_a;
+  field_end_t                       end_b;
+
+  always_comb begin
+    logic [COUNT_W:0] len;
+    fresh     = !i_ctx.in_value && (i_ctx.tag_len == '0);
+    len       = (COUNT_W + 1)'(i_ctx.tag_len) + (COUNT_W + 1)'(i_scan.a.tag_count);
+    a_tag_len = (len > 7) ? 3'd7 : TAG_LEN_W'(len);
+    a_tag_bcd = TAG_BCD_W'(i_ctx.tag_bcd << (4 * i_scan.a.tag_count)) | i_scan.a.tag_bcd;
+    if (i_scan.a.tag_count > COUNT_W'(TAG_DIGITS)) a_tag_bcd = i_scan.a.tag_bcd;
+    a_tag_bad   = i_ctx.tag_nondigit || i_scan.a.tag_nondigit || (len == '0) ||
+        (len > TAG_DIGITS);
+    a_code      = a_tag_bad ? FLD_NONE : tag_code(a_tag_bcd);
+    a_is_eight  = !i_ctx.in_value && i_scan.a.equals && !a_tag_bad && (len == 1) &&
+        (a_tag_bcd[3:0] == 4'd8);
+    a_has_value = i_ctx.in_value || i_scan.a.equals;
+    a_field     = i_ctx.in_value ? i_ctx.field : a_code;
+    a_field_bad = i_ctx.in_value ? i_ctx.field_bad : (!i_scan.a.equals || a_tag_bad);
+    a_dup       = i_ctx.in_value ? i_ctx.field_dup : i_ctx.seen[a_code];
+    a_base      = i_ctx.in_value ? i_ctx.value_len : '0;
+
+    end_a.code      = a_has_value ? a_field : FLD_NONE;
+    end_a.bad       = !a_has_value || a_field_bad;
+    end_a.tag_len   = i_ctx.in_value ? i_ctx.tag_len : a_tag_len;
+    end_a.value_len = add_len(a_base, i_scan.a.value_count);
+    end_a.head      = write_head(i_ctx.in_value ? i_ctx.value_head : '0, i_scan.a.value_chars,
+                                 i_scan.a.value_count, a_base);
+    end_a.start_pos = fresh ? i_ctx.pos : i_ctx.field_pos;
+    end_a.start_sum = fresh ? i_ctx.sum : i_ctx.field_sum;
+    end_a.end_pos   = i_ctx.pos + MSG_LEN_W'(i_scan.soh_first);
+
+    end_b.code      = i_scan.b_code;
+    end_b.bad       = !i_scan.b_tag_ok || !i_scan.b.equals;
+    end_b.tag_len   = TAG_LEN_W'(i_scan.b.tag_count);
+    end_b.value_len = VALUE_LEN_W'(i_scan.b.value_count);
+    end_b.head      = i_scan.b.value_chars[HEAD_CHARS-1:0];
+    end_b.start_pos = i_ctx.pos + MSG_LEN_W'(i_scan.soh_first) + 1'b1;
+    end_b.start_sum = i_ctx.sum + i_scan.prefix_sum[i_scan.soh_first];
+    end_b.end_pos   = i_ctx.pos + MSG_LEN_W'(i_scan.soh_second);
+  end
+
+  // Message boundaries
+  logic                        real_at_start;
+  logic                        candidate_at_start;
+  logic                        crowded;
+  logic                        confirm;
+  logic                        abort;
+  logic        [ BYTE_W-1:0] abort_pos;
+  logic                        limit_hit;
+  logic        [ BYTE_W-1:0] limit_pos;
+  logic                        real_after_a;
+  end_e                        end_kind;
+  logic        [ BYTE_W-1:0] end_pos;
+  logic                        end_on_a;
+  logic                        end_on_b;
+  logic                        new_start;
+  logic        [ BYTE_W-1:0] new_pos;
+  logic        [ KEEP_W-1:0] old_mask;
+  logic        [ KEEP_W-1:0] new_mask;
+
+  always_comb begin
+    logic found;
+    logic [MSG_LEN_W-1:0] room;
+    real_at_start      = i_ctx.in_msg && !i_ctx.candidate;
+    candidate_at_start = i_ctx.in_msg && i_ctx.candidate;
+    crowded            = (i_scan.soh_count == 2'd3);
+
+    // Start text of a candidate that began in an earlier beat
+    confirm   = 1'b0;
+    abort     = 1'b0;
+    abort_pos = '0;
+    found     = 1'b0;
+    for (int i = 0; i < KEEP_W; i++) begin
+      if (candidate_at_start && !found && (BYTE_W'(i) <= i_scan.last) &&
+          (32'(i_ctx.candidate_count) + i < START_LEN)) begin
+        if (!i_scan.start_match[i][32'(i_ctx.candidate_count)+i]) begin
+          abort     = 1'b1;
+          abort_pos = BYTE_W'(i);
+          found     = 1'b1;
+        end else if (32'(i_ctx.candidate_count) + i == START_LEN - 1) begin
+          confirm = 1'b1;
+          found   = 1'b1;
+        end
+      end
+    end
+
+    // Byte that makes a message longer than the limit
+    room      = MSG_LIMIT - i_ctx.pos;
+    limit_hit = real_at_start && (i_ctx.pos + MSG_LEN_W'(i_scan.last) >= MSG_LIMIT);
+    limit_pos = BYTE_W'(room);
+
+    real_after_a = real_at_start || confirm;
+    end_kind     = END_NONE;
+    end_pos      = i_scan.last;
+    end_on_a     = 1'b0;
+    end_on_b     = 1'b0;
+    if (crowded) begin
+      if (i_ctx.in_msg) begin
+        end_kind = candidate_at_start ? END_ABORT : END_CROWDED;
+        end_pos  = i_scan.last;
+      end
+    end else if (candidate_at_start && abort) begin
+      end_kind = END_ABORT;
+      end_pos  = abort_pos;
+    end else begin
+      if (real_at_start && a_is_eight) begin
+        // The '8' is in an earlier beat or at byte 0, so the new message
+        // can't be started there and the decoder resynchronizes later.
+        end_kind = END_EIGHT;
+        end_pos  = i_scan.a.equals_pos;
+      end else if (real_at_start && (i_scan.soh_count != 2'd0) && a_has_value &&
+                   (a_field == FLD_CHECKSUM) && !a_field_bad) begin
+        end_kind = END_CHECKSUM;
+        end_pos  = i_scan.soh_first;
+        end_on_a = 1'b1;
+      end else if (real_after_a && i_scan.has_b && i_scan.b_is_eight) begin
+        end_kind = END_EIGHT;
+        end_pos  = i_scan.soh_first;
+      end else if (real_after_a && i_scan.has_b && (i_scan.b_code == FLD_CHECKSUM) &&
+                   i_scan.b.equals) begin
+        end_kind = END_CHECKSUM;
+        end_pos  = i_scan.soh_second;
+        end_on_b = 1'b1;
+      end else if (real_after_a && i_scan.has_c && i_scan.c_is_eight) begin
+        end_kind = END_EIGHT;
+        end_pos  = i_scan.soh_last;
+      end
+    end
+    if (limit_hit && ((end_kind == END_NONE) || (limit_pos <= end_pos))) begin
+      end_kind = END_LIMIT;
+      end_pos  = limit_pos;
+      end_on_a = 1'b0;
+      end_on_b = 1'b0;
+    end
+
+    // New candidate at the last field that starts in the beat
+    new_start = 1'b0;
+    new_pos   = '0;
+    if (!crowded) begin
+      if (i_scan.has_c && i_scan.c_start_text &&
+          (!i_ctx.in_msg || ((end_kind != END_NONE) && (end_pos < i_scan.c.first)))) begin
+        new_start = 1'b1;
+        new_pos   = i_scan.c.first;
+      end else if ((i_scan.soh_count == 2'd0) && fresh && !i_ctx.in_msg && i_scan.a_start_text) begin
+        new_start = 1'b1;
+        new_pos   = '0;
+      end
+    end
+
+    // Bytes of the old and the new message
+    for (int i = 0; i < KEEP_W; i++) begin
+      old_mask[i] = i_ctx.in_msg && i_scan.keep[i] &&
+          ((end_kind == END_NONE) || (BYTE_W'(i) <= end_pos));
+      new_mask[i] = new_start && i_scan.keep[i] && (BYTE_W'(i) >= new_pos);
+    end
+  end
+
+  // Fields, captures and numeric pieces
+  context_t ctx_a;
+  context_t ctx_b;
+  context_t ctx_c;
+  logic     a_in_msg;
+  logic     b_in_msg;
+  logic     c_in_msg;
+  logic     b_dup;
+  logic     c_dup;
+  logic     message_continues;
+  logic     normal_end;
+  logic     end_garbled;
+  logic     end_malformed;
+
+  always_comb begin
+    a_in_msg = real_at_start;
+    b_in_msg = real_after_a && i_scan.has_b && !((end_kind != END_NONE) && (end_pos <= i_scan.soh_first));
+    c_in_msg = real_after_a && i_scan.has_c && (end_kind == END_NONE);
+
+    // Piece A and its field end
+    ctx_a = i_ctx;
+    if (a_in_msg && a_has_value) begin
+      ctx_a = capture(ctx_a, a_field, a_dup, i_scan.a.value_chars, i_scan.a.value_count, a_base);
+    end
+    if (a_in_msg && (i_scan.soh_count != 2'd0) && !end_on_a) ctx_a = field_end(ctx_a, end_a);
+    if (confirm) begin
+      ctx_a.candidate   = 1'b0;
+      ctx_a.field_count = 3'd1;
+      ctx_a.seen[FLD_BEGIN_STRING] = 1'b1;
+    end
+
+    // Piece B
+    b_dup = ctx_a.seen[i_scan.b_code];
+    ctx_b = ctx_a;
+    if (b_in_msg && i_scan.b.equals) begin
+      ctx_b = capture(ctx_b, i_scan.b_code, b_dup, i_scan.b.value_chars, i_scan.b.value_count, '0);
+    end
+    if (b_in_msg && !end_on_b) ctx_b = field_end(ctx_b, end_b);
+
+    // Piece C
+    c_dup = ctx_b.seen[i_scan.c_code];
+    ctx_c = ctx_b;
+    if (c_in_msg && i_scan.c.equals) begin
+      ctx_c = capture(ctx_c, i_scan.c_code, c_dup, i_scan.c.value_chars, i_scan.c.value_count, '0);
+    end
+
+    normal_end    = (end_kind == END_CHECKSUM);
+    end_garbled   = end_on_a ? checksum_garbled(ctx_a, end_a) : checksum_garbled(ctx_b, end_b);
+    end_malformed = ctx_c.malformed || required_missing(ctx_c);
+    if (!normal_end) end_garbled = 1'b1;
+    message_continues = i_ctx.in_msg && (end_kind == END_NONE);
+  end
+
+  // Context for the next beat of the session
+  always_comb begin
+    o_ctx = ctx_c;
+    if (new_start) begin
+      o_ctx                 = message_reset(ctx_c);
+      o_ctx.in_msg          = 1'b1;
+      o_ctx.candidate       = 1'b1;
+      o_ctx.candidate_count = COUNT_W'(i_scan.last - new_pos) + 1'b1;
+      o_ctx.pos             = MSG_LEN_W'(i_scan.last - new_pos) + 1'b1;
+      o_ctx.sum             = (new_pos == '0) ? i_scan.prefix_sum[i_scan.last] :
+          i_scan.prefix_sum[i_scan.last] - i_scan.prefix_sum[new_pos-1'b1];
+    end else if (message_continues) begin
+      o_ctx.pos = i_ctx.pos + MSG_LEN_W'(i_scan.last) + 1'b1;
+      o_ctx.sum = i_ctx.sum + i_scan.prefix_sum[i_scan.last];
+      if (candidate_at_start && !confirm) begin
+        o_ctx.candidate_count = i_ctx.candidate_count + COUNT_W'(i_scan.last) + 1'b1;
+      end
+    end else begin
+      o_ctx = message_reset(ctx_c);
+    end
+
+    // Field state follows the framer's byte classes
+    if (i_scan.soh_count != 2'd0) begin
+      o_ctx.in_value     = i_scan.c.equals;
+      o_ctx.tag_len      = (i_scan.c.tag_count > 7) ? 3'd7 : TAG_LEN_W'(i_scan.c.tag_count);
+      o_ctx.tag_bcd      = i_scan.c.tag_bcd;
+      o_ctx.tag_nondigit = i_scan.c.tag_nondigit;
+      o_ctx.field        = i_scan.c_code;
+      o_ctx.field_bad    = !i_scan.c_tag_ok;
+      o_ctx.field_dup    = c_dup;
+      o_ctx.value_len    = VALUE_LEN_W'(i_scan.c.value_count);
+      o_ctx.value_head   = i_scan.c.value_chars[HEAD_CHARS-1:0];
+      o_ctx.field_pos    = new_start ? '0 : i_ctx.pos + MSG_LEN_W'(i_scan.soh_last) + 1'b1;
+      o_ctx.field_sum    = new_start ? '0 : i_ctx.sum + i_scan.prefix_sum[i_scan.soh_last];
+    end else begin
+      o_ctx.in_value     = a_has_value;
+      o_ctx.tag_len      = i_ctx.in_value ? i_ctx.tag_len : a_tag_len;
+      o_ctx.tag_bcd      = i_ctx.in_value ? i_ctx.tag_bcd : a_tag_bcd;
+      o_ctx.tag_nondigit = i_ctx.tag_nondigit || (!i_ctx.in_value && i_scan.a.tag_nondigit);
+      o_ctx.field        = a_field;
+      o_ctx.field_bad    = a_field_bad;
+      o_ctx.field_dup    = a_dup;
+      o_ctx.value_len    = a_has_value ? end_a.value_len : '0;
+      o_ctx.value_head   = end_a.head;
+      o_ctx.field_pos    = new_start ? '0 : (fresh ? i_ctx.pos : i_ctx.field_pos);
+      o_ctx.field_sum    = new_start ? '0 : (fresh ? i_ctx.sum : i_ctx.field_sum);
+    end
+  end
+
+  // Hold beat
+  always_comb begin
+    o_hold                          = '0;
+    o_hold.session                  = i_scan.session;
+    o_hold.data                     = i_scan.data;
+    o_hold.store                    = old_mask | new_mask;
+    o_hold.msg_start                = new_start;
+    o_hold.start_byte               = new_pos;
+    o_hold.msg_end                  = (end_kind != END_NONE);
+    o_hold.end_byte                 = end_pos;
+    o_hold.msg_garbled              = end_garbled;
+    o_hold.seg_last                 = i_scan.seg_last;
+    o_hold.marks.body_length        = MSG_LEN_W'(ctx_c.body_length);
+    o_hold.marks.body_length_offset = ctx_c.body_length_offset;
+    o_hold.marks.body_length_len    = ctx_c.body_length_len;
+    o_hold.marks.seq_offset         = ctx_c.seq_offset;
+    o_hold.marks.seq_len            = ctx_c.seq_len;
+    o_hold.marks.checksum_offset    = OFFSET_W'(end_on_a ? end_a.start_pos : end_b.start_pos);
+    o_hold.marks.msg_len            = i_ctx.pos + MSG_LEN_W'(end_pos) + 1'b1;
+  end
+
+  // Numeric pieces, in byte order
+  always_comb begin
+    num_lane_t piece_a;
+    num_lane_t piece_b;
+    num_lane_t piece_c;
+    logic use_a;
+    logic use_b;
+    logic use_c;
+    piece_a        = '0;
+    piece_b        = '0;
+    piece_c        = '0;
+    piece_a.start  = i_scan.a.equals || (i_ctx.value_len == '0);
+    piece_a.finish = (i_scan.soh_count != 2'd0) && old_mask[i_scan.soh_first];
+    piece_a.field  = numeric_field(a_field);
+    piece_a.bytes  = i_scan.a.value_mask & old_mask;
+    piece_b.start  = 1'b1;
+    piece_b.finish = old_mask[i_scan.soh_second];
+    piece_b.field  = numeric_field(i_scan.b_code);
+    piece_b.bytes  = i_scan.b.value_mask & old_mask;
+    piece_c.start  = 1'b1;
+    piece_c.field  = numeric_field(i_scan.c_code);
+    piece_c.bytes  = i_scan.c.value_mask & old_mask;
+    use_a = a_in_msg && a_has_value && !a_field_bad && is_numeric(a_field) && !a_dup &&
+        ((piece_a.bytes != '0) || piece_a.finish);
+    use_b = b_in_msg && i_scan.b.equals && is_numeric(i_scan.b_code) && !b_dup;
+    use_c = c_in_msg && i_scan.c.equals && is_numeric(i_scan.c_code) && !c_dup &&
+        (piece_c.bytes != '0);
+
+    o_num            = '0;
+    o_num.session    = i_scan.session;
+    o_num.data       = i_scan.data;
+    o_num.seg_first  = i_scan.seg_first;
+    o_num.seg_last   = i_scan.seg_last;
+    o_num.msg_start  = new_start;
+    o_num.msg_end    = (end_kind != END_NONE);
+    o_num.msg_drop   = end_garbled;
+    if (use_a) begin
+      o_num.lane[0] = piece_a;
+      if (use_b) o_num.lane[1] = piece_b;
+      else if (use_c) o_num.lane[1] = piece_c;
+    end else if (use_b) begin
+      o_num.lane[0] = piece_b;
+      if (use_c) o_num.lane[1] = piece_c;
+    end else if (use_c) begin
+      o_num.lane[0] = piece_c;
+    end
+  end
+
+  // Op of a message that ends well formed
+  always_comb begin
+    o_op_valid           = normal_end && !end_garbled;
+    o_op                 = '0;
+    o_op.dir             = dir_e'(DIR);
+    o_op.session         = i_scan.session;
+    o_op.msg_type        = msg_type_of(ctx_c.msg_type_str[7:0], ctx_c.msg_type_long);
+    o_op.garbled         = 1'b0;
+    o_op.malformed       = end_malformed;
+    o_op.poss_dup        = (ctx_c.poss_dup == "Y");
+    o_op.gap_fill        = (ctx_c.gap_fill == "Y");
+    o_op.side            = ctx_c.side;
+    o_op.ord_type        = ctx_c.ord_type;
+    o_op.exec_type       = ctx_c.exec_type;
+    o_op.ord_status      = ctx_c.ord_status;
+    o_op.cxl_rej_to      = ctx_c.cxl_rej_to;
+    o_op.msg_type_str    = ctx_c.msg_type_str;
+    o_op.cl_ord_id       = ctx_c.cl_ord_id;
+    o_op.orig_cl_ord_id  = ctx_c.orig_cl_ord_id;
+    o_op.symbol          = ctx_c.symbol;
+    o_op.account         = ctx_c.account;
+  end
+
+  // Discarded bytes and garbled messages
+  always_comb begin
+    logic [4:0] count;
+    count = '0;
+    for (int i = 0; i < KEEP_W; i++) begin
+      if (i_scan.keep[i] && !old_mask[i] && !new_mask[i]) count = count + 1'b1;
+    end
+    if (end_kind == END_ABORT) count = count + 5'(i_ctx.pos) + 5'(end_pos) + 1'b1;
+    o_discard = count;
+    o_garbled = (end_kind != END_NONE) && (end_kind != END_ABORT) && end_garbled;
+  end
+
+endmodule

@@ -1,0 +1,251 @@
+// Field decoder of one direction.
+// Each framed beat is scanned on arrival while the session's context is read
+// from the context RAM, then decoded against that context one cycle later. The
+// new context is written back every beat, and the two write-backs still in
+// flight are forwarded, so a session may come back after a one-beat segment of
+// another. Message ends, ops, hold beats and numeric pieces leave together two
+// cycles after the framed beat.
+module alb_field_decoder
+  import alb_ptr_pkg::*;
+  import alb_decoder_pkg::*;
+#(
+    parameter int unsigned SESSIONS = 64,
+    parameter int unsigned DIR = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic         i_beat_valid,
+    input framed_beat_t i_beat,
+
+    input logic                 i_flush_valid,
+    input logic [SESSION_W-1:0] i_flush_session,
+
+    output logic                      o_num_valid,
+    output num_beat_t                 o_num,
+    output logic                      o_hold_valid,
+    output hold_beat_t                o_hold,
+    output logic                      o_op_valid,
+    output op_t                       o_op,
+    output logic       [         3:0] o_discard_bytes,
+    output logic       [COUNTERS-1:0] o_cnt_inc
+);
+
+  localparam int unsigned INDEX_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
+  localparam int unsigned CONTEXT_W = $bits(context_t);
+  localparam counter_e CNT_GARBLED = (DIR == 0) ? CNT_C_GARBLED : CNT_X_GARBLED;
+  localparam logic [5:0] DISCARD_MAX = 6'd15;
+
+  // Scan and context read
+  scan_t                     scan;
+  logic                      s1_valid_r;
+  scan_t                     s1_scan_r;
+  logic      [CONTEXT_W-1:0] ram_rdata;
+
+  alb_decoder_scan u_scan (
+      .i_beat(i_beat),
+      .o_scan(scan)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= i_beat_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_beat_valid) begin
+      s1_scan_r <= scan;
+    end
+  end
+
+  // Context RAM, written every decoded beat
+  logic                 ctx_valid_r;
+  logic [  INDEX_W-1:0] ctx_session_r;
+  context_t             ctx_r;
+  logic                 wb_valid_r;
+  logic [  INDEX_W-1:0] wb_session_r;
+  context_t             wb_r;
+
+  alb_ram_1r1w #(
+      .DEPTH(SESSIONS),
+      .WIDTH(CONTEXT_W)
+  ) u_context (
+      .i_clk  (i_clk),
+      .i_re   (i_beat_valid),
+      .i_raddr(i_beat.session[INDEX_W-1:0]),
+      .o_rdata(ram_rdata),
+      .i_we   (ctx_valid_r),
+      .i_waddr(ctx_session_r),
+      .i_wdata(ctx_r)
+  );
+
+  // Sessions whose context is valid; reset and flush clear them
+  logic [SESSIONS-1:0] known_r;
+  logic [ INDEX_W-1:0] s1_session;
+  context_t            ctx_in;
+  context_t            ctx_next;
+
+  assign s1_session = s1_scan_r.session[INDEX_W-1:0];
+
+  // Newest context wins: the beat just decoded, then the write landing now
+  always_comb begin
+    if (!known_r[s1_session]) begin
+      ctx_in = '0;
+    end else if (ctx_valid_r && (ctx_session_r == s1_session)) begin
+      ctx_in = ctx_r;
+    end else if (wb_valid_r && (wb_session_r == s1_session)) begin
+      ctx_in = wb_r;
+    end else begin
+      ctx_in = context_t'(ram_rdata);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      known_r     <= '0;
+      ctx_valid_r <= 1'b0;
+      wb_valid_r  <= 1'b0;
+    end else begin
+      if (s1_valid_r) known_r[s1_session] <= 1'b1;
+      if (i_flush_valid && (32'(i_flush_session) < SESSIONS)) begin
+        known_r[i_flush_session[INDEX_W-1:0]] <= 1'b0;
+      end
+      ctx_valid_r <= s1_valid_r;
+      wb_valid_r  <= ctx_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r) begin
+      ctx_r         <= ctx_next;
+      ctx_session_r <= s1_session;
+    end
+    if (ctx_valid_r) begin
+      wb_r         <= ctx_r;
+      wb_session_r <= ctx_session_r;
+    end
+  end
+
+  // Decode
+  hold_beat_t       hold_next;
+  num_beat_t        num_next;
+  logic             op_valid_next;
+  op_t              op_next;
+  logic       [4:0] discard_next;
+  logic             garbled_next;
+
+  alb_decoder_step #(
+      .DIR(DIR)
+  ) u_step (
+      .i_scan    (s1_scan_r),
+      .i_ctx     (ctx_in),
+      .o_ctx     (ctx_next),
+      .o_hold    (hold_next),
+      .o_num     (num_next),
+      .o_op_valid(op_valid_next),
+      .o_op      (op_next),
+      .o_discard (discard_next),
+      .o_garbled (garbled_next)
+  );
+
+  // Output registers
+  op_t        op_r;
+  logic [5:0] discard_debt_r;
+  logic [5:0] discard_total;
+  logic [5:0] discard_out;
+
+  assign discard_total = discard_debt_r + 6'(discard_next & {5{s1_valid_r}});
+  assign discard_out   = (discard_total > DISCARD_MAX) ? DISCARD_MAX : discard_total;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_hold_valid    <= 1'b0;
+      o_num_valid     <= 1'b0;
+      o_op_valid      <= 1'b0;
+      o_discard_bytes <= '0;
+      discard_debt_r  <= '0;
+      o_cnt_inc       <= '0;
+    end else begin
+      o_hold_valid    <= s1_valid_r;
+      o_num_valid     <= s1_valid_r;
+      o_op_valid      <= s1_valid_r && op_valid_next;
+      o_discard_bytes <= discard_out[3:0];
+      discard_debt_r  <= discard_total - discard_out;
+      o_cnt_inc       <= '0;
+      o_cnt_inc[CNT_GARBLED] <= s1_valid_r && garbled_next;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r) begin
+      o_hold <= hold_next;
+      o_num  <= num_next;
+    end
+    if (s1_valid_r && op_valid_next) begin
+      op_r <= op_next;
+    end
+  end
+
+  // Key hashes; the keys are registered, so this is one XOR tree per bit
+  always_comb begin
+    logic [KEY_W-1:0] order_key;
+    logic [KEY_W-1:0] orig_key;
+    logic [KEY_W-1:0] symbol_key;
+    logic [KEY_W-1:0] account_key;
+    order_key   = {2'b00, op_r.session, op_r.cl_ord_id};
+    orig_key    = {2'b00, op_r.session, op_r.orig_cl_ord_id};
+    symbol_key  = KEY_W'(op_r.symbol);
+    account_key = KEY_W'(op_r.account);
+    o_op        = op_r;
+    for (int way = 0; way < 2; way++) begin
+      o_op.cl_ord_id_hash[way]      = h3_hash(HT_ORDER, way[0], order_key);
+      o_op.orig_cl_ord_id_hash[way] = h3_hash(HT_ORDER, way[0], orig_key);
+      o_op.symbol_hash[way]         = h3_hash(HT_SYMBOL, way[0], symbol_key);
+      o_op.account_hash[way]        = h3_hash(HT_ACCOUNT, way[0], account_key);
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_op_with_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_op_valid |-> o_hold_valid && o_hold.msg_end && !o_hold.msg_garbled)
+  else $error("alb_field_decoder: op without a clean message end");
+
+  a_streams_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_hold_valid == o_num_valid) &&
+    (!o_hold_valid || ((o_hold.msg_end == o_num.msg_end) && (o_hold.msg_start == o_num.msg_start) &&
+                       (!o_hold.msg_end || (o_hold.msg_garbled == o_num.msg_drop)))))
+  else $error("alb_field_decoder: hold and numeric beats disagree");
+
+  a_end_before_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hold_valid && o_hold.msg_start && o_hold.msg_end |-> (o_hold.end_byte < o_hold.start_byte))
+  else $error("alb_field_decoder: message starts before the previous one ends");
+
+  a_clean_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_op_valid |-> (o_hold.marks.msg_len <= MSG_LEN_W'(MAX_MSG_BYTES)))
+  else $error("alb_field_decoder: clean message of %0d bytes", o_hold.marks.msg_len);
+
+  a_lanes_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_num_valid && (o_num.lane[1].start || o_num.lane[1].finish || (o_num.lane[1].bytes != '0)) |->
+    (o_num.lane[0].start || o_num.lane[0].finish || (o_num.lane[0].bytes != '0)))
+  else $error("alb_field_decoder: lane 1 used without lane 0");
+
+  a_lane_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_num_valid && (o_num.lane[1].bytes != '0) && (o_num.lane[0].bytes != '0) |->
+    (o_num.lane[0].bytes < o_num.lane[1].bytes))
+  else $error("alb_field_decoder: numeric lanes out of byte order");
+
+  a_discard_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) discard_debt_r < 6'd32)
+  else $error("alb_field_decoder: discarded-byte backlog grows");
+`endif
+
+endmodule

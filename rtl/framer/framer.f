@@ -1,0 +1,1 @@
+rtl/framer/alb_framer.sv
