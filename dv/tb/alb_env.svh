@@ -494,7 +494,8 @@ class alb_env;
     wait_inputs_idle();
     while (still < quiet) begin
       @(posedge client_in_vif.clk);
-      if (sb.outstanding() == 0 && decision_pending[0].size() == 0 &&
+      if (sb.outstanding() == 0 && decision_pending[0].size() == 0 && driver[0].idle() &&
+          driver[1].idle() && host_driver.idle() &&
           decision_pending[1].size() == 0 && !client_out_vif.tvalid && !exchange_out_vif.tvalid &&
           !admin_vif.tvalid && exchange_quiet())
         still++;
@@ -585,7 +586,7 @@ class alb_env;
       book_leaves[key] = quantity;
       book_price[key] = 0;
       send_exchange(s, execution(s, id, "", "0", "0", book_symbol[key], book_side[key], quantity));
-      if ($urandom_range(99) < fill_percent) begin
+      if ($urandom_range(99) < fill_percent && quantity >= 1) begin
         longint fill = $urandom_range(int'(quantity), 1);
         alb_fix_msg m;
         book_leaves[key] -= fill;

@@ -213,9 +213,10 @@ class alb_test_trailing_zeros extends alb_test;
     string zeros = "";
     env.wait_init();
     setup_example();
-    for (int i = 0; i < price_scale - 1; i++) zeros = {zeros, "0"};
-    send_client(3, new_order(3, "T1", "ACC3", "ESZ6", "1", "40", {"6012.25", zeros, "00"}));
-    send_client(3, new_order(3, "T2", "ACC3", "ESZ6", "1", "40", {"6012.25", zeros, "01"}));
+    // PRICE_SCALE + 1 fraction digits: 6012.2500000000 and 6012.2500000001 at scale 9
+    for (int i = 0; i < price_scale - 2; i++) zeros = {zeros, "0"};
+    send_client(3, new_order(3, "T1", "ACC3", "ESZ6", "1", "40", {"6012.25", zeros, "0"}));
+    send_client(3, new_order(3, "T2", "ACC3", "ESZ6", "1", "40", {"6012.25", zeros, "1"}));
     send_client(3, new_order(3, "T3", "ACC3", "ESZ6", "2", "40.00000", "6012.2500"));
     send_client(3, new_order(3, "T4", "ACC3", "ESZ6", "2", "40.00001", "6012.25"));
     send_client(3, new_order(3, "T5", "ACC3", "ESZ6", "2", "40.5", "6012.25"));
@@ -290,7 +291,6 @@ class alb_test_bad_checksum extends alb_test;
   task garbled_then_good(string id, alb_fix_msg bad);
     alb_fix_msg good;
     send_raw(bad.build());
-    env.next_seq[DIR_CLIENT][3]--;
     good = new_order(3, id, "ACC3", "ESZ6", "1", "1", "6012.25");
     send_client(3, good);
   endtask
@@ -379,9 +379,10 @@ class alb_test_bad_checksum extends alb_test;
     // Exactly 1,024 bytes passes
     m = new_order(3, "C15", "ACC3", "ESZ6", "1", "1", "6012.25");
     m.add("58", "x");
-    begin
+    for (int i = 0; i < 3; i++) begin
       int length = m.build().len();
-      m.set("58", pad.substr(0, 1024 - length));
+      int want = m.get("58").len() + 1024 - length;
+      m.set("58", pad.substr(0, want - 1));
     end
     alb_log::check(m.build().len() == 1024, $sformatf("1,024-byte case built %0d bytes", m.build(
                    ).len()));

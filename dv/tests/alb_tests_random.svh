@@ -233,6 +233,8 @@ class alb_test_exposure extends alb_test_random_base;
     entry = env.model.instrument(3);
     order_notional = env.model.notional(price("100"), quantity("10"), 10);
     env.account_write(200, order_notional * 2, order_notional * 3);
+    env.key_add(HT_ACCOUNT, "EDGEPOS", 201);
+    env.account_write(201, huge(), huge());
     env.next_seq[DIR_CLIENT][s] = env.model.expected_in[DIR_CLIENT][s];
 
     // Open notional: exactly at the limit passes, one unit more fails
@@ -240,12 +242,14 @@ class alb_test_exposure extends alb_test_random_base;
     send_client(s, new_order(s, "E2", "EDGEACC", "EDGE", "1", "10", "100.5"));
     send_client(s, new_order(s, "E3", "EDGEACC", "EDGE", "1", "10", "100"));
     env.drain();
-    // Position: 20 open buy, limit 25
-    send_client(s, new_order(s, "E4", "EDGEACC", "EDGE", "1", "6", "1"));
-    send_client(s, new_order(s, "E5", "EDGEACC", "EDGE", "2", "25", "1"));
-    send_client(s, new_order(s, "E6", "EDGEACC", "EDGE", "2", "26", "1"));
+    // Position: 20 open buy against a limit of 25, then sells up to the limit
+    send_client(s, new_order(s, "E4", "EDGEPOS", "EDGE", "1", "6", "1"));
+    send_client(s, new_order(s, "E5", "EDGEPOS", "EDGE", "1", "5", "1"));
+    send_client(s, new_order(s, "E6", "EDGEPOS", "EDGE", "2", "25", "1"));
+    send_client(s, new_order(s, "E7", "EDGEPOS", "EDGE", "2", "1", "1"));
     env.drain();
     env.check_account(200);
+    env.check_account(201);
     env.check_position(3);
     order_read(s, "E1");
     order_read(s, "E2");
@@ -265,7 +269,7 @@ class alb_test_exposure extends alb_test_random_base;
 
     // Gross clear after a fill
     begin
-      alb_fix_msg fill = env.execution(s, "E1", "", "F", "1", "EDGE", "1", 40000);
+      alb_fix_msg fill = env.execution(s, "E1", "", "F", "1", "EDGE", "1", 4);
       fill.add("31", "100");
       fill.add("32", "6");
       env.send_exchange(s, fill);

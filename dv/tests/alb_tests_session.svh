@@ -179,11 +179,12 @@ class alb_test_reject_flood extends alb_test;
   // Streams the first part, sets the kill, then sends the rest
   task kill_mid_message(int s, alb_fix_msg m, bit session_kill, int account, bit value);
     string text = m.build();
-    env.driver[0].push_segment(s, text.substr(0, 29), 0, 0);
+    // Four whole beats without tlast, then the rest of the segment
+    env.driver[0].push_segment(s, text.substr(0, 31), 0, 0);
     env.wait_inputs_idle();
     if (session_kill) env.set_session_kill(s, value);
     else env.set_account_kill(account, value);
-    env.driver[0].push_segment(s, text.substr(30, text.len() - 1), 0);
+    env.driver[0].push_segment(s, text.substr(32, text.len() - 1), 0);
     env.drain();
   endtask
 
@@ -238,9 +239,8 @@ class alb_test_reset_traffic extends alb_test_random_base;
     bit address_done = 0;
     bit data_done = 0;
     int waited = 0;
-    alb_fix_msg m = header(DIR_CLIENT, 0, "D");
-    alb_fix_msg x = header(DIR_EXCHANGE, 0, "0");
-    m.add("11", "Z1");
+    alb_fix_msg m;
+    alb_fix_msg x;
     m.add("1", "ACCT0");
     m.add("55", "SYM0");
     m.add("54", "1");
@@ -256,8 +256,15 @@ class alb_test_reset_traffic extends alb_test_random_base;
     env.host_driver.clear();
     repeat (6) @(negedge env.ctrl_vif.clk);
     env.reset_state();
-    env.next_seq[DIR_CLIENT][0] = 2;
-    env.next_seq[DIR_EXCHANGE][0] = 2;
+    m = header(DIR_CLIENT, 0, "D");
+    x = header(DIR_EXCHANGE, 0, "0");
+    m.add("11", "Z1");
+    m.add("1", "ACCT0");
+    m.add("55", "SYM0");
+    m.add("54", "1");
+    m.add("38", "1");
+    m.add("40", "2");
+    m.add("44", "1");
     // Beats wait at the inputs through reset and the init sweep
     env.driver[0].push_segment(0, m.build(), 0);
     env.driver[1].push_segment(0, x.build(), 0);
@@ -324,7 +331,8 @@ class alb_test_reset_traffic extends alb_test_random_base;
     foreach (sent_ids[s]) sent_ids[s].delete();
     env.exchange_auto = 1;
     setup_universe(sessions < 8 ? sessions : 8, 3, 3);
-    env.next_seq[DIR_CLIENT][0] = env.model.expected_in[DIR_CLIENT][0];
+    for (int d = 0; d < 2; d++)
+      for (int s = 0; s < 64; s++) env.next_seq[d][s] = env.model.expected_in[d][s];
     traffic(200);
     env.drain();
     check_all_exposure();
