@@ -17,7 +17,6 @@ class alb_stream_driver;
   alb_beat beats[$];
   alb_beat current;
   int wait_cycles;
-  bit hold;
   int gap_percent;
   longint accepted;
   longint stalled;
@@ -86,7 +85,7 @@ class alb_stream_driver;
       if (current != null && wait_cycles > 0) begin
         wait_cycles--;
         vif.tvalid = 0;
-      end else if (current != null && !hold && !(gap_percent > 0 && $urandom_range(99) < gap_percent
+      end else if (current != null && !(gap_percent > 0 && $urandom_range(99) < gap_percent
                                                  && !vif.tvalid)) begin
         vif.tvalid = 1;
         vif.tdata = current.data;

@@ -461,7 +461,6 @@ class alb_env;
         int s = (next_session[dir] + k) % 64;
         int size;
         string piece;
-        int idle = 0;
         if (stream[dir][s].len() == 0) continue;
         size = $urandom_range(segment_max[dir], segment_min[dir]);
         if (size > stream[dir][s].len()) size = stream[dir][s].len();
