@@ -1,0 +1,846 @@
+// Traffic, decisions and checks around one alb_hold_editor instance
+module tb_hold_env
+  import alb_ptr_pkg::*;
+#(
+    parameter int unsigned SESSIONS = 64,
+    parameter dir_e DIR = DIR_CLIENT
+) (
+    input logic clk,
+    input logic rst_n,
+    input int unsigned cycle
+);
+
+  localparam bit CLIENT = (DIR == DIR_CLIENT);
+  localparam int unsigned FRONT_DELAY = 6;
+  localparam int unsigned MSG_MIN = 40;
+
+  // DUT ports
+  logic hold_valid;
+  hold_beat_t hold;
+  logic space_ok;
+  logic flag_valid;
+  logic flag_overflow;
+  logic dec_valid;
+  decision_t dec;
+  logic src_valid;
+  logic src_ready;
+  edit_beat_t src;
+  logic egress_valid;
+  logic egress_ready;
+  edit_beat_t egress;
+  logic m_tvalid;
+  logic m_tready;
+  logic [DATA_W-1:0] m_tdata;
+  logic [KEEP_W-1:0] m_tkeep;
+  logic m_tlast;
+  logic [SESSION_W-1:0] m_tuser;
+  logic admin_valid;
+  logic admin_ready;
+  logic [DATA_W-1:0] admin_data;
+  logic [KEEP_W-1:0] admin_keep;
+  logic admin_last;
+  logic flush_valid;
+  logic [SESSION_W-1:0] flush_session;
+  logic rsp_valid;
+  host_rsp_t rsp;
+  logic [COUNTERS-1:0] cnt_inc;
+
+  alb_hold_editor #(
+      .SESSIONS(SESSIONS),
+      .DIR     (DIR)
+  ) u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_hold_valid    (hold_valid),
+      .i_hold          (hold),
+      .o_space_ok      (space_ok),
+      .o_msg_flag_valid(flag_valid),
+      .o_msg_overflow  (flag_overflow),
+      .i_dec_valid     (dec_valid),
+      .i_dec           (dec),
+      .i_src_valid     (src_valid),
+      .o_src_ready     (src_ready),
+      .i_src           (src),
+      .o_egress_valid  (egress_valid),
+      .i_egress_ready  (egress_ready),
+      .o_egress        (egress),
+      .m_tvalid        (m_tvalid),
+      .m_tready        (m_tready),
+      .m_tdata         (m_tdata),
+      .m_tkeep         (m_tkeep),
+      .m_tlast         (m_tlast),
+      .m_tuser         (m_tuser),
+      .o_admin_valid   (admin_valid),
+      .i_admin_ready   (admin_ready),
+      .o_admin_data    (admin_data),
+      .o_admin_keep    (admin_keep),
+      .o_admin_last    (admin_last),
+      .i_flush_valid   (flush_valid),
+      .i_flush_session (flush_session),
+      .i_cmd_valid     (1'b0),
+      .i_cmd           ('0),
+      .o_rsp_valid     (rsp_valid),
+      .o_rsp           (rsp),
+      .o_cnt_inc       (cnt_inc)
+  );
+
+  // Messages, by id
+  typedef struct {
+    int session;
+    logic [7:0] bytes[$];
+    edit_marks_t marks;
+    bit garbled;
+    bit host;
+    bit flushed;
+    bit overflow;
+    int unsigned end_cycle;
+    int unsigned dec_cycle;
+  } message_t;
+
+  message_t msgs[$];
+
+  // Byte streams of each session: the byte and its message id, or -1 outside
+  logic [7:0] stream_byte[SESSIONS][$];
+  int stream_id[SESSIONS][$];
+
+  // Expected outputs
+  int exp_flag[$];
+  int exp_fwd[SESSIONS][$];
+  int exp_host[$];
+  int exp_admin[$];
+  admin_cause_e exp_cause[$];
+  int exp_out_host[$];
+
+  // Decisions waiting for their cycle
+  int dec_id[$];
+  int unsigned dec_due[$];
+  action_e dec_action[$];
+
+  int unsigned passed;
+  int unsigned failed;
+  int unsigned overflowed;
+  int unsigned forwarded;
+  int unsigned admin_copies;
+  int unsigned latency_max;
+  int unsigned latency_count;
+  bit measure_latency;
+  int unsigned decision_delay;
+  int unsigned ready_pct;
+  int unsigned admin_ready_pct;
+  int forward_pct;
+  int discard_pct;
+  int admin_pct;
+  int garble_pct;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("tb_hold[%s] cycle %0d: %s", CLIENT ? "client" : "exchange", cycle, what);
+    end
+  endfunction
+
+  function automatic int digits(int value);
+    return (value >= 1000) ? 4 : (value >= 100) ? 3 : (value >= 10) ? 2 : 1;
+  endfunction
+
+  function automatic void put_string(ref logic [7:0] bytes[$], input string text);
+    for (int i = 0; i < text.len(); i++) bytes.push_back(text[i]);
+  endfunction
+
+  // A FIX-shaped message of exactly total bytes with its edit marks
+  function automatic int make_message(int session, int total, bit garbled, bit host);
+    message_t m;
+    int seq;
+    int filler;
+    int body;
+    int header;
+    int sum;
+    logic [7:0] bytes[$];
+    seq = 1 + $urandom_range(0, 9999);
+    filler = 1;
+    for (int f = 1; f < total; f++) begin
+      body   = 5 + 3 + digits(seq) + 1 + 3 + f + 1;
+      header = 10 + 2 + digits(body) + 1;
+      if (header + body + 7 == total) begin
+        filler = f;
+        break;
+      end
+    end
+    body = 5 + 3 + digits(seq) + 1 + 3 + filler + 1;
+    put_string(bytes, $sformatf("8=FIX.4.4\0019=%0d\00135=D\00134=%0d\00158=", body, seq));
+    for (int i = 0; i < filler; i++) bytes.push_back(8'(33 + $urandom_range(0, 90)));
+    bytes.push_back(8'h01);
+    sum = 0;
+    foreach (bytes[i]) sum += bytes[i];
+    put_string(bytes, $sformatf("10=%03d\001", sum % 256));
+    m.session = session;
+    m.bytes = bytes;
+    m.marks = '0;
+    m.marks.body_length = MSG_LEN_W'(body);
+    m.marks.body_length_offset = OFFSET_W'(12);
+    m.marks.body_length_len = FIELD_LEN_W'(digits(body));
+    m.marks.seq_offset = OFFSET_W'(12 + digits(body) + 1 + 5 + 3);
+    m.marks.seq_len = FIELD_LEN_W'(digits(seq));
+    m.marks.checksum_offset = OFFSET_W'(bytes.size() - 7);
+    m.marks.msg_len = MSG_LEN_W'(bytes.size());
+    m.garbled = garbled;
+    m.host = host;
+    m.flushed = 1'b0;
+    m.overflow = 1'b0;
+    m.end_cycle = 0;
+    m.dec_cycle = 0;
+    msgs.push_back(m);
+    return msgs.size() - 1;
+  endfunction
+
+  // Queue a message on a session's stream, with a few bytes of noise before it
+  function automatic void queue_message(int session, int total, int noise);
+    int id;
+    id = make_message(session, total, ($urandom_range(0, 99) < garble_pct), 1'b0);
+    for (int i = 0; i < noise; i++) begin
+      stream_byte[session].push_back(8'h41);
+      stream_id[session].push_back(-1);
+    end
+    foreach (msgs[id].bytes[i]) begin
+      stream_byte[session].push_back(msgs[id].bytes[i]);
+      stream_id[session].push_back(id);
+    end
+  endfunction
+
+  // Front end: one beat a cycle, honouring space_ok a few cycles late
+  bit [FRONT_DELAY-1:0] space_hist;
+  int seg_session;
+  int seg_left;
+  int unsigned idle_count;
+  int unsigned idle_after_seg;
+  bit round_robin;
+  int rr_next;
+  int unsigned seg_beats_min;
+  int unsigned seg_beats_max;
+  int last_id[SESSIONS];
+  int flush_request;
+  int unsigned flushes;
+
+  function automatic bit pending(int session);
+    return stream_byte[session].size() != 0;
+  endfunction
+
+  // A message of the session has started and not ended
+  function automatic bit open_message(int session);
+    return last_id[session] >= 0 && stream_id[session].size() != 0
+        && stream_id[session][0] == last_id[session];
+  endfunction
+
+  function automatic int pick_session();
+    int candidates[$];
+    if (round_robin) begin
+      for (int k = 0; k < SESSIONS; k++) begin
+        int s;
+        s = (rr_next + k) % SESSIONS;
+        if (pending(s)) begin
+          rr_next = (s + 1) % SESSIONS;
+          return s;
+        end
+      end
+      return -1;
+    end
+    for (int s = 0; s < SESSIONS; s++) begin
+      if (pending(s)) candidates.push_back(s);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(0, candidates.size()-1)];
+  endfunction
+
+  task automatic drive_beat();
+    hold_beat_t beat;
+    int s;
+    int n;
+    int id;
+    bit last;
+    s = seg_session;
+    beat = '0;
+    beat.session = SESSION_W'(s);
+    n = (stream_byte[s].size() < KEEP_W) ? stream_byte[s].size() : KEEP_W;
+    last = (seg_left == 1) || (n == stream_byte[s].size());
+    if (last && !round_robin && n > 1 && $urandom_range(0, 3) == 0) n = $urandom_range(1, n);
+    for (int i = 0; i < n; i++) begin
+      id = stream_id[s].pop_front();
+      beat.data[8*i+:8] = stream_byte[s].pop_front();
+      if (id >= 0) begin
+        beat.store[i] = 1'b1;
+        if (id != last_id[s]) begin
+          beat.msg_start  = 1'b1;
+          beat.start_byte = 3'(i);
+        end
+        if (stream_id[s].size() == 0 || stream_id[s][0] != id) begin
+          beat.msg_end       = 1'b1;
+          beat.end_byte      = 3'(i);
+          beat.msg_garbled   = msgs[id].garbled;
+          beat.marks         = msgs[id].marks;
+          msgs[id].end_cycle = cycle;
+          if (!msgs[id].garbled) exp_flag.push_back(id);
+        end
+      end
+      last_id[s] = id;
+    end
+    seg_left = last ? 0 : seg_left - 1;
+    beat.seg_last = last;
+    hold_valid = 1'b1;
+    hold = beat;
+  endtask
+
+  // The decoder drops the rest of the message and resynchronizes at the next one
+  task automatic do_flush(int s);
+    int id;
+    flush_valid   = 1'b1;
+    flush_session = SESSION_W'(s);
+    if (open_message(s)) begin
+      id = last_id[s];
+      msgs[id].flushed = 1'b1;
+      while (stream_id[s].size() != 0 && stream_id[s][0] == id) begin
+        void'(stream_id[s].pop_front());
+        void'(stream_byte[s].pop_front());
+      end
+      flushes++;
+    end
+    last_id[s] = -1;
+  endtask
+
+  always @(negedge clk) begin
+    hold_valid = 1'b0;
+    hold = '0;
+    flush_valid = 1'b0;
+    flush_session = '0;
+    if (rst_n) begin
+      if (flush_request >= 0) begin
+        do_flush(flush_request);
+        flush_request = -1;
+      end else if (idle_count != 0) begin
+        idle_count--;
+      end else if (space_hist[FRONT_DELAY-1]) begin
+        if (seg_left == 0) begin
+          seg_session = pick_session();
+          seg_left = (seg_session < 0) ? 0 : $urandom_range(seg_beats_min, seg_beats_max);
+        end
+        if (seg_session >= 0 && seg_left > 0) begin
+          drive_beat();
+          if (seg_left == 0) idle_count = idle_after_seg;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    space_hist <= {space_hist[FRONT_DELAY-2:0], space_ok};
+  end
+
+  // Flags, in message-end order, within three cycles
+  always @(posedge clk) begin
+    if (rst_n && flag_valid) begin
+      int id;
+      if (exp_flag.size() == 0) begin
+        check(0, "overflow flag without a message end");
+      end else begin
+        id = exp_flag.pop_front();
+        check(cycle - msgs[id].end_cycle <= 3, $sformatf(
+              "flag of message %0d %0d cycles after its end", id, cycle - msgs[id].end_cycle));
+        msgs[id].overflow = flag_overflow;
+        if (flag_overflow) overflowed++;
+        dec_id.push_back(id);
+        dec_due.push_back(msgs[id].end_cycle + decision_delay + $urandom_range(0, 3));
+        dec_action.push_back(flag_overflow ? ACT_DISCARD : pick_action());
+      end
+    end
+  end
+
+  function automatic action_e pick_action();
+    int roll;
+    roll = $urandom_range(0, 99);
+    if (roll < forward_pct) return ACT_FORWARD;
+    if (roll < forward_pct + discard_pct) return ACT_DISCARD;
+    if (roll < forward_pct + discard_pct + admin_pct) return ACT_ADMIN;
+    return ACT_FORWARD_ADMIN;
+  endfunction
+
+  // Decisions in order, at most one a cycle
+  always @(negedge clk) begin
+    dec_valid = 1'b0;
+    dec = '0;
+    if (rst_n && dec_id.size() != 0 && cycle >= dec_due[0]) begin
+      int id;
+      action_e action;
+      id = dec_id.pop_front();
+      void'(dec_due.pop_front());
+      action = dec_action.pop_front();
+      dec_valid = 1'b1;
+      dec.session = SESSION_W'(msgs[id].session);
+      dec.action = action;
+      dec.cause = admin_cause_e'(8'($urandom_range(1, 3)));
+      msgs[id].dec_cycle = cycle;
+      if (action == ACT_FORWARD || action == ACT_FORWARD_ADMIN) begin
+        exp_fwd[msgs[id].session].push_back(id);
+      end
+      if (action == ACT_ADMIN || action == ACT_FORWARD_ADMIN) begin
+        exp_admin.push_back(id);
+        exp_cause.push_back(dec.cause);
+      end
+    end
+  end
+
+  // Host messages on the source port: whole, with renumber clear
+  int host_beats[$];
+  bit src_ready_seen;
+  int src_order[$];
+  int src_id;
+  int src_index;
+  int unsigned host_pct;
+
+  function automatic void queue_host(int session, int total);
+    int id;
+    id = make_message(session, total, 1'b0, 1'b1);
+    exp_host.push_back(id);
+    host_beats.push_back(id);
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      src_valid = 1'b0;
+      src = '0;
+      src_id = -1;
+    end else if (!src_valid || src_ready_seen) begin
+      src_valid = 1'b0;
+      src = '0;
+      if (src_id < 0 && host_beats.size() != 0 && $urandom_range(0, 99) < 50) begin
+        src_id = host_beats.pop_front();
+        src_index = 0;
+        src_order.push_back(src_id);
+      end
+      if (src_id >= 0) begin
+        int n;
+        n = msgs[src_id].bytes.size() - src_index;
+        if (n > KEEP_W) n = KEEP_W;
+        src_valid = 1'b1;
+        src.first = (src_index == 0);
+        src.desc.session = SESSION_W'(msgs[src_id].session);
+        src.desc.renumber = 1'b0;
+        src.desc.marks = msgs[src_id].marks;
+        for (int i = 0; i < n; i++) begin
+          src.data[8*i+:8] = msgs[src_id].bytes[src_index+i];
+          src.keep[i] = 1'b1;
+        end
+        src_index += n;
+        src.last = (src_index == msgs[src_id].bytes.size());
+        src.seg_end = src.last;
+        if (src.last) src_id = -1;
+      end
+    end
+    src_ready_seen = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (src_valid && src_ready) src_ready_seen <= 1'b1;
+  end
+
+  // Random readiness of the outputs
+  always @(negedge clk) begin
+    m_tready = ($urandom_range(0, 99) < ready_pct);
+    egress_ready = ($urandom_range(0, 99) < ready_pct);
+    admin_ready = ($urandom_range(0, 99) < admin_ready_pct);
+  end
+
+  // Forwarded stream: into the editor (client) or toward the merger (exchange)
+  logic fwd_valid;
+  logic fwd_ready;
+  edit_beat_t fwd;
+  if (CLIENT) begin : g_probe
+    assign fwd_valid = u_dut.edit_valid;
+    assign fwd_ready = u_dut.edit_ready;
+    assign fwd = u_dut.edit_beat;
+  end else begin : g_port
+    assign fwd_valid = egress_valid;
+    assign fwd_ready = egress_ready;
+    assign fwd = egress;
+  end
+
+  int rx_id[SESSIONS];
+  int rx_index[SESSIONS];
+  int rx_prev_session;
+  bit rx_prev_boundary;
+  int rx_open;
+  int rx_run;
+  logic [DATA_W-1:0] expect_data;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < SESSIONS; s++) rx_id[s] = -1;
+      rx_prev_session = -1;
+      rx_prev_boundary = 1'b1;
+      rx_open = 0;
+      rx_run = 0;
+    end else if (fwd_valid && fwd_ready) begin
+      int s;
+      int id;
+      s = fwd.desc.session;
+      // A session switch only at a segment end, and only in the client direction
+      if (rx_prev_session >= 0 && s != rx_prev_session) begin
+        check(rx_prev_boundary, $sformatf(
+              "session %0d follows %0d without a segment end", s, rx_prev_session));
+        check(CLIENT || rx_open == 0, "messages interleaved toward the merger");
+        rx_run = 0;
+      end
+      rx_run++;
+      if (fwd.first) begin
+        check(rx_id[s] < 0, $sformatf("session %0d starts a message inside another", s));
+        if (fwd.desc.renumber) begin
+          if (exp_fwd[s].size() == 0) begin
+            check(0, $sformatf("unexpected forwarded message on session %0d", s));
+            id = -1;
+          end else begin
+            id = exp_fwd[s].pop_front();
+            check(fwd.desc.marks == msgs[id].marks, $sformatf("marks of message %0d", id));
+            if (measure_latency && CLIENT) begin
+              int unsigned wait_cycles;
+              wait_cycles = cycle - msgs[id].dec_cycle;
+              if (wait_cycles > latency_max) latency_max = wait_cycles;
+              latency_count++;
+            end
+          end
+        end else begin
+          check(CLIENT && exp_host.size() != 0 && msgs[exp_host[0]].session == s, $sformatf(
+                "unexpected host message on session %0d", s));
+          id = (exp_host.size() != 0) ? exp_host.pop_front() : -1;
+          if (id >= 0) exp_out_host.push_back(id);
+        end
+        rx_id[s] = id;
+        rx_index[s] = 0;
+        if (id >= 0) rx_open++;
+      end
+      id = rx_id[s];
+      if (id < 0) begin
+        check(fwd.first, $sformatf("beat of session %0d outside a message", s));
+      end else begin
+        bit ok;
+        ok = 1'b1;
+        expect_data = '0;
+        for (int i = 0; i < KEEP_W; i++) begin
+          if (fwd.keep[i] && rx_index[s] < msgs[id].bytes.size()) begin
+            expect_data[8*i+:8] = msgs[id].bytes[rx_index[s]];
+          end
+          if (fwd.keep[i]) begin
+            ok &= (rx_index[s] < msgs[id].bytes.size())
+                && (fwd.data[8*i+:8] == msgs[id].bytes[rx_index[s]]);
+            rx_index[s]++;
+          end
+        end
+        check(ok, $sformatf(
+              "bytes of message %0d on session %0d: %h, expected %h at byte %0d",
+              id,
+              s,
+              fwd.data,
+              expect_data,
+              rx_index[s]
+              ));
+        if (CLIENT) record_input(fwd, id);
+        check(fwd.last || fwd.keep == '1, "partial beat inside a message");
+        check(fwd.last == (rx_index[s] == msgs[id].bytes.size()), $sformatf(
+              "last beat of message %0d at byte %0d of %0d", id, rx_index[s], msgs[id].bytes.size()
+              ));
+        if (fwd.last) begin
+          if (!msgs[id].host) forwarded++;
+          rx_id[s] = -1;
+          rx_open--;
+        end
+      end
+      check(!CLIENT || rx_run <= 4 || !rx_prev_boundary || s == rx_prev_session,
+            "quantum longer than four beats");
+      rx_prev_session  = s;
+      rx_prev_boundary = fwd.seg_end || fwd.last;
+    end
+  end
+
+  // Admin port: header beat, then the message
+  int adm_id;
+  int adm_index;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      adm_id = -1;
+    end else if (admin_valid && admin_ready) begin
+      if (adm_id < 0) begin
+        if (exp_admin.size() == 0) begin
+          check(0, "unexpected admin header");
+        end else begin
+          logic [DATA_W-1:0] header;
+          adm_id = exp_admin.pop_front();
+          header = '0;
+          header[7:0] = exp_cause.pop_front();
+          header[8] = DIR;
+          header[21:16] = SESSION_W'(msgs[adm_id].session);
+          header[42:32] = MSG_LEN_W'(msgs[adm_id].bytes.size());
+          check(admin_data == header && admin_keep == '1 && !admin_last, $sformatf(
+                "admin header %h, expected %h", admin_data, header));
+          adm_index = 0;
+        end
+      end else begin
+        bit ok;
+        ok = 1'b1;
+        for (int i = 0; i < KEEP_W; i++) begin
+          if (admin_keep[i]) begin
+            ok &= (adm_index < msgs[adm_id].bytes.size())
+                && (admin_data[8*i+:8] == msgs[adm_id].bytes[adm_index]);
+            adm_index++;
+          end
+        end
+        check(ok, $sformatf("admin bytes of message %0d", adm_id));
+        check(admin_last == (adm_index == msgs[adm_id].bytes.size()), "admin last beat");
+        if (admin_last) begin
+          admin_copies++;
+          adm_id = -1;
+        end
+      end
+    end
+  end
+
+  // Expected output of the editor: renumbered messages take the session's
+  // next outbound number and get 9 and 10 recomputed, others pass unchanged
+  int out_seq[SESSIONS];
+  logic [7:0] out_exp[SESSIONS][$];
+  int out_exp_id[SESSIONS][$];
+  logic [7:0] out_got[SESSIONS][$];
+  int unsigned out_got_cycle[SESSIONS][$];
+  logic [7:0] in_acc[SESSIONS][$];
+  int unsigned out_latency_max;
+  int unsigned out_latency_count;
+
+  function automatic void edit_message(input logic [7:0] in[$], input edit_marks_t marks,
+                                       input int seq, output logic [7:0] out[$]);
+    string seq_text;
+    string body_text;
+    int sum;
+    int i;
+    seq_text = $sformatf("%0d", seq);
+    body_text = $sformatf("%0d", int'(marks.body_length) + seq_text.len() - int'(marks.seq_len));
+    out = {};
+    i = 0;
+    while (i < int'(marks.checksum_offset)) begin
+      if (i == int'(marks.body_length_offset)) begin
+        put_string(out, body_text);
+        i += marks.body_length_len;
+      end else if (i == int'(marks.seq_offset)) begin
+        put_string(out, seq_text);
+        i += marks.seq_len;
+      end else begin
+        out.push_back(in[i]);
+        i++;
+      end
+    end
+    sum = 0;
+    foreach (out[k]) sum += out[k];
+    put_string(out, $sformatf("10=%03d\001", sum % 256));
+  endfunction
+
+  edit_marks_t in_marks[SESSIONS];
+  bit in_renumber[SESSIONS];
+
+  function automatic void record_input(edit_beat_t beat, int id);
+    int s;
+    logic [7:0] out[$];
+    s = beat.desc.session;
+    if (beat.first) begin
+      in_acc[s] = {};
+      in_marks[s] = beat.desc.marks;
+      in_renumber[s] = beat.desc.renumber;
+    end
+    for (int i = 0; i < KEEP_W; i++) begin
+      if (beat.keep[i]) in_acc[s].push_back(beat.data[8*i+:8]);
+    end
+    if (beat.last) begin
+      if (in_renumber[s]) begin
+        edit_message(in_acc[s], in_marks[s], out_seq[s], out);
+        out_seq[s]++;
+      end else begin
+        out = in_acc[s];
+      end
+      foreach (out[k]) begin
+        out_exp[s].push_back(out[k]);
+        out_exp_id[s].push_back(k == 0 ? id : -1);
+      end
+    end
+  endfunction
+
+  // The exchange direction edits the stream given on the source port
+  int src_fwd_id;
+  always @(posedge clk) begin
+    if (rst_n && !CLIENT && src_valid && src_ready) begin
+      if (src.first) src_fwd_id = src_order.pop_front();
+      record_input(src, src_fwd_id);
+    end
+  end
+
+  // Output port
+  int out_prev_session;
+  bit out_prev_last;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < SESSIONS; s++) out_seq[s] = 1;
+      out_prev_session = -1;
+      out_prev_last = 1'b1;
+    end else if (m_tvalid && m_tready) begin
+      int s;
+      bit ok;
+      s = m_tuser;
+      check(out_prev_session < 0 || s == out_prev_session || out_prev_last, $sformatf(
+            "output switches from session %0d to %0d without tlast", out_prev_session, s));
+      check(m_tkeep != '0 && ((m_tkeep & (m_tkeep + 8'd1)) == '0) && (m_tlast || m_tkeep == '1),
+            $sformatf("output keep %b", m_tkeep));
+      for (int i = 0; i < KEEP_W; i++) begin
+        if (m_tkeep[i]) begin
+          out_got[s].push_back(m_tdata[8*i+:8]);
+          out_got_cycle[s].push_back(cycle);
+        end
+      end
+      ok = 1'b1;
+      while (out_got[s].size() != 0 && out_exp[s].size() != 0) begin
+        int id;
+        int unsigned got_cycle;
+        id = out_exp_id[s].pop_front();
+        got_cycle = out_got_cycle[s].pop_front();
+        ok &= (out_got[s].pop_front() == out_exp[s].pop_front());
+        if (id >= 0 && measure_latency && CLIENT && !msgs[id].host) begin
+          if (got_cycle - msgs[id].dec_cycle > out_latency_max) begin
+            out_latency_max = got_cycle - msgs[id].dec_cycle;
+          end
+          out_latency_count++;
+        end
+      end
+      check(ok, $sformatf("output bytes on session %0d", s));
+      out_prev_session = s;
+      out_prev_last = m_tlast;
+    end
+  end
+
+  // Phases
+  task automatic wait_drained(int unsigned limit, string name);
+    int unsigned start;
+    start = cycle;
+    forever begin
+      bit busy;
+      @(posedge clk);
+      busy = (dec_id.size() != 0) || (exp_flag.size() != 0) || (exp_admin.size() != 0)
+          || (exp_host.size() != 0) || (adm_id >= 0) || (src_id >= 0) || (host_beats.size() != 0);
+      for (int s = 0; s < SESSIONS; s++) begin
+        busy |= pending(s) || (exp_fwd[s].size() != 0) || (rx_id[s] >= 0) ||
+            (out_exp[s].size() != 0) || (out_got[s].size() != 0);
+      end
+      if (!busy) break;
+      if (cycle - start > limit) begin
+        check(0, $sformatf("%s did not drain in %0d cycles", name, limit));
+        break;
+      end
+    end
+    repeat (60) @(posedge clk);
+    check(u_dut.u_pages.free_count_r == 10'(512), $sformatf(
+          "%s left %0d pages held", name, 512 - u_dut.u_pages.free_count_r));
+  endtask
+
+  task automatic set_mix(int fwd_p, int dis_p, int adm_p, int garble_p);
+    forward_pct = fwd_p;
+    discard_pct = dis_p;
+    admin_pct   = adm_p;
+    garble_pct  = garble_p;
+  endtask
+
+  task automatic phase_random(int messages);
+    set_mix(55, 20, 15, 5);
+    round_robin = 1'b0;
+    seg_beats_max = 12;
+    ready_pct = 70;
+    admin_ready_pct = 60;
+    decision_delay = 18;
+    for (int k = 0; k < messages; k++) begin
+      queue_message($urandom_range(0, SESSIONS - 1), $urandom_range(MSG_MIN, 300), ($urandom_range(
+                    0, 3) == 0) ? $urandom_range(1, 9) : 0);
+      if (CLIENT && $urandom_range(0, 99) < host_pct) begin
+        queue_host($urandom_range(0, SESSIONS - 1), $urandom_range(MSG_MIN, 200));
+      end
+    end
+    wait_drained(200000, "random traffic");
+  endtask
+
+  task automatic phase_flush(int messages);
+    set_mix(80, 10, 5, 0);
+    round_robin = 1'b0;
+    seg_beats_max = 3;
+    ready_pct = 90;
+    for (int k = 0; k < messages; k++) begin
+      queue_message($urandom_range(0, SESSIONS - 1), $urandom_range(100, 400), 0);
+    end
+    fork
+      begin
+        for (int k = 0; k < messages / 4; k++) begin
+          int s;
+          repeat ($urandom_range(20, 80)) @(posedge clk);
+          s = $urandom_range(0, SESSIONS - 1);
+          if (open_message(s)) flush_request = s;
+        end
+      end
+    join
+    wait_drained(200000, "flush");
+  endtask
+
+  task automatic phase_exhaust();
+    set_mix(100, 0, 0, 0);
+    round_robin = 1'b1;
+    seg_beats_max = 8;
+    ready_pct = 100;
+    overflowed = 0;
+    for (int s = 0; s < SESSIONS; s++) queue_message(s, 1000, 0);
+    for (int s = 0; s < SESSIONS; s++) queue_message(s, 120, 0);
+    wait_drained(400000, "pool exhaustion");
+    check(overflowed >= 1, $sformatf("pool exhaustion dropped %0d messages", overflowed));
+  endtask
+
+  task automatic phase_in_phase(int rounds);
+    set_mix(100, 0, 0, 0);
+    round_robin = 1'b1;
+    rr_next = 0;
+    seg_beats_min = 32;
+    seg_beats_max = 32;
+    idle_after_seg = 10;
+    ready_pct = 100;
+    decision_delay = 17;
+    measure_latency = 1'b1;
+    latency_max = 0;
+    latency_count = 0;
+    out_latency_max = 0;
+    out_latency_count = 0;
+    for (int k = 0; k < rounds; k++) begin
+      for (int s = 0; s < SESSIONS; s++) queue_message(s, 400, 0);
+    end
+    wait_drained(400000, "in-phase orders");
+    measure_latency = 1'b0;
+    idle_after_seg  = 0;
+    seg_beats_min   = 1;
+  endtask
+
+  initial begin
+    flush_request = -1;
+    seg_left = 0;
+    seg_session = -1;
+    idle_count = 0;
+    idle_after_seg = 0;
+    seg_beats_min = 1;
+    seg_beats_max = 8;
+    rr_next = 0;
+    round_robin = 1'b0;
+    for (int s = 0; s < SESSIONS; s++) last_id[s] = -1;
+    measure_latency = 1'b0;
+    host_pct = 10;
+    space_hist = '0;
+    passed = 0;
+    failed = 0;
+    flushes = 0;
+  end
+
+endmodule

@@ -1,0 +1,530 @@
+// Hold writer: packs each session's message bytes into 32-byte lines.
+// Every message starts on a fresh page of its own, and its pages are linked
+// in order, so freeing a message returns exactly its own chain. The open line
+// of each session lives in a context RAM that is rewritten on every beat, so
+// a one-entry bypass covers the read of a beat whose session was written the
+// cycle before. When the pool is down to the in-flight margin and every held
+// page belongs to an unfinished message, the biggest one is abandoned.
+module alb_hold_writer
+  import alb_ptr_pkg::*;
+  import alb_hold_pkg::*;
+#(
+    parameter int unsigned SESSIONS = 64,
+    parameter int unsigned MARGIN_PAGES = 32,
+    parameter int unsigned DESC_DEPTH = 32,
+    parameter int unsigned DESC_MARGIN = 8,
+    parameter int unsigned WQ_DEPTH = 8,
+    localparam int unsigned CTX_W = $clog2(SESSIONS),
+    localparam int unsigned DESC_COUNT_W = $clog2(DESC_DEPTH + 1),
+    localparam int unsigned WQ_COUNT_W = $clog2(WQ_DEPTH + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Message bytes from the decoder
+    input  logic                       i_hold_valid,
+    input  hold_beat_t                 i_hold,
+    input  logic                       i_flush_valid,
+    input  logic       [SESSION_W-1:0] i_flush_session,
+    output logic                       o_space_ok,
+
+    // One flag per message end that is not garbled
+    output logic o_msg_flag_valid,
+    output logic o_msg_overflow,
+
+    // Page pool
+    input logic [PAGE_COUNT_W-1:0] i_free_count,
+    input logic [1:0][PAGE_W-1:0] i_alloc_page,
+    output logic [1:0] o_alloc_count,
+    output logic o_link_we,
+    output logic [PAGE_W-1:0] o_link_page,
+    output logic [PAGE_W-1:0] o_link_next,
+    output logic o_free_valid,
+    output page_chain_t o_free,
+    input logic i_done_valid,
+    input logic [MSG_PAGES_W-1:0] i_done_pages,
+
+    // Line writes toward the buffer RAM
+    output logic o_wr_valid,
+    input logic i_wr_ready,
+    output logic [LINE_W-1:0] o_wr_line,
+    output logic [LINE_BITS-1:0] o_wr_data,
+    output logic o_wr_urgent,
+    output logic [WMARK_W-1:0] o_wr_pushed,
+    output logic [WQ_COUNT_W-1:0] o_wr_count,
+
+    // Descriptors in message-end order
+    output logic o_desc_valid,
+    output hold_desc_t o_desc,
+    input logic i_desc_pop
+);
+
+  localparam int unsigned WQ_PTR_W = $clog2(WQ_DEPTH);
+
+  typedef struct packed {
+    logic [LINE_W-1:0] line;
+    logic [LINE_BITS-1:0] data;
+  } line_write_t;
+
+  // Per-session message state
+  logic [SESSIONS-1:0] active_r;
+  logic [SESSIONS-1:0] drop_r;
+  logic [PAGE_W-1:0] first_page_r[SESSIONS];
+  logic [PAGE_W-1:0] cur_page_r[SESSIONS];
+  logic [MSG_LEN_W-1:0] nbytes_r[SESSIONS];
+
+  // Stage 1 inputs
+  logic beat_valid_r;
+  hold_beat_t beat_r;
+  logic flush_valid_r;
+  logic [CTX_W-1:0] flush_session_r;
+
+  // Open line bypass
+  logic live_valid_r;
+  logic [CTX_W-1:0] live_session_r;
+  logic [LINE_BITS-1:0] live_line_r;
+  logic [LINE_BITS-1:0] ctx_rdata;
+  logic [LINE_BITS-1:0] base_line;
+  logic [LINE_BITS-1:0] next_line;
+
+  // Abandon candidate
+  logic cand_valid_r;
+  logic [CTX_W-1:0] cand_r;
+  logic [PAGE_COUNT_W-1:0] held_done_r;
+
+  // Write queue and descriptor queue
+  line_write_t wq_r[WQ_DEPTH];
+  logic [WQ_PTR_W-1:0] wq_wr_ptr_r;
+  logic [WQ_PTR_W-1:0] wq_rd_ptr_r;
+  logic [WQ_COUNT_W-1:0] wq_count_r;
+  logic [WMARK_W-1:0] wq_pushed_r;
+  logic [DESC_COUNT_W-1:0] desc_count;
+  logic desc_full;
+  logic desc_empty;
+  logic desc_push;
+  hold_desc_t desc;
+
+  logic unused_seg_last;
+  logic space_ok_r;
+  logic flag_valid_r;
+  logic flag_overflow_r;
+
+  // Stage 1 decode
+  logic [CTX_W-1:0] sess;
+  logic st_active;
+  logic st_drop;
+  logic [PAGE_W-1:0] st_first;
+  logic [PAGE_W-1:0] st_cur;
+  logic [MSG_LEN_W-1:0] st_nbytes;
+  logic [KEEP_W-1:0] end_mask;
+  logic [KEEP_W-1:0] start_mask;
+  logic [KEEP_W-1:0] cont_mask;
+  logic [KEEP_W-1:0] new_mask;
+  logic [3:0] n_cont;
+  logic [3:0] n_new;
+  logic [4:0] offset;
+  logic storing;
+  logic too_long;
+  logic need_page_a;
+  logic need_page_b;
+  logic grant_a;
+  logic grant_b;
+  logic [PAGE_W-1:0] page_a;
+  logic [PAGE_W-1:0] page_b;
+  logic drop_now;
+  logic append;
+  logic [PAGE_W-1:0] page_fill;
+  logic [PAGE_W-1:0] page_after;
+  logic crossing;
+  logic [MSG_LEN_W-1:0] nbytes_after;
+  logic [2*LINE_BITS-1:0] insert_data;
+  logic [2*LINE_BITS-1:0] insert_mask;
+  logic [2*LINE_BITS-1:0] window;
+  logic [LINE_BITS-1:0] line_a;
+  logic [1:0] wq_push_count;
+  line_write_t write_full;
+  line_write_t write_partial;
+  logic push_full;
+  logic push_partial;
+
+  // Next state of the beat's session
+  logic nx_active;
+  logic nx_drop;
+  logic [PAGE_W-1:0] nx_first;
+  logic [PAGE_W-1:0] nx_cur;
+  logic [MSG_LEN_W-1:0] nx_nbytes;
+
+  // Flush and abandon
+  logic fl_active;
+  logic [PAGE_W-1:0] fl_first;
+  logic [PAGE_W-1:0] fl_cur;
+  logic [MSG_LEN_W-1:0] fl_nbytes;
+  logic abandon;
+  logic free_valid;
+  page_chain_t free_chain;
+
+  // Stage 0: context read, stage 1 registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_valid_r    <= 1'b0;
+      beat_r          <= '0;
+      flush_valid_r   <= 1'b0;
+      flush_session_r <= '0;
+    end else begin
+      beat_valid_r    <= i_hold_valid;
+      beat_r          <= i_hold;
+      flush_valid_r   <= i_flush_valid && (int'(i_flush_session) < SESSIONS);
+      flush_session_r <= CTX_W'(i_flush_session);
+    end
+  end
+
+  alb_ram_1r1w #(
+      .DEPTH(SESSIONS),
+      .WIDTH(LINE_BITS)
+  ) u_open_lines (
+      .i_clk  (i_clk),
+      .i_re   (i_hold_valid),
+      .i_raddr(CTX_W'(i_hold.session)),
+      .o_rdata(ctx_rdata),
+      .i_we   (beat_valid_r),
+      .i_waddr(sess),
+      .i_wdata(next_line)
+  );
+
+  // Session state
+  assign unused_seg_last = beat_r.seg_last;
+  assign sess            = CTX_W'(beat_r.session);
+  assign st_active       = active_r[sess];
+  assign st_drop         = drop_r[sess];
+  assign st_first        = first_page_r[sess];
+  assign st_cur          = cur_page_r[sess];
+  assign st_nbytes       = nbytes_r[sess];
+  assign base_line       = (live_valid_r && live_session_r == sess) ? live_line_r : ctx_rdata;
+
+  // Bytes of the open message and of a new one
+  always_comb begin
+    for (int i = 0; i < KEEP_W; i++) begin
+      end_mask[i]   = (3'(i) <= beat_r.end_byte);
+      start_mask[i] = (3'(i) >= beat_r.start_byte);
+    end
+    if (beat_r.msg_end) begin
+      cont_mask = beat_r.store & end_mask;
+    end else if (beat_r.msg_start) begin
+      cont_mask = beat_r.store & ~start_mask;
+    end else begin
+      cont_mask = beat_r.store;
+    end
+    new_mask = beat_r.msg_start ? (beat_r.store & start_mask) : '0;
+    n_cont   = 4'($countones(cont_mask));
+    n_new    = 4'($countones(new_mask));
+  end
+
+  // Pages for the open message and for a new one
+  assign offset = st_nbytes[4:0];
+  assign storing = beat_valid_r && st_active && !st_drop;
+  assign too_long = storing && ((st_nbytes + MSG_LEN_W'(n_cont)) > MSG_LEN_W'(MAX_MSG_BYTES));
+  assign need_page_a = storing && !too_long && (n_cont != '0)
+      && ((st_nbytes[5:0] == '0) || (st_nbytes[5] && ({1'b0, offset} + 6'(n_cont) > 6'(LINE_BYTES))));
+  assign need_page_b = beat_valid_r && beat_r.msg_start && (n_new != '0);
+  assign grant_a = need_page_a && (i_free_count != '0);
+  assign grant_b = need_page_b && (i_free_count > (grant_a ? PAGE_COUNT_W'(1) : '0));
+  assign page_a = i_alloc_page[0];
+  assign page_b = grant_a ? i_alloc_page[1] : i_alloc_page[0];
+  assign o_alloc_count = 2'(grant_a) + 2'(grant_b);
+  assign drop_now = storing && (too_long || (need_page_a && !grant_a));
+  assign append = storing && !drop_now && (n_cont != '0);
+
+  // Bytes placed into the open line, spilling into the next one
+  assign page_fill = (st_nbytes[5:0] == '0) ? page_a : st_cur;
+  assign crossing = append && (({1'b0, offset} + 6'(n_cont)) >= 6'(LINE_BYTES));
+  assign page_after = (crossing && st_nbytes[5] && need_page_a) ? page_a : page_fill;
+  assign nbytes_after = st_nbytes + MSG_LEN_W'(n_cont);
+
+  always_comb begin
+    insert_mask = (2 * LINE_BITS)'(byte_mask(cont_mask)) << (8 * offset);
+    insert_data = (2 * LINE_BITS)'(beat_r.data) << (8 * offset);
+    insert_data = insert_data & insert_mask;
+    window = ({{LINE_BITS{1'b0}}, base_line} & ~insert_mask) | insert_data;
+    line_a = crossing ? window[2*LINE_BITS-1:LINE_BITS] : window[LINE_BITS-1:0];
+  end
+
+  // Line writes: a filled line, then the last line of an ending message
+  assign push_full = crossing;
+  assign write_full.line = {page_fill, st_nbytes[5]};
+  assign write_full.data = window[LINE_BITS-1:0];
+  assign push_partial = append && beat_r.msg_end && (nbytes_after[4:0] != '0);
+  assign write_partial.line = {page_after, nbytes_after[5]};
+  assign write_partial.data = line_a;
+  assign wq_push_count = 2'(push_full) + 2'(push_partial);
+
+  // Link into a newly taken page
+  assign o_link_we = grant_a && (st_nbytes != '0);
+  assign o_link_page = st_cur;
+  assign o_link_next = page_a;
+
+  // New state of the session
+  always_comb begin
+    nx_active = st_active;
+    nx_drop   = st_drop || drop_now;
+    nx_first  = (grant_a && st_nbytes == '0) ? page_a : st_first;
+    nx_cur    = append ? page_after : st_cur;
+    nx_nbytes = append ? nbytes_after : st_nbytes;
+    next_line = append ? line_a : base_line;
+    if (beat_r.msg_end) begin
+      nx_active = 1'b0;
+      nx_drop   = 1'b0;
+    end
+    if (beat_r.msg_start) begin
+      nx_active = 1'b1;
+      nx_drop   = !grant_b;
+      nx_first  = page_b;
+      nx_cur    = page_b;
+      nx_nbytes = grant_b ? MSG_LEN_W'(n_new) : '0;
+      next_line = LINE_BITS'(beat_r.data >> (8 * beat_r.start_byte));
+    end
+  end
+
+  // Descriptor of an ending message
+  always_comb begin
+    desc            = '0;
+    desc.session    = beat_r.session;
+    desc.first_page = (grant_a && st_nbytes == '0) ? page_a : st_first;
+    desc.last_page  = append ? page_after : st_cur;
+    desc.length     = append ? nbytes_after : st_nbytes;
+    desc.pages      = st_active ? pages_of(desc.length) : '0;
+    desc.marks      = beat_r.marks;
+    desc.garbled    = beat_r.msg_garbled;
+    desc.overflow   = !st_active || st_drop || drop_now;
+    desc.wmark      = wq_pushed_r + WMARK_W'(wq_push_count);
+  end
+  assign desc_push = beat_valid_r && beat_r.msg_end;
+
+  // Flush acts after the beat of the same cycle
+  always_comb begin
+    if (beat_valid_r && flush_session_r == sess) begin
+      fl_active = beat_r.msg_start || (st_active && !beat_r.msg_end);
+      fl_first  = nx_first;
+      fl_cur    = nx_cur;
+      fl_nbytes = nx_nbytes;
+    end else begin
+      fl_active = active_r[flush_session_r];
+      fl_first  = first_page_r[flush_session_r];
+      fl_cur    = cur_page_r[flush_session_r];
+      fl_nbytes = nbytes_r[flush_session_r];
+    end
+  end
+
+  // Abandon only in a cycle without a beat or a flush
+  assign abandon = !beat_valid_r && !flush_valid_r && cand_valid_r
+      && (i_free_count < PAGE_COUNT_W'(MARGIN_PAGES)) && (held_done_r == '0)
+      && active_r[cand_r] && !drop_r[cand_r] && (nbytes_r[cand_r] != '0);
+
+  always_comb begin
+    free_valid = 1'b0;
+    free_chain = '0;
+    if (flush_valid_r && fl_active && fl_nbytes != '0) begin
+      free_valid            = 1'b1;
+      free_chain.first_page = fl_first;
+      free_chain.last_page  = fl_cur;
+      free_chain.pages      = pages_of(fl_nbytes);
+    end else if (abandon) begin
+      free_valid            = 1'b1;
+      free_chain.first_page = first_page_r[cand_r];
+      free_chain.last_page  = cur_page_r[cand_r];
+      free_chain.pages      = pages_of(nbytes_r[cand_r]);
+    end
+  end
+  assign o_free_valid = free_valid;
+  assign o_free = free_chain;
+
+  // Session state update
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= '0;
+      drop_r   <= '0;
+      for (int s = 0; s < SESSIONS; s++) begin
+        first_page_r[s] <= '0;
+        cur_page_r[s]   <= '0;
+        nbytes_r[s]     <= '0;
+      end
+    end else begin
+      if (beat_valid_r) begin
+        active_r[sess]     <= nx_active;
+        drop_r[sess]       <= nx_drop;
+        first_page_r[sess] <= nx_first;
+        cur_page_r[sess]   <= nx_cur;
+        nbytes_r[sess]     <= nx_nbytes;
+      end
+      if (flush_valid_r) begin
+        active_r[flush_session_r] <= 1'b0;
+        drop_r[flush_session_r]   <= 1'b0;
+        nbytes_r[flush_session_r] <= '0;
+      end
+      if (abandon) begin
+        drop_r[cand_r]   <= 1'b1;
+        nbytes_r[cand_r] <= '0;
+      end
+    end
+  end
+
+  // Open line of the last beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_valid_r   <= 1'b0;
+      live_session_r <= '0;
+    end else begin
+      live_valid_r   <= beat_valid_r;
+      live_session_r <= sess;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_valid_r) begin
+      live_line_r <= next_line;
+    end
+  end
+
+  // Largest unfinished message, by a tree of compares
+  logic [MSG_LEN_W-1:0] size_level[2*SESSIONS];
+  logic [CTX_W-1:0] index_level[2*SESSIONS];
+
+  always_comb begin
+    for (int s = 0; s < SESSIONS; s++) begin
+      size_level[SESSIONS+s]  = (active_r[s] && !drop_r[s]) ? nbytes_r[s] : '0;
+      index_level[SESSIONS+s] = CTX_W'(s);
+    end
+    for (int node = SESSIONS - 1; node >= 1; node--) begin
+      if (size_level[2*node+1] > size_level[2*node]) begin
+        size_level[node]  = size_level[2*node+1];
+        index_level[node] = index_level[2*node+1];
+      end else begin
+        size_level[node]  = size_level[2*node];
+        index_level[node] = index_level[2*node];
+      end
+    end
+    size_level[0]  = '0;
+    index_level[0] = '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cand_valid_r <= 1'b0;
+      cand_r       <= '0;
+    end else begin
+      cand_valid_r <= (size_level[1] != '0);
+      cand_r       <= index_level[1];
+    end
+  end
+
+  // Pages held by ended messages that the egress has not freed
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_done_r <= '0;
+    end else begin
+      held_done_r <= held_done_r
+          + (desc_push ? PAGE_COUNT_W'(desc.pages) : '0)
+          - (i_done_valid ? PAGE_COUNT_W'(i_done_pages) : '0);
+    end
+  end
+
+  // Write queue, up to two pushes a cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wq_wr_ptr_r <= '0;
+      wq_rd_ptr_r <= '0;
+      wq_count_r  <= '0;
+      wq_pushed_r <= '0;
+    end else begin
+      wq_wr_ptr_r <= wq_wr_ptr_r + WQ_PTR_W'(wq_push_count);
+      wq_rd_ptr_r <= wq_rd_ptr_r + WQ_PTR_W'(o_wr_valid && i_wr_ready);
+      wq_count_r <= wq_count_r + WQ_COUNT_W'(wq_push_count) - WQ_COUNT_W'(o_wr_valid && i_wr_ready);
+      wq_pushed_r <= wq_pushed_r + WMARK_W'(wq_push_count);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push_full) begin
+      wq_r[wq_wr_ptr_r] <= write_full;
+    end
+    if (push_partial) begin
+      wq_r[wq_wr_ptr_r+WQ_PTR_W'(push_full)] <= write_partial;
+    end
+  end
+
+  assign o_wr_valid  = (wq_count_r != '0);
+  assign o_wr_line   = wq_r[wq_rd_ptr_r].line;
+  assign o_wr_data   = wq_r[wq_rd_ptr_r].data;
+  assign o_wr_urgent = (wq_count_r >= WQ_COUNT_W'(WQ_DEPTH - 4));
+  assign o_wr_pushed = wq_pushed_r;
+  assign o_wr_count  = wq_count_r;
+
+  // Descriptor queue
+  alb_fifo #(
+      .DEPTH(DESC_DEPTH),
+      .WIDTH($bits(hold_desc_t))
+  ) u_desc_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (desc_push),
+      .i_data (desc),
+      .o_full (desc_full),
+      .i_pop  (i_desc_pop),
+      .o_data (o_desc),
+      .o_empty(desc_empty),
+      .o_count(desc_count)
+  );
+  assign o_desc_valid = !desc_empty;
+
+  // Flow control and flags
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      space_ok_r      <= 1'b0;
+      flag_valid_r    <= 1'b0;
+      flag_overflow_r <= 1'b0;
+    end else begin
+      space_ok_r <= (i_free_count >= PAGE_COUNT_W'(MARGIN_PAGES))
+          && (desc_count <= DESC_COUNT_W'(DESC_DEPTH - DESC_MARGIN));
+      flag_valid_r <= desc_push && !beat_r.msg_garbled;
+      flag_overflow_r <= desc.overflow;
+    end
+  end
+
+  assign o_space_ok       = space_ok_r;
+  assign o_msg_flag_valid = flag_valid_r;
+  assign o_msg_overflow   = flag_overflow_r;
+
+`ifndef SYNTHESIS
+  a_session_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_hold_valid |-> (int'(i_hold.session) < SESSIONS))
+  else $error("alb_hold_writer: session %0d out of range", i_hold.session);
+  a_open_bytes_from_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_valid_r |-> (cont_mask == KEEP_W'((1 << n_cont) - 1)))
+  else $error("alb_hold_writer: bytes of the open message do not start at byte 0");
+  a_end_before_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (beat_valid_r && beat_r.msg_start && beat_r.msg_end) |-> (beat_r.end_byte < beat_r.start_byte))
+  else $error("alb_hold_writer: a message starts and ends in one beat");
+  a_start_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (beat_valid_r && beat_r.msg_start && !beat_r.msg_end) |-> !st_active)
+  else $error("alb_hold_writer: message start inside an open message of session %0d", sess);
+  a_end_when_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (beat_valid_r && beat_r.msg_end) |-> st_active)
+  else $error("alb_hold_writer: message end without an open message on session %0d", sess);
+  a_write_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (WQ_COUNT_W'(wq_push_count) + wq_count_r) <= WQ_COUNT_W'(WQ_DEPTH))
+  else $error("alb_hold_writer: write queue overflow");
+  a_desc_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_push |-> !desc_full)
+  else $error("alb_hold_writer: descriptor queue overflow");
+  a_pages_for_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(need_page_a && !grant_a) && !(need_page_b && !grant_b))
+  else $error("alb_hold_writer: pool empty, the in-flight margin is too small");
+`endif
+
+endmodule
