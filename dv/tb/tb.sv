@@ -97,6 +97,41 @@ module tb;
     end
   end
 
+  // Output handshakes hold until accepted
+  property held_until_ready(valid, ready, payload);
+    @(posedge clk) disable iff (!ctrl.rst_n) valid && !ready |=> valid && $stable(payload);
+  endproperty
+
+  exchange_out_held :
+  assert property (held_until_ready(
+      exchange_out.tvalid,
+      exchange_out.tready,
+      {exchange_out.tdata, exchange_out.tkeep, exchange_out.tlast, exchange_out.tuser}
+  ))
+  else alb_log::check(0, "exchange out changed before tready");
+
+  client_out_held :
+  assert property (held_until_ready(
+      client_out.tvalid,
+      client_out.tready,
+      {client_out.tdata, client_out.tkeep, client_out.tlast, client_out.tuser}
+  ))
+  else alb_log::check(0, "client out changed before tready");
+
+  admin_held :
+  assert property (held_until_ready(
+      admin.tvalid, admin.tready, {admin.tdata, admin.tkeep, admin.tlast}
+  ))
+  else alb_log::check(0, "admin changed before tready");
+
+  write_response_held :
+  assert property (held_until_ready(axil.bvalid, axil.bready, axil.bresp))
+  else alb_log::check(0, "AXI4-Lite write response dropped before bready");
+
+  read_data_held :
+  assert property (held_until_ready(axil.rvalid, axil.rready, {axil.rdata, axil.rresp}))
+  else alb_log::check(0, "AXI4-Lite read data dropped before rready");
+
   initial begin
     alb_test test;
     string name;
