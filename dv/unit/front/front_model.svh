@@ -134,6 +134,12 @@ class front_model;
   int garbled_count;
   int discard_count;
   int clean_count;
+  // Events seen, for the coverage summary
+  int restarts;
+  int restart_losses;
+  int crowded_ends;
+  int limit_ends;
+  int spanning_aborts;
   // Per-session parse state
   bit in_value[MAX_SESSIONS_TB];
   int tag_len[MAX_SESSIONS_TB];
@@ -148,6 +154,11 @@ class front_model;
     garbled_count = 0;
     discard_count = 0;
     clean_count = 0;
+    restarts = 0;
+    restart_losses = 0;
+    crowded_ends = 0;
+    limit_ends = 0;
+    spanning_aborts = 0;
     for (int s = 0; s < MAX_SESSIONS_TB; s++) flush(s);
   endfunction
 
@@ -185,13 +196,16 @@ class front_model;
   function void process_beat(int s, byte unsigned b[$]);
     int sohs;
     int field_first;
+    bit candidate_before;
     byte unsigned start_text[10];
     start_text = '{"8", "=", "F", "I", "X", ".", "4", ".", "4", SOH};
     sohs = 0;
     foreach (b[i]) if (b[i] == SOH) sohs++;
 
     // Three SOH bytes in one beat end whatever is in progress at the last byte
+    candidate_before = in_msg[s] && candidate[s];
     if (sohs >= 3) begin
+      if (in_msg[s]) crowded_ends++;
       if (in_msg[s] && candidate[s]) begin
         discard_count += msg[s].size() + b.size();
       end else if (in_msg[s]) begin
@@ -234,6 +248,7 @@ class front_model;
         int k;
         k = msg[s].size() - 1;
         if (c != start_text[k]) begin
+          if (candidate_before && k >= i + 1) spanning_aborts++;
           discard_count += msg[s].size();
           in_msg[s] = 0;
           candidate[s] = 0;
@@ -242,6 +257,7 @@ class front_model;
           candidate[s] = 0;
         end
       end else if (in_msg[s] && msg[s].size() == 1025) begin
+        limit_ends++;
         garbled_count++;
         in_msg[s] = 0;
         msg[s].delete();
@@ -259,6 +275,8 @@ class front_model;
       end else if (c == "=") begin
         if (in_msg[s] && !candidate[s] && tag_text[s].size() == 1 && tag_text[s][0] == "8") begin
           garbled_count++;
+          if (field_first >= 1) restarts++;
+          else restart_losses++;
           if (field_first >= 1) begin
             // The new message starts at the '8' already counted in the old one
             msg[s].delete();

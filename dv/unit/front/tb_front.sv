@@ -33,16 +33,18 @@ module tb_front;
   always @(posedge clk) cycle <= cycle + 1;
 
   // DUT signals
-  logic [DIRS-1:0] enable;
-  logic [DIRS-1:0] space_ok;
-  logic [DIRS-1:0] tvalid;
+  // Each driver writes its own array elements; packed vectors shared by two
+  // processes lose non-blocking writes in one of the simulators
+  logic enable;
+  logic space_ok[DIRS];
+  logic tvalid[DIRS];
   logic [DIRS-1:0] tready;
-  logic [DIRS-1:0][63:0] tdata;
-  logic [DIRS-1:0][7:0] tkeep;
-  logic [DIRS-1:0] tlast;
-  logic [DIRS-1:0][5:0] tuser;
-  logic [DIRS-1:0] flush_valid;
-  logic [DIRS-1:0][5:0] flush_session;
+  logic [63:0] tdata[DIRS];
+  logic [7:0] tkeep[DIRS];
+  logic tlast[DIRS];
+  logic [5:0] tuser[DIRS];
+  logic flush_valid[DIRS];
+  logic [5:0] flush_session[DIRS];
   logic [DIRS-1:0] framed_valid;
   framed_beat_t [DIRS-1:0] framed;
   logic [DIRS-1:0][COUNTERS-1:0] framer_cnt;
@@ -62,7 +64,7 @@ module tb_front;
     ) u_framer (
         .i_clk          (clk),
         .i_rst_n        (rst_n),
-        .i_enable       (enable[d]),
+        .i_enable       (enable),
         .i_space_ok     (space_ok[d]),
         .s_tvalid       (tvalid[d]),
         .s_tready       (tready[d]),
@@ -121,6 +123,10 @@ module tb_front;
   int decoder_latency_min = 1000;
   int decoder_latency_max = -1;
   int clean_seen[DIRS];
+  int cover_soh_first;
+  int cover_two_ends;
+  int cover_two_lanes;
+  int cover_end_and_start;
   int ops_seen[DIRS];
 
   // Message reassembly from the hold stream
@@ -352,6 +358,15 @@ module tb_front;
           $sformatf("dir %0d: hold and numeric beats differ", d));
 
     on_lanes(d, s, n);
+    if (open[d][s] && keep[0] && h.data[7:0] == SOH) cover_soh_first++;
+    if (open[d][s] && !h.msg_end) begin
+      int sohs;
+      sohs = 0;
+      for (int i = 0; i < 8; i++) if (keep[i] && h.data[8*i+:8] == SOH) sohs++;
+      if (sohs == 2) cover_two_ends++;
+    end
+    if (n.lane[1].start || n.lane[1].finish || n.lane[1].bytes != 0) cover_two_lanes++;
+    if (h.msg_end && h.msg_start) cover_end_and_start++;
 
     // Bytes of the message in progress, then of a new one
     for (int i = 0; i < 8; i++) begin
@@ -577,10 +592,45 @@ module tb_front;
       add_segment(d, 3, gens[d].long_message(1500));
       add_segment(d, 3, gens[d].message(DMG_NONE));
       add_segment(d, 4, sized_message(d, 1022));
+      // A run of SOH bytes inside a message puts three in one beat
+      begin
+        bytes_t crowded;
+        crowded = gens[d].message(DMG_NONE);
+        crowded = crowded[0:29];
+        for (int i = 0; i < 9; i++) crowded.push_back(SOH);
+        add_segment(d, 4, {crowded, gens[d].message(DMG_NONE)});
+      end
     end
     run_both();
     check_totals("long messages");
   endtask
+
+  // A message cut at a field boundary and followed at once by a new one, at
+  // every alignment of the new '8' in its beat
+  task automatic phase_restart();
+    for (int d = 0; d < DIRS; d++) begin
+      for (int k = 0; k < 32; k++) begin
+        bytes_t cut;
+        bytes_t msg;
+        int ends[$];
+        int stop;
+        msg = gens[d].message(DMG_NONE);
+        foreach (msg[i]) if (msg[i] == SOH && i > 20) ends.push_back(i);
+        stop = ends[$urandom % (ends.size() - 1)];
+        for (int i = 0; i < k % 8; i++) cut.push_back("x");
+        cut.push_back(SOH);
+        for (int i = 0; i <= stop; i++) cut.push_back(msg[i]);
+        streams[d][7] = {streams[d][7], cut, gens[d].message(DMG_NONE)};
+      end
+      while (streams[d][7].size() > 0) add_segment(d, 7, take(d, 7, (k_split(d))));
+    end
+    run_both();
+    check_totals("restart");
+  endtask
+
+  function automatic int k_split(int d);
+    return ($urandom % 2) ? 1 + $urandom % 12 : 64 + $urandom % 64;
+  endfunction
 
   task automatic phase_flush();
     for (int d = 0; d < DIRS; d++) begin
@@ -606,8 +656,7 @@ module tb_front;
 
   initial begin
     int seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     for (int d = 0; d < DIRS; d++) begin
       models[d] = new(d);
       gens[d] = new(d);
@@ -619,14 +668,16 @@ module tb_front;
       clean_seen[d] = 0;
       ops_seen[d] = 0;
     end
-    enable = '0;
-    tvalid = '0;
-    tdata = '0;
-    tkeep = '0;
-    tlast = '0;
-    tuser = '0;
-    flush_valid = '0;
-    flush_session = '0;
+    enable = 1'b0;
+    for (int d = 0; d < DIRS; d++) begin
+      tvalid[d] = 1'b0;
+      tdata[d] = '0;
+      tkeep[d] = '0;
+      tlast[d] = 1'b0;
+      tuser[d] = '0;
+      flush_valid[d] = 1'b0;
+      flush_session[d] = '0;
+    end
 
     // Nothing is accepted in reset or before the enable
     repeat (5) @(posedge clk);
@@ -634,18 +685,31 @@ module tb_front;
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
     check(tready == '0, "tready high before the enable");
-    enable <= '1;
+    enable <= 1'b1;
     repeat (2) @(posedge clk);
 
     phase_basic();
     phase_split();
     phase_long();
     phase_flush();
+    phase_restart();
     space_random = 1;
     phase_random(40, 24);
     phase_random(40, 256);
     phase_random(20, 6);
 
+    $display("covered: SOH at byte 0 %0d, two field ends %0d, two numeric lanes %0d, end and start %0d",
+             cover_soh_first, cover_two_ends, cover_two_lanes, cover_end_and_start);
+    check(cover_soh_first > 0 && cover_two_ends > 0 && cover_two_lanes > 0 && cover_end_and_start > 0,
+          "a beat-level corner case was never exercised");
+    for (int d = 0; d < DIRS; d++) begin
+      $display("dir %0d model events: restarts %0d, restarts lost %0d, crowded %0d, limit %0d, spanning aborts %0d",
+               d, models[d].restarts, models[d].restart_losses, models[d].crowded_ends,
+               models[d].limit_ends, models[d].spanning_aborts);
+      check(models[d].restarts > 0 && models[d].restart_losses > 0 && models[d].limit_ends > 0 &&
+            models[d].crowded_ends > 0 && models[d].spanning_aborts > 0,
+            $sformatf("dir %0d: a message-level corner case was never exercised", d));
+    end
     $display("latency: framer %0d to %0d cycles, decoder %0d to %0d cycles",
              framer_latency_min, framer_latency_max, decoder_latency_min, decoder_latency_max);
     check(framer_latency_min == framer_latency_max && decoder_latency_min == decoder_latency_max,
