@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/host/host.f
+dv/unit/host/tb_host.sv

@@ -1,0 +1,98 @@
+// Client-out merger: forwarded reports, reject reports and host messages.
+// A source is granted for one whole message, and the grant goes round robin
+// from the source after the last one served, so a waiting message is passed
+// by at most one message of each other source.
+module alb_host_merger
+  import alb_ptr_pkg::*;
+#(
+    parameter int unsigned SOURCES = 3
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic       [SOURCES-1:0] i_src_valid,
+    output logic       [SOURCES-1:0] o_src_ready,
+    input  edit_beat_t [SOURCES-1:0] i_src,
+
+    output logic       o_valid,
+    input  logic       i_ready,
+    output edit_beat_t o_beat
+);
+
+  localparam int unsigned SOURCE_W = $clog2(SOURCES);
+
+  logic busy_r;
+  logic [SOURCE_W-1:0] current_r;
+  logic [SOURCE_W-1:0] last_served_r;
+  logic grant_valid;
+  logic [SOURCE_W-1:0] grant;
+  logic [SOURCE_W-1:0] source;
+  logic out_valid_r;
+  edit_beat_t out_beat_r;
+  logic out_free;
+  logic take;
+
+  // Round robin from the source after the last one served
+  always_comb begin
+    grant_valid = 1'b0;
+    grant = '0;
+    for (int step = SOURCES; step >= 1; step--) begin
+      if (i_src_valid[(32'(last_served_r)+step)%SOURCES]) begin
+        grant_valid = 1'b1;
+        grant = SOURCE_W'((32'(last_served_r) + step) % SOURCES);
+      end
+    end
+  end
+
+  assign source = busy_r ? current_r : grant;
+  assign out_free = !out_valid_r || i_ready;
+  assign take = out_free && (busy_r || grant_valid) && i_src_valid[source];
+
+  always_comb begin
+    o_src_ready = '0;
+    o_src_ready[source] = out_free && (busy_r || grant_valid);
+  end
+
+  // Message lock
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+      current_r <= '0;
+      last_served_r <= SOURCE_W'(SOURCES - 1);
+    end else if (take) begin
+      busy_r <= !i_src[source].last;
+      current_r <= source;
+      last_served_r <= source;
+    end
+  end
+
+  // Output register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+      out_beat_r  <= '0;
+    end else if (out_free) begin
+      out_valid_r <= take;
+      if (take) out_beat_r <= i_src[source];
+    end
+  end
+
+  assign o_valid = out_valid_r;
+  assign o_beat  = out_beat_r;
+
+`ifndef SYNTHESIS
+  // Whole messages only
+  a_first_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (take && !busy_r) |-> i_src[source].first)
+  else $error("alb_host_merger: message from source %0d starts without its first beat", source);
+  a_no_first_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (take && busy_r) |-> !i_src[source].first)
+  else $error("alb_host_merger: source %0d starts a message inside another", source);
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_valid && !i_ready) |=> (o_valid && $stable(
+      o_beat
+  )))
+  else $error("alb_host_merger: output beat changed while stalled");
+`endif
+
+endmodule
