@@ -29,12 +29,14 @@ module alb_editor
 );
 
   localparam int unsigned SESSION_INDEX_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
+  localparam logic [7:0] CHECKSUM_TAG_SUM = 8'h9E;
 
   // Message context of every session
   logic [SESSIONS-1:0] active_r;
   logic [SESSIONS-1:0] renumber_r;
   logic [BEAT_INDEX_W-1:0] beat_index_r[SESSIONS];
   edit_positions_t positions_r[SESSIONS];
+  lane_classes_t classes_r[SESSIONS];
   logic [7:0] running_r[SESSIONS];
   logic [7:0] digit_sum_r[SESSIONS];
   logic [SEQ_BCD_W-1:0] seq_digits_r[SESSIONS];
@@ -50,13 +52,18 @@ module alb_editor
   logic [BEAT_INDEX_W-1:0] beat_index;
   edit_positions_t positions;
   logic [7:0] running;
-  logic [KEEP_W-1:0] removed;
+  lane_classes_t classes;
+  lane_classes_t next_classes;
+  logic classes_pending_r;
+  logic [SESSION_INDEX_W-1:0] classes_session_r;
+  lane_classes_t classes_next_r;
   logic [KEEP_W-1:0] kept;
   logic [KEEP_W-1:0] summed;
   logic [EDIT_FIELDS-1:0][KEEP_W-1:0] anchor_lane;
   logic [KEEP_W-1:0][LANE_COUNT_W-1:0] slot;
   logic [7:0] beat_sum;
   logic [7:0] running_next;
+  logic [7:0] checksum_base;
   compact_beat_t compact;
 
   // Counter and digit preparation
@@ -79,6 +86,13 @@ module alb_editor
   logic [BODY_BCD_W-1:0] prep2_body_r;
   logic [BODY_LEN_W-1:0] prep2_body_len_r;
   logic [7:0] prep2_digit_sum;
+
+  logic [SESSION_INDEX_W-1:0] packer_index;
+  logic digits_forward;
+  logic [SEQ_BCD_W-1:0] packer_seq_digits;
+  logic [SEQ_LEN_W-1:0] packer_seq_len;
+  logic [BODY_BCD_W-1:0] packer_body_digits;
+  logic [BODY_LEN_W-1:0] packer_body_len;
 
   // The high session bits are zero when SESSIONS is below 64
   /* verilator lint_off UNUSEDSIGNAL */
@@ -105,33 +119,45 @@ module alb_editor
     end
   end
 
-  // Lane classes
+  // Lane classes. Those of a session's next beat are worked out while the
+  // current one passes, so this stage needs no compare on the beat path. They
+  // reach the context a cycle later and are forwarded until then. The first
+  // beat of a message never holds a rewritten value.
   always_comb begin
-    removed = '0;
-    anchor_lane = '0;
-    if (renumber) begin
-      removed = (lanes_below(positions.body_end,
-                             beat_index) & ~lanes_below(positions.body_start, beat_index)) | (
-          lanes_below(positions.seq_end, beat_index) & ~lanes_below(positions.seq_start, beat_index)
-          ) | (lanes_below(positions.checksum_end,
-                           beat_index) & ~lanes_below(positions.checksum_start, beat_index));
-      anchor_lane[EDIT_BODY_LENGTH] = lane_at(positions.body_start, beat_index) & i_beat.keep;
-      anchor_lane[EDIT_SEQ] = lane_at(positions.seq_start, beat_index) & i_beat.keep;
-      anchor_lane[EDIT_CHECKSUM] = lane_at(positions.checksum_start, beat_index) & i_beat.keep;
+    next_classes = classify(positions, beat_index + 1'b1, renumber);
+    classes = classes_r[session];
+    if (classes_pending_r && (classes_session_r == session)) begin
+      classes = classes_next_r;
     end
-    kept   = i_beat.keep & ~removed;
-    summed = kept & lanes_below(positions.checksum_tag, beat_index);
+    if (i_beat.first) begin
+      classes = '0;
+      classes.summed = '1;
+    end
+    kept   = i_beat.keep & ~classes.removed;
+    summed = i_beat.keep & classes.summed;
+    for (int field = 0; field < EDIT_FIELDS; field++) begin
+      anchor_lane[field] = classes.anchor[field] & i_beat.keep;
+    end
   end
 
-  // Running checksum
+  // Running checksum, as an adder tree. The checksum that the beat would
+  // write adds the beat last, because the lane masks arrive late.
   always_comb begin
-    beat_sum = '0;
+    logic [  KEEP_W-1:0][7:0] term;
+    logic [KEEP_W/2-1:0][7:0] pair;
+    logic [KEEP_W/4-1:0][7:0] quad;
     for (int lane = 0; lane < KEEP_W; lane++) begin
-      if (summed[lane]) begin
-        beat_sum = beat_sum + i_beat.data[lane*8+:8];
-      end
+      term[lane] = summed[lane] ? i_beat.data[lane*8+:8] : 8'd0;
     end
+    for (int index = 0; index < KEEP_W / 2; index++) begin
+      pair[index] = term[2*index] + term[2*index+1];
+    end
+    for (int index = 0; index < KEEP_W / 4; index++) begin
+      quad[index] = pair[2*index] + pair[2*index+1];
+    end
+    beat_sum = quad[0] + quad[1];
     running_next = running + beat_sum;
+    checksum_base = running + digit_sum_r[session];
   end
 
   // Squeeze out removed lanes
@@ -147,7 +173,7 @@ module alb_editor
     compact.session = i_beat.desc.session;
     compact.count = slot[KEEP_W-1] + LANE_COUNT_W'(kept[KEEP_W-1]);
     compact.flush = i_beat.seg_end || i_beat.last;
-    compact.checksum = running_next + digit_sum_r[session];
+    compact.checksum = checksum_base + beat_sum;
     for (int index = 0; index < KEEP_W; index++) begin
       for (int lane = 0; lane < KEEP_W; lane++) begin
         if (kept[lane] && (slot[lane] == LANE_COUNT_W'(index))) begin
@@ -186,6 +212,24 @@ module alb_editor
       if (i_beat.first) begin
         positions_r[session] <= positions;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      classes_pending_r <= 1'b0;
+    end else begin
+      classes_pending_r <= accept;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      classes_session_r <= session;
+      classes_next_r <= next_classes;
+    end
+    if (classes_pending_r) begin
+      classes_r[classes_session_r] <= classes_next_r;
     end
   end
 
@@ -229,18 +273,8 @@ module alb_editor
   assign prep1_body_bcd = body_to_bcd(prep1_body_r);
   assign prep1_body_len = body_digit_count(prep1_body_bcd);
 
-  always_ff @(posedge i_clk) begin
-    if (prep1_valid_r) begin
-      seq_digits_r[prep1_session_r] <=
-          prep1_seq_r << (BCD_W * (SEQ_DIGITS - int'(prep1_seq_len_r)));
-      seq_len_r[prep1_session_r] <= prep1_seq_len_r;
-      body_digits_r[prep1_session_r] <=
-          prep1_body_bcd << (BCD_W * (BODY_DIGITS - int'(prep1_body_len)));
-      body_len_r[prep1_session_r] <= prep1_body_len;
-    end
-  end
-
-  // Digit preparation, second cycle: checksum of the new digits
+  // Digit preparation, second cycle: digits into the session's context, and
+  // the checksum of the new digits
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       prep2_valid_r <= 1'b0;
@@ -252,18 +286,29 @@ module alb_editor
   always_ff @(posedge i_clk) begin
     if (prep1_valid_r) begin
       prep2_session_r <= prep1_session_r;
-      prep2_seq_r <= prep1_seq_r;
+      prep2_seq_r <= prep1_seq_r << (BCD_W * (SEQ_DIGITS - int'(prep1_seq_len_r)));
       prep2_seq_len_r <= prep1_seq_len_r;
-      prep2_body_r <= prep1_body_bcd;
+      prep2_body_r <= prep1_body_bcd << (BCD_W * (BODY_DIGITS - int'(prep1_body_len)));
       prep2_body_len_r <= prep1_body_len;
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (prep2_valid_r) begin
+      seq_digits_r[prep2_session_r] <= prep2_seq_r;
+      seq_len_r[prep2_session_r] <= prep2_seq_len_r;
+      body_digits_r[prep2_session_r] <= prep2_body_r;
+      body_len_r[prep2_session_r] <= prep2_body_len_r;
+    end
+  end
+
+  // The running sum also covers the "10=" before the checksum digits, so
+  // their sum (0x9E) is taken off here in advance
   always_comb begin
     logic [7:0] digit_count;
     digit_count = 8'(prep2_seq_len_r) + 8'(prep2_body_len_r);
     prep2_digit_sum = bcd_digit_sum(prep2_seq_r) + bcd_digit_sum(SEQ_BCD_W'(prep2_body_r)) +
-        (digit_count << 5) + (digit_count << 4);
+        (digit_count << 5) + (digit_count << 4) - CHECKSUM_TAG_SUM;
   end
 
   always_ff @(posedge i_clk) begin
@@ -271,6 +316,15 @@ module alb_editor
       digit_sum_r[prep2_session_r] <= prep2_digit_sum;
     end
   end
+
+  // The second beat of a message can reach the packer while its digits are
+  // still in the preparation register, so they are forwarded from there
+  assign packer_index = packer_session[SESSION_INDEX_W-1:0];
+  assign digits_forward = prep2_valid_r && (prep2_session_r == packer_index);
+  assign packer_seq_digits = digits_forward ? prep2_seq_r : seq_digits_r[packer_index];
+  assign packer_seq_len = digits_forward ? prep2_seq_len_r : seq_len_r[packer_index];
+  assign packer_body_digits = digits_forward ? prep2_body_r : body_digits_r[packer_index];
+  assign packer_body_len = digits_forward ? prep2_body_len_r : body_len_r[packer_index];
 
   // Digit insertion and packing
   alb_editor_packer u_packer (
@@ -280,10 +334,10 @@ module alb_editor
       .o_ready      (packer_ready),
       .i_beat       (compact),
       .o_session    (packer_session),
-      .i_seq_digits (seq_digits_r[packer_session[SESSION_INDEX_W-1:0]]),
-      .i_seq_len    (seq_len_r[packer_session[SESSION_INDEX_W-1:0]]),
-      .i_body_digits(body_digits_r[packer_session[SESSION_INDEX_W-1:0]]),
-      .i_body_len   (body_len_r[packer_session[SESSION_INDEX_W-1:0]]),
+      .i_seq_digits (packer_seq_digits),
+      .i_seq_len    (packer_seq_len),
+      .i_body_digits(packer_body_digits),
+      .i_body_len   (packer_body_len),
       .m_tvalid     (m_tvalid),
       .m_tready     (m_tready),
       .m_tdata      (m_tdata),
@@ -355,7 +409,7 @@ module alb_editor
       (positions.body_start < positions.body_end) &&
       (positions.body_end < positions.seq_start) &&
       (positions.seq_start < positions.seq_end) &&
-      (positions.seq_end < positions.checksum_tag) &&
+      (positions.seq_end + POS_W'(3) < positions.checksum_start) &&
       (positions.checksum_start < positions.checksum_end) &&
       (positions.checksum_start >= POS_W'(3 * KEEP_W)) &&
       (i_beat.desc.marks.msg_len <= MSG_LEN_W'(MAX_MSG_BYTES)))

@@ -17,8 +17,8 @@ package alb_editor_pkg;
   // Beats and lanes
   localparam int unsigned LANE_W = $clog2(KEEP_W);
   localparam int unsigned LANE_COUNT_W = LANE_W + 1;
-  localparam int unsigned BEAT_INDEX_W = MSG_LEN_W - LANE_W;
-  localparam int unsigned POS_W = MSG_LEN_W;
+  localparam int unsigned POS_W = $clog2(MAX_MSG_BYTES);
+  localparam int unsigned BEAT_INDEX_W = POS_W - LANE_W;
 
   // Largest chunk of one pass, and the packer buffer
   localparam int unsigned CHUNK_BYTES = KEEP_W + SEQ_DIGITS;
@@ -36,16 +36,24 @@ package alb_editor_pkg;
   } edit_field_e;
   localparam int unsigned EDIT_FIELDS = 3;
 
-  // Message positions of a renumbered message, from its edit marks
+  // Positions of the rewritten values in a message of at most 1,024 bytes.
+  // Each range runs from the first digit to the SOH after the last.
   typedef struct packed {
     logic [POS_W-1:0] body_start;
     logic [POS_W-1:0] body_end;
     logic [POS_W-1:0] seq_start;
     logic [POS_W-1:0] seq_end;
-    logic [POS_W-1:0] checksum_tag;
     logic [POS_W-1:0] checksum_start;
     logic [POS_W-1:0] checksum_end;
   } edit_positions_t;
+
+  // Lanes of one beat: old digits to drop, bytes that count in the
+  // checksum, and the first old digit of each rewritten field
+  typedef struct packed {
+    logic [KEEP_W-1:0] removed;
+    logic [KEEP_W-1:0] summed;
+    logic [EDIT_FIELDS-1:0][KEEP_W-1:0] anchor;
+  } lane_classes_t;
 
   // One input beat with the old digits squeezed out. The new digits of a
   // field go in where its first old digit was (anchor_index counts the bytes
@@ -68,9 +76,8 @@ package alb_editor_pkg;
     positions.body_end = POS_W'(marks.body_length_offset) + POS_W'(marks.body_length_len);
     positions.seq_start = POS_W'(marks.seq_offset);
     positions.seq_end = POS_W'(marks.seq_offset) + POS_W'(marks.seq_len);
-    positions.checksum_tag = POS_W'(marks.checksum_offset);
     positions.checksum_start = POS_W'(marks.checksum_offset) + POS_W'(3);
-    positions.checksum_end = marks.msg_len - POS_W'(1);
+    positions.checksum_end = POS_W'(marks.msg_len - MSG_LEN_W'(1));
     return positions;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -95,6 +102,27 @@ package alb_editor_pkg;
       return KEEP_W'(1 << limit[LANE_W-1:0]);
     end
     return '0;
+  endfunction
+
+  // Lane classes of beat beat_index of a message
+  function automatic lane_classes_t classify(input edit_positions_t positions,
+                                             input logic [BEAT_INDEX_W-1:0] beat_index,
+                                             input logic renumber);
+    lane_classes_t classes;
+    classes = '0;
+    classes.summed = lanes_below(positions.checksum_start, beat_index);
+    if (renumber) begin
+      classes.removed = (lanes_below(positions.body_end, beat_index) & ~lanes_below(
+                         positions.body_start, beat_index)) | (
+          lanes_below(positions.seq_end, beat_index) & ~lanes_below(positions.seq_start, beat_index)
+          ) | (lanes_below(positions.checksum_end,
+                           beat_index) & ~lanes_below(positions.checksum_start, beat_index));
+      classes.anchor[EDIT_BODY_LENGTH] = lane_at(positions.body_start, beat_index);
+      classes.anchor[EDIT_SEQ] = lane_at(positions.seq_start, beat_index);
+      classes.anchor[EDIT_CHECKSUM] = lane_at(positions.checksum_start, beat_index);
+    end
+    classes.summed = classes.summed & ~classes.removed;
+    return classes;
   endfunction
 
   // Digits in a BCD string, at least one

@@ -1,9 +1,10 @@
 // Unit testbench of the field editor
 
-module tb_editor;
+module tb_editor #(
+    parameter int SESSIONS = 64
+);
   import alb_ptr_pkg::*;
 
-  localparam int SESSIONS = 64;
   localparam int WAIT_LIMIT = 200000;
   localparam byte unsigned SOH = 8'h01;
 
@@ -814,10 +815,10 @@ module tb_editor;
     int errors_before = errors;
     edit_beat_t tail[$];
     ready_percent = 100;
-    write_counter(9, 1'b0, 41);
-    add_message(9, build_message(300, "41"), 1'b1);
-    model_seq[9] = 5000;
-    add_message(9, build_message(200, "42"), 1'b1);
+    write_counter(6, 1'b0, 41);
+    add_message(6, build_message(300, "41"), 1'b1);
+    model_seq[6] = 5000;
+    add_message(6, build_message(200, "42"), 1'b1);
     build_schedule(0);
     tail = schedule;
     schedule = {};
@@ -825,13 +826,13 @@ module tb_editor;
     first_accept_cycle = -1;
     first_output_cycle = -1;
     drive_schedule(0);
-    write_counter(9, 1'b0, 5000);
-    model_seq[9] = 5001;
+    write_counter(6, 1'b0, 5000);
+    model_seq[6] = 5001;
     schedule = tail;
     drive_schedule(0);
     wait_drained();
     check_streams();
-    check_counter(9, 1'b0, 5001);
+    check_counter(6, 1'b0, 5001);
     finish_test("write_mid_message", errors_before);
   endtask
 
@@ -946,12 +947,29 @@ module tb_editor;
     rst_n <= 1'b1;
     in_valid <= 1'b1;
     in_beat <= schedule[0];
+    cmd_valid <= 1'b1;
+    cmd <= '0;
+    cmd.op <= CMD_OUT_SEQ_READ;
+    cmd.index <= CMD_INDEX_W'(4);
     @(posedge clk);
+    cmd_valid <= 1'b0;
     if (!in_ready) fail("first beat after reset not taken");
     void'(schedule.pop_front());
     accepted_beats = 0;
     stall_cycles   = 0;
-    drive_schedule(0);
+    fork
+      drive_schedule(0);
+      begin
+        int waited;
+        for (waited = 0; waited < 100; waited++) begin
+          @(posedge clk);
+          if (rsp_valid[0]) break;
+        end
+        if ((waited == 100) || (rsp[0].status != CST_OK) || (rsp[0].data[63:32] != 1)) begin
+          fail("counter read in the first cycle after reset not answered with 1");
+        end
+      end
+    join
     wait_drained();
     ready_percent = 100;
     check_streams();
