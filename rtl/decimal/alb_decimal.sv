@@ -1,0 +1,478 @@
+// Decimal converter: turns the numeric field pieces of every beat into the
+// number record of each message. Four stages: digit trees (S0), fold into the
+// open field in carry-save form (S1), scale alignment (S2), and the one add,
+// range checks and record merge (S3). Each session keeps its open field and
+// its partly built record in two context RAMs, read when a segment starts and
+// written when it ends, and a starting segment takes the newest write-back
+// still in flight over the RAM.
+module alb_decimal
+  import alb_ptr_pkg::*;
+  import alb_decimal_pkg::*;
+#(
+    parameter int unsigned SESSIONS = 64,
+    parameter int unsigned PRICE_SCALE = 9
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic      i_beat_valid,
+    input num_beat_t i_beat,
+
+    input logic                 i_flush_valid,
+    input logic [SESSION_W-1:0] i_flush_session,
+
+    output logic        o_rec_valid,
+    output num_record_t o_rec
+);
+
+  localparam int unsigned SESSION_ADDR_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
+  localparam int unsigned LANE_STATE_W = $bits(lane_state_t);
+  localparam int unsigned NUMBERS_W = $bits(numbers_t);
+
+  // Flush waiting for a free slot
+  logic flush_pending_r;
+  logic [SESSION_W-1:0] flush_pending_session_r;
+  logic flush_issue;
+
+  // S0
+  piece_t [LANES-1:0] piece;
+  logic lane_re;
+  logic [SESSION_ADDR_W-1:0] lane_raddr;
+  logic [SESSIONS-1:0] lane_init_r;
+  logic [SESSIONS-1:0] rec_init_r;
+
+  // S1
+  logic s1_valid_r;
+  logic s1_flush_r;
+  logic [SESSION_W-1:0] s1_session_r;
+  logic s1_seg_first_r;
+  logic s1_seg_last_r;
+  logic s1_msg_start_r;
+  logic s1_msg_end_r;
+  logic s1_msg_drop_r;
+  num_lane_t [LANES-1:0] s1_lane_r;
+  piece_t [LANES-1:0] s1_piece_r;
+  logic s1_lane_init_r;
+  logic lane_hit1;
+  logic lane_hit2;
+  logic s1_lane_hit1_r;
+  logic s1_lane_hit2_r;
+  logic [LANE_STATE_W-1:0] lane_rdata;
+  lane_state_t lane_context;
+  lane_state_t carried;
+  lane_state_t [LANES-1:0] lane_in;
+  lane_state_t [LANES-1:0] lane_out;
+  field_end_t [LANES-1:0] field_end;
+  lane_state_t lane_nxt;
+  lane_state_t lane_r;
+  logic [SESSION_W-1:0] lane_session_r;
+  logic segment_open_r;
+
+  // Lane write-backs in flight, newest first
+  logic lane_wb1_valid_r;
+  logic [SESSION_W-1:0] lane_wb1_session_r;
+  lane_state_t lane_wb1_state_r;
+  lane_state_t lane_wb2_state_r;
+
+  // S2
+  logic s2_valid_r;
+  logic s2_flush_r;
+  logic [SESSION_W-1:0] s2_session_r;
+  logic s2_seg_first_r;
+  logic s2_seg_last_r;
+  logic s2_msg_start_r;
+  logic s2_msg_end_r;
+  logic s2_msg_drop_r;
+  field_end_t [LANES-1:0] s2_end_r;
+  field_scaled_t [LANES-1:0] scaled;
+  logic rec_re;
+
+  // S3
+  logic s3_valid_r;
+  logic s3_flush_r;
+  logic [SESSION_W-1:0] s3_session_r;
+  logic s3_seg_first_r;
+  logic s3_seg_last_r;
+  logic s3_msg_start_r;
+  logic s3_msg_end_r;
+  logic s3_msg_drop_r;
+  field_scaled_t [LANES-1:0] s3_scaled_r;
+  logic s3_rec_init_r;
+  field_result_t [LANES-1:0] result;
+  logic [NUMBERS_W-1:0] rec_rdata;
+  numbers_t rec_context;
+  numbers_t rec_base;
+  numbers_t rec_merged;
+  numbers_t rec_nxt;
+  numbers_t rec_r;
+  logic [SESSION_W-1:0] rec_session_r;
+
+  // Record write-backs in flight, newest first
+  logic rec_wb1_valid_r;
+  logic [SESSION_W-1:0] rec_wb1_session_r;
+  numbers_t rec_wb1_numbers_r;
+  logic rec_wb2_valid_r;
+  logic [SESSION_W-1:0] rec_wb2_session_r;
+  numbers_t rec_wb2_numbers_r;
+
+  // Output
+  logic rec_valid_r;
+  num_record_t rec_out_r;
+
+  // A flush takes the first cycle without a beat, so it never meets a beat's
+  // write-back on the RAM write ports
+  assign flush_issue = flush_pending_r && !i_beat_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_pending_r <= 1'b0;
+    end else if (i_flush_valid) begin
+      flush_pending_r <= 1'b1;
+    end else if (flush_issue) begin
+      flush_pending_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_flush_valid) begin
+      flush_pending_session_r <= i_flush_session;
+    end
+  end
+
+  // S0: digit trees
+  for (genvar l = 0; l < LANES; l++) begin : g_digits
+    alb_decimal_digits #(
+        .PRICE_SCALE(PRICE_SCALE)
+    ) u_digits (
+        .i_data (i_beat.data),
+        .i_bytes(i_beat.lane[l].bytes),
+        .o_piece(piece[l])
+    );
+  end
+
+  // S0: open field of a starting segment
+  assign lane_re = i_beat_valid && i_beat.seg_first;
+  assign lane_raddr = SESSION_ADDR_W'(i_beat.session);
+
+  alb_ram_1r1w #(
+      .DEPTH(SESSIONS),
+      .WIDTH(LANE_STATE_W)
+  ) u_lane_ram (
+      .i_clk  (i_clk),
+      .i_re   (lane_re),
+      .i_raddr(lane_raddr),
+      .o_rdata(lane_rdata),
+      .i_we   (lane_wb1_valid_r),
+      .i_waddr(SESSION_ADDR_W'(lane_wb1_session_r)),
+      .i_wdata(lane_wb1_state_r)
+  );
+
+  // Context words become valid when first written, so nothing depends on the RAM after reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_init_r <= '0;
+      rec_init_r  <= '0;
+    end else begin
+      if (lane_wb1_valid_r) begin
+        lane_init_r[SESSION_ADDR_W'(lane_wb1_session_r)] <= 1'b1;
+      end
+      if (rec_wb1_valid_r) begin
+        rec_init_r[SESSION_ADDR_W'(rec_wb1_session_r)] <= 1'b1;
+      end
+    end
+  end
+
+  // S0: match against the write-backs that will be in flight next cycle, so
+  // the fold loop only sees a registered select
+  assign lane_hit1 = ((s1_valid_r && s1_seg_last_r) || s1_flush_r) &&
+      (s1_session_r == i_beat.session);
+  assign lane_hit2 = lane_wb1_valid_r && (lane_wb1_session_r == i_beat.session);
+
+  // S0 to S1
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s1_flush_r <= 1'b0;
+    end else begin
+      s1_valid_r <= i_beat_valid;
+      s1_flush_r <= flush_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_session_r   <= i_beat_valid ? i_beat.session : flush_pending_session_r;
+    s1_seg_first_r <= i_beat.seg_first;
+    s1_seg_last_r  <= i_beat.seg_last;
+    s1_msg_start_r <= i_beat.msg_start;
+    s1_msg_end_r   <= i_beat.msg_end;
+    s1_msg_drop_r  <= i_beat.msg_drop;
+    s1_lane_r      <= i_beat.lane;
+    s1_piece_r     <= piece;
+    s1_lane_init_r <= lane_init_r[lane_raddr];
+    s1_lane_hit1_r <= lane_hit1;
+    s1_lane_hit2_r <= lane_hit2;
+  end
+
+  // S1: open field, from the newest write-back in flight, the RAM, or the segment
+  always_comb begin
+    if (s1_lane_hit1_r) begin
+      lane_context = lane_wb1_state_r;
+    end else if (s1_lane_hit2_r) begin
+      lane_context = lane_wb2_state_r;
+    end else if (s1_lane_init_r) begin
+      lane_context = lane_state_t'(lane_rdata);
+    end else begin
+      lane_context = '0;
+    end
+  end
+
+  assign carried = s1_seg_first_r ? lane_context : lane_r;
+
+  // S1: fold. A continuing field is always the first piece of a beat, so lane
+  // 1 only ever starts a field.
+  assign lane_in[0] = carried;
+  assign lane_in[1] = '0;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    alb_decimal_lane u_lane (
+        .i_lane (s1_lane_r[l]),
+        .i_piece(s1_piece_r[l]),
+        .i_state(lane_in[l]),
+        .o_state(lane_out[l]),
+        .o_end  (field_end[l])
+    );
+  end
+
+  // No field is open where a message starts
+  always_comb begin
+    lane_nxt = s1_lane_r[1].start ? lane_out[1] : lane_out[0];
+    if (s1_msg_start_r) begin
+      lane_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_r <= '0;
+      lane_session_r <= '0;
+      segment_open_r <= 1'b0;
+    end else if (s1_valid_r) begin
+      lane_r <= lane_nxt;
+      lane_session_r <= s1_session_r;
+      segment_open_r <= !s1_seg_last_r;
+    end else if (s1_flush_r && (lane_session_r == s1_session_r)) begin
+      lane_r <= '0;
+    end
+  end
+
+  // S1: lane write-back
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_wb1_valid_r <= 1'b0;
+    end else begin
+      lane_wb1_valid_r <= (s1_valid_r && s1_seg_last_r) || s1_flush_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lane_wb1_session_r <= s1_session_r;
+    lane_wb1_state_r   <= s1_flush_r ? '0 : lane_nxt;
+    lane_wb2_state_r   <= lane_wb1_state_r;
+  end
+
+  // S1 to S2
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+      s2_flush_r <= 1'b0;
+    end else begin
+      s2_valid_r <= s1_valid_r;
+      s2_flush_r <= s1_flush_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_session_r   <= s1_session_r;
+    s2_seg_first_r <= s1_seg_first_r;
+    s2_seg_last_r  <= s1_seg_last_r;
+    s2_msg_start_r <= s1_msg_start_r;
+    s2_msg_end_r   <= s1_msg_end_r;
+    s2_msg_drop_r  <= s1_msg_drop_r;
+    s2_end_r       <= field_end;
+  end
+
+  // S2: scale alignment
+  for (genvar l = 0; l < LANES; l++) begin : g_finish
+    alb_decimal_finish #(
+        .PRICE_SCALE(PRICE_SCALE)
+    ) u_finish (
+        .i_end   (s2_end_r[l]),
+        .o_scaled(scaled[l])
+    );
+  end
+
+  // S2: record of a starting segment
+  assign rec_re = s2_valid_r && s2_seg_first_r;
+
+  alb_ram_1r1w #(
+      .DEPTH(SESSIONS),
+      .WIDTH(NUMBERS_W)
+  ) u_rec_ram (
+      .i_clk  (i_clk),
+      .i_re   (rec_re),
+      .i_raddr(SESSION_ADDR_W'(s2_session_r)),
+      .o_rdata(rec_rdata),
+      .i_we   (rec_wb1_valid_r),
+      .i_waddr(SESSION_ADDR_W'(rec_wb1_session_r)),
+      .i_wdata(rec_wb1_numbers_r)
+  );
+
+  // S2 to S3
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_valid_r <= 1'b0;
+      s3_flush_r <= 1'b0;
+    end else begin
+      s3_valid_r <= s2_valid_r;
+      s3_flush_r <= s2_flush_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s3_session_r   <= s2_session_r;
+    s3_seg_first_r <= s2_seg_first_r;
+    s3_seg_last_r  <= s2_seg_last_r;
+    s3_msg_start_r <= s2_msg_start_r;
+    s3_msg_end_r   <= s2_msg_end_r;
+    s3_msg_drop_r  <= s2_msg_drop_r;
+    s3_scaled_r    <= scaled;
+    s3_rec_init_r  <= rec_init_r[SESSION_ADDR_W'(s2_session_r)];
+  end
+
+  // S3: final add and range checks
+  for (genvar l = 0; l < LANES; l++) begin : g_resolve
+    alb_decimal_resolve u_resolve (
+        .i_scaled(s3_scaled_r[l]),
+        .o_result(result[l])
+    );
+  end
+
+  // S3: record, from the newest write-back in flight, the RAM, or the segment
+  always_comb begin
+    if (rec_wb1_valid_r && (rec_wb1_session_r == s3_session_r)) begin
+      rec_context = rec_wb1_numbers_r;
+    end else if (rec_wb2_valid_r && (rec_wb2_session_r == s3_session_r)) begin
+      rec_context = rec_wb2_numbers_r;
+    end else if (s3_rec_init_r) begin
+      rec_context = numbers_t'(rec_rdata);
+    end else begin
+      rec_context = '0;
+    end
+  end
+
+  // Lane 1 is later in the message, so it wins over lane 0
+  assign rec_base = s3_seg_first_r ? rec_context : rec_r;
+  assign rec_merged = apply_result(apply_result(rec_base, result[0]), result[1]);
+  assign rec_nxt = s3_msg_start_r ? '0 : rec_merged;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_r <= '0;
+      rec_session_r <= '0;
+    end else if (s3_valid_r) begin
+      rec_r <= rec_nxt;
+      rec_session_r <= s3_session_r;
+    end else if (s3_flush_r && (rec_session_r == s3_session_r)) begin
+      rec_r <= '0;
+    end
+  end
+
+  // S3: record write-back
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_wb1_valid_r <= 1'b0;
+      rec_wb2_valid_r <= 1'b0;
+    end else begin
+      rec_wb1_valid_r <= (s3_valid_r && s3_seg_last_r) || s3_flush_r;
+      rec_wb2_valid_r <= rec_wb1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rec_wb1_session_r <= s3_session_r;
+    rec_wb1_numbers_r <= s3_flush_r ? '0 : rec_nxt;
+    rec_wb2_session_r <= rec_wb1_session_r;
+    rec_wb2_numbers_r <= rec_wb1_numbers_r;
+  end
+
+  // Output
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_valid_r <= 1'b0;
+    end else begin
+      rec_valid_r <= s3_valid_r && s3_msg_end_r && !s3_msg_drop_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rec_out_r.session    <= s3_session_r;
+    rec_out_r.seq        <= rec_merged.seq;
+    rec_out_r.new_seq    <= rec_merged.new_seq;
+    rec_out_r.price      <= rec_merged.price;
+    rec_out_r.order_qty  <= rec_merged.order_qty;
+    rec_out_r.last_px    <= rec_merged.last_px;
+    rec_out_r.last_qty   <= rec_merged.last_qty;
+    rec_out_r.leaves_qty <= rec_merged.leaves_qty;
+    rec_out_r.status     <= rec_merged.status;
+  end
+
+  assign o_rec_valid = rec_valid_r;
+  assign o_rec = rec_out_r;
+
+`ifndef SYNTHESIS
+  // Input beats
+  a_session_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_beat_valid |-> (32'(i_beat.session) < SESSIONS))
+  else $error("alb_decimal: session %0d out of range", i_beat.session);
+
+  a_lane1_starts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_beat_valid && (i_beat.lane[1].finish || (i_beat.lane[1].bytes != '0))) |->
+      i_beat.lane[1].start)
+  else $error("alb_decimal: lane 1 continues a field");
+
+  a_lanes_disjoint :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_beat_valid |-> ((i_beat.lane[0].bytes & i_beat.lane[1].bytes) == '0))
+  else $error("alb_decimal: lanes share a byte");
+
+  // A segment is one session from its first beat to its last
+  a_segment_session :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s1_valid_r && !s1_seg_first_r) |-> (segment_open_r && (s1_session_r == lane_session_r)))
+  else $error("alb_decimal: beat of session %0d outside its segment", s1_session_r);
+
+  // One flush at a time
+  a_flush_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_flush_valid && flush_pending_r) |-> flush_issue)
+  else $error("alb_decimal: flush lost");
+
+  // The room left for fraction digits never passes the scale
+  a_room_in_scale :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s1_valid_r && lane_nxt.open) |->
+      (lane_nxt.room <= field_scale(
+      lane_nxt.field, FRAC_W'(PRICE_SCALE)
+  )))
+  else $error("alb_decimal: fraction room above the scale");
+
+  // A record leaves exactly four cycles after its message end
+  a_record_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_beat_valid && i_beat.msg_end && !i_beat.msg_drop) |-> ##4 o_rec_valid)
+  else $error("alb_decimal: record late");
+`endif
+
+endmodule
