@@ -216,15 +216,15 @@ class fix_gen;
     body_length = rest.size();
     if (damage == DMG_BODY_LENGTH) body_length += ($urandom % 2) ? 1 : -1;
     field(head, "8", "FIX.4.4");
-    field(head, "9", (damage == DMG_BODY_DIGITS) ? $sformatf("%05d", body_length) :
-                     $sformatf("%0d", body_length));
+    field(head, "9", (damage == DMG_BODY_DIGITS) ? $sformatf("%05d", body_length) : $sformatf(
+          "%0d", body_length));
     msg = {head, rest};
     sum = 0;
     foreach (msg[i]) sum += msg[i];
     sum = sum % 256;
     if (damage == DMG_CHECKSUM) sum = (sum + 1 + $urandom % 200) % 256;
-    field(msg, "10", (damage == DMG_CHECKSUM_DIGITS) ? $sformatf("%02d", sum % 100) :
-                     $sformatf("%03d", sum));
+    field(msg, "10", (damage == DMG_CHECKSUM_DIGITS) ? $sformatf("%02d", sum % 100) : $sformatf(
+          "%03d", sum));
     return msg;
   endfunction
 

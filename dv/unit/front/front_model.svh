@@ -85,8 +85,14 @@ endfunction
 // H3 hash from the specification: row i is the low half of the (i+1)th
 // xorshift32 state from the table and way's seed
 function automatic bit [15:0] tb_h3(int table_id, int way, bit [167:0] key);
-  bit [31:0] seeds[6] = '{32'h6A09E667, 32'hBB67AE85, 32'h3C6EF372, 32'hA54FF53A, 32'h510E527F,
-                          32'h9B05688C};
+  bit [31:0] seeds[6] = '{
+      32'h6A09E667,
+      32'hBB67AE85,
+      32'h3C6EF372,
+      32'hA54FF53A,
+      32'h510E527F,
+      32'h9B05688C
+  };
   bit [31:0] x;
   bit [15:0] h;
   x = seeds[2*table_id+way];
@@ -267,8 +273,9 @@ class front_model;
       if (in_value[s]) begin
         if (c == SOH) begin
           int number;
-          if (in_msg[s] && !candidate[s] && tag_is(tag_text[s], number) &&
-              number == TAG_CHECKSUM) begin
+          if (in_msg[s] && !candidate[s] && tag_is(
+                  tag_text[s], number
+              ) && number == TAG_CHECKSUM) begin
             finish(s);
           end
         end
@@ -440,9 +447,9 @@ class front_model;
 
     // The tag-10 field
     last = n - 1;
-    sum = 0;
+    sum  = 0;
     for (int j = 0; j < starts[last]; j++) sum += m[j];
-    sum = sum % 256;
+    sum   = sum % 256;
     check = 0;
     for (int j = equals[last] + 1; j < ends[last]; j++) begin
       if (m[j] < "0" || m[j] > "9") garbled = 1;

@@ -25,8 +25,8 @@ module tb_front;
     longint cycle;
   } framed_exp_s;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
   longint cycle = 0;
 
   always #1 clk = ~clk;
@@ -123,6 +123,7 @@ module tb_front;
   int decoder_latency_min = 1000;
   int decoder_latency_max = -1;
   int clean_seen[DIRS];
+  int reset_count;
   int cover_soh_first;
   int cover_two_ends;
   int cover_two_lanes;
@@ -179,12 +180,12 @@ module tb_front;
 
   function automatic void on_accept(int d, beat_s b);
     byte unsigned bytes[$];
-    framed_exp_s e;
+    framed_exp_s  e;
     if (b.bad) begin
       bad_sent[d]++;
       return;
     end
-    e.beat = expect_framed(d, b);
+    e.beat  = expect_framed(d, b);
     e.cycle = cycle;
     framed_exp[d].push_back(e);
     for (int i = 0; i < 8; i++) if (b.keep[i]) bytes.push_back(b.data[8*i+:8]);
@@ -209,8 +210,14 @@ module tb_front;
 
   function automatic void add_bad_beat(int d);
     beat_s b;
-    b = '{session: $urandom % SESSIONS, data: {$urandom, $urandom}, keep: 8'hff, last: 1, bad: 1,
-          flush: 0};
+    b = '{
+        session: $urandom % SESSIONS,
+        data: {$urandom, $urandom},
+        keep: 8'hff,
+        last: 1,
+        bad: 1,
+        flush: 0
+    };
     case ($urandom % 4)
       0: b.session = SESSIONS + $urandom % (64 - SESSIONS);
       1: b.keep = 8'h00;
@@ -225,13 +232,14 @@ module tb_front;
 
   function automatic bytes_t take(int d, int s, int count);
     bytes_t q;
-    for (int i = 0; i < count && streams[d][s].size() > 0; i++) q.push_back(streams[d][s].pop_front());
+    for (int i = 0; i < count && streams[d][s].size() > 0; i++)
+    q.push_back(streams[d][s].pop_front());
     return q;
   endfunction
 
   // Cut every session's stream into segments, interleaving sessions at random
   function automatic void segment_streams(int d, int max_bytes, int bad_rate);
-    int live[$];
+    int live [$];
     int s;
     int prev;
     prev = -1;
@@ -239,7 +247,7 @@ module tb_front;
       live.delete();
       for (int k = 0; k < SESSIONS; k++) if (streams[d][k].size() > 0) live.push_back(k);
       if (live.size() == 0) break;
-      s = live[$urandom % live.size()];
+      s = live[$urandom%live.size()];
       // Often come back to the previous session after one short segment
       if (prev >= 0 && streams[d][prev].size() > 0 && $urandom % 3 == 0) s = prev;
       prev = s;
@@ -259,16 +267,24 @@ module tb_front;
         (o.cxl_rej_to == e.cxl_rej_to) && (o.msg_type_str == e.msg_type_str) &&
         (o.cl_ord_id == e.cl_ord_id) && (o.orig_cl_ord_id == e.orig_cl_ord_id) &&
         (o.symbol == e.symbol) && (o.account == e.account);
-    check(ok, $sformatf("dir %0d session %0d: op fields differ (type %0d/%0d malformed %0d/%0d side %h/%h)",
-                        d, e.session, o.msg_type, e.msg_type, o.malformed, e.malformed, o.side,
-                        e.side));
+    check(ok, $sformatf(
+          "dir %0d session %0d: op fields differ (type %0d/%0d malformed %0d/%0d side %h/%h)",
+          d,
+          e.session,
+          o.msg_type,
+          e.msg_type,
+          o.malformed,
+          e.malformed,
+          o.side,
+          e.side
+          ));
     for (int w = 0; w < 2; w++) begin
       key = {2'b00, 6'(e.session), e.cl_ord_id};
-      ok = (o.cl_ord_id_hash[w] == tb_h3(0, w, key));
+      ok  = (o.cl_ord_id_hash[w] == tb_h3(0, w, key));
       key = {2'b00, 6'(e.session), e.orig_cl_ord_id};
-      ok = ok && (o.orig_cl_ord_id_hash[w] == tb_h3(0, w, key));
-      ok = ok && (o.symbol_hash[w] == tb_h3(1, w, {40'h0, e.symbol}));
-      ok = ok && (o.account_hash[w] == tb_h3(2, w, {40'h0, e.account}));
+      ok  = ok && (o.orig_cl_ord_id_hash[w] == tb_h3(0, w, key));
+      ok  = ok && (o.symbol_hash[w] == tb_h3(1, w, {40'h0, e.symbol}));
+      ok  = ok && (o.account_hash[w] == tb_h3(2, w, {40'h0, e.account}));
       check(ok, $sformatf("dir %0d session %0d: hash of way %0d differs", d, e.session, w));
     end
   endfunction
@@ -283,26 +299,44 @@ module tb_front;
     end
     clean_seen[d]++;
     if (models[d].clean[s].size() == 0) begin
-      check(0, $sformatf("dir %0d session %0d: clean message of %0d bytes that the model does not have",
-                         d, s, cur[d][s].size()));
+      check(0, $sformatf(
+            "dir %0d session %0d: clean message of %0d bytes that the model does not have",
+            d,
+            s,
+            cur[d][s].size()
+            ));
       return;
     end
     e = models[d].clean[s].pop_front();
     check(cur[d][s] == e.text, $sformatf("dir %0d session %0d: stored bytes differ", d, s));
-    check((h.marks.body_length == 11'(e.body_length)) &&
+    check(
+        (h.marks.body_length == 11'(e.body_length)) &&
           (h.marks.body_length_offset == 10'(e.body_length_offset)) &&
           (h.marks.body_length_len == 6'(e.body_length_len)) &&
           (h.marks.seq_offset == 10'(e.seq_offset)) && (h.marks.seq_len == 6'(e.seq_len)) &&
           (h.marks.checksum_offset == 10'(e.checksum_offset)) &&
           (h.marks.msg_len == 11'(e.msg_len)),
-          $sformatf("dir %0d session %0d: edit marks differ (len %0d/%0d, 9 at %0d/%0d, 34 at %0d/%0d, 10 at %0d/%0d)",
-                    d, s, h.marks.msg_len, e.msg_len, h.marks.body_length_offset,
-                    e.body_length_offset, h.marks.seq_offset, e.seq_offset,
-                    h.marks.checksum_offset, e.checksum_offset));
+        $sformatf(
+        "dir %0d session %0d: edit marks differ (len %0d/%0d, 9 at %0d/%0d, 34 at %0d/%0d, 10 at %0d/%0d)",
+        d,
+        s,
+        h.marks.msg_len,
+        e.msg_len,
+        h.marks.body_length_offset,
+        e.body_length_offset,
+        h.marks.seq_offset,
+        e.seq_offset,
+        h.marks.checksum_offset,
+        e.checksum_offset
+        ));
     check(!n.msg_drop, $sformatf("dir %0d session %0d: clean message dropped by lanes", d, s));
-    check(num_list[d][s] == e.numbers,
-          $sformatf("dir %0d session %0d: numeric fields differ (%0d against %0d entries)", d, s,
-                    num_list[d][s].size(), e.numbers.size()));
+    check(num_list[d][s] == e.numbers, $sformatf(
+          "dir %0d session %0d: numeric fields differ (%0d against %0d entries)",
+          d,
+          s,
+          num_list[d][s].size(),
+          e.numbers.size()
+          ));
     check(op_here, $sformatf("dir %0d session %0d: no op for a clean message", d, s));
     if (op_here) begin
       ops_seen[d]++;
@@ -316,12 +350,12 @@ module tb_front;
       lane = n.lane[l];
       if (!(lane.start || lane.finish || lane.bytes != 0)) continue;
       if (lane.start) begin
-        num_open[d][s] = 1;
+        num_open[d][s]  = 1;
         num_field[d][s] = int'(lane.field);
         num_text[d][s].delete();
       end else begin
-        check(num_open[d][s] && num_field[d][s] == int'(lane.field),
-              $sformatf("dir %0d session %0d: numeric piece continues nothing", d, s));
+        check(num_open[d][s] && num_field[d][s] == int'(lane.field), $sformatf(
+              "dir %0d session %0d: numeric piece continues nothing", d, s));
       end
       for (int i = 0; i < 8; i++) if (lane.bytes[i]) num_text[d][s].push_back(n.data[8*i+:8]);
       if (lane.finish) begin
@@ -354,8 +388,8 @@ module tb_front;
     if (latency < decoder_latency_min) decoder_latency_min = latency;
     if (latency > decoder_latency_max) decoder_latency_max = latency;
     check((h.store & ~keep) == 0, $sformatf("dir %0d: stored byte outside tkeep", d));
-    check(n.session == h.session && n.data == h.data,
-          $sformatf("dir %0d: hold and numeric beats differ", d));
+    check(n.session == h.session && n.data == h.data, $sformatf(
+          "dir %0d: hold and numeric beats differ", d));
 
     on_lanes(d, s, n);
     if (open[d][s] && keep[0] && h.data[7:0] == SOH) cover_soh_first++;
@@ -375,8 +409,8 @@ module tb_front;
       if (!keep[i]) continue;
       old_byte = open[d][s] && (!h.msg_end || i <= h.end_byte);
       new_byte = h.msg_start && i >= h.start_byte;
-      check(h.store[i] == (old_byte || new_byte),
-            $sformatf("dir %0d session %0d: store bit %0d is %0d", d, s, i, h.store[i]));
+      check(h.store[i] == (old_byte || new_byte), $sformatf(
+            "dir %0d session %0d: store bit %0d is %0d", d, s, i, h.store[i]));
       if (old_byte) cur[d][s].push_back(h.data[8*i+:8]);
       if (new_byte) fresh.push_back(h.data[8*i+:8]);
     end
@@ -393,7 +427,7 @@ module tb_front;
     if (h.msg_start) begin
       check(!open[d][s], $sformatf("dir %0d session %0d: start inside a message", d, s));
       open[d][s] = 1;
-      cur[d][s] = fresh;
+      cur[d][s]  = fresh;
       num_list[d][s].delete();
       num_open[d][s] = 0;
     end
@@ -409,8 +443,8 @@ module tb_front;
             check(0, $sformatf("dir %0d: framed beat that was never sent", d));
           end else begin
             e = framed_exp[d].pop_front();
-            check(framed[d] == e.beat,
-                  $sformatf("dir %0d: framed beat differs: got %p expected %p", d, framed[d], e.beat));
+            check(framed[d] == e.beat, $sformatf(
+                  "dir %0d: framed beat differs: got %p expected %p", d, framed[d], e.beat));
             latency = int'(cycle - e.cycle);
             if (latency < framer_latency_min) framer_latency_min = latency;
             if (latency > framer_latency_max) framer_latency_max = latency;
@@ -428,12 +462,13 @@ module tb_front;
           num_open[d][s] = 0;
           num_list[d][s].delete();
         end
-        if (framer_cnt[d][d ? CNT_X_BAD_BEATS : CNT_C_BAD_BEATS]) bad_counted[d]++;
-        if (decoder_cnt[d][d ? CNT_X_GARBLED : CNT_C_GARBLED]) garbled_counted[d]++;
+        if (framer_cnt[d][d?CNT_X_BAD_BEATS : CNT_C_BAD_BEATS]) bad_counted[d]++;
+        if (decoder_cnt[d][d?CNT_X_GARBLED : CNT_C_GARBLED]) garbled_counted[d]++;
         discard_counted[d] += discard[d];
-        check((framer_cnt[d] & ~(64'd1 << (d ? CNT_X_BAD_BEATS : CNT_C_BAD_BEATS))) == 0 &&
+        check(
+            (framer_cnt[d] & ~(64'd1 << (d ? CNT_X_BAD_BEATS : CNT_C_BAD_BEATS))) == 0 &&
               (decoder_cnt[d] & ~(64'd1 << (d ? CNT_X_GARBLED : CNT_C_GARBLED))) == 0,
-              $sformatf("dir %0d: a counter outside the unit's own was pulsed", d));
+            $sformatf("dir %0d: a counter outside the unit's own was pulsed", d));
       end
     end
   end
@@ -449,7 +484,7 @@ module tb_front;
       b = sched[d].pop_front();
       if (b.flush) begin
         repeat (12) @(posedge clk);
-        flush_valid[d] <= 1'b1;
+        flush_valid[d]   <= 1'b1;
         flush_session[d] <= 6'(b.session);
         @(posedge clk);
         flush_valid[d] <= 1'b0;
@@ -459,10 +494,10 @@ module tb_front;
       end
       if (space_random && $urandom % 4 == 0) repeat ($urandom % 3) @(posedge clk);
       tvalid[d] <= 1'b1;
-      tdata[d] <= b.data;
-      tkeep[d] <= b.keep;
-      tlast[d] <= b.last;
-      tuser[d] <= 6'(b.session);
+      tdata[d]  <= b.data;
+      tkeep[d]  <= b.keep;
+      tlast[d]  <= b.last;
+      tuser[d]  <= 6'(b.session);
       forever begin
         @(posedge clk);
         if (tready[d]) break;
@@ -483,18 +518,30 @@ module tb_front;
   // Final counts of one phase
   task automatic check_totals(string phase);
     for (int d = 0; d < DIRS; d++) begin
-      check(bad_counted[d] == bad_sent[d], $sformatf("%s dir %0d: %0d bad beats counted, %0d sent",
-                                                     phase, d, bad_counted[d], bad_sent[d]));
-      check(garbled_counted[d] == models[d].garbled_count,
-            $sformatf("%s dir %0d: %0d garbled counted, model %0d", phase, d, garbled_counted[d],
-                      models[d].garbled_count));
-      check(discard_counted[d] == models[d].discard_count,
-            $sformatf("%s dir %0d: %0d bytes discarded, model %0d", phase, d, discard_counted[d],
-                      models[d].discard_count));
+      check(bad_counted[d] == bad_sent[d], $sformatf(
+            "%s dir %0d: %0d bad beats counted, %0d sent", phase, d, bad_counted[d], bad_sent[d]));
+      check(garbled_counted[d] == models[d].garbled_count, $sformatf(
+            "%s dir %0d: %0d garbled counted, model %0d",
+            phase,
+            d,
+            garbled_counted[d],
+            models[d].garbled_count
+            ));
+      check(discard_counted[d] == models[d].discard_count, $sformatf(
+            "%s dir %0d: %0d bytes discarded, model %0d",
+            phase,
+            d,
+            discard_counted[d],
+            models[d].discard_count
+            ));
       for (int s = 0; s < SESSIONS; s++) begin
-        check(models[d].clean[s].size() == 0,
-              $sformatf("%s dir %0d session %0d: %0d clean messages never came out", phase, d, s,
-                        models[d].clean[s].size()));
+        check(models[d].clean[s].size() == 0, $sformatf(
+              "%s dir %0d session %0d: %0d clean messages never came out",
+              phase,
+              d,
+              s,
+              models[d].clean[s].size()
+              ));
       end
       check(framed_exp[d].size() == 0, $sformatf("%s dir %0d: framed beats missing", phase, d));
     end
@@ -502,6 +549,62 @@ module tb_front;
              phase, clean_seen[0], clean_seen[1], ops_seen[0], ops_seen[1], garbled_counted[0],
              garbled_counted[1], discard_counted[0], discard_counted[1], bad_counted[0],
              bad_counted[1]);
+  endtask
+
+  // Forget everything sent before a reset; the unit drops it all
+  function automatic void restart_expectations();
+    for (int d = 0; d < DIRS; d++) begin
+      front_model old;
+      old = models[d];
+      models[d] = new(d);
+      models[d].restarts = old.restarts;
+      models[d].restart_losses = old.restart_losses;
+      models[d].crowded_ends = old.crowded_ends;
+      models[d].limit_ends = old.limit_ends;
+      models[d].spanning_aborts = old.spanning_aborts;
+      framed_exp[d].delete();
+      framed_keeps[d].delete();
+      framed_cycles[d].delete();
+      tb_seg_first[d] = 1;
+      bad_sent[d] = 0;
+      bad_counted[d] = 0;
+      garbled_counted[d] = 0;
+      discard_counted[d] = 0;
+      for (int s = 0; s < MAX_SESSIONS_TB; s++) begin
+        tb_in_value[d][s] = 0;
+        open[d][s] = 0;
+        cur[d][s].delete();
+        num_open[d][s] = 0;
+        num_list[d][s].delete();
+      end
+    end
+  endfunction
+
+  // Reset in the middle of traffic; the drivers go on, and the first beat
+  // after reset is offered in the first cycle out of it
+  task automatic phase_reset();
+    for (int d = 0; d < DIRS; d++) begin
+      for (int s = 0; s < SESSIONS; s++) begin
+        for (int m = 0; m < 6; m++) streams[d][s] = {streams[d][s], gens[d].message(DMG_NONE)};
+      end
+      segment_streams(d, 40, 30);
+    end
+    fork
+      run_both();
+      begin
+        repeat (150 + $urandom % 100) @(posedge clk);
+        rst_n  <= 1'b0;
+        enable <= 1'b0;
+        repeat (3) @(posedge clk);
+        check(tready == '0, "tready high in reset");
+        rst_n  <= 1'b1;
+        enable <= 1'b1;
+        @(posedge clk);
+        restart_expectations();
+        reset_count++;
+      end
+    join
+    check_totals("reset in traffic");
   endtask
 
   // Message of an exact length, padded with a text field
@@ -568,7 +671,9 @@ module tb_front;
           roll = $urandom % 100;
           if (roll < 10) streams[d][s] = {streams[d][s], gens[d].garbage()};
           if (roll >= 10 && roll < 40) begin
-            streams[d][s] = {streams[d][s], gens[d].message(damage_e'(1 + $urandom % (DMG_COUNT - 1)))};
+            streams[d][s] = {
+              streams[d][s], gens[d].message(damage_e'(1 + $urandom % (DMG_COUNT - 1)))
+            };
           end else if (roll >= 40 && roll < 45) begin
             bytes_t cut;
             cut = gens[d].message(DMG_NONE);
@@ -616,7 +721,7 @@ module tb_front;
         int stop;
         msg = gens[d].message(DMG_NONE);
         foreach (msg[i]) if (msg[i] == SOH && i > 20) ends.push_back(i);
-        stop = ends[$urandom % (ends.size() - 1)];
+        stop = ends[$urandom%(ends.size()-1)];
         for (int i = 0; i < k % 8; i++) cut.push_back("x");
         cut.push_back(SOH);
         for (int i = 0; i <= stop; i++) cut.push_back(msg[i]);
@@ -637,7 +742,7 @@ module tb_front;
       bytes_t msg;
       bytes_t head;
       bytes_t tail;
-      beat_s f;
+      beat_s  f;
       msg = gens[d].message(DMG_NONE);
       for (int i = 0; i < msg.size(); i++) begin
         if (i < 37) head.push_back(msg[i]);
@@ -693,25 +798,30 @@ module tb_front;
     phase_long();
     phase_flush();
     phase_restart();
+    phase_reset();
     space_random = 1;
     phase_random(40, 24);
     phase_random(40, 256);
     phase_random(20, 6);
 
-    $display("covered: SOH at byte 0 %0d, two field ends %0d, two numeric lanes %0d, end and start %0d",
-             cover_soh_first, cover_two_ends, cover_two_lanes, cover_end_and_start);
-    check(cover_soh_first > 0 && cover_two_ends > 0 && cover_two_lanes > 0 && cover_end_and_start > 0,
-          "a beat-level corner case was never exercised");
+    $display(
+        "covered: SOH at byte 0 %0d, two field ends %0d, two numeric lanes %0d, end and start %0d",
+        cover_soh_first, cover_two_ends, cover_two_lanes, cover_end_and_start);
+    check(
+        cover_soh_first > 0 && cover_two_ends > 0 && cover_two_lanes > 0 && cover_end_and_start > 0,
+        "a beat-level corner case was never exercised");
     for (int d = 0; d < DIRS; d++) begin
-      $display("dir %0d model events: restarts %0d, restarts lost %0d, crowded %0d, limit %0d, spanning aborts %0d",
-               d, models[d].restarts, models[d].restart_losses, models[d].crowded_ends,
-               models[d].limit_ends, models[d].spanning_aborts);
-      check(models[d].restarts > 0 && models[d].restart_losses > 0 && models[d].limit_ends > 0 &&
+      $display(
+          "dir %0d model events: restarts %0d, restarts lost %0d, crowded %0d, limit %0d, spanning aborts %0d",
+          d, models[d].restarts, models[d].restart_losses, models[d].crowded_ends,
+          models[d].limit_ends, models[d].spanning_aborts);
+      check(
+          models[d].restarts > 0 && models[d].restart_losses > 0 && models[d].limit_ends > 0 &&
             models[d].crowded_ends > 0 && models[d].spanning_aborts > 0,
-            $sformatf("dir %0d: a message-level corner case was never exercised", d));
+          $sformatf("dir %0d: a message-level corner case was never exercised", d));
     end
-    $display("latency: framer %0d to %0d cycles, decoder %0d to %0d cycles",
-             framer_latency_min, framer_latency_max, decoder_latency_min, decoder_latency_max);
+    $display("latency: framer %0d to %0d cycles, decoder %0d to %0d cycles", framer_latency_min,
+             framer_latency_max, decoder_latency_min, decoder_latency_max);
     check(framer_latency_min == framer_latency_max && decoder_latency_min == decoder_latency_max,
           "latency is not fixed");
     $display("%0d passed, %0d failed", passed, failed);
