@@ -440,13 +440,83 @@ package alb_ptr_pkg;
     endcase
   endfunction
 
+  // Decision pipeline sizes, at the largest build
+  localparam int unsigned PIPE_TAG_W = 5;
+  localparam int unsigned ORDER_INDEX_W = 13;
+  localparam int unsigned ORDER_BUCKET_W = 12;
+  localparam int unsigned INSTR_INDEX_W = 12;
+  localparam int unsigned STASH_ENTRIES = 8;
+  localparam int unsigned STASH_INDEX_W = 3;
+  localparam int unsigned ORDER_KEY_W = ORDER_KEY_SESSION_LSB + SESSION_W;
+
+  // Where a ClOrdID key lives: a slot of the two ways, or the stash
+  typedef struct packed {
+    logic in_stash;
+    logic [STASH_INDEX_W-1:0] stash_index;
+    logic way;
+    logic [ORDER_BUCKET_W-1:0] bucket;
+    logic slot;
+  } order_loc_t;
+
+  // Fields of an order that never change while it is in the index
+  typedef struct packed {
+    logic [ORDER_INDEX_W-1:0] order_index;
+    logic [ACCOUNT_W-1:0] account;
+    logic [INSTR_INDEX_W-1:0] instrument;
+    logic buy;
+  } order_attr_t;
+
+  // Result of one ClOrdID probe; tentative means found only as the undecided
+  // insert of the op with tag owner_tag
+  typedef struct packed {
+    logic found;
+    logic tentative;
+    logic [PIPE_TAG_W-1:0] owner_tag;
+    order_loc_t loc;
+    order_attr_t attr;
+  } order_probe_t;
+
   // Lookup to risk records (decision pipeline internal)
   typedef struct packed {
-    logic [7:0] placeholder;
+    logic [PIPE_TAG_W-1:0] tag;
+    logic host;
+    cmd_e cmd;
+    dir_e dir;
+    logic [SESSION_W-1:0] session;
+    msg_type_e msg_type;
+    logic malformed;
+    logic poss_dup;
+    logic [7:0] side;
+    logic [7:0] ord_type;
+    logic [7:0] exec_type;
+    logic [7:0] cxl_rej_to;
+    logic [15:0] msg_type_str;
+    logic [CLORDID_CHARS*8-1:0] cl_ord_id;
+    logic [CLORDID_CHARS*8-1:0] orig_cl_ord_id;
+    logic [SYMBOL_CHARS*8-1:0] symbol;
+    logic credit;
+    logic instr_found;
+    logic [INSTR_INDEX_W-1:0] instrument;
+    logic account_found;
+    logic [ACCOUNT_W-1:0] account;
+    logic buy;
+    order_probe_t ord;
+    order_probe_t orig;
+    logic claim;
+    logic no_slot;
+    instr_entry_t entry;
+    logic [RECIP_W-1:0] tick_recip;
+    logic [RECIP_W-1:0] lot_recip;
   } issue_t;
 
   typedef struct packed {
-    logic [7:0] placeholder;
+    logic valid;
+    logic [PIPE_TAG_W-1:0] tag;
+    logic commit;
+    logic [ORDER_INDEX_W-1:0] order_index;
+    logic [1:0] del_valid;
+    order_loc_t [1:0] del_loc;
+    logic credit_return;
   } risk_feedback_t;
 
 endpackage

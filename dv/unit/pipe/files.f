@@ -1,0 +1,5 @@
+-f rtl/common/common.f
+-f rtl/risk/risk.f
+-f rtl/lookup/lookup.f
++incdir+dv/unit/pipe
+dv/unit/pipe/tb_pipe.sv

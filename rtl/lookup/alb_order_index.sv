@@ -1,0 +1,430 @@
+// ClOrdID index: session and ClOrdID to order index, in a two-way cuckoo
+// table of two-slot buckets with an eight-entry stash. Every op probes two
+// keys (11 and 41), one per copy of the table, and the answer comes one cycle
+// after issue. Index writes are decided late in the pipeline, so we keep the
+// undecided inserts of ops in flight as claims (by tag) and the decided writes
+// in a window that overrides the RAM until they have landed.
+module alb_order_index
+  import alb_ptr_pkg::*;
+#(
+    parameter int unsigned ORDERS = 8192,
+    parameter int unsigned WINDOW = 32,
+    localparam int unsigned BUCKETS = ORDERS / 2,
+    localparam int unsigned BUCKET_W = $clog2(BUCKETS),
+    localparam int unsigned WINDOW_W = $clog2(WINDOW),
+    localparam int unsigned TAGS = 2 ** PIPE_TAG_W
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Probe at issue
+    input logic                               i_probe_valid,
+    input logic [ORDER_KEY_W-1:0]             i_key_a,
+    input logic [            1:0][HASH_W-1:0] i_hash_a,
+    input logic [ORDER_KEY_W-1:0]             i_key_b,
+    input logic [            1:0][HASH_W-1:0] i_hash_b,
+    input logic [ PIPE_TAG_W-1:0]             i_tag,
+    input logic                               i_claim_req,
+    input logic                               i_claim_from_b,
+
+    // Results one cycle after issue
+    input  order_attr_t  i_claim_attr,
+    output order_probe_t o_probe_a,
+    output order_probe_t o_probe_b,
+    output logic         o_claim,
+    output logic         o_no_slot,
+
+    // Decisions from the risk unit
+    input risk_feedback_t i_feedback,
+
+    // Init sweep
+    input logic                i_sweep_valid,
+    input logic [BUCKET_W-1:0] i_sweep_bucket,
+
+    output logic [WINDOW_W:0] o_window_count,
+    output logic              o_stash_insert
+);
+
+  typedef struct packed {
+    logic valid;
+    logic [ORDER_KEY_W-1:0] key;
+    order_attr_t attr;
+  } slot_t;
+
+  localparam int unsigned SLOT_W = $bits(slot_t);
+
+  typedef struct packed {
+    logic insert;
+    logic way;
+    logic [BUCKET_W-1:0] bucket;
+    logic slot;
+    logic [ORDER_KEY_W-1:0] key;
+    order_attr_t attr;
+  } window_entry_t;
+
+  // Stage 1 registers
+  logic s1_valid;
+  logic [ORDER_KEY_W-1:0] s1_key_a;
+  logic [ORDER_KEY_W-1:0] s1_key_b;
+  logic [1:0][BUCKET_W-1:0] s1_bucket_a;
+  logic [1:0][BUCKET_W-1:0] s1_bucket_b;
+  logic [PIPE_TAG_W-1:0] s1_tag;
+  logic s1_claim_req;
+  logic s1_claim_from_b;
+
+  // Claims of ops in flight, by tag
+  logic [TAGS-1:0] claim_valid_r;
+  logic [ORDER_KEY_W-1:0] claim_key_r[TAGS];
+  order_loc_t claim_loc_r[TAGS];
+  order_attr_t claim_attr_r[TAGS];
+
+  // Stash
+  logic [STASH_ENTRIES-1:0] stash_valid_r;
+  logic [ORDER_KEY_W-1:0] stash_key_r[STASH_ENTRIES];
+  order_attr_t stash_attr_r[STASH_ENTRIES];
+
+  // Window of decided index writes, oldest at head; entries between head and
+  // write have landed and stay one more cycle for probes that read before
+  window_entry_t window_r[WINDOW];
+  logic [WINDOW_W-1:0] head_r;
+  logic [WINDOW_W-1:0] write_r;
+  logic [WINDOW_W-1:0] tail_r;
+  logic [WINDOW_W:0] count_r;
+  logic [WINDOW_W:0] unwritten_r;
+
+  slot_t [1:0][1:0][1:0] ram_q;  // copy, way, slot
+
+  // Stage 1 capture
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid <= 1'b0;
+      s1_claim_req <= 1'b0;
+      s1_claim_from_b <= 1'b0;
+      s1_tag <= '0;
+      s1_key_a <= '0;
+      s1_key_b <= '0;
+      s1_bucket_a <= '0;
+      s1_bucket_b <= '0;
+    end else begin
+      s1_valid <= i_probe_valid;
+      s1_claim_req <= i_probe_valid && i_claim_req;
+      s1_claim_from_b <= i_claim_from_b;
+      if (i_probe_valid) begin
+        s1_tag   <= i_tag;
+        s1_key_a <= i_key_a;
+        s1_key_b <= i_key_b;
+        for (int way = 0; way < 2; way++) begin
+          s1_bucket_a[way] <= i_hash_a[way][BUCKET_W-1:0];
+          s1_bucket_b[way] <= i_hash_b[way][BUCKET_W-1:0];
+        end
+      end
+    end
+  end
+
+  // Window write port
+  window_entry_t write_entry;
+  logic write_fire;
+
+  assign write_entry = window_r[write_r];
+  assign write_fire  = (unwritten_r != '0) && !i_sweep_valid;
+
+  // Index RAMs: two copies, each two ways of two slots
+  for (genvar copy = 0; copy < 2; copy++) begin : g_copy
+    for (genvar way = 0; way < 2; way++) begin : g_way
+      for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+        logic [SLOT_W-1:0] rdata;
+        logic we;
+        logic [BUCKET_W-1:0] waddr;
+        logic [SLOT_W-1:0] wdata;
+        logic [BUCKET_W-1:0] raddr;
+
+        assign raddr = (copy == 0) ? i_hash_a[way][BUCKET_W-1:0] : i_hash_b[way][BUCKET_W-1:0];
+        assign we = i_sweep_valid ||
+            (write_fire && (write_entry.way == 1'(way)) && (write_entry.slot == 1'(slot)));
+        assign waddr = i_sweep_valid ? i_sweep_bucket : write_entry.bucket;
+        assign wdata = i_sweep_valid ? '0 :
+            SLOT_W'({write_entry.insert, write_entry.key, write_entry.attr});
+
+        alb_ram_1r1w #(
+            .DEPTH(BUCKETS),
+            .WIDTH(SLOT_W)
+        ) u_ram (
+            .i_clk  (i_clk),
+            .i_re   (i_probe_valid),
+            .i_raddr(raddr),
+            .o_rdata(rdata),
+            .i_we   (we),
+            .i_waddr(waddr),
+            .i_wdata(wdata)
+        );
+
+        assign ram_q[copy][way][slot] = slot_t'(rdata);
+      end
+    end
+  end
+
+  // Slot states after the window
+  slot_t [1:0][1:0][1:0] state;  // copy, way, slot
+
+  always_comb begin
+    for (int copy = 0; copy < 2; copy++) begin
+      for (int way = 0; way < 2; way++) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          logic [BUCKET_W-1:0] bucket;
+          bucket = (copy == 0) ? s1_bucket_a[way] : s1_bucket_b[way];
+          state[copy][way][slot] = ram_q[copy][way][slot];
+          // Youngest matching write wins
+          for (int rank = 0; rank < WINDOW; rank++) begin
+            logic [WINDOW_W-1:0] index;
+            index = head_r + WINDOW_W'(rank);
+            if ((WINDOW_W + 1)'(rank) < count_r && window_r[index].way == 1'(way) &&
+                window_r[index].slot == 1'(slot) && window_r[index].bucket == bucket) begin
+              state[copy][way][slot].valid = window_r[index].insert;
+              state[copy][way][slot].key   = window_r[index].key;
+              state[copy][way][slot].attr  = window_r[index].attr;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Key probes
+  function automatic order_probe_t probe(
+      input logic [ORDER_KEY_W-1:0] key, input slot_t [1:0][1:0] slots,
+      input logic [1:0][BUCKET_W-1:0] buckets, input logic [STASH_ENTRIES-1:0] stash_valid,
+      input logic [TAGS-1:0] claim_valid, input logic [TAGS-1:0] claim_hit);
+    order_probe_t result;
+    result = '0;
+    for (int way = 0; way < 2; way++) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        if (slots[way][slot].valid && slots[way][slot].key == key && !result.found) begin
+          result.found = 1'b1;
+          result.loc.way = 1'(way);
+          result.loc.slot = 1'(slot);
+          result.loc.bucket = ORDER_BUCKET_W'(buckets[way]);
+          result.attr = slots[way][slot].attr;
+        end
+      end
+    end
+    for (int entry = 0; entry < STASH_ENTRIES; entry++) begin
+      if (stash_valid[entry] && stash_key_r[entry] == key && !result.found) begin
+        result.found = 1'b1;
+        result.loc.in_stash = 1'b1;
+        result.loc.stash_index = STASH_INDEX_W'(entry);
+        result.attr = stash_attr_r[entry];
+      end
+    end
+    if (!result.found) begin
+      for (int tag = 0; tag < TAGS; tag++) begin
+        if (claim_valid[tag] && claim_hit[tag]) begin
+          result.tentative = 1'b1;
+          result.owner_tag = PIPE_TAG_W'(tag);
+          result.loc = claim_loc_r[tag];
+          result.attr = claim_attr_r[tag];
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  logic [TAGS-1:0] claim_hit_a;
+  logic [TAGS-1:0] claim_hit_b;
+
+  always_comb begin
+    for (int tag = 0; tag < TAGS; tag++) begin
+      claim_hit_a[tag] = (claim_key_r[tag] == s1_key_a);
+      claim_hit_b[tag] = (claim_key_r[tag] == s1_key_b);
+    end
+    o_probe_a = probe(s1_key_a, state[0], s1_bucket_a, stash_valid_r, claim_valid_r, claim_hit_a);
+    o_probe_b = probe(s1_key_b, state[1], s1_bucket_b, stash_valid_r, claim_valid_r, claim_hit_b);
+  end
+
+  // Place for an insert of key a: a free slot of either bucket, else the stash
+  logic place_found;
+  order_loc_t place;
+
+  always_comb begin
+    logic [1:0][1:0] slot_taken;
+    logic [STASH_ENTRIES-1:0] stash_taken;
+    slot_taken  = '0;
+    stash_taken = stash_valid_r;
+    for (int way = 0; way < 2; way++) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        slot_taken[way][slot] = state[0][way][slot].valid;
+      end
+    end
+    for (int tag = 0; tag < TAGS; tag++) begin
+      if (claim_valid_r[tag]) begin
+        if (claim_loc_r[tag].in_stash) begin
+          stash_taken[claim_loc_r[tag].stash_index] = 1'b1;
+        end else if (claim_loc_r[tag].bucket ==
+                     ORDER_BUCKET_W'(s1_bucket_a[claim_loc_r[tag].way])) begin
+          slot_taken[claim_loc_r[tag].way][claim_loc_r[tag].slot] = 1'b1;
+        end
+      end
+    end
+    place_found = 1'b0;
+    place = '0;
+    for (int way = 0; way < 2; way++) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        if (!slot_taken[way][slot] && !place_found) begin
+          place_found = 1'b1;
+          place.way = 1'(way);
+          place.slot = 1'(slot);
+          place.bucket = ORDER_BUCKET_W'(s1_bucket_a[way]);
+        end
+      end
+    end
+    for (int entry = 0; entry < STASH_ENTRIES; entry++) begin
+      if (!stash_taken[entry] && !place_found) begin
+        place_found = 1'b1;
+        place.in_stash = 1'b1;
+        place.stash_index = STASH_INDEX_W'(entry);
+      end
+    end
+  end
+
+  logic claim_now;
+  order_attr_t claim_attr;
+
+  assign claim_now = s1_claim_req && !o_probe_a.found && !o_probe_a.tentative && place_found;
+  assign o_claim = claim_now;
+  assign o_no_slot = s1_claim_req && !o_probe_a.found && !o_probe_a.tentative && !place_found;
+  assign claim_attr = s1_claim_from_b ? o_probe_b.attr : i_claim_attr;
+
+  // Feedback: claims become entries or vanish, deletes join the window
+  logic fb_claim;
+  logic fb_commit;
+  order_loc_t fb_claim_loc;
+  window_entry_t [2:0] push_entry;
+  logic [2:0] push_valid;
+
+  assign fb_claim = i_feedback.valid && claim_valid_r[i_feedback.tag];
+  assign fb_commit = fb_claim && i_feedback.commit;
+  assign fb_claim_loc = claim_loc_r[i_feedback.tag];
+
+  always_comb begin
+    push_valid = '0;
+    push_entry = '0;
+    for (int del = 0; del < 2; del++) begin
+      push_valid[del] = i_feedback.valid && i_feedback.del_valid[del] &&
+          !i_feedback.del_loc[del].in_stash;
+      push_entry[del].insert = 1'b0;
+      push_entry[del].way = i_feedback.del_loc[del].way;
+      push_entry[del].bucket = BUCKET_W'(i_feedback.del_loc[del].bucket);
+      push_entry[del].slot = i_feedback.del_loc[del].slot;
+    end
+    push_valid[2] = fb_commit && !fb_claim_loc.in_stash;
+    push_entry[2].insert = 1'b1;
+    push_entry[2].way = fb_claim_loc.way;
+    push_entry[2].bucket = BUCKET_W'(fb_claim_loc.bucket);
+    push_entry[2].slot = fb_claim_loc.slot;
+    push_entry[2].key = claim_key_r[i_feedback.tag];
+    push_entry[2].attr = claim_attr_r[i_feedback.tag];
+    push_entry[2].attr.order_index = i_feedback.order_index;
+  end
+
+  // Claims and stash
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      claim_valid_r <= '0;
+      stash_valid_r <= '0;
+    end else begin
+      if (fb_claim) begin
+        claim_valid_r[i_feedback.tag] <= 1'b0;
+      end
+      if (claim_now) begin
+        claim_valid_r[s1_tag] <= 1'b1;
+      end
+      if (fb_commit && fb_claim_loc.in_stash) begin
+        stash_valid_r[fb_claim_loc.stash_index] <= 1'b1;
+      end
+      for (int del = 0; del < 2; del++) begin
+        if (i_feedback.valid && i_feedback.del_valid[del] && i_feedback.del_loc[del].in_stash) begin
+          stash_valid_r[i_feedback.del_loc[del].stash_index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (claim_now) begin
+      claim_key_r[s1_tag]  <= s1_key_a;
+      claim_loc_r[s1_tag]  <= place;
+      claim_attr_r[s1_tag] <= claim_attr;
+    end
+    if (fb_commit && fb_claim_loc.in_stash) begin
+      stash_key_r[fb_claim_loc.stash_index]  <= claim_key_r[i_feedback.tag];
+      stash_attr_r[fb_claim_loc.stash_index] <= push_entry[2].attr;
+    end
+  end
+
+  assign o_stash_insert = fb_commit && fb_claim_loc.in_stash;
+
+  // Window pointers
+  logic [1:0] push_count;
+  logic retire;
+
+  always_comb begin
+    push_count = '0;
+    for (int push = 0; push < 3; push++) begin
+      push_count = push_count + 2'(push_valid[push]);
+    end
+  end
+
+  assign retire = (count_r != unwritten_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r <= '0;
+      write_r <= '0;
+      tail_r <= '0;
+      count_r <= '0;
+      unwritten_r <= '0;
+    end else begin
+      head_r <= head_r + WINDOW_W'(retire);
+      write_r <= write_r + WINDOW_W'(write_fire);
+      tail_r <= tail_r + WINDOW_W'(push_count);
+      count_r <= count_r + (WINDOW_W + 1)'(push_count) - (WINDOW_W + 1)'(retire);
+      unwritten_r <= unwritten_r + (WINDOW_W + 1)'(push_count) - (WINDOW_W + 1)'(write_fire);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic [WINDOW_W-1:0] slot_index;
+    slot_index = tail_r;
+    for (int push = 0; push < 3; push++) begin
+      if (push_valid[push]) begin
+        window_r[slot_index] <= push_entry[push];
+        slot_index = slot_index + 1'b1;
+      end
+    end
+  end
+
+  assign o_window_count = count_r;
+
+`ifndef SYNTHESIS
+  // Window and claims
+  a_window_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (count_r + (WINDOW_W + 1)'(push_count)) <= (WINDOW_W + 1)'(WINDOW))
+  else $error("alb_order_index: window overflow");
+  a_commit_has_claim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_feedback.valid && i_feedback.commit) |-> claim_valid_r[i_feedback.tag])
+  else $error("alb_order_index: commit without a claim");
+  a_claim_tag_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    claim_now |-> (!claim_valid_r[s1_tag] || (fb_claim && i_feedback.tag == s1_tag)))
+  else $error("alb_order_index: tag already holds a claim");
+  a_stash_commit_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (fb_commit && fb_claim_loc.in_stash) |-> !stash_valid_r[fb_claim_loc.stash_index])
+  else $error("alb_order_index: stash entry committed twice");
+  a_no_write_while_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep_valid |-> (unwritten_r == '0))
+  else $error("alb_order_index: index write pending during the sweep");
+`endif
+
+endmodule

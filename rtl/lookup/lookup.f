@@ -1,0 +1,3 @@
+rtl/lookup/alb_key_table.sv
+rtl/lookup/alb_order_index.sv
+rtl/lookup/alb_lookup.sv

@@ -1,0 +1,1192 @@
+// Risk engine: runs every issued op through a fixed pipeline of twelve
+// stages, with no stall after issue. The number record joins the op, the
+// tick, lot, collar and notional units run side by side, and an execution
+// report's new exposure is worked out from the order table. Exposure and
+// session state are read just before the decision and forwarded between ops
+// in flight, so every op sees every older decision; the decision then goes to
+// the egress, rejects to the host unit and index changes back to the lookup.
+module alb_risk
+  import alb_ptr_pkg::*;
+#(
+    parameter int unsigned SESSIONS = 64,
+    parameter int unsigned ORDERS = 8192,
+    parameter int unsigned INSTRUMENTS = 4096,
+    parameter int unsigned PRICE_SCALE = 9
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic           i_issue_valid,
+    input  issue_t         i_issue,
+    output risk_feedback_t o_feedback,
+
+    input logic        [1:0] i_num_valid,
+    input num_record_t [1:0] i_num,
+    input logic        [1:0] i_msg_flag_valid,
+    input logic        [1:0] i_msg_overflow,
+
+    input  logic [ SESSIONS-1:0] i_session_kill,
+    input  logic [ ACCOUNTS-1:0] i_account_kill,
+    input  logic                 i_release_valid,
+    input  logic [SESSION_W-1:0] i_release_session,
+    output logic [ SESSIONS-1:0] o_session_stopped,
+
+    input  logic      i_cmd_valid,
+    input  host_cmd_t i_cmd,
+    output logic      o_rsp_valid,
+    output host_rsp_t o_rsp,
+
+    output logic      [1:0] o_dec_valid,
+    output decision_t [1:0] o_dec,
+    output logic            o_rej_valid,
+    output reject_t         o_rej,
+
+    output logic [COUNTERS-1:0] o_cnt_inc
+);
+
+  localparam int unsigned ORDER_W = $clog2(ORDERS);
+  localparam int unsigned INSTR_W = $clog2(INSTRUMENTS);
+  localparam int unsigned NUM_DEPTH = 16;
+  localparam int unsigned TAGS = 2 ** PIPE_TAG_W;
+  localparam int unsigned EXPOSURE_W = NOTIONAL_W + 2;
+  localparam int unsigned SUM_W = NOTIONAL_W + 5;
+  localparam int unsigned QUANTITY_W = POSITION_W + 2;
+  localparam int unsigned QSUM_W = POSITION_W + 5;
+  localparam int unsigned KILL_DELAY = 4;
+  localparam int unsigned STAGES = 11;
+  localparam int unsigned STAGE_ENTRY41 = 2;
+  localparam int unsigned STAGE_MUL0 = 5;
+  localparam int unsigned STAGE_DELTA = 6;
+  localparam int unsigned STAGE_L0 = 8;
+  localparam int unsigned STAGE_L1 = 9;
+  localparam int unsigned STAGE_L2 = 10;
+  localparam int unsigned STAGE_W = 11;
+  localparam int unsigned SWEEP_LEN = (ORDERS > INSTRUMENTS) ? ORDERS : INSTRUMENTS;
+  localparam int unsigned SWEEP_W = $clog2(SWEEP_LEN + 1);
+  // Release follows every op issued up to its own cycle: issue to the
+  // decision stage is four lookup cycles plus ten here
+  localparam int unsigned RELEASE_DELAY = 4 + STAGE_L2;
+  localparam logic [31:0] ONE_TOKEN = 32'h0001_0000;
+
+  // Number record as kept in the per-direction queue
+  typedef struct packed {
+    logic [SEQ_W-1:0] seq;
+    logic seq_ok;
+    logic [SEQ_W-1:0] new_seq;
+    logic new_seq_ok;
+    logic signed [PRICE_W-1:0] price;
+    logic [PRICE_W-1:0] price_abs;
+    num_status_t price_status;
+    logic [QTY_W-1:0] qty;
+    num_status_t qty_status;
+    logic [PRICE_W-1:0] last_px_abs;
+    num_status_t last_px_status;
+    logic [QTY_W-1:0] last_qty;
+    num_status_t last_qty_status;
+    logic [QTY_W-1:0] leaves;
+    num_status_t leaves_status;
+  } num_t;
+
+  // Open-order table entry
+  typedef struct packed {
+    logic signed [PRICE_W-1:0] price;
+    logic [QTY_W-1:0] open_qty;
+    logic [NOTIONAL_W-1:0] reservation;
+    logic [7:0] side;
+    logic [ACCOUNT_W-1:0] account;
+    logic [INSTR_INDEX_W-1:0] instrument;
+    logic pending;
+  } entry_t;
+
+  // Reject fields, parked by tag until the decision
+  typedef struct packed {
+    logic [15:0] msg_type_str;
+    logic [7:0] side;
+    logic [CLORDID_CHARS*8-1:0] cl_ord_id;
+    logic [CLORDID_CHARS*8-1:0] orig_cl_ord_id;
+    logic [SYMBOL_CHARS*8-1:0] symbol;
+  } reject_info_t;
+
+  // One op as it moves down the pipeline
+  typedef struct packed {
+    logic valid;
+    logic [PIPE_TAG_W-1:0] tag;
+    logic host;
+    cmd_e cmd;
+    dir_e dir;
+    logic [SESSION_W-1:0] session;
+    msg_type_e msg_type;
+    logic malformed;
+    logic poss_dup;
+    logic [7:0] side;
+    logic [7:0] ord_type;
+    logic [7:0] exec_type;
+    logic [7:0] cxl_rej_to;
+    logic credit;
+    logic instr_found;
+    logic [INSTR_INDEX_W-1:0] instrument;
+    logic account_found;
+    logic [ACCOUNT_W-1:0] account;
+    logic buy;
+    order_probe_t ord;
+    order_probe_t orig;
+    logic claim;
+    logic no_slot;
+    logic [QTY_W-1:0] max_qty;
+    logic [QTY_W-1:0] position_limit;
+    logic [BAND_W-1:0] band;
+    logic [MULT_W-1:0] multiplier;
+    logic session_kill;
+    logic account_kill;
+    logic overflow;
+    num_t num;
+    entry_t entry_ord;
+    entry_t entry_orig;
+    entry_t entry_new;
+    logic [NOTIONAL_W-1:0] notional;
+    logic collar_ok;
+    logic tick_ok;
+    logic lot_ok;
+    // Changes worked out before the decision
+    logic touch;
+    logic clear_filled;
+    logic signed [SUM_W-1:0] d_open;
+    logic signed [SUM_W-1:0] d_filled;
+    logic signed [QSUM_W-1:0] d_net;
+    logic signed [QSUM_W-1:0] d_open_buy;
+    logic signed [QSUM_W-1:0] d_open_sell;
+    logic entry_write;
+    logic [ORDER_INDEX_W-1:0] entry_index;
+    logic [1:0] del_valid;
+    order_loc_t [1:0] del_loc;
+    logic [1:0][ORDER_INDEX_W-1:0] free_index;
+    logic report_unknown;
+    logic report_malformed;
+  } stage_t;
+
+  stage_t stage_r[STAGES];
+
+  // L2: the decision
+  typedef struct packed {
+    logic valid;
+    logic dec_valid;
+    decision_t dec;
+    dir_e dir;
+    logic reject;
+    reject_kind_e kind;
+    reason_e reason;
+    logic [SEQ_W-1:0] ref_seq;
+    logic commit_insert;
+    logic apply;
+    logic limit_we;
+    logic rsp_valid;
+    host_rsp_t rsp;
+    logic [COUNTERS-1:0] cnt;
+    logic credit_return;
+  } decision_out_t;
+
+  decision_out_t out_nxt;
+  decision_out_t out_r;
+
+  // Host command, latched for the op that carries it
+  host_cmd_t cmd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_r <= '0;
+    end else if (i_cmd_valid) begin
+      cmd_r <= i_cmd;
+    end
+  end
+
+  // Init sweep, as long as the lookup's
+  logic [SWEEP_W-1:0] sweep_count_r;
+  logic sweep_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_count_r <= '0;
+    end else if (sweep_valid) begin
+      sweep_count_r <= sweep_count_r + 1'b1;
+    end
+  end
+
+  assign sweep_valid = (sweep_count_r != SWEEP_W'(SWEEP_LEN));
+
+  // Number records and overflow flags, per direction
+  logic [1:0] num_pop;
+  logic [1:0] num_empty;
+  logic [1:0] flag_empty;
+  num_t [1:0] num_head;
+  logic [1:0] overflow_head;
+
+  function automatic num_t to_num(input num_record_t rec);
+    num_t num;
+    num.seq = rec.seq;
+    num.seq_ok = rec.status[NUM_SEQ].present && !rec.status[NUM_SEQ].bad;
+    num.new_seq = rec.new_seq;
+    num.new_seq_ok = rec.status[NUM_NEW_SEQ].present && !rec.status[NUM_NEW_SEQ].bad;
+    num.price = rec.price;
+    num.price_abs = rec.price[PRICE_W-1] ? PRICE_W'(-rec.price) : PRICE_W'(rec.price);
+    num.price_status = rec.status[NUM_PRICE];
+    num.qty = rec.order_qty;
+    num.qty_status = rec.status[NUM_ORDER_QTY];
+    num.last_px_abs = rec.last_px[PRICE_W-1] ? PRICE_W'(-rec.last_px) : PRICE_W'(rec.last_px);
+    num.last_px_status = rec.status[NUM_LAST_PX];
+    num.last_qty = rec.last_qty;
+    num.last_qty_status = rec.status[NUM_LAST_QTY];
+    num.leaves = rec.leaves_qty;
+    num.leaves_status = rec.status[NUM_LEAVES_QTY];
+    return num;
+  endfunction
+
+  for (genvar dir = 0; dir < 2; dir++) begin : g_num
+    logic num_full;
+    logic flag_full;
+    logic [$clog2(NUM_DEPTH+1)-1:0] num_count;
+    logic [$clog2(NUM_DEPTH+1)-1:0] flag_count;
+
+    alb_fifo #(
+        .DEPTH(NUM_DEPTH),
+        .WIDTH($bits(num_t))
+    ) u_num (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (i_num_valid[dir]),
+        .i_data (to_num(i_num[dir])),
+        .o_full (num_full),
+        .i_pop  (num_pop[dir]),
+        .o_data (num_head[dir]),
+        .o_empty(num_empty[dir]),
+        .o_count(num_count)
+    );
+
+    alb_fifo #(
+        .DEPTH(NUM_DEPTH),
+        .WIDTH(1)
+    ) u_flag (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (i_msg_flag_valid[dir]),
+        .i_data (i_msg_overflow[dir]),
+        .o_full (flag_full),
+        .i_pop  (num_pop[dir]),
+        .o_data (overflow_head[dir]),
+        .o_empty(flag_empty[dir]),
+        .o_count(flag_count)
+    );
+  end
+
+  // Kill bits as they were when each op issued
+  logic [SESSIONS-1:0] session_kill_r[KILL_DELAY];
+  logic [ACCOUNTS-1:0] account_kill_r[KILL_DELAY];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 0; stage < KILL_DELAY; stage++) begin
+        session_kill_r[stage] <= '0;
+        account_kill_r[stage] <= '0;
+      end
+    end else begin
+      session_kill_r[0] <= i_session_kill;
+      account_kill_r[0] <= i_account_kill;
+      for (int stage = 1; stage < KILL_DELAY; stage++) begin
+        session_kill_r[stage] <= session_kill_r[stage-1];
+        account_kill_r[stage] <= account_kill_r[stage-1];
+      end
+    end
+  end
+
+  // R0: the op arrives
+  stage_t r0;
+
+  always_comb begin
+    r0 = '0;
+    r0.valid = i_issue_valid;
+    r0.tag = i_issue.tag;
+    r0.host = i_issue.host;
+    r0.cmd = i_issue.cmd;
+    r0.dir = i_issue.dir;
+    r0.session = i_issue.session;
+    r0.msg_type = i_issue.msg_type;
+    r0.malformed = i_issue.malformed;
+    r0.poss_dup = i_issue.poss_dup;
+    r0.side = i_issue.side;
+    r0.ord_type = i_issue.ord_type;
+    r0.exec_type = i_issue.exec_type;
+    r0.cxl_rej_to = i_issue.cxl_rej_to;
+    r0.credit = i_issue.credit;
+    r0.instr_found = i_issue.instr_found;
+    r0.instrument = i_issue.instrument;
+    r0.account_found = i_issue.account_found;
+    r0.account = i_issue.account;
+    r0.buy = i_issue.buy;
+    r0.ord = i_issue.ord;
+    r0.orig = i_issue.orig;
+    r0.claim = i_issue.claim;
+    r0.no_slot = i_issue.no_slot;
+    r0.max_qty = i_issue.entry.max_qty;
+    r0.position_limit = i_issue.entry.position_limit;
+    r0.band = i_issue.entry.band;
+    r0.multiplier = i_issue.entry.multiplier;
+    r0.session_kill = session_kill_r[KILL_DELAY-1][i_issue.session[$clog2(SESSIONS)-1:0]];
+    r0.account_kill = i_issue.account_found && account_kill_r[KILL_DELAY-1][i_issue.account];
+  end
+
+  // Tick and lot operands wait one cycle with the op
+  instr_entry_t r1_entry;
+  logic [RECIP_W-1:0] r1_tick_recip;
+  logic [RECIP_W-1:0] r1_lot_recip;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r1_entry <= '0;
+      r1_tick_recip <= '0;
+      r1_lot_recip <= '0;
+    end else if (i_issue_valid) begin
+      r1_entry <= i_issue.entry;
+      r1_tick_recip <= i_issue.tick_recip;
+      r1_lot_recip <= i_issue.lot_recip;
+    end
+  end
+
+  // Reject fields, parked by tag
+  reject_info_t reject_info;
+  reject_info_t reject_info_q;
+
+  assign reject_info = '{
+          msg_type_str: i_issue.msg_type_str,
+          side: i_issue.side,
+          cl_ord_id: i_issue.cl_ord_id,
+          orig_cl_ord_id: i_issue.orig_cl_ord_id,
+          symbol: i_issue.symbol
+      };
+
+  alb_ram_1r1w #(
+      .DEPTH(TAGS),
+      .WIDTH($bits(reject_info_t))
+  ) u_reject_info (
+      .i_clk  (i_clk),
+      .i_re   (stage_r[STAGE_L2-1].valid),
+      .i_raddr(stage_r[STAGE_L2-1].tag),
+      .o_rdata(reject_info_q),
+      .i_we   (i_issue_valid),
+      .i_waddr(i_issue.tag),
+      .i_wdata(reject_info)
+  );
+
+  // Order table: 11 is read at R0, 41 at R1; reports issue two cycles apart
+  logic table_re;
+  logic [ORDER_W-1:0] table_raddr;
+  entry_t table_q;
+  logic table_we;
+  logic [ORDER_W-1:0] table_waddr;
+  entry_t table_wdata;
+  logic r0_reads;
+  logic r1_reads;
+  logic r1_table_read;
+
+  function automatic logic is_report(input stage_t op);
+    return !op.host && op.dir == DIR_EXCHANGE && op.msg_type inside {MT_EXEC_REPORT, MT_CANCEL_REJ};
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r1_table_read <= 1'b0;
+    end else begin
+      r1_table_read <= r0_reads;
+    end
+  end
+
+  assign r0_reads = r0.valid && (is_report(
+      r0
+  ) || (r0.host && r0.cmd inside {CMD_ORDER_READ, CMD_ORDER_END}));
+  assign r1_reads = stage_r[0].valid && is_report(stage_r[0]);
+  assign table_re = r0_reads || r1_reads;
+  assign table_raddr = r1_reads ? ORDER_W'(stage_r[0].orig.attr.order_index) :
+                                  ORDER_W'(r0.ord.attr.order_index);
+
+  alb_ram_1r1w #(
+      .DEPTH(ORDERS),
+      .WIDTH($bits(entry_t))
+  ) u_table (
+      .i_clk  (i_clk),
+      .i_re   (table_re),
+      .i_raddr(table_raddr),
+      .o_rdata(table_q),
+      .i_we   (table_we || (sweep_valid && sweep_count_r < SWEEP_W'(ORDERS))),
+      .i_waddr(sweep_valid ? sweep_count_r[ORDER_W-1:0] : table_waddr),
+      .i_wdata(sweep_valid ? '0 : table_wdata)
+  );
+
+  // R1: number record, arithmetic start
+  stage_t r1;
+  num_t   host_num;
+
+  always_comb begin
+    logic signed [PRICE_W-1:0] price;
+    price = cmd_r.data[256+:PRICE_W];
+    host_num = '0;
+    host_num.price = price;
+    host_num.price_abs = price[PRICE_W-1] ? PRICE_W'(-price) : PRICE_W'(price);
+    host_num.qty = cmd_r.data[320+:QTY_W];
+  end
+
+  always_comb begin
+    r1 = stage_r[0];
+    num_pop = '0;
+    if (r1.valid && !r1.host) begin
+      num_pop[r1.dir] = 1'b1;
+      r1.num = num_head[r1.dir];
+      r1.overflow = overflow_head[r1.dir];
+    end else if (r1.host) begin
+      r1.num = host_num;
+    end
+    r1.entry_ord = r1_table_read ? table_q : '0;
+  end
+
+  logic tick_valid;
+  logic tick_multiple;
+  logic lot_valid;
+  logic lot_multiple;
+  logic collar_valid;
+  logic collar_within;
+  logic mul0_valid;
+  logic [NOTIONAL_W-1:0] mul0_product;
+  logic mul1_valid;
+  logic [NOTIONAL_W-1:0] mul1_product;
+  logic r1_fill_product;
+
+  assign r1_fill_product = is_report(r1);
+
+  alb_mod_check u_tick (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (r1.valid),
+      .i_value   (r1.num.price_abs),
+      .i_divisor (r1_entry.tick),
+      .i_recip   (r1_tick_recip),
+      .o_valid   (tick_valid),
+      .o_multiple(tick_multiple)
+  );
+
+  alb_mod_check u_lot (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (r1.valid),
+      .i_value   (PRICE_W'(r1.num.qty)),
+      .i_divisor (PRICE_W'(r1_entry.lot)),
+      .i_recip   (r1_lot_recip),
+      .o_valid   (lot_valid),
+      .o_multiple(lot_multiple)
+  );
+
+  alb_collar_check u_collar (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (r1.valid),
+      .i_price (r1.num.price),
+      .i_ref   (r1_entry.ref_price),
+      .i_band  (r1_entry.band),
+      .o_valid (collar_valid),
+      .o_within(collar_within)
+  );
+
+  alb_notional_mul u_mul_order (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (r1.valid),
+      .i_price_abs(r1_fill_product ? r1.num.last_px_abs : r1.num.price_abs),
+      .i_qty      (r1_fill_product ? r1.num.last_qty : r1.num.qty),
+      .i_mult     (r1.multiplier),
+      .o_valid    (mul0_valid),
+      .o_product  (mul0_product)
+  );
+
+  // R2: entry of 41; the report's new reservation starts
+  stage_t r2;
+  entry_t acting_entry;
+  logic [PRICE_W-1:0] acting_price_abs;
+
+  always_comb begin
+    r2 = stage_r[STAGE_ENTRY41-1];
+    r2.entry_orig = is_report(r2) ? table_q : '0;
+    if (r2.exec_type == "E" || !r2.ord.found) begin
+      acting_entry = r2.entry_orig;
+    end else begin
+      acting_entry = r2.entry_ord;
+    end
+    acting_price_abs = acting_entry.price[PRICE_W-1] ? PRICE_W'(-acting_entry.price) :
+                                                       PRICE_W'(acting_entry.price);
+  end
+
+  alb_notional_mul u_mul_leaves (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (r2.valid),
+      .i_price_abs(acting_price_abs),
+      .i_qty      (r2.num.leaves),
+      .i_mult     (r2.multiplier),
+      .o_valid    (mul1_valid),
+      .o_product  (mul1_product)
+  );
+
+  // R5: order notional and collar
+  stage_t r5;
+
+  always_comb begin
+    r5 = stage_r[STAGE_MUL0-1];
+    r5.notional = mul0_product;
+    r5.collar_ok = collar_within || (r5.band == '0);
+  end
+
+  // R6: what the op changes if it commits
+  stage_t r6;
+
+  function automatic logic quantity_ok(input num_status_t status);
+    return status.present && !status.bad && !status.off_scale;
+  endfunction
+
+  always_comb begin
+    stage_t op;
+    logic report8;
+    logic report9;
+    logic well_formed;
+    logic known;
+    logic fill;
+    logic ends;
+    logic use_orig;
+    logic end_orig;
+    entry_t acting;
+    order_probe_t acting_probe;
+    logic signed [SUM_W-1:0] d_open;
+    logic signed [QSUM_W-1:0] d_qty;
+    logic order_like;
+
+    op = stage_r[STAGE_DELTA-1];
+    op.touch = 1'b0;
+    op.clear_filled = 1'b0;
+    op.d_open = '0;
+    op.d_filled = '0;
+    op.d_net = '0;
+    op.d_open_buy = '0;
+    op.d_open_sell = '0;
+    op.entry_write = 1'b0;
+    op.entry_index = '0;
+    op.del_valid = '0;
+    op.del_loc = '0;
+    op.free_index = '0;
+    op.report_unknown = 1'b0;
+    op.report_malformed = 1'b0;
+    d_open = '0;
+    d_qty = '0;
+
+    // New order, replace or host insert: reserve N
+    order_like = (!op.host && op.dir == DIR_CLIENT &&
+                  op.msg_type inside {MT_NEW_ORDER, MT_REPLACE}) ||
+        (op.host && op.cmd == CMD_ORDER_INSERT);
+    op.entry_new.price = op.num.price;
+    op.entry_new.open_qty = op.num.qty;
+    op.entry_new.reservation = op.notional;
+    op.entry_new.side = op.host ? cmd_r.data[224+:8] : op.side;
+    op.entry_new.account = op.account;
+    op.entry_new.instrument = op.instrument;
+    op.entry_new.pending = !op.host && op.msg_type == MT_REPLACE;
+    if (!op.host && op.msg_type == MT_REPLACE) begin
+      op.entry_new.side = op.buy ? "1" : "2";
+    end
+    if (order_like) begin
+      op.touch  = op.instr_found && op.account_found;
+      op.d_open = SUM_W'(op.notional);
+      if (op.buy) op.d_open_buy = QSUM_W'(op.num.qty);
+      else op.d_open_sell = QSUM_W'(op.num.qty);
+    end
+
+    // Host end of an entry
+    if (op.host && op.cmd == CMD_ORDER_END && op.ord.found) begin
+      op.touch  = 1'b1;
+      op.d_open = -SUM_W'(op.entry_ord.reservation);
+      if (op.buy) op.d_open_buy = -QSUM_W'(op.entry_ord.open_qty);
+      else op.d_open_sell = -QSUM_W'(op.entry_ord.open_qty);
+      op.del_valid[0] = 1'b1;
+      op.del_loc[0] = op.ord.loc;
+      op.free_index[0] = op.ord.attr.order_index;
+    end
+
+    if (op.host && op.cmd == CMD_GROSS_CLEAR) begin
+      op.touch = 1'b1;
+      op.clear_filled = 1'b1;
+    end
+
+    // Execution reports
+    report8 = is_report(op) && op.msg_type == MT_EXEC_REPORT;
+    report9 = is_report(op) && op.msg_type == MT_CANCEL_REJ;
+    fill = (op.exec_type == "F");
+    well_formed = !op.malformed &&
+        (!report8 ||
+         (quantity_ok(op.num.leaves_status) &&
+          (!fill || (quantity_ok(op.num.last_px_status) && quantity_ok(op.num.last_qty_status)))));
+    known = op.ord.found || op.orig.found;
+    op.report_malformed = (report8 || report9) && !well_formed;
+    op.report_unknown = (report8 || report9) && well_formed && !known;
+    use_orig = (op.exec_type == "E") || !op.ord.found;
+    acting = use_orig ? op.entry_orig : op.entry_ord;
+    acting_probe = use_orig ? op.orig : op.ord;
+
+    if (report8 && well_formed && known && !(op.exec_type == "E" && !op.orig.found)) begin
+      op.touch = 1'b1;
+      if (fill && op.exec_type != "E") begin
+        op.d_filled = SUM_W'(op.notional);
+        op.d_net = op.buy ? QSUM_W'(op.num.last_qty) : -QSUM_W'(op.num.last_qty);
+      end
+      ends = (op.exec_type inside {"4", "8", "C", "3"}) || (op.num.leaves == '0);
+      if (ends) begin
+        d_open = -SUM_W'(acting.reservation);
+        d_qty = -QSUM_W'(acting.open_qty);
+        op.del_valid[0] = 1'b1;
+        op.del_loc[0] = acting_probe.loc;
+        op.free_index[0] = acting_probe.attr.order_index;
+      end else begin
+        d_open = SUM_W'(mul1_product) - SUM_W'(acting.reservation);
+        d_qty = QSUM_W'(op.num.leaves) - QSUM_W'(acting.open_qty);
+        op.entry_write = 1'b1;
+        op.entry_index = acting_probe.attr.order_index;
+        op.entry_new = acting;
+        op.entry_new.open_qty = op.num.leaves;
+        op.entry_new.reservation = mul1_product;
+        if (op.exec_type == "5" && !use_orig) op.entry_new.pending = 1'b0;
+      end
+      end_orig = (op.exec_type == "5") && op.ord.found && op.orig.found &&
+          (op.orig.attr.order_index != op.ord.attr.order_index);
+      if (end_orig) begin
+        d_open = d_open - SUM_W'(op.entry_orig.reservation);
+        d_qty = d_qty - QSUM_W'(op.entry_orig.open_qty);
+        op.del_valid[1] = 1'b1;
+        op.del_loc[1] = op.orig.loc;
+        op.free_index[1] = op.orig.attr.order_index;
+      end
+      op.d_open = d_open;
+      if (op.buy) op.d_open_buy = d_qty;
+      else op.d_open_sell = d_qty;
+    end
+
+    if (report9 && well_formed && op.ord.found && op.cxl_rej_to == "2" &&
+        op.entry_ord.pending) begin
+      op.touch  = 1'b1;
+      op.d_open = -SUM_W'(op.entry_ord.reservation);
+      if (op.buy) op.d_open_buy = -QSUM_W'(op.entry_ord.open_qty);
+      else op.d_open_sell = -QSUM_W'(op.entry_ord.open_qty);
+      op.del_valid[0] = 1'b1;
+      op.del_loc[0] = op.ord.loc;
+      op.free_index[0] = op.ord.attr.order_index;
+    end
+    r6 = op;
+  end
+
+  // L0..L2: exposure, sessions and the decision
+  stage_t l0;
+  stage_t l1;
+  stage_t l2;
+
+  assign l0 = stage_r[STAGE_L0-1];
+  assign l2 = stage_r[STAGE_L2-1];
+
+  always_comb begin
+    l1 = stage_r[STAGE_L1-1];
+    l1.tick_ok = tick_multiple;
+    l1.lot_ok = lot_multiple;
+  end
+
+  logic exp_open_ok;
+  logic exp_gross_ok;
+  logic exp_position_ok;
+  logic [EXPOSURE_W-1:0] exp_open;
+  logic [EXPOSURE_W-1:0] exp_filled;
+  logic signed [QUANTITY_W-1:0] exp_net;
+  logic [QUANTITY_W-1:0] exp_open_buy;
+  logic [QUANTITY_W-1:0] exp_open_sell;
+  logic [NOTIONAL_W-1:0] exp_open_limit;
+  logic [NOTIONAL_W-1:0] exp_gross_limit;
+  logic commit;
+
+  alb_exposure #(
+      .INSTRUMENTS(INSTRUMENTS)
+  ) u_exposure (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_sweep_valid   (sweep_valid && sweep_count_r < SWEEP_W'(INSTRUMENTS)),
+      .i_sweep_index   (sweep_count_r[INSTR_W-1:0]),
+      .i_valid         (l0.valid),
+      .i_touch         (l0.touch),
+      .i_account       (l0.account),
+      .i_instrument    (l0.instrument[INSTR_W-1:0]),
+      .i_d_open        (l0.d_open),
+      .i_d_filled      (l0.d_filled),
+      .i_clear_filled  (l0.clear_filled),
+      .i_d_net         (l0.d_net),
+      .i_d_open_buy    (l0.d_open_buy),
+      .i_d_open_sell   (l0.d_open_sell),
+      .i_notional      (l0.notional),
+      .i_qty           (l0.num.qty),
+      .i_buy           (l0.buy),
+      .i_position_limit(l0.position_limit),
+      .o_open_ok       (exp_open_ok),
+      .o_gross_ok      (exp_gross_ok),
+      .o_position_ok   (exp_position_ok),
+      .o_open          (exp_open),
+      .o_filled        (exp_filled),
+      .o_net           (exp_net),
+      .o_open_buy      (exp_open_buy),
+      .o_open_sell     (exp_open_sell),
+      .o_open_limit    (exp_open_limit),
+      .o_gross_limit   (exp_gross_limit),
+      .i_commit        (commit),
+      .i_limit_we      (out_r.valid && out_r.limit_we),
+      .i_limit_account (stage_r[STAGE_W-1].account),
+      .i_limit_data    (cmd_r.data[0+:2*NOTIONAL_W])
+  );
+
+  // Session state
+  logic [SEQ_W-1:0] expected;
+  logic [SEQ_W-1:0] expected_client;
+  logic [SEQ_W-1:0] expected_exchange;
+  logic stopped;
+  logic [31:0] tokens;
+  logic [15:0] token_rate;
+  logic [15:0] token_depth;
+  logic seq_write;
+  logic [SEQ_W-1:0] seq_value;
+  logic stop_set;
+  logic take_token;
+  logic session_write;
+  logic session_ok;
+
+  assign session_ok = (l2.session < SESSION_W'(SESSIONS));
+
+  alb_session_state #(
+      .SESSIONS     (SESSIONS),
+      .RELEASE_DELAY(RELEASE_DELAY)
+  ) u_session (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_refill_valid     (l0.valid),
+      .i_refill_session   (l0.session),
+      .i_session          (l2.session),
+      .i_dir              (l2.dir),
+      .o_expected         (expected),
+      .o_expected_client  (expected_client),
+      .o_expected_exchange(expected_exchange),
+      .o_stopped          (stopped),
+      .o_tokens           (tokens),
+      .o_rate             (token_rate),
+      .o_depth            (token_depth),
+      .i_seq_write        (seq_write),
+      .i_seq_value        (seq_value),
+      .i_stop             (stop_set),
+      .i_take_token       (take_token),
+      .i_host_write       (session_write),
+      .i_host_mask        (cmd_r.data[2:0]),
+      .i_host_client_seq  (cmd_r.data[32+:SEQ_W]),
+      .i_host_exchange_seq(cmd_r.data[64+:SEQ_W]),
+      .i_host_rate        (cmd_r.data[96+:16]),
+      .i_host_depth       (cmd_r.data[128+:16]),
+      .i_release_valid    (i_release_valid),
+      .i_release_session  (i_release_session),
+      .o_stopped_all      (o_session_stopped)
+  );
+
+  // Free order indices
+  logic free_pop;
+  logic [ORDER_W-1:0] free_head;
+  logic free_avail;
+  logic free_avail_next;
+  logic [1:0] free_push;
+  logic [1:0][ORDER_W-1:0] free_push_index;
+
+  alb_free_list #(
+      .ORDERS(ORDERS)
+  ) u_free (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_sweep_valid(sweep_valid && sweep_count_r < SWEEP_W'(ORDERS)),
+      .i_sweep_index(sweep_count_r[ORDER_W-1:0]),
+      .i_pop        (free_pop),
+      .o_head       (free_head),
+      .o_avail      (free_avail),
+      .o_avail_next (free_avail_next),
+      .i_push       (free_push),
+      .i_push_index (free_push_index)
+  );
+
+  // Decisions of recent ops, for a replace whose target was still in flight
+  logic [TAGS-1:0] accepted_r;
+
+
+  function automatic logic is_session_msg(input msg_type_e msg_type);
+    return msg_type inside {MT_LOGON, MT_RESEND, MT_SEQ_RESET, MT_LOGOUT};
+  endfunction
+
+  always_comb begin
+    logic dg;
+    logic replace;
+    logic host_insert;
+    logic target_exists;
+    logic price_needed;
+    logic malformed;
+    reason_e reason;
+    logic admin;
+    logic seq_pass;
+    logic dropped;
+    action_e action;
+    admin_cause_e cause;
+
+    out_nxt = '0;
+    out_nxt.valid = l2.valid;
+    out_nxt.dir = l2.dir;
+    commit = 1'b0;
+    seq_write = 1'b0;
+    seq_value = '0;
+    stop_set = 1'b0;
+    take_token = 1'b0;
+    session_write = 1'b0;
+    action = ACT_FORWARD;
+    cause = ADM_SESSION_MSG;
+    admin = 1'b0;
+    seq_pass = 1'b0;
+    dropped = 1'b0;
+    reason = RSN_NONE;
+
+    dg = !l2.host && l2.dir == DIR_CLIENT && l2.msg_type inside {MT_NEW_ORDER, MT_REPLACE};
+    replace = l2.msg_type == MT_REPLACE;
+    host_insert = l2.host && l2.cmd == CMD_ORDER_INSERT;
+    target_exists = l2.orig.found || (l2.orig.tentative && accepted_r[l2.orig.owner_tag]);
+
+    if (l2.valid && !l2.host) begin
+      // Sequence check first
+      if (l2.msg_type == MT_SEQ_RESET) begin
+        seq_pass = 1'b1;
+        if (l2.num.new_seq_ok) begin
+          seq_write = 1'b1;
+          seq_value = l2.num.new_seq;
+        end
+      end else if (l2.num.seq_ok && l2.num.seq == expected) begin
+        seq_pass  = 1'b1;
+        seq_write = 1'b1;
+        seq_value = expected + 1'b1;
+      end else if (l2.num.seq_ok && l2.num.seq < expected && l2.poss_dup) begin
+        dropped = 1'b1;
+        action = ACT_DISCARD;
+        out_nxt.cnt[(l2.dir==DIR_CLIENT)?CNT_C_POSS_DUP : CNT_X_POSS_DUP] = 1'b1;
+      end else begin
+        action = ACT_ADMIN;
+        cause = ADM_SEQ_GAP;
+        stop_set = 1'b1;
+        out_nxt.cnt[(l2.dir==DIR_CLIENT)?CNT_C_SEQ_GAP : CNT_X_SEQ_GAP] = 1'b1;
+      end
+
+      if (seq_pass && l2.overflow) begin
+        seq_pass = 1'b0;
+        action = ACT_DISCARD;
+        out_nxt.cnt[(l2.dir==DIR_CLIENT)?CNT_C_OVERFLOW : CNT_X_OVERFLOW] = 1'b1;
+      end
+
+      if (seq_pass) begin
+        if (is_session_msg(l2.msg_type)) begin
+          action = ACT_ADMIN;
+          cause = ADM_SESSION_MSG;
+          stop_set = 1'b1;
+        end else if (l2.dir == DIR_EXCHANGE) begin
+          if (l2.msg_type inside {MT_SESSION_REJ, MT_BUSINESS_REJ}) begin
+            action = ACT_FORWARD_ADMIN;
+            cause  = ADM_EXCH_REJECT;
+          end
+          commit = l2.touch;
+          out_nxt.cnt[CNT_X_UNKNOWN_ORDER] = l2.report_unknown;
+          out_nxt.cnt[CNT_MALFORMED_REPORT] = l2.report_malformed;
+        end else if (dg) begin
+          price_needed = (l2.ord_type == "2");
+          malformed = l2.malformed || !l2.num.qty_status.present || l2.num.qty_status.bad ||
+              (price_needed && (!l2.num.price_status.present || l2.num.price_status.bad));
+          if (stopped) reason = RSN_SESSION_STOPPED;
+          else if (l2.session_kill) reason = RSN_SESSION_KILL;
+          else if (l2.account_kill) reason = RSN_ACCOUNT_KILL;
+          else if (malformed) reason = RSN_MALFORMED;
+          else if (l2.ord_type != "2") reason = RSN_ORD_TYPE;
+          else if (!replace && !l2.instr_found) reason = RSN_UNKNOWN_SYMBOL;
+          else if (!replace && !l2.account_found) reason = RSN_UNKNOWN_ACCOUNT;
+          else if (l2.ord.found || l2.ord.tentative) reason = RSN_DUP_CL_ORD_ID;
+          else if (replace && !target_exists) reason = RSN_UNKNOWN_TARGET;
+          else if (l2.num.price_status.off_scale || !l2.tick_ok) reason = RSN_OFF_TICK;
+          else if (l2.num.qty_status.off_scale || !l2.lot_ok) reason = RSN_OFF_LOT;
+          else if (l2.num.qty > l2.max_qty) reason = RSN_MAX_QTY;
+          else if (!l2.collar_ok) reason = RSN_COLLAR;
+          else if (!exp_position_ok) reason = RSN_POSITION;
+          else if (!exp_open_ok) reason = RSN_OPEN_NOTIONAL;
+          else if (!exp_gross_ok) reason = RSN_GROSS_NOTIONAL;
+          else if (l2.no_slot || !free_avail_next) reason = RSN_TABLE_FULL;
+          else if (token_depth != '0 && tokens < ONE_TOKEN) reason = RSN_THROTTLE;
+          if (reason == RSN_NONE) begin
+            commit = 1'b1;
+            out_nxt.commit_insert = 1'b1;
+            take_token = (token_depth != '0);
+          end else begin
+            out_nxt.reject = 1'b1;
+            out_nxt.kind   = replace ? REJ_CANCEL_REJ : REJ_EXEC_REPORT;
+          end
+        end else if (l2.msg_type == MT_CANCEL) begin
+          if (stopped) reason = RSN_SESSION_STOPPED;
+          else if (l2.malformed) reason = RSN_MALFORMED;
+          if (reason != RSN_NONE) begin
+            out_nxt.reject = 1'b1;
+            out_nxt.kind   = REJ_CANCEL_REJ;
+          end
+        end else if (!(l2.msg_type inside {MT_HEARTBEAT, MT_TEST_REQUEST, MT_SESSION_REJ,
+                                            MT_STATUS_REQ})) begin
+          reason = RSN_UNSUPPORTED_MSG;
+          out_nxt.reject = 1'b1;
+          out_nxt.kind = REJ_BUSINESS_REJ;
+        end
+      end
+
+      if (out_nxt.reject) begin
+        action = ACT_DISCARD;
+        out_nxt.cnt[CNT_C_REJECTED] = 1'b1;
+        out_nxt.cnt[CNT_REASON_BASE+reason] = 1'b1;
+        if (reason == RSN_TABLE_FULL) out_nxt.cnt[CNT_TABLE_FULL] = 1'b1;
+      end
+      if (action inside {ACT_ADMIN, ACT_FORWARD_ADMIN}) begin
+        out_nxt.cnt[(l2.dir==DIR_CLIENT)?CNT_C_ADMIN : CNT_X_ADMIN] = 1'b1;
+      end
+      if (action inside {ACT_FORWARD, ACT_FORWARD_ADMIN}) begin
+        out_nxt.cnt[(l2.dir==DIR_CLIENT)?CNT_C_FORWARDED : CNT_X_FORWARDED] = 1'b1;
+      end
+      out_nxt.cnt[(l2.dir==DIR_CLIENT)?CNT_C_MESSAGES : CNT_X_MESSAGES] = 1'b1;
+      out_nxt.dec_valid = 1'b1;
+      out_nxt.dec.session = l2.session;
+      out_nxt.dec.action = action;
+      out_nxt.dec.cause = cause;
+      out_nxt.reason = reason;
+      out_nxt.ref_seq = l2.num.seq;
+      out_nxt.credit_return = l2.credit && !out_nxt.reject;
+    end
+
+    // Host commands that run through the pipeline
+    if (l2.valid && l2.host) begin
+      out_nxt.rsp_valid  = 1'b1;
+      out_nxt.rsp.status = CST_OK;
+      case (l2.cmd)
+        CMD_ACCOUNT_WRITE: begin
+          if (cmd_r.index >= CMD_INDEX_W'(ACCOUNTS)) out_nxt.rsp.status = CST_REFUSED;
+          else out_nxt.limit_we = 1'b1;
+        end
+        CMD_ACCOUNT_READ: begin
+          if (cmd_r.index >= CMD_INDEX_W'(ACCOUNTS)) begin
+            out_nxt.rsp.status = CST_REFUSED;
+          end else begin
+            out_nxt.rsp.data[0+:NOTIONAL_W]   = exp_open_limit;
+            out_nxt.rsp.data[128+:NOTIONAL_W] = exp_gross_limit;
+            out_nxt.rsp.data[256+:NOTIONAL_W] = NOTIONAL_W'(exp_open);
+            out_nxt.rsp.data[384+:NOTIONAL_W] = NOTIONAL_W'(exp_open + exp_filled);
+          end
+        end
+        CMD_GROSS_CLEAR: begin
+          if (cmd_r.index >= CMD_INDEX_W'(ACCOUNTS)) out_nxt.rsp.status = CST_REFUSED;
+          else commit = 1'b1;
+        end
+        CMD_POSITION_READ: begin
+          if (cmd_r.index >= CMD_INDEX_W'(INSTRUMENTS)) begin
+            out_nxt.rsp.status = CST_REFUSED;
+          end else begin
+            out_nxt.rsp.data[0+:64]   = 64'(exp_net);
+            out_nxt.rsp.data[64+:64]  = 64'(exp_open_buy);
+            out_nxt.rsp.data[128+:64] = 64'(exp_open_sell);
+          end
+        end
+        CMD_ORDER_INSERT: begin
+          if (!session_ok || !l2.instr_found || !l2.account_found) begin
+            out_nxt.rsp.status = CST_REFUSED;
+          end else if (l2.ord.found || l2.ord.tentative) begin
+            out_nxt.rsp.status = CST_EXISTS;
+          end else if (l2.no_slot || !free_avail_next) begin
+            out_nxt.rsp.status = CST_REFUSED;
+            out_nxt.cnt[CNT_TABLE_FULL] = 1'b1;
+          end else begin
+            commit = 1'b1;
+            out_nxt.commit_insert = 1'b1;
+          end
+        end
+        CMD_ORDER_READ: begin
+          if (!session_ok) begin
+            out_nxt.rsp.status = CST_REFUSED;
+          end else if (!l2.ord.found) begin
+            out_nxt.rsp.status = CST_NOT_FOUND;
+          end else begin
+            out_nxt.rsp.data[160+:32] = 32'(l2.entry_ord.account);
+            out_nxt.rsp.data[192+:32] = 32'(l2.entry_ord.instrument);
+            out_nxt.rsp.data[224+:8] = l2.entry_ord.side;
+            out_nxt.rsp.data[232] = l2.entry_ord.pending;
+            out_nxt.rsp.data[256+:PRICE_W] = l2.entry_ord.price;
+            out_nxt.rsp.data[320+:QTY_W] = l2.entry_ord.open_qty;
+            out_nxt.rsp.data[384+:32] = 32'(l2.ord.attr.order_index);
+          end
+        end
+        CMD_ORDER_END: begin
+          if (!session_ok) out_nxt.rsp.status = CST_REFUSED;
+          else if (!l2.ord.found) out_nxt.rsp.status = CST_NOT_FOUND;
+          else commit = 1'b1;
+        end
+        CMD_SESSION_WRITE: begin
+          if (!session_ok) out_nxt.rsp.status = CST_REFUSED;
+          else session_write = 1'b1;
+        end
+        CMD_SESSION_READ: begin
+          if (!session_ok) begin
+            out_nxt.rsp.status = CST_REFUSED;
+          end else begin
+            out_nxt.rsp.data[32+:32]  = expected_client;
+            out_nxt.rsp.data[64+:32]  = expected_exchange;
+            out_nxt.rsp.data[96+:16]  = token_rate;
+            out_nxt.rsp.data[128+:16] = token_depth;
+            out_nxt.rsp.data[160+:16] = tokens[31:16];
+          end
+        end
+        default: out_nxt.rsp.status = CST_REFUSED;
+      endcase
+    end
+    out_nxt.apply = commit && l2.touch;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accepted_r <= '0;
+    end else if (l2.valid) begin
+      accepted_r[l2.tag] <= out_nxt.commit_insert;
+    end
+  end
+
+  // Stage registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 0; stage < STAGES; stage++) begin
+        stage_r[stage] <= '0;
+      end
+      out_r <= '0;
+    end else begin
+      stage_r[0] <= r0;
+      stage_r[1] <= r1;
+      stage_r[2] <= r2;
+      stage_r[3] <= stage_r[2];
+      stage_r[4] <= stage_r[3];
+      stage_r[5] <= r5;
+      stage_r[6] <= r6;
+      stage_r[7] <= stage_r[6];
+      stage_r[8] <= stage_r[7];
+      stage_r[9] <= l1;
+      stage_r[10] <= l2;
+      out_r <= out_nxt;
+    end
+  end
+
+  // W: outputs, table and free-list updates
+  stage_t w;
+
+  assign w = stage_r[STAGE_W-1];
+  assign free_pop = out_r.valid && out_r.commit_insert;
+
+  always_comb begin
+    for (int del = 0; del < 2; del++) begin
+      free_push[del] = out_r.valid && out_r.apply && w.del_valid[del];
+      free_push_index[del] = ORDER_W'(w.free_index[del]);
+    end
+  end
+
+  always_comb begin
+    table_we = 1'b0;
+    table_waddr = '0;
+    table_wdata = w.entry_new;
+    if (free_pop) begin
+      table_we = 1'b1;
+      table_waddr = free_head;
+    end else if (out_r.valid && out_r.apply && w.entry_write) begin
+      table_we = 1'b1;
+      table_waddr = ORDER_W'(w.entry_index);
+    end
+  end
+
+  always_comb begin
+    o_feedback = '0;
+    o_feedback.valid = out_r.valid;
+    o_feedback.tag = w.tag;
+    o_feedback.commit = out_r.commit_insert;
+    o_feedback.order_index = ORDER_INDEX_W'(free_head);
+    o_feedback.credit_return = out_r.credit_return;
+    for (int del = 0; del < 2; del++) begin
+      o_feedback.del_valid[del] = free_push[del];
+      o_feedback.del_loc[del]   = w.del_loc[del];
+    end
+  end
+
+  always_comb begin
+    o_dec_valid = '0;
+    o_dec = '0;
+    if (out_r.valid && out_r.dec_valid) begin
+      o_dec_valid[out_r.dir] = 1'b1;
+      o_dec[out_r.dir] = out_r.dec;
+    end
+  end
+
+  assign o_rej_valid = out_r.valid && out_r.reject;
+
+  always_comb begin
+    o_rej = '0;
+    o_rej.session = w.session;
+    o_rej.kind = out_r.kind;
+    o_rej.reason = out_r.reason;
+    o_rej.ref_seq = out_r.ref_seq;
+    o_rej.ref_msg_type = reject_info_q.msg_type_str;
+    o_rej.side = reject_info_q.side;
+    o_rej.cl_ord_id = reject_info_q.cl_ord_id;
+    o_rej.orig_cl_ord_id = reject_info_q.orig_cl_ord_id;
+    o_rej.symbol = reject_info_q.symbol;
+  end
+
+  assign o_rsp_valid = out_r.valid && out_r.rsp_valid;
+  assign o_rsp = out_r.rsp;
+  assign o_cnt_inc = out_r.valid ? out_r.cnt : '0;
+
+`ifndef SYNTHESIS
+  // Every op meets its number record and flag
+  a_num_present :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (num_pop != '0) |-> ((num_pop & num_empty) == '0))
+  else $error("alb_risk: number record missing when the op needs it");
+  a_flag_present :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (num_pop != '0) |-> ((num_pop & flag_empty) == '0))
+  else $error("alb_risk: overflow flag missing when the op needs it");
+  a_one_table_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(r0_reads && r1_reads))
+  else $error("alb_risk: two order-table reads in one cycle");
+  a_arith_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (tick_valid == l1.valid) && (lot_valid == l1.valid) && (mul0_valid == r5.valid) &&
+    (collar_valid == r5.valid) && (mul1_valid == stage_r[STAGE_DELTA-1].valid))
+  else $error("alb_risk: arithmetic result out of step with its op");
+  a_insert_has_claim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (out_r.valid && out_r.commit_insert) |-> w.claim)
+  else $error("alb_risk: order accepted without an index claim");
+  a_pop_available :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_pop |-> free_avail)
+  else $error("alb_risk: no free order index for an accepted order");
+  a_report_not_tentative :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_issue_valid && i_issue.dir == DIR_EXCHANGE) |->
+      !(i_issue.ord.tentative || i_issue.orig.tentative))
+  else $error("alb_risk: report matched an undecided insert");
+  a_no_op_in_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_valid |-> !sweep_valid)
+  else $error("alb_risk: op issued during the init sweep");
+`endif
+
+endmodule

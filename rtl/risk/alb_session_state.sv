@@ -1,0 +1,178 @@
+// Per-session state of the decision pipeline: the expected inbound 34 of
+// each direction, the stop bit and the token bucket, in registers. Ops read
+// and update it in the decision stage, so the op behind always sees the
+// update of the op ahead without forwarding.
+module alb_session_state
+  import alb_ptr_pkg::*;
+#(
+    parameter int unsigned SESSIONS = 64,
+    parameter int unsigned RELEASE_DELAY = 14,
+    localparam int unsigned TOKEN_W = 32,
+    localparam int unsigned STAMP_W = 48,
+    localparam int unsigned RATE_W = 16,
+    localparam int unsigned DEPTH_W = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Token refill, started two cycles before the decision
+    input logic                 i_refill_valid,
+    input logic [SESSION_W-1:0] i_refill_session,
+
+    // Decision stage
+    input  logic [SESSION_W-1:0] i_session,
+    input  dir_e                 i_dir,
+    output logic [    SEQ_W-1:0] o_expected,
+    output logic [    SEQ_W-1:0] o_expected_client,
+    output logic [    SEQ_W-1:0] o_expected_exchange,
+    output logic                 o_stopped,
+    output logic [  TOKEN_W-1:0] o_tokens,
+    output logic [   RATE_W-1:0] o_rate,
+    output logic [  DEPTH_W-1:0] o_depth,
+
+    // Updates by the op in the decision stage
+    input logic             i_seq_write,
+    input logic [SEQ_W-1:0] i_seq_value,
+    input logic             i_stop,
+    input logic             i_take_token,
+
+    // Host session write, alone in the pipeline
+    input logic               i_host_write,
+    input logic [        2:0] i_host_mask,
+    input logic [  SEQ_W-1:0] i_host_client_seq,
+    input logic [  SEQ_W-1:0] i_host_exchange_seq,
+    input logic [ RATE_W-1:0] i_host_rate,
+    input logic [DEPTH_W-1:0] i_host_depth,
+
+    input  logic                 i_release_valid,
+    input  logic [SESSION_W-1:0] i_release_session,
+    output logic [ SESSIONS-1:0] o_stopped_all
+);
+
+  localparam logic [TOKEN_W-1:0] ONE_TOKEN = TOKEN_W'(1 << 16);
+
+  logic [SEQ_W-1:0] expected_r[2][SESSIONS];
+  logic [SESSIONS-1:0] stopped_r;
+  logic [TOKEN_W-1:0] tokens_r[SESSIONS];
+  logic [STAMP_W-1:0] last_r[SESSIONS];
+  logic [RATE_W-1:0] rate_r[SESSIONS];
+  logic [DEPTH_W-1:0] depth_r[SESSIONS];
+  logic [STAMP_W-1:0] now_r;
+
+  // Free-running stamp for the lazy refill
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_r <= '0;
+    end else begin
+      now_r <= now_r + 1'b1;
+    end
+  end
+
+  // Refill, two cycles
+  logic refill_valid;
+  logic [STAMP_W-1:0] stamp_r[2];
+
+  alb_token_refill u_refill (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (i_refill_valid),
+      .i_tokens(tokens_r[i_refill_session]),
+      .i_last  (last_r[i_refill_session]),
+      .i_now   (now_r),
+      .i_rate  (rate_r[i_refill_session]),
+      .i_depth (depth_r[i_refill_session]),
+      .o_valid (refill_valid),
+      .o_tokens(o_tokens)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stamp_r[0] <= '0;
+      stamp_r[1] <= '0;
+    end else begin
+      stamp_r[0] <= now_r;
+      stamp_r[1] <= stamp_r[0];
+    end
+  end
+
+  // Reads in the decision stage
+  assign o_expected_client = expected_r[DIR_CLIENT][i_session];
+  assign o_expected_exchange = expected_r[DIR_EXCHANGE][i_session];
+  assign o_expected = expected_r[i_dir][i_session];
+  assign o_stopped = stopped_r[i_session];
+  assign o_rate = rate_r[i_session];
+  assign o_depth = depth_r[i_session];
+  assign o_stopped_all = stopped_r;
+
+  // Release takes effect behind every op issued before it
+  logic [RELEASE_DELAY-1:0] release_valid_r;
+  logic [SESSION_W-1:0] release_session_r[RELEASE_DELAY];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_valid_r <= '0;
+      for (int stage = 0; stage < RELEASE_DELAY; stage++) begin
+        release_session_r[stage] <= '0;
+      end
+    end else begin
+      release_valid_r <= {release_valid_r[RELEASE_DELAY-2:0], i_release_valid};
+      release_session_r[0] <= i_release_session;
+      for (int stage = 1; stage < RELEASE_DELAY; stage++) begin
+        release_session_r[stage] <= release_session_r[stage-1];
+      end
+    end
+  end
+
+  // Updates
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stopped_r <= '1;
+      for (int session = 0; session < SESSIONS; session++) begin
+        expected_r[DIR_CLIENT][session] <= SEQ_W'(1);
+        expected_r[DIR_EXCHANGE][session] <= SEQ_W'(1);
+        tokens_r[session] <= '0;
+        last_r[session] <= '0;
+        rate_r[session] <= '0;
+        depth_r[session] <= '0;
+      end
+    end else begin
+      if (i_seq_write) begin
+        expected_r[i_dir][i_session] <= i_seq_value;
+      end
+      if (i_stop) begin
+        stopped_r[i_session] <= 1'b1;
+      end
+      if (i_take_token) begin
+        tokens_r[i_session] <= o_tokens - ONE_TOKEN;
+        last_r[i_session]   <= stamp_r[1];
+      end
+      if (i_host_write) begin
+        if (i_host_mask[0]) expected_r[DIR_CLIENT][i_session] <= i_host_client_seq;
+        if (i_host_mask[1]) expected_r[DIR_EXCHANGE][i_session] <= i_host_exchange_seq;
+        if (i_host_mask[2]) begin
+          rate_r[i_session]   <= i_host_rate;
+          depth_r[i_session]  <= i_host_depth;
+          tokens_r[i_session] <= TOKEN_W'(i_host_depth) << 16;
+          last_r[i_session]   <= now_r;
+        end
+      end
+      if (release_valid_r[RELEASE_DELAY-1] &&
+          release_session_r[RELEASE_DELAY-1] < SESSION_W'(SESSIONS)) begin
+        stopped_r[release_session_r[RELEASE_DELAY-1]] <= 1'b0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // A token is taken only from a refilled, nonempty bucket
+  a_take_after_refill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_take_token |-> (refill_valid && o_tokens >= ONE_TOKEN))
+  else $error("alb_session_state: token taken from an empty bucket");
+  a_session_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_seq_write || i_stop || i_take_token || i_host_write) |-> (i_session < SESSION_W'(SESSIONS)))
+  else $error("alb_session_state: session out of range");
+`endif
+
+endmodule
