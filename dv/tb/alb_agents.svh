@@ -292,7 +292,7 @@ class alb_axil_host;
     @(negedge vif.clk);
     vif.bready = 0;
     lock.put();
-    alb_log::check(waited <= timeout_cycles, $sformatf("register write 0x%04x hung", address));
+    alb_log::require(waited <= timeout_cycles, $sformatf("register write 0x%04x hung", address));
   endtask
 
   task read(int address, output bit [31:0] data, output bit [1:0] response);
@@ -321,6 +321,6 @@ class alb_axil_host;
     @(negedge vif.clk);
     vif.rready = 0;
     lock.put();
-    alb_log::check(waited <= timeout_cycles, $sformatf("register read 0x%04x hung", address));
+    alb_log::require(waited <= timeout_cycles, $sformatf("register read 0x%04x hung", address));
   endtask
 endclass

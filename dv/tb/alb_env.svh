@@ -209,14 +209,14 @@ class alb_env;
   task reg_write(int address, bit [31:0] data, bit [1:0] want = 0);
     bit [1:0] response;
     host.write(address, data, response);
-    alb_log::check(response == want, $sformatf("register write 0x%04x answered %0d, expected %0d",
+    alb_log::require(response == want, $sformatf("register write 0x%04x answered %0d, expected %0d",
                                                address, response, want));
   endtask
 
   task reg_read(int address, output bit [31:0] data);
     bit [1:0] response;
     host.read(address, data, response);
-    alb_log::check(response == 0, $sformatf("register read 0x%04x answered %0d", address, response
+    alb_log::require(response == 0, $sformatf("register read 0x%04x answered %0d", address, response
                                             ));
   endtask
 
@@ -262,13 +262,13 @@ class alb_env;
   endfunction
 
   task instrument_write(int index, s192_t tick, s192_t lot, int multiplier, int band,
-                        s192_t reference, s192_t max_quantity, s192_t position_limit);
+                        s192_t reference_price, s192_t max_quantity, s192_t position_limit);
     bit [31:0] data[16];
     alb_instrument entry;
     put_wide(data, 0, 2, tick);
     put_wide(data, 2, 2, lot);
     data[4] = {16'(band), 16'(multiplier)};
-    put_wide(data, 5, 2, reference);
+    put_wide(data, 5, 2, reference_price);
     put_wide(data, 7, 2, max_quantity);
     put_wide(data, 9, 2, position_limit);
     command_expect(CMD_INSTR_WRITE, index, data, 11, CST_OK, "instrument write");
@@ -277,7 +277,7 @@ class alb_env;
     entry.lot = lot;
     entry.multiplier = multiplier;
     entry.band = band;
-    entry.reference = reference;
+    entry.reference_price = reference_price;
     entry.max_quantity = max_quantity;
     entry.position_limit = position_limit;
   endtask

@@ -1,4 +1,4 @@
-// Transaction-level reference model of the gate
+// Transaction-level reference_price model of the gate
 
 class alb_order;
   int session;
@@ -17,7 +17,7 @@ class alb_instrument;
   s192_t lot;
   int multiplier;
   int band;
-  s192_t reference;
+  s192_t reference_price;
   s192_t max_quantity;
   s192_t position_limit;
 endclass
@@ -473,8 +473,8 @@ class alb_model;
       return RSN_OFF_LOT;
     if (quantity.value > entry.max_quantity) return RSN_MAX_QTY;
     if (entry.band != 0 &&
-        s192_t'(abs_value(price.value - entry.reference)) * 10000 >
-        s192_t'(abs_value(entry.reference)) * entry.band)
+        s192_t'(abs_value(price.value - entry.reference_price)) * 10000 >
+        s192_t'(abs_value(entry.reference_price)) * entry.band)
       return RSN_COLLAR;
     if (side == "1") begin
       if (net(instrument_index) + buy_open(instrument_index) + quantity.value > entry.position_limit)

@@ -5,6 +5,11 @@ class alb_log;
   static int failed;
   static int quiet_after = 40;
 
+  // Counts a failure only; for protocol answers that every access gets
+  static function void require(bit ok, string what);
+    if (!ok) check(0, what);
+  endfunction
+
   static function void check(bit ok, string what);
     if (ok) begin
       passed++;

@@ -49,12 +49,12 @@ class alb_test_random_base extends alb_test;
     for (int i = 0; i < instrument_count; i++) begin
       s192_t tick = price(ticks[$urandom_range(ticks.size() - 1)]);
       s192_t lot = quantity(lots[$urandom_range(lots.size() - 1)]);
-      s192_t reference = tick * $urandom_range(500000, 1000);
+      s192_t reference_price = tick * $urandom_range(500000, 1000);
       int index = (i * 37 + 5) % instruments_in_build();
       symbol_names.push_back($sformatf("SYM%0d", i));
       instrument_index.push_back(index);
       env.instrument_write(index, tick, lot, multipliers[$urandom_range(multipliers.size() - 1)],
-                           bands[$urandom_range(bands.size() - 1)], reference,
+                           bands[$urandom_range(bands.size() - 1)], reference_price,
                            lot * $urandom_range(100, 20), lot * $urandom_range(400, 60));
       env.key_add(HT_SYMBOL, symbol_names[i], index);
     end
@@ -80,7 +80,7 @@ class alb_test_random_base extends alb_test;
   task tune_limits();
     for (int a = 0; a < account_count; a++) begin
       alb_instrument entry = env.model.instrument(instrument_index[a%instrument_count]);
-      s192_t typical = s192_t'(abs_value(entry.reference)) * entry.max_quantity / 2 *
+      s192_t typical = s192_t'(abs_value(entry.reference_price)) * entry.max_quantity / 2 *
           entry.multiplier;
       env.account_write(account_index[a], typical * $urandom_range(12, 3),
                         typical * $urandom_range(30, 8));
@@ -90,15 +90,15 @@ class alb_test_random_base extends alb_test;
   // A price near the edges: on tick, off by one tick, off by one unit, at the collar bounds
   function s192_t pick_price(alb_instrument entry);
     s192_t deviation = entry.band == 0 ? entry.tick * 20 :
-        s192_t'(abs_value(entry.reference)) * entry.band / 10000;
+        s192_t'(abs_value(entry.reference_price)) * entry.band / 10000;
     s192_t edge_value = deviation / entry.tick * entry.tick;
     case ($urandom_range(7))
-      0: return entry.reference + edge_value;
-      1: return entry.reference - edge_value;
-      2: return entry.reference + edge_value + entry.tick;
-      3: return entry.reference - edge_value - entry.tick;
-      4: return entry.reference + entry.tick * $urandom_range(3) + 1;
-      default: return entry.reference + entry.tick * ($urandom_range(20) - 10);
+      0: return entry.reference_price + edge_value;
+      1: return entry.reference_price - edge_value;
+      2: return entry.reference_price + edge_value + entry.tick;
+      3: return entry.reference_price - edge_value - entry.tick;
+      4: return entry.reference_price + entry.tick * $urandom_range(3) + 1;
+      default: return entry.reference_price + entry.tick * ($urandom_range(20) - 10);
     endcase
   endfunction
 
@@ -141,7 +141,7 @@ class alb_test_random_base extends alb_test;
       m = header(DIR_CLIENT, s, "B");
       m.add("58", "news");
     end else begin
-      m = new_order(s, id, account, symbol, side, "1.2.3", format_price(entry.reference));
+      m = new_order(s, id, account, symbol, side, "1.2.3", format_price(entry.reference_price));
     end
     if ($urandom_range(9) == 0) m.shuffle_body();
     sent_ids[s].push_back(id);
