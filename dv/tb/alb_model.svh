@@ -1,4 +1,4 @@
-// Transaction-level reference_price model of the gate
+// Transaction-level reference model of the gate
 
 class alb_order;
   int session;
