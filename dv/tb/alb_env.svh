@@ -55,6 +55,8 @@ class alb_env;
   int exchange_delay_max = 200;
   int fill_percent = 40;
   int replace_reject_percent = 20;
+  int cancel_reject_percent = 20;
+  int expire_percent = 5;
   int order_counter;
 
   function new(int sessions, int orders, int instruments, int price_scale);
@@ -595,8 +597,21 @@ class alb_env;
         m.add("32", $sformatf("%0d", fill));
         send_exchange(s, m);
         if (book_leaves[key] == 0) book_leaves.delete(key);
+      end else if ($urandom_range(99) < expire_percent) begin
+        send_exchange(s, execution(s, id, "", "C", "C", book_symbol[key], book_side[key], 0));
+        book_leaves.delete(key);
       end
     end else if (msg_type == "G" && book_leaves.exists(orig_key)) begin
+      // A fill of the original overtakes the replace
+      if ($urandom_range(99) < fill_percent && book_leaves[orig_key] > 1) begin
+        alb_fix_msg m;
+        book_leaves[orig_key] -= 1;
+        m = execution(s, orig, "", "F", "1", book_symbol[orig_key], book_side[orig_key],
+                      book_leaves[orig_key]);
+        m.add("31", field_of(text, "44"));
+        m.add("32", "1");
+        send_exchange(s, m);
+      end
       send_exchange(s, execution(s, id, orig, "E", "E", book_symbol[orig_key], book_side[orig_key],
                                  book_leaves[orig_key]));
       if ($urandom_range(99) < replace_reject_percent) begin
@@ -616,10 +631,21 @@ class alb_env;
         send_exchange(s, execution(s, id, orig, "5", "0", book_symbol[key], book_side[key],
                                    quantity));
       end
-    end else if (msg_type == "F" && book_leaves.exists(orig_key)) begin
+    end else if (msg_type == "F" && book_leaves.exists(orig_key) &&
+                 $urandom_range(99) >= cancel_reject_percent) begin
       send_exchange(s, execution(s, id, orig, "4", "4", book_symbol[orig_key], book_side[orig_key],
                                  0));
       book_leaves.delete(orig_key);
+    end else if (msg_type == "F") begin
+      alb_fix_msg m = report_header(s);
+      m.set("35", "9");
+      m.add("37", "X");
+      m.add("11", id);
+      m.add("41", orig);
+      m.add("39", "0");
+      m.add("434", "1");
+      m.add("102", "1");
+      send_exchange(s, m);
     end
   endfunction
 
