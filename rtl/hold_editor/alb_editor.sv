@@ -140,8 +140,8 @@ module alb_editor
     end
   end
 
-  // Running checksum, as an adder tree. The checksum that the beat would
-  // write adds the beat last, because the lane masks arrive late.
+  // Running checksum. The beat's own sum goes in last, because its lane
+  // masks arrive late.
   always_comb begin
     logic [  KEEP_W-1:0][7:0] term;
     logic [KEEP_W/2-1:0][7:0] pair;
@@ -251,7 +251,7 @@ module alb_editor
 
   assign counter_len = seq_digit_count(counter_value);
 
-  // Digit preparation, first cycle: BodyLength to BCD, digits left-aligned
+  // First preparation cycle, new BodyLength in BCD
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       prep1_valid_r <= 1'b0;
@@ -273,8 +273,8 @@ module alb_editor
   assign prep1_body_bcd = body_to_bcd(prep1_body_r);
   assign prep1_body_len = body_digit_count(prep1_body_bcd);
 
-  // Digit preparation, second cycle: digits into the session's context, and
-  // the checksum of the new digits
+  // Second preparation cycle, digits left-aligned into the session's context
+  // and their checksum
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       prep2_valid_r <= 1'b0;

@@ -1,8 +1,8 @@
-// Second editor stage: inserts the new digits and packs full output beats.
-// Each compacted beat is taken in one pass, or in one pass per rewritten value
-// when a beat ends more than one. A pass places its bytes behind the bytes
-// still buffered, and the front eight leave as an output beat. A beat that
-// ends a segment or a message flushes the buffer with tlast.
+// Second stage of the field editor, which inserts the new digits and packs
+// full output beats. Each compacted beat is taken in one pass, or in one pass
+// per rewritten value when a beat holds more than one. A pass places its bytes
+// behind the bytes still buffered, and the front eight leave as an output
+// beat. A beat that ends a segment or a message flushes the buffer with tlast.
 module alb_editor_packer
   import alb_ptr_pkg::*;
   import alb_editor_pkg::*;
@@ -164,9 +164,9 @@ module alb_editor_packer
     combined_session = take ? beat_r.session : buffer_session_r;
   end
 
-  // Emission. A flush with nothing left to send still ends the segment with
-  // an empty tlast beat; this happens only when a segment's last input beat
-  // carries nothing but removed digits.
+  // Emission. A flush with nothing left to send still ends the segment, with
+  // an empty tlast beat. That happens only when a segment's last input beat
+  // carries nothing but old digits and the beat before it filled the output.
   assign out_free = !out_valid_r || m_tready;
 
   always_comb begin

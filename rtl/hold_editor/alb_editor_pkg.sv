@@ -148,8 +148,8 @@ package alb_editor_pkg;
     return count;
   endfunction
 
-  // One double-dabble step: correct every digit, then shift in one bit. The
-  // bit shifted out is always zero, since the value never exceeds 32 bits.
+  // One double-dabble step, which corrects every digit and shifts in one bit.
+  // The bit shifted out is always zero, since the value never exceeds 32 bits.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [SEQ_BCD_W-1:0] dabble_step(input logic [SEQ_BCD_W-1:0] value,
                                                        input logic bit_in);

@@ -91,6 +91,7 @@ module tb_editor #(
   int failed = 0;
   longint cycle = 0;
   int ready_percent = 100;
+  int seq_last_percent = 0;
   bit abort_drive = 1'b0;
 
   // Scoreboard, per session
@@ -172,6 +173,7 @@ module tb_editor #(
     int body_length;
     int sum;
     int pad;
+    bit seq_last;
     bytes_t result;
 
     soh = char_text(SOH);
@@ -181,7 +183,8 @@ module tb_editor #(
         $sformatf(
         "52=20261220-07:%02d:%02d.%03d", $urandom_range(59), $urandom_range(59), $urandom_range(999)
         ));
-    header.insert($urandom_range(header.size()), {"34=", seq_text});
+    seq_last = ($urandom_range(99) < seq_last_percent);
+    if (!seq_last) header.insert($urandom_range(header.size()), {"34=", seq_text});
 
     body.push_back({"11=A", random_digits(1 + $urandom_range(8))});
     body.push_back("1=ACC3");
@@ -193,7 +196,7 @@ module tb_editor #(
 
     fields.push_back("35=D");
     foreach (header[index]) fields.push_back(header[index]);
-    body_length = 0;
+    body_length = seq_last ? seq_text.len() + 4 : 0;
     foreach (fields[index]) body_length += fields[index].len() + 1;
     foreach (body[index]) begin
       if (body_length + body[index].len() + 1 + 5 <= body_target) begin
@@ -210,6 +213,7 @@ module tb_editor #(
       fields.push_back({"58=", text});
       body_length += pad + 4;
     end
+    if (seq_last) fields.push_back({"34=", seq_text});
 
     message = {"8=FIX.4.4", soh, "9=", decimal(body_length), soh};
     foreach (fields[index]) message = {message, fields[index], soh};
@@ -474,6 +478,11 @@ module tb_editor #(
 
   // ---------------------------------------------------------------------
   // Output monitor
+  int split_passes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_exchange.u_packer.take && !u_exchange.u_packer.pass_final) split_passes++;
+  end
 
   logic [5:0] previous_user;
   logic previous_last = 1'b1;
@@ -809,6 +818,25 @@ module tb_editor #(
     finish_test("digit_edges", errors_before);
   endtask
 
+  // 34 as the last field, so that one beat holds the first digits of both 34
+  // and 10 at every alignment and is taken in two passes
+  task automatic test_seq_before_checksum();
+    int errors_before = errors;
+    int passes_before;
+    ready_percent = 100;
+    seq_last_percent = 100;
+    passes_before = split_passes;
+    write_counter(4, 1'b0, 9);
+    for (int body = 120; body < 136; body++) begin
+      add_message(4, build_message(body, "5"), 1'b1);
+      add_message(4, build_message(body, "123"), 1'b1);
+    end
+    seq_last_percent = 0;
+    run_schedule(2, 0);
+    if (split_passes == passes_before) fail("no beat was taken in two passes");
+    finish_test("seq_before_checksum", errors_before);
+  endtask
+
   // A counter write while a message of the session is being edited applies
   // to the next message only
   task automatic test_write_mid_message();
@@ -844,6 +872,7 @@ module tb_editor #(
     int sessions_used;
     ready_percent = 100;
     sessions_used = 1 + $urandom_range(SESSIONS - 1);
+    seq_last_percent = 15;
     for (int index = 0; index < sessions_used; index++) begin
       int session;
       session = $urandom_range(SESSIONS - 1);
@@ -866,6 +895,7 @@ module tb_editor #(
     end
     ready_percent = ready;
     run_schedule(quantum_max, idle_percent);
+    seq_last_percent = 0;
     ready_percent = 100;
     finish_test(name, errors_before);
   endtask
@@ -993,6 +1023,7 @@ module tb_editor #(
     test_counters();
     test_digit_edges();
     test_write_mid_message();
+    test_seq_before_checksum();
     test_random("random_whole_messages", 150, 0, 100, 5);
     test_random("random_beat_interleave", 150, 1, 70, 10);
     test_random("random_quanta", 300, 4, 50, 5);
