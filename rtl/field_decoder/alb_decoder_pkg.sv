@@ -221,4 +221,59 @@ package alb_decoder_pkg;
     end
   endfunction
 
+  // The op reads only the message type, the order and exec types and the seen tags
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Tags that the message type requires
+  function automatic logic required_missing(input logic dir, input context_t ctx);
+    logic [FIELD_CODES-1:0] need;
+    msg_type_e msg_type;
+    need     = '0;
+    msg_type = msg_type_of(ctx.msg_type_str[7:0], ctx.msg_type_long);
+    if (dir == 1'b0) begin
+      case (msg_type)
+        MT_NEW_ORDER, MT_REPLACE: begin
+          need[FLD_CL_ORD_ID] = 1'b1;
+          need[FLD_ACCOUNT]   = 1'b1;
+          need[FLD_SYMBOL]    = 1'b1;
+          need[FLD_SIDE]      = 1'b1;
+          need[FLD_ORDER_QTY] = 1'b1;
+          need[FLD_ORD_TYPE]  = 1'b1;
+          if (ctx.seen[FLD_ORD_TYPE] && (ctx.ord_type == "2")) need[FLD_PRICE] = 1'b1;
+          if (msg_type == MT_REPLACE) need[FLD_ORIG_CL_ORD] = 1'b1;
+        end
+        MT_CANCEL: begin
+          need[FLD_CL_ORD_ID]   = 1'b1;
+          need[FLD_ORIG_CL_ORD] = 1'b1;
+          need[FLD_SYMBOL]      = 1'b1;
+          need[FLD_SIDE]        = 1'b1;
+        end
+        default: ;
+      endcase
+    end else begin
+      case (msg_type)
+        MT_EXEC_REPORT: begin
+          need[FLD_CL_ORD_ID]  = 1'b1;
+          need[FLD_EXEC_TYPE]  = 1'b1;
+          need[FLD_ORD_STATUS] = 1'b1;
+          need[FLD_LEAVES_QTY] = 1'b1;
+          if (ctx.seen[FLD_EXEC_TYPE] && (ctx.exec_type == "F")) begin
+            need[FLD_LAST_PX]  = 1'b1;
+            need[FLD_LAST_QTY] = 1'b1;
+          end
+        end
+        MT_CANCEL_REJ: begin
+          need[FLD_CL_ORD_ID]   = 1'b1;
+          need[FLD_ORIG_CL_ORD] = 1'b1;
+          need[FLD_ORD_STATUS]  = 1'b1;
+          need[FLD_CXL_REJ_TO]  = 1'b1;
+        end
+        default: ;
+      endcase
+    end
+    if (msg_type == MT_SEQ_RESET) need[FLD_NEW_SEQ_NO] = 1'b1;
+    return (need & ~ctx.seen) != '0;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endpackage

@@ -35,13 +35,12 @@ module alb_decoder_scan
 
   // Gather the tag digits, '=' and value bytes of one piece
   function automatic piece_t gather(input logic [KEEP_W-1:0] mask, input logic [KEEP_W-1:0] tag,
-                                    input logic [KEEP_W-1:0] equals,
-                                    input logic [KEEP_W-1:0] value,
+                                    input logic [KEEP_W-1:0] equals, input logic [KEEP_W-1:0] value,
                                     input logic [KEEP_W-1:0][7:0] data);
     piece_t piece;
-    logic found;
-    piece  = '0;
-    found  = 1'b0;
+    logic   found;
+    piece = '0;
+    found = 1'b0;
     for (int i = 0; i < KEEP_W; i++) begin
       if (mask[i] && !found) begin
         piece.first = BYTE_W'(i);
@@ -96,14 +95,16 @@ module alb_decoder_scan
     end
   end
 
-  // Piece masks
-  for (genvar i = 0; i < KEEP_W; i++) begin : g_masks
-    assign mask_a[i] = i_beat.keep[i] &&
-        ((soh_count == 2'd0) || (BYTE_W'(i) <= soh_first));
-    assign mask_b[i] = i_beat.keep[i] && (soh_count == 2'd2) &&
-        (BYTE_W'(i) > soh_first) && (BYTE_W'(i) <= soh_second);
-    assign mask_c[i] = i_beat.keep[i] && (soh_count != 2'd0) &&
-        (BYTE_W'(i) > soh_last);
+  // Piece masks from the number of SOH bytes before each byte
+  always_comb begin
+    logic [1:0] sohs_seen;
+    sohs_seen = '0;
+    for (int i = 0; i < KEEP_W; i++) begin
+      mask_a[i] = i_beat.keep[i] && (sohs_seen == 2'd0);
+      mask_b[i] = i_beat.keep[i] && (soh_count == 2'd2) && (sohs_seen == 2'd1);
+      mask_c[i] = i_beat.keep[i] && (soh_count != 2'd0) && (sohs_seen == soh_count);
+      if (i_beat.soh[i] && (sohs_seen != 2'd3)) sohs_seen = sohs_seen + 1'b1;
+    end
   end
 
   assign piece_a = gather(mask_a, i_beat.tag, i_beat.equals, i_beat.value, bytes);
@@ -149,34 +150,34 @@ module alb_decoder_scan
 
   // Scan record
   always_comb begin
-    o_scan              = '0;
-    o_scan.session      = i_beat.session;
-    o_scan.data         = i_beat.data;
-    o_scan.keep         = i_beat.keep;
-    o_scan.seg_first    = i_beat.seg_first;
-    o_scan.seg_last     = i_beat.seg_last;
-    o_scan.last         = last;
-    o_scan.soh_count    = soh_count;
-    o_scan.soh_first    = soh_first;
-    o_scan.soh_second   = soh_second;
-    o_scan.soh_last     = soh_last;
-    o_scan.has_b        = (soh_count == 2'd2);
-    o_scan.has_c        = (mask_c != '0);
-    o_scan.a            = piece_a;
-    o_scan.b            = piece_b;
-    o_scan.c            = piece_c;
-    o_scan.b_tag_ok     = b_tag_ok;
-    o_scan.c_tag_ok     = c_tag_ok;
-    o_scan.b_code       = b_tag_ok ? tag_code(piece_b.tag_bcd) : FLD_NONE;
-    o_scan.c_code       = c_tag_ok ? tag_code(piece_c.tag_bcd) : FLD_NONE;
+    o_scan = '0;
+    o_scan.session = i_beat.session;
+    o_scan.data = i_beat.data;
+    o_scan.keep = i_beat.keep;
+    o_scan.seg_first = i_beat.seg_first;
+    o_scan.seg_last = i_beat.seg_last;
+    o_scan.last = last;
+    o_scan.soh_count = soh_count;
+    o_scan.soh_first = soh_first;
+    o_scan.soh_second = soh_second;
+    o_scan.soh_last = soh_last;
+    o_scan.has_b = (soh_count == 2'd2);
+    o_scan.has_c = (mask_c != '0);
+    o_scan.a = piece_a;
+    o_scan.b = piece_b;
+    o_scan.c = piece_c;
+    o_scan.b_tag_ok = b_tag_ok;
+    o_scan.c_tag_ok = c_tag_ok;
+    o_scan.b_code = b_tag_ok ? tag_code(piece_b.tag_bcd) : FLD_NONE;
+    o_scan.c_code = c_tag_ok ? tag_code(piece_c.tag_bcd) : FLD_NONE;
     o_scan.b_is_eight   = b_tag_ok && piece_b.equals && (piece_b.tag_count == COUNT_W'(1)) &&
         (piece_b.tag_bcd[3:0] == 4'd8);
     o_scan.c_is_eight   = c_tag_ok && piece_c.equals && (piece_c.tag_count == COUNT_W'(1)) &&
         (piece_c.tag_bcd[3:0] == 4'd8);
     o_scan.a_start_text = a_start_text;
     o_scan.c_start_text = c_start_text;
-    o_scan.start_match  = start_match;
-    o_scan.prefix_sum   = prefix_sum;
+    o_scan.start_match = start_match;
+    o_scan.prefix_sum = prefix_sum;
   end
 
 endmodule

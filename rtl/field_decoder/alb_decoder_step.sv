@@ -6,24 +6,22 @@
 module alb_decoder_step
   import alb_ptr_pkg::*;
   import alb_decoder_pkg::*;
-#(
-    parameter int unsigned DIR = 0
-) (
-    input  scan_t       i_scan,
-    input  context_t    i_ctx,
-    output context_t    o_ctx,
-    output hold_beat_t  o_hold,
-    output num_beat_t   o_num,
-    output logic        o_op_valid,
-    output op_t         o_op,
-    output logic [4:0]  o_discard,
-    output logic        o_garbled
+(
+    input  scan_t            i_scan,
+    input  context_t         i_ctx,
+    output context_t         o_ctx,
+    output hold_beat_t       o_hold,
+    output num_beat_t        o_num,
+    output logic             o_op_valid,
+    output context_t         o_msg,
+    output logic       [4:0] o_discard,
+    output logic             o_garbled
 );
 
   localparam logic [MSG_LEN_W-1:0] MSG_LIMIT = MSG_LEN_W'(MAX_MSG_BYTES);
   localparam int unsigned TEXT_W = CLORDID_CHARS * 8;
-  localparam int unsigned SYMBOL_W = SYMBOL_CHARS * 8;
-  localparam int unsigned ACCOUNT_W = ACCOUNT_CHARS * 8;
+  localparam int unsigned SYMBOL_TEXT_W = SYMBOL_CHARS * 8;
+  localparam int unsigned ACCOUNT_TEXT_W = ACCOUNT_CHARS * 8;
 
   // End causes of the message in progress, in byte order
   typedef enum logic [2:0] {
@@ -79,6 +77,9 @@ module alb_decoder_step
     end
     return {bad, value};
   endfunction
+
+  // The helpers below take whole records and each reads only some fields
+  /* verilator lint_off UNUSEDSIGNAL */
 
   // Checks and captures at the SOH of one field inside a message
   function automatic context_t field_end(input context_t ctx, input field_end_t f);
@@ -143,68 +144,19 @@ module alb_decoder_step
     return next;
   endfunction
 
-  // Tags that the message type requires
-  function automatic logic required_missing(input context_t ctx);
-    logic [FIELD_CODES-1:0] need;
-    msg_type_e msg_type;
-    need     = '0;
-    msg_type = msg_type_of(ctx.msg_type_str[7:0], ctx.msg_type_long);
-    if (DIR == 0) begin
-      case (msg_type)
-        MT_NEW_ORDER, MT_REPLACE: begin
-          need[FLD_CL_ORD_ID] = 1'b1;
-          need[FLD_ACCOUNT]   = 1'b1;
-          need[FLD_SYMBOL]    = 1'b1;
-          need[FLD_SIDE]      = 1'b1;
-          need[FLD_ORDER_QTY] = 1'b1;
-          need[FLD_ORD_TYPE]  = 1'b1;
-          if (ctx.seen[FLD_ORD_TYPE] && (ctx.ord_type == "2")) need[FLD_PRICE] = 1'b1;
-          if (msg_type == MT_REPLACE) need[FLD_ORIG_CL_ORD] = 1'b1;
-        end
-        MT_CANCEL: begin
-          need[FLD_CL_ORD_ID]   = 1'b1;
-          need[FLD_ORIG_CL_ORD] = 1'b1;
-          need[FLD_SYMBOL]      = 1'b1;
-          need[FLD_SIDE]        = 1'b1;
-        end
-        default: ;
-      endcase
-    end else begin
-      case (msg_type)
-        MT_EXEC_REPORT: begin
-          need[FLD_CL_ORD_ID]   = 1'b1;
-          need[FLD_EXEC_TYPE]   = 1'b1;
-          need[FLD_ORD_STATUS]  = 1'b1;
-          need[FLD_LEAVES_QTY]  = 1'b1;
-          if (ctx.seen[FLD_EXEC_TYPE] && (ctx.exec_type == "F")) begin
-            need[FLD_LAST_PX]  = 1'b1;
-            need[FLD_LAST_QTY] = 1'b1;
-          end
-        end
-        MT_CANCEL_REJ: begin
-          need[FLD_CL_ORD_ID]   = 1'b1;
-          need[FLD_ORIG_CL_ORD] = 1'b1;
-          need[FLD_ORD_STATUS]  = 1'b1;
-          need[FLD_CXL_REJ_TO]  = 1'b1;
-        end
-        default: ;
-      endcase
-    end
-    if (msg_type == MT_SEQ_RESET) need[FLD_NEW_SEQ_NO] = 1'b1;
-    return (need & ~ctx.seen) != '0;
-  endfunction
-
   // Header checks at the SOH of the tag-10 field
   function automatic logic checksum_garbled(input context_t ctx, input field_end_t f);
     logic [BODY_LENGTH_W:0] number;
-    logic [MSG_LEN_W-1:0] counted;
-    number  = head_number(f.head, f.value_len);
+    logic [  MSG_LEN_W-1:0] counted;
+    number = head_number(f.head, f.value_len);
     counted = f.start_pos - ctx.body_start;
     checksum_garbled = ctx.garbled || f.bad || (ctx.field_count < 3'd3) ||
         !ctx.seen[FLD_MSG_SEQ_NUM] || (f.value_len != VALUE_LEN_W'(3)) ||
         number[BODY_LENGTH_W] || (number[BODY_LENGTH_W-1:0] != BODY_LENGTH_W'(f.start_sum)) ||
         (ctx.body_length != BODY_LENGTH_W'(counted));
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Empty message state for a new candidate
   function automatic context_t message_reset(input context_t ctx);
@@ -242,18 +194,19 @@ module alb_decoder_step
   endfunction
 
   // Captured string that a piece of value writes
-  function automatic context_t capture(input context_t ctx, input field_e code, input logic dup,
-                                       input logic [KEEP_W-1:0][7:0] chars,
-                                       input logic [COUNT_W-1:0] count,
-                                       input logic [VALUE_LEN_W-1:0] base);
+  function automatic context_t capture(
+      input context_t ctx, input field_e code, input logic dup, input logic [KEEP_W-1:0][7:0] chars,
+      input logic [COUNT_W-1:0] count, input logic [VALUE_LEN_W-1:0] base);
     context_t next;
     next = ctx;
     if (!dup) begin
       case (code)
-        FLD_CL_ORD_ID:   next.cl_ord_id = write_text(ctx.cl_ord_id, chars, count, base);
+        FLD_CL_ORD_ID: next.cl_ord_id = write_text(ctx.cl_ord_id, chars, count, base);
         FLD_ORIG_CL_ORD: next.orig_cl_ord_id = write_text(ctx.orig_cl_ord_id, chars, count, base);
-        FLD_SYMBOL:      next.symbol = SYMBOL_W'(write_text(TEXT_W'(ctx.symbol), chars, count, base));
-        FLD_ACCOUNT:     next.account = ACCOUNT_W'(write_text(TEXT_W'(ctx.account), chars, count, base));
+        FLD_SYMBOL:
+        next.symbol = SYMBOL_TEXT_W'(write_text(TEXT_W'(ctx.symbol), chars, count, base));
+        FLD_ACCOUNT:
+        next.account = ACCOUNT_TEXT_W'(write_text(TEXT_W'(ctx.account), chars, count, base));
         default: ;
       endcase
     end
@@ -261,19 +214,19 @@ module alb_decoder_step
   endfunction
 
   // Piece A, continuing the field of the context
-  logic                             fresh;
-  logic         [    TAG_LEN_W-1:0] a_tag_len;
-  logic         [    TAG_BCD_W-1:0] a_tag_bcd;
-  logic                             a_tag_bad;
-  field_e                           a_code;
-  logic                             a_is_eight;
-  logic                             a_has_value;
-  field_e                           a_field;
-  logic                             a_field_bad;
-  logic                             a_dup;
-  logic         [  VALUE_LEN_W-1:0] a_base;
-  field_end_t                       end_a;
-  field_end_t                       end_b;
+  logic                         fresh;
+  logic       [  TAG_LEN_W-1:0] a_tag_len;
+  logic       [  TAG_BCD_W-1:0] a_tag_bcd;
+  logic                         a_tag_bad;
+  field_e                       a_code;
+  logic                         a_is_eight;
+  logic                         a_has_value;
+  field_e                       a_field;
+  logic                         a_field_bad;
+  logic                         a_dup;
+  logic       [VALUE_LEN_W-1:0] a_base;
+  field_end_t                   end_a;
+  field_end_t                   end_b;
 
   always_comb begin
     logic [COUNT_W:0] len;
@@ -283,71 +236,75 @@ module alb_decoder_step
     a_tag_bcd = TAG_BCD_W'(i_ctx.tag_bcd << (4 * i_scan.a.tag_count)) | i_scan.a.tag_bcd;
     if (i_scan.a.tag_count > COUNT_W'(TAG_DIGITS)) a_tag_bcd = i_scan.a.tag_bcd;
     a_tag_bad   = i_ctx.tag_nondigit || i_scan.a.tag_nondigit || (len == '0) ||
-        (len > TAG_DIGITS);
-    a_code      = a_tag_bad ? FLD_NONE : tag_code(a_tag_bcd);
+        (len > (COUNT_W + 1)'(TAG_DIGITS));
+    a_code = a_tag_bad ? FLD_NONE : tag_code(a_tag_bcd);
     a_is_eight  = !i_ctx.in_value && i_scan.a.equals && !a_tag_bad && (len == 1) &&
         (a_tag_bcd[3:0] == 4'd8);
     a_has_value = i_ctx.in_value || i_scan.a.equals;
-    a_field     = i_ctx.in_value ? i_ctx.field : a_code;
+    a_field = i_ctx.in_value ? i_ctx.field : a_code;
     a_field_bad = i_ctx.in_value ? i_ctx.field_bad : (!i_scan.a.equals || a_tag_bad);
-    a_dup       = i_ctx.in_value ? i_ctx.field_dup : i_ctx.seen[a_code];
-    a_base      = i_ctx.in_value ? i_ctx.value_len : '0;
+    a_dup = i_ctx.in_value ? i_ctx.field_dup : i_ctx.seen[a_code];
+    a_base = i_ctx.in_value ? i_ctx.value_len : '0;
 
-    end_a.code      = a_has_value ? a_field : FLD_NONE;
-    end_a.bad       = !a_has_value || a_field_bad;
-    end_a.tag_len   = i_ctx.in_value ? i_ctx.tag_len : a_tag_len;
+    end_a.code = a_has_value ? a_field : FLD_NONE;
+    end_a.bad = !a_has_value || a_field_bad;
+    end_a.tag_len = i_ctx.in_value ? i_ctx.tag_len : a_tag_len;
     end_a.value_len = add_len(a_base, i_scan.a.value_count);
-    end_a.head      = write_head(i_ctx.in_value ? i_ctx.value_head : '0, i_scan.a.value_chars,
-                                 i_scan.a.value_count, a_base);
+    end_a.head = write_head(i_ctx.in_value ? i_ctx.value_head : '0, i_scan.a.value_chars,
+                            i_scan.a.value_count, a_base);
     end_a.start_pos = fresh ? i_ctx.pos : i_ctx.field_pos;
     end_a.start_sum = fresh ? i_ctx.sum : i_ctx.field_sum;
-    end_a.end_pos   = i_ctx.pos + MSG_LEN_W'(i_scan.soh_first);
+    end_a.end_pos = i_ctx.pos + MSG_LEN_W'(i_scan.soh_first);
 
-    end_b.code      = i_scan.b_code;
-    end_b.bad       = !i_scan.b_tag_ok || !i_scan.b.equals;
-    end_b.tag_len   = TAG_LEN_W'(i_scan.b.tag_count);
+    end_b.code = i_scan.b_code;
+    end_b.bad = !i_scan.b_tag_ok || !i_scan.b.equals;
+    end_b.tag_len = TAG_LEN_W'(i_scan.b.tag_count);
     end_b.value_len = VALUE_LEN_W'(i_scan.b.value_count);
-    end_b.head      = i_scan.b.value_chars[HEAD_CHARS-1:0];
+    end_b.head = i_scan.b.value_chars[HEAD_CHARS-1:0];
     end_b.start_pos = i_ctx.pos + MSG_LEN_W'(i_scan.soh_first) + 1'b1;
     end_b.start_sum = i_ctx.sum + i_scan.prefix_sum[i_scan.soh_first];
-    end_b.end_pos   = i_ctx.pos + MSG_LEN_W'(i_scan.soh_second);
+    end_b.end_pos = i_ctx.pos + MSG_LEN_W'(i_scan.soh_second);
   end
 
   // Message boundaries
-  logic                        real_at_start;
-  logic                        candidate_at_start;
-  logic                        crowded;
-  logic                        confirm;
-  logic                        abort;
-  logic        [ BYTE_W-1:0] abort_pos;
-  logic                        limit_hit;
-  logic        [ BYTE_W-1:0] limit_pos;
-  logic                        real_after_a;
-  end_e                        end_kind;
-  logic        [ BYTE_W-1:0] end_pos;
-  logic                        end_on_a;
-  logic                        end_on_b;
-  logic                        new_start;
-  logic        [ BYTE_W-1:0] new_pos;
-  logic        [ KEEP_W-1:0] old_mask;
-  logic        [ KEEP_W-1:0] new_mask;
+  logic              real_at_start;
+  logic              candidate_at_start;
+  logic              crowded;
+  logic              confirm;
+  logic              abort;
+  logic [BYTE_W-1:0] abort_pos;
+  logic              limit_hit;
+  logic [BYTE_W-1:0] limit_pos;
+  logic              real_after_a;
+  end_e              end_kind;
+  logic [BYTE_W-1:0] end_pos;
+  logic              end_on_a;
+  logic              end_on_b;
+  logic              new_start;
+  logic [BYTE_W-1:0] new_pos;
+  logic [KEEP_W-1:0] old_mask;
+  logic [KEEP_W-1:0] new_mask;
 
   always_comb begin
     logic found;
-    logic [MSG_LEN_W-1:0] room;
     real_at_start      = i_ctx.in_msg && !i_ctx.candidate;
     candidate_at_start = i_ctx.in_msg && i_ctx.candidate;
     crowded            = (i_scan.soh_count == 2'd3);
 
     // Start text of a candidate that began in an earlier beat
-    confirm   = 1'b0;
-    abort     = 1'b0;
-    abort_pos = '0;
-    found     = 1'b0;
+    confirm            = 1'b0;
+    abort              = 1'b0;
+    abort_pos          = '0;
+    found              = 1'b0;
     for (int i = 0; i < KEEP_W; i++) begin
+      logic expected;
+      expected = 1'b0;
+      for (int k = 0; k < START_LEN; k++) begin
+        if (32'(i_ctx.candidate_count) + i == k) expected = i_scan.start_match[i][k];
+      end
       if (candidate_at_start && !found && (BYTE_W'(i) <= i_scan.last) &&
           (32'(i_ctx.candidate_count) + i < START_LEN)) begin
-        if (!i_scan.start_match[i][32'(i_ctx.candidate_count)+i]) begin
+        if (!expected) begin
           abort     = 1'b1;
           abort_pos = BYTE_W'(i);
           found     = 1'b1;
@@ -359,9 +316,8 @@ module alb_decoder_step
     end
 
     // Byte that makes a message longer than the limit
-    room      = MSG_LIMIT - i_ctx.pos;
-    limit_hit = real_at_start && (i_ctx.pos + MSG_LEN_W'(i_scan.last) >= MSG_LIMIT);
-    limit_pos = BYTE_W'(room);
+    limit_hit    = real_at_start && (i_ctx.pos + MSG_LEN_W'(i_scan.last) >= MSG_LIMIT);
+    limit_pos    = BYTE_W'(MSG_LIMIT - i_ctx.pos);
 
     real_after_a = real_at_start || confirm;
     end_kind     = END_NONE;
@@ -441,7 +397,6 @@ module alb_decoder_step
   logic     message_continues;
   logic     normal_end;
   logic     end_garbled;
-  logic     end_malformed;
 
   always_comb begin
     a_in_msg = real_at_start;
@@ -455,7 +410,7 @@ module alb_decoder_step
     end
     if (a_in_msg && (i_scan.soh_count != 2'd0) && !end_on_a) ctx_a = field_end(ctx_a, end_a);
     if (confirm) begin
-      ctx_a.candidate   = 1'b0;
+      ctx_a.candidate = 1'b0;
       ctx_a.field_count = 3'd1;
       ctx_a.seen[FLD_BEGIN_STRING] = 1'b1;
     end
@@ -475,9 +430,8 @@ module alb_decoder_step
       ctx_c = capture(ctx_c, i_scan.c_code, c_dup, i_scan.c.value_chars, i_scan.c.value_count, '0);
     end
 
-    normal_end    = (end_kind == END_CHECKSUM);
-    end_garbled   = end_on_a ? checksum_garbled(ctx_a, end_a) : checksum_garbled(ctx_b, end_b);
-    end_malformed = ctx_c.malformed || required_missing(ctx_c);
+    normal_end  = (end_kind == END_CHECKSUM);
+    end_garbled = end_on_a ? checksum_garbled(ctx_a, end_a) : checksum_garbled(ctx_b, end_b);
     if (!normal_end) end_garbled = 1'b1;
     message_continues = i_ctx.in_msg && (end_kind == END_NONE);
   end
@@ -486,11 +440,11 @@ module alb_decoder_step
   always_comb begin
     o_ctx = ctx_c;
     if (new_start) begin
-      o_ctx                 = message_reset(ctx_c);
-      o_ctx.in_msg          = 1'b1;
-      o_ctx.candidate       = 1'b1;
+      o_ctx = message_reset(ctx_c);
+      o_ctx.in_msg = 1'b1;
+      o_ctx.candidate = 1'b1;
       o_ctx.candidate_count = COUNT_W'(i_scan.last - new_pos) + 1'b1;
-      o_ctx.pos             = MSG_LEN_W'(i_scan.last - new_pos) + 1'b1;
+      o_ctx.pos = MSG_LEN_W'(i_scan.last - new_pos) + 1'b1;
       o_ctx.sum             = (new_pos == '0) ? i_scan.prefix_sum[i_scan.last] :
           i_scan.prefix_sum[i_scan.last] - i_scan.prefix_sum[new_pos-1'b1];
     end else if (message_continues) begin
@@ -560,34 +514,34 @@ module alb_decoder_step
     logic use_a;
     logic use_b;
     logic use_c;
-    piece_a        = '0;
-    piece_b        = '0;
-    piece_c        = '0;
-    piece_a.start  = i_scan.a.equals || (i_ctx.value_len == '0);
+    piece_a = '0;
+    piece_b = '0;
+    piece_c = '0;
+    piece_a.start = i_scan.a.equals || (i_ctx.value_len == '0);
     piece_a.finish = (i_scan.soh_count != 2'd0) && old_mask[i_scan.soh_first];
-    piece_a.field  = numeric_field(a_field);
-    piece_a.bytes  = i_scan.a.value_mask & old_mask;
-    piece_b.start  = 1'b1;
+    piece_a.field = numeric_field(a_field);
+    piece_a.bytes = i_scan.a.value_mask & old_mask;
+    piece_b.start = 1'b1;
     piece_b.finish = old_mask[i_scan.soh_second];
-    piece_b.field  = numeric_field(i_scan.b_code);
-    piece_b.bytes  = i_scan.b.value_mask & old_mask;
-    piece_c.start  = 1'b1;
-    piece_c.field  = numeric_field(i_scan.c_code);
-    piece_c.bytes  = i_scan.c.value_mask & old_mask;
+    piece_b.field = numeric_field(i_scan.b_code);
+    piece_b.bytes = i_scan.b.value_mask & old_mask;
+    piece_c.start = 1'b1;
+    piece_c.field = numeric_field(i_scan.c_code);
+    piece_c.bytes = i_scan.c.value_mask & old_mask;
     use_a = a_in_msg && a_has_value && !a_field_bad && is_numeric(a_field) && !a_dup &&
         ((piece_a.bytes != '0) || piece_a.finish);
     use_b = b_in_msg && i_scan.b.equals && is_numeric(i_scan.b_code) && !b_dup;
     use_c = c_in_msg && i_scan.c.equals && is_numeric(i_scan.c_code) && !c_dup &&
         (piece_c.bytes != '0);
 
-    o_num            = '0;
-    o_num.session    = i_scan.session;
-    o_num.data       = i_scan.data;
-    o_num.seg_first  = i_scan.seg_first;
-    o_num.seg_last   = i_scan.seg_last;
-    o_num.msg_start  = new_start;
-    o_num.msg_end    = (end_kind != END_NONE);
-    o_num.msg_drop   = end_garbled;
+    o_num = '0;
+    o_num.session = i_scan.session;
+    o_num.data = i_scan.data;
+    o_num.seg_first = i_scan.seg_first;
+    o_num.seg_last = i_scan.seg_last;
+    o_num.msg_start = new_start;
+    o_num.msg_end = (end_kind != END_NONE);
+    o_num.msg_drop = end_garbled;
     if (use_a) begin
       o_num.lane[0] = piece_a;
       if (use_b) o_num.lane[1] = piece_b;
@@ -600,28 +554,10 @@ module alb_decoder_step
     end
   end
 
-  // Op of a message that ends well formed
-  always_comb begin
-    o_op_valid           = normal_end && !end_garbled;
-    o_op                 = '0;
-    o_op.dir             = dir_e'(DIR);
-    o_op.session         = i_scan.session;
-    o_op.msg_type        = msg_type_of(ctx_c.msg_type_str[7:0], ctx_c.msg_type_long);
-    o_op.garbled         = 1'b0;
-    o_op.malformed       = end_malformed;
-    o_op.poss_dup        = (ctx_c.poss_dup == "Y");
-    o_op.gap_fill        = (ctx_c.gap_fill == "Y");
-    o_op.side            = ctx_c.side;
-    o_op.ord_type        = ctx_c.ord_type;
-    o_op.exec_type       = ctx_c.exec_type;
-    o_op.ord_status      = ctx_c.ord_status;
-    o_op.cxl_rej_to      = ctx_c.cxl_rej_to;
-    o_op.msg_type_str    = ctx_c.msg_type_str;
-    o_op.cl_ord_id       = ctx_c.cl_ord_id;
-    o_op.orig_cl_ord_id  = ctx_c.orig_cl_ord_id;
-    o_op.symbol          = ctx_c.symbol;
-    o_op.account         = ctx_c.account;
-  end
+  // Captured fields of a message that ends well formed; the op is built from
+  // them after the output register
+  assign o_op_valid = normal_end && !end_garbled;
+  assign o_msg      = ctx_c;
 
   // Discarded bytes and garbled messages
   always_comb begin

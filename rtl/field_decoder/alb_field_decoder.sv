@@ -33,14 +33,15 @@ module alb_field_decoder
 
   localparam int unsigned INDEX_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
   localparam int unsigned CONTEXT_W = $bits(context_t);
-  localparam counter_e CNT_GARBLED = (DIR == 0) ? CNT_C_GARBLED : CNT_X_GARBLED;
+  localparam logic [COUNTERS-1:0] GARBLED_MASK = COUNTERS'(1) << ((DIR == 0) ? CNT_C_GARBLED :
+      CNT_X_GARBLED);
   localparam logic [5:0] DISCARD_MAX = 6'd15;
 
   // Scan and context read
-  scan_t                     scan;
-  logic                      s1_valid_r;
-  scan_t                     s1_scan_r;
-  logic      [CONTEXT_W-1:0] ram_rdata;
+  scan_t                 scan;
+  logic                  s1_valid_r;
+  scan_t                 s1_scan_r;
+  logic  [CONTEXT_W-1:0] ram_rdata;
 
   alb_decoder_scan u_scan (
       .i_beat(i_beat),
@@ -62,12 +63,12 @@ module alb_field_decoder
   end
 
   // Context RAM, written every decoded beat
-  logic                 ctx_valid_r;
-  logic [  INDEX_W-1:0] ctx_session_r;
-  context_t             ctx_r;
-  logic                 wb_valid_r;
-  logic [  INDEX_W-1:0] wb_session_r;
-  context_t             wb_r;
+  logic                   ctx_valid_r;
+  logic     [INDEX_W-1:0] ctx_session_r;
+  context_t               ctx_r;
+  logic                   wb_valid_r;
+  logic     [INDEX_W-1:0] wb_session_r;
+  context_t               wb_r;
 
   alb_ram_1r1w #(
       .DEPTH(SESSIONS),
@@ -83,10 +84,10 @@ module alb_field_decoder
   );
 
   // Sessions whose context is valid; reset and flush clear them
-  logic [SESSIONS-1:0] known_r;
-  logic [ INDEX_W-1:0] s1_session;
-  context_t            ctx_in;
-  context_t            ctx_next;
+  logic     [SESSIONS-1:0] known_r;
+  logic     [ INDEX_W-1:0] s1_session;
+  context_t                ctx_in;
+  context_t                ctx_next;
 
   assign s1_session = s1_scan_r.session[INDEX_W-1:0];
 
@@ -133,49 +134,44 @@ module alb_field_decoder
   hold_beat_t       hold_next;
   num_beat_t        num_next;
   logic             op_valid_next;
-  op_t              op_next;
+  context_t         msg_next;
   logic       [4:0] discard_next;
   logic             garbled_next;
 
-  alb_decoder_step #(
-      .DIR(DIR)
-  ) u_step (
+  alb_decoder_step u_step (
       .i_scan    (s1_scan_r),
       .i_ctx     (ctx_in),
       .o_ctx     (ctx_next),
       .o_hold    (hold_next),
       .o_num     (num_next),
       .o_op_valid(op_valid_next),
-      .o_op      (op_next),
+      .o_msg     (msg_next),
       .o_discard (discard_next),
       .o_garbled (garbled_next)
   );
 
   // Output registers
-  op_t        op_r;
-  logic [5:0] discard_debt_r;
-  logic [5:0] discard_total;
-  logic [5:0] discard_out;
-
-  assign discard_total = discard_debt_r + 6'(discard_next & {5{s1_valid_r}});
-  assign discard_out   = (discard_total > DISCARD_MAX) ? DISCARD_MAX : discard_total;
+  context_t                 msg_r;
+  logic     [SESSION_W-1:0] msg_session_r;
+  logic     [          4:0] discard_r;
+  logic                     garbled_r;
+  logic     [          5:0] discard_debt_r;
+  logic     [          5:0] discard_total;
+  logic     [          5:0] discard_out;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_hold_valid    <= 1'b0;
-      o_num_valid     <= 1'b0;
-      o_op_valid      <= 1'b0;
-      o_discard_bytes <= '0;
-      discard_debt_r  <= '0;
-      o_cnt_inc       <= '0;
+      o_hold_valid <= 1'b0;
+      o_num_valid  <= 1'b0;
+      o_op_valid   <= 1'b0;
+      discard_r    <= '0;
+      garbled_r    <= 1'b0;
     end else begin
-      o_hold_valid    <= s1_valid_r;
-      o_num_valid     <= s1_valid_r;
-      o_op_valid      <= s1_valid_r && op_valid_next;
-      o_discard_bytes <= discard_out[3:0];
-      discard_debt_r  <= discard_total - discard_out;
-      o_cnt_inc       <= '0;
-      o_cnt_inc[CNT_GARBLED] <= s1_valid_r && garbled_next;
+      o_hold_valid <= s1_valid_r;
+      o_num_valid  <= s1_valid_r;
+      o_op_valid   <= s1_valid_r && op_valid_next;
+      discard_r    <= s1_valid_r ? discard_next : '0;
+      garbled_r    <= s1_valid_r && garbled_next;
     end
   end
 
@@ -185,21 +181,57 @@ module alb_field_decoder
       o_num  <= num_next;
     end
     if (s1_valid_r && op_valid_next) begin
-      op_r <= op_next;
+      msg_r         <= msg_next;
+      msg_session_r <= s1_scan_r.session;
     end
   end
 
-  // Key hashes; the keys are registered, so this is one XOR tree per bit
+  // Discarded bytes, at most 15 a cycle; the counters run a cycle behind the
+  // beats, which nothing downstream depends on
+  assign discard_total = discard_debt_r + 6'(discard_r);
+  assign discard_out   = (discard_total > DISCARD_MAX) ? DISCARD_MAX : discard_total;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_discard_bytes <= '0;
+      discard_debt_r  <= '0;
+      o_cnt_inc       <= '0;
+    end else begin
+      o_discard_bytes <= discard_out[3:0];
+      discard_debt_r  <= discard_total - discard_out;
+      o_cnt_inc       <= garbled_r ? GARBLED_MASK : '0;
+    end
+  end
+
+  // Op from the registered message fields. The hashes are one XOR tree per
+  // bit over registered key bits, and the type checks are a few gates.
   always_comb begin
     logic [KEY_W-1:0] order_key;
     logic [KEY_W-1:0] orig_key;
     logic [KEY_W-1:0] symbol_key;
     logic [KEY_W-1:0] account_key;
-    order_key   = {2'b00, op_r.session, op_r.cl_ord_id};
-    orig_key    = {2'b00, op_r.session, op_r.orig_cl_ord_id};
-    symbol_key  = KEY_W'(op_r.symbol);
-    account_key = KEY_W'(op_r.account);
-    o_op        = op_r;
+    order_key           = {2'b00, msg_session_r, msg_r.cl_ord_id};
+    orig_key            = {2'b00, msg_session_r, msg_r.orig_cl_ord_id};
+    symbol_key          = KEY_W'(msg_r.symbol);
+    account_key         = KEY_W'(msg_r.account);
+    o_op                = '0;
+    o_op.dir            = dir_e'(DIR);
+    o_op.session        = msg_session_r;
+    o_op.msg_type       = msg_type_of(msg_r.msg_type_str[7:0], msg_r.msg_type_long);
+    o_op.garbled        = 1'b0;
+    o_op.malformed      = msg_r.malformed || required_missing(DIR[0], msg_r);
+    o_op.poss_dup       = (msg_r.poss_dup == "Y");
+    o_op.gap_fill       = (msg_r.gap_fill == "Y");
+    o_op.side           = msg_r.side;
+    o_op.ord_type       = msg_r.ord_type;
+    o_op.exec_type      = msg_r.exec_type;
+    o_op.ord_status     = msg_r.ord_status;
+    o_op.cxl_rej_to     = msg_r.cxl_rej_to;
+    o_op.msg_type_str   = msg_r.msg_type_str;
+    o_op.cl_ord_id      = msg_r.cl_ord_id;
+    o_op.orig_cl_ord_id = msg_r.orig_cl_ord_id;
+    o_op.symbol         = msg_r.symbol;
+    o_op.account        = msg_r.account;
     for (int way = 0; way < 2; way++) begin
       o_op.cl_ord_id_hash[way]      = h3_hash(HT_ORDER, way[0], order_key);
       o_op.orig_cl_ord_id_hash[way] = h3_hash(HT_ORDER, way[0], orig_key);

@@ -1,0 +1,4 @@
+rtl/common/alb_ptr_pkg.sv
+rtl/common/alb_ram_1r1w.sv
+-f rtl/framer/framer.f
+-f rtl/field_decoder/field_decoder.f
