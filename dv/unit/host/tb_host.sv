@@ -733,6 +733,90 @@ module tb_host;
   // ---------------------------------------------------------------------------
   // Stream drivers
 
+  // Each stream is driven by one process from a queue of beats, so a valid
+  // is written once a cycle; a random gap may come before any beat
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
+    logic last;
+  } axis_beat_t;
+
+  edit_beat_t egress_beats[$];
+  axis_beat_t host_beats  [$];
+  axis_beat_t admin_beats [2] [$];
+
+  initial begin
+    bit egress_shown;
+    bit host_shown;
+    bit admin_shown  [2];
+    egress_shown = 1'b0;
+    host_shown   = 1'b0;
+    admin_shown  = '{0, 0};
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        egress_beats = {};
+        host_beats = {};
+        admin_beats[0] = {};
+        admin_beats[1] = {};
+        egress_shown = 1'b0;
+        host_shown = 1'b0;
+        admin_shown = '{0, 0};
+        egress_valid  <= 1'b0;
+        s_host_tvalid <= 1'b0;
+        admin_valid   <= '0;
+      end else begin
+        if (egress_shown && egress_ready) begin
+          void'(egress_beats.pop_front());
+          egress_shown = 1'b0;
+        end
+        if (!egress_shown) begin
+          if (egress_beats.size() != 0 && $urandom_range(3) != 0) begin
+            egress_valid <= 1'b1;
+            egress <= egress_beats[0];
+            egress_shown = 1'b1;
+          end else begin
+            egress_valid <= 1'b0;
+          end
+        end
+
+        if (host_shown && s_host_tready) begin
+          void'(host_beats.pop_front());
+          host_shown = 1'b0;
+        end
+        if (!host_shown) begin
+          if (host_beats.size() != 0 && $urandom_range(4) != 0) begin
+            s_host_tvalid <= 1'b1;
+            s_host_tdata  <= host_beats[0].data;
+            s_host_tkeep  <= host_beats[0].keep;
+            s_host_tlast  <= host_beats[0].last;
+            host_shown = 1'b1;
+          end else begin
+            s_host_tvalid <= 1'b0;
+          end
+        end
+
+        for (int which = 0; which < 2; which++) begin
+          if (admin_shown[which] && admin_ready[which]) begin
+            void'(admin_beats[which].pop_front());
+            admin_shown[which] = 1'b0;
+          end
+          if (!admin_shown[which]) begin
+            if (admin_beats[which].size() != 0) begin
+              admin_valid[which] <= 1'b1;
+              admin_data[which]  <= admin_beats[which][0].data;
+              admin_keep[which]  <= admin_beats[which][0].keep;
+              admin_last[which]  <= admin_beats[which][0].last;
+              admin_shown[which] = 1'b1;
+            end else begin
+              admin_valid[which] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
   task automatic send_egress(input bytes_t data, input logic [SESSION_W-1:0] session);
     int beats;
     beats = (data.size() + 7) / 8;
@@ -751,74 +835,65 @@ module tb_host;
       beat.desc.session = session;
       beat.desc.renumber = 1'b1;
       beat.desc.marks = marks_of(data);
-      while ($urandom_range(
-          3
-      ) == 0) begin
-        egress_valid <= 1'b0;
-        @(posedge clk);
-      end
-      egress_valid <= 1'b1;
-      egress <= beat;
-      do @(posedge clk); while (!egress_ready);
+      egress_beats.push_back(beat);
     end
-    egress_valid <= 1'b0;
+    while (egress_beats.size() > 64) @(posedge clk);
   endtask
 
   task automatic send_host(input bytes_t data, input logic exchange,
                            input logic [SESSION_W-1:0] session, input logic renumber,
                            input bit bad_keep);
     int beats;
+    axis_beat_t beat;
     beats = (data.size() + 7) / 8;
-    s_host_tvalid <= 1'b1;
-    s_host_tdata  <= 64'(exchange) | (64'(session) << 8) | (64'(renumber) << 16);
-    s_host_tkeep  <= 8'hFF;
-    s_host_tlast  <= 1'b0;
-    do @(posedge clk); while (!s_host_tready);
+    beat.data = 64'(exchange) | (64'(session) << 8) | (64'(renumber) << 16);
+    beat.keep = 8'hFF;
+    beat.last = 1'b0;
+    host_beats.push_back(beat);
     for (int b = 0; b < beats; b++) begin
-      logic [DATA_W-1:0] word;
-      logic [KEEP_W-1:0] keep;
-      word = '0;
-      keep = '0;
+      beat.data = '0;
+      beat.keep = '0;
       for (int j = 0; j < KEEP_W; j++) begin
         if (8 * b + j < data.size()) begin
-          word[8*j+:8] = data[8*b+j];
-          keep[j] = 1'b1;
+          beat.data[8*j+:8] = data[8*b+j];
+          beat.keep[j] = 1'b1;
         end
       end
-      if (bad_keep && b == 0) keep = 8'h7F;
-      while ($urandom_range(
-          4
-      ) == 0) begin
-        s_host_tvalid <= 1'b0;
-        @(posedge clk);
-      end
-      s_host_tvalid <= 1'b1;
-      s_host_tdata  <= word;
-      s_host_tkeep  <= keep;
-      s_host_tlast  <= (b == beats - 1);
-      do @(posedge clk); while (!s_host_tready);
+      if (bad_keep && b == 0) beat.keep = 8'h7F;
+      beat.last = (b == beats - 1);
+      host_beats.push_back(beat);
     end
-    s_host_tvalid <= 1'b0;
+    while (host_beats.size() > 64) @(posedge clk);
   endtask
 
+  // Issue-stage model: one record a cycle while it holds a credit
   int unsigned credits;
+  reject_t rej_pending[$];
 
   initial begin
     credits = REJECT_CREDITS;
     forever begin
       @(posedge clk);
-      if (!rst_n) credits = REJECT_CREDITS;
-      else if (rej_credit_return) credits++;
+      if (!rst_n) begin
+        credits = REJECT_CREDITS;
+        rej_pending = {};
+        rej_valid <= 1'b0;
+      end else begin
+        if (rej_credit_return) credits++;
+        if (rej_pending.size() != 0 && credits != 0) begin
+          credits--;
+          rej_valid <= 1'b1;
+          rej <= rej_pending.pop_front();
+        end else begin
+          rej_valid <= 1'b0;
+        end
+      end
     end
   end
 
   task automatic send_reject(input reject_t record);
-    while (credits == 0) @(posedge clk);
-    credits--;
-    rej_valid <= 1'b1;
-    rej <= record;
+    rej_pending.push_back(record);
     @(posedge clk);
-    rej_valid <= 1'b0;
   endtask
 
   function automatic reject_t random_reject();
@@ -900,7 +975,8 @@ module tb_host;
     int guard;
     guard = 0;
     while ((expect_reject.size() + expect_egress.size() + expect_host_c.size() + expect_host_x.size() != 0 ||
-            credits != REJECT_CREDITS) && guard < 200_000) begin
+            egress_beats.size() + host_beats.size() != 0 ||
+            credits != REJECT_CREDITS || rej_pending.size() != 0) && guard < 200_000) begin
       @(posedge clk);
       guard++;
     end
@@ -939,14 +1015,10 @@ module tb_host;
 
   task automatic idle_inputs();
     s_axil_awvalid <= 1'b0;
-    s_axil_wvalid <= 1'b0;
-    s_axil_bready <= 1'b0;
+    s_axil_wvalid  <= 1'b0;
+    s_axil_bready  <= 1'b0;
     s_axil_arvalid <= 1'b0;
-    s_axil_rready <= 1'b0;
-    s_host_tvalid <= 1'b0;
-    admin_valid <= '0;
-    egress_valid <= 1'b0;
-    rej_valid <= 1'b0;
+    s_axil_rready  <= 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1481,34 +1553,27 @@ module tb_host;
 
   task automatic send_admin(input int which, input bytes_t message, input logic [7:0] cause);
     int beats;
-    logic [DATA_W-1:0] header;
+    axis_beat_t beat;
     beats = (message.size() + 7) / 8;
-    header = 64'(cause) | (64'(which) << 8) | (64'($urandom_range(SESSIONS - 1)) << 16) |
+    beat.data = 64'(cause) | (64'(which) << 8) | (64'($urandom_range(SESSIONS - 1)) << 16) |
         (64'(message.size()) << 32);
+    beat.keep = 8'hFF;
+    beat.last = 1'b0;
     admin_pending_message[which].push_back(message);
-    for (int b = -1; b < beats; b++) begin
-      logic [DATA_W-1:0] word;
-      logic [KEEP_W-1:0] keep;
-      if (b < 0) begin
-        word = header;
-        keep = 8'hFF;
-      end else begin
-        word = '0;
-        keep = '0;
-        for (int j = 0; j < KEEP_W; j++) begin
-          if (8 * b + j < message.size()) begin
-            word[8*j+:8] = message[8*b+j];
-            keep[j] = 1'b1;
-          end
+    admin_beats[which].push_back(beat);
+    for (int b = 0; b < beats; b++) begin
+      beat.data = '0;
+      beat.keep = '0;
+      for (int j = 0; j < KEEP_W; j++) begin
+        if (8 * b + j < message.size()) begin
+          beat.data[8*j+:8] = message[8*b+j];
+          beat.keep[j] = 1'b1;
         end
       end
-      admin_valid[which] <= 1'b1;
-      admin_data[which]  <= word;
-      admin_keep[which]  <= keep;
-      admin_last[which]  <= (b == beats - 1);
-      do @(posedge clk); while (!admin_ready[which]);
+      beat.last = (b == beats - 1);
+      admin_beats[which].push_back(beat);
     end
-    admin_valid[which] <= 1'b0;
+    while (admin_beats[which].size() != 0) @(posedge clk);
   endtask
 
   function automatic bytes_t admin_image(input logic [DATA_W-1:0] header, input bytes_t message);
@@ -1667,18 +1732,7 @@ module tb_host;
     logic [31:0] word;
     merged_stall_percent = 50;
     fork
-      begin
-        for (int i = 0; i < 6; i++) begin
-          reject_t r;
-          r = random_reject();
-          while (credits == 0) @(posedge clk);
-          credits--;
-          rej_valid <= 1'b1;
-          rej <= r;
-          @(posedge clk);
-          rej_valid <= 1'b0;
-        end
-      end
+      for (int i = 0; i < 6; i++) send_reject(random_reject());
       begin
         wait_cycles(25);
       end
