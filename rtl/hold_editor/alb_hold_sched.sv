@@ -130,6 +130,9 @@ module alb_hold_sched
   logic [1:0] push_count;
   open_t push_first;
   open_t push_second;
+  logic [1:0] push_count_r;
+  open_t push_first_r;
+  open_t push_second_r;
   open_t new_entry;
   open_t host_entry;
   logic read_go;
@@ -247,6 +250,21 @@ module alb_hold_sched
     push_second = new_entry;
   end
 
+  // New entries join the list a cycle after their pick, which keeps the pick
+  // out of the list's write decode
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_count_r <= '0;
+    end else begin
+      push_count_r <= push_count;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    push_first_r  <= push_first;
+    push_second_r <= push_second;
+  end
+
   assign pop = (choosing && head_finishes) || (emit && cur.host && beat_last && !cur.push_host);
 
   // Line reads for the oldest open message
@@ -263,17 +281,17 @@ module alb_hold_sched
       open_count_r <= '0;
     end else begin
       open_rd_r    <= pop ? ptr_add(open_rd_r, 1) : open_rd_r;
-      open_wr_r    <= ptr_add(open_wr_r, push_count);
-      open_count_r <= open_count_r + OPEN_COUNT_W'(push_count) - OPEN_COUNT_W'(pop);
+      open_wr_r    <= ptr_add(open_wr_r, push_count_r);
+      open_count_r <= open_count_r + OPEN_COUNT_W'(push_count_r) - OPEN_COUNT_W'(pop);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (push_count != '0) begin
-      open_r[open_wr_r] <= push_first;
+    if (push_count_r != '0) begin
+      open_r[open_wr_r] <= push_first_r;
     end
-    if (push_count == 2'd2) begin
-      open_r[ptr_add(open_wr_r, 1)] <= push_second;
+    if (push_count_r == 2'd2) begin
+      open_r[ptr_add(open_wr_r, 1)] <= push_second_r;
     end
     if (choosing && pick == PICK_HEAD_LINE && !head_finishes) begin
       open_r[open_rd_r].remaining <= head.remaining - MSG_LEN_W'(LINE_BYTES);
@@ -414,7 +432,7 @@ module alb_hold_sched
   else $error("alb_hold_sched: output changed while stalled");
   a_open_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (int'(open_count_r) + int'(push_count)) <= OPEN_DEPTH)
+    (int'(open_count_r) + int'(push_count_r)) <= OPEN_DEPTH)
   else $error("alb_hold_sched: open list overflow");
   a_host_session :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

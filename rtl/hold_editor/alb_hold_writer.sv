@@ -72,12 +72,16 @@ module alb_hold_writer
   logic [PAGE_W-1:0] first_page_r[SESSIONS];
   logic [PAGE_W-1:0] cur_page_r[SESSIONS];
   logic [MSG_LEN_W-1:0] nbytes_r[SESSIONS];
+  logic [MSG_PAGES_W-1:0] pages_r[SESSIONS];
 
   // Stage 1 inputs
   logic beat_valid_r;
   hold_beat_t beat_r;
   logic flush_valid_r;
   logic [CTX_W-1:0] flush_session_r;
+  logic flush2_valid_r;
+  logic [CTX_W-1:0] flush2_session_r;
+  logic flushed_now;
 
   // Open line bypass
   logic live_valid_r;
@@ -90,6 +94,7 @@ module alb_hold_writer
   // Abandon candidate
   logic cand_valid_r;
   logic [CTX_W-1:0] cand_r;
+  logic [MSG_PAGES_W-1:0] held_add_r;
   logic [PAGE_COUNT_W-1:0] held_done_r;
 
   // Write queue and descriptor queue
@@ -116,6 +121,7 @@ module alb_hold_writer
   logic [PAGE_W-1:0] st_first;
   logic [PAGE_W-1:0] st_cur;
   logic [MSG_LEN_W-1:0] st_nbytes;
+  logic [MSG_PAGES_W-1:0] st_pages;
   logic [KEEP_W-1:0] end_mask;
   logic [KEEP_W-1:0] start_mask;
   logic [KEEP_W-1:0] cont_mask;
@@ -153,28 +159,35 @@ module alb_hold_writer
   logic [PAGE_W-1:0] nx_first;
   logic [PAGE_W-1:0] nx_cur;
   logic [MSG_LEN_W-1:0] nx_nbytes;
+  logic [MSG_PAGES_W-1:0] nx_pages;
 
   // Flush and abandon
   logic fl_active;
   logic [PAGE_W-1:0] fl_first;
   logic [PAGE_W-1:0] fl_cur;
-  logic [MSG_LEN_W-1:0] fl_nbytes;
+  logic [MSG_PAGES_W-1:0] fl_pages;
   logic abandon;
   logic free_valid;
   page_chain_t free_chain;
+  logic free_valid_r;
+  page_chain_t free_chain_r;
 
   // Stage 0: context read, stage 1 registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      beat_valid_r    <= 1'b0;
-      beat_r          <= '0;
-      flush_valid_r   <= 1'b0;
-      flush_session_r <= '0;
+      beat_valid_r     <= 1'b0;
+      beat_r           <= '0;
+      flush_valid_r    <= 1'b0;
+      flush_session_r  <= '0;
+      flush2_valid_r   <= 1'b0;
+      flush2_session_r <= '0;
     end else begin
-      beat_valid_r    <= i_hold_valid;
-      beat_r          <= i_hold;
-      flush_valid_r   <= i_flush_valid && (int'(i_flush_session) < SESSIONS);
-      flush_session_r <= CTX_W'(i_flush_session);
+      beat_valid_r     <= i_hold_valid;
+      beat_r           <= i_hold;
+      flush_valid_r    <= i_flush_valid && (int'(i_flush_session) < SESSIONS);
+      flush_session_r  <= CTX_W'(i_flush_session);
+      flush2_valid_r   <= flush_valid_r;
+      flush2_session_r <= flush_session_r;
     end
   end
 
@@ -192,13 +205,15 @@ module alb_hold_writer
   );
 
   // Session state
+  assign flushed_now     = flush2_valid_r && (flush2_session_r == sess);
   assign unused_seg_last = beat_r.seg_last;
   assign sess            = CTX_W'(beat_r.session);
-  assign st_active       = active_r[sess];
-  assign st_drop         = drop_r[sess];
+  assign st_active       = active_r[sess] && !flushed_now;
+  assign st_drop         = drop_r[sess] && !flushed_now;
   assign st_first        = first_page_r[sess];
   assign st_cur          = cur_page_r[sess];
-  assign st_nbytes       = nbytes_r[sess];
+  assign st_nbytes       = flushed_now ? '0 : nbytes_r[sess];
+  assign st_pages        = flushed_now ? '0 : pages_r[sess];
   assign base_line       = (live_valid_r && live_session_r == sess) ? live_line_r : ctx_rdata;
 
   // Bytes of the open message and of a new one
@@ -269,6 +284,7 @@ module alb_hold_writer
     nx_first  = (grant_a && st_nbytes == '0) ? page_a : st_first;
     nx_cur    = append ? page_after : st_cur;
     nx_nbytes = append ? nbytes_after : st_nbytes;
+    nx_pages  = st_pages + MSG_PAGES_W'(grant_a);
     next_line = append ? line_a : base_line;
     if (beat_r.msg_end) begin
       nx_active = 1'b0;
@@ -280,6 +296,7 @@ module alb_hold_writer
       nx_first  = page_b;
       nx_cur    = page_b;
       nx_nbytes = grant_b ? MSG_LEN_W'(n_new) : '0;
+      nx_pages  = MSG_PAGES_W'(grant_b);
       next_line = LINE_BITS'(beat_r.data >> (8 * beat_r.start_byte));
     end
   end
@@ -291,7 +308,7 @@ module alb_hold_writer
     desc.first_page = (grant_a && st_nbytes == '0) ? page_a : st_first;
     desc.last_page  = append ? page_after : st_cur;
     desc.length     = append ? nbytes_after : st_nbytes;
-    desc.pages      = st_active ? pages_of(desc.length) : '0;
+    desc.pages      = st_active ? st_pages + MSG_PAGES_W'(grant_a) : '0;
     desc.marks      = beat_r.marks;
     desc.garbled    = beat_r.msg_garbled;
     desc.overflow   = !st_active || st_drop || drop_now;
@@ -299,43 +316,47 @@ module alb_hold_writer
   end
   assign desc_push = beat_valid_r && beat_r.msg_end;
 
-  // Flush acts after the beat of the same cycle
-  always_comb begin
-    if (beat_valid_r && flush_session_r == sess) begin
-      fl_active = beat_r.msg_start || (st_active && !beat_r.msg_end);
-      fl_first  = nx_first;
-      fl_cur    = nx_cur;
-      fl_nbytes = nx_nbytes;
-    end else begin
-      fl_active = active_r[flush_session_r];
-      fl_first  = first_page_r[flush_session_r];
-      fl_cur    = cur_page_r[flush_session_r];
-      fl_nbytes = nbytes_r[flush_session_r];
-    end
-  end
+  // A flush acts one cycle after the beat that came with it, on the state
+  // that beat left. A beat of that session in the same cycle is already
+  // newer than the flush, so it sees the session as flushed.
+  assign fl_active = active_r[flush2_session_r];
+  assign fl_first = first_page_r[flush2_session_r];
+  assign fl_cur = cur_page_r[flush2_session_r];
+  assign fl_pages = pages_r[flush2_session_r];
 
   // Abandon only in a cycle without a beat or a flush
-  assign abandon = !beat_valid_r && !flush_valid_r && cand_valid_r
-      && (i_free_count < PAGE_COUNT_W'(MARGIN_PAGES)) && (held_done_r == '0)
-      && active_r[cand_r] && !drop_r[cand_r] && (nbytes_r[cand_r] != '0);
+  assign abandon = !beat_valid_r && !flush_valid_r && !flush2_valid_r && cand_valid_r
+      && (i_free_count < PAGE_COUNT_W'(MARGIN_PAGES)) && (held_done_r == '0) && (held_add_r == '0)
+      && active_r[cand_r] && !drop_r[cand_r] && (pages_r[cand_r] != '0);
 
   always_comb begin
     free_valid = 1'b0;
     free_chain = '0;
-    if (flush_valid_r && fl_active && fl_nbytes != '0) begin
+    if (flush2_valid_r && fl_active && fl_pages != '0) begin
       free_valid            = 1'b1;
       free_chain.first_page = fl_first;
       free_chain.last_page  = fl_cur;
-      free_chain.pages      = pages_of(fl_nbytes);
+      free_chain.pages      = fl_pages;
     end else if (abandon) begin
       free_valid            = 1'b1;
       free_chain.first_page = first_page_r[cand_r];
       free_chain.last_page  = cur_page_r[cand_r];
-      free_chain.pages      = pages_of(nbytes_r[cand_r]);
+      free_chain.pages      = pages_r[cand_r];
     end
   end
-  assign o_free_valid = free_valid;
-  assign o_free = free_chain;
+  // Freed chains leave through a register to keep the pool's arbitration short
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_valid_r <= 1'b0;
+      free_chain_r <= '0;
+    end else begin
+      free_valid_r <= free_valid;
+      free_chain_r <= free_chain;
+    end
+  end
+
+  assign o_free_valid = free_valid_r;
+  assign o_free = free_chain_r;
 
   // Session state update
   always_ff @(posedge i_clk) begin
@@ -346,23 +367,27 @@ module alb_hold_writer
         first_page_r[s] <= '0;
         cur_page_r[s]   <= '0;
         nbytes_r[s]     <= '0;
+        pages_r[s]      <= '0;
       end
     end else begin
+      if (flush2_valid_r) begin
+        active_r[flush2_session_r] <= 1'b0;
+        drop_r[flush2_session_r]   <= 1'b0;
+        nbytes_r[flush2_session_r] <= '0;
+        pages_r[flush2_session_r]  <= '0;
+      end
       if (beat_valid_r) begin
         active_r[sess]     <= nx_active;
         drop_r[sess]       <= nx_drop;
         first_page_r[sess] <= nx_first;
         cur_page_r[sess]   <= nx_cur;
         nbytes_r[sess]     <= nx_nbytes;
-      end
-      if (flush_valid_r) begin
-        active_r[flush_session_r] <= 1'b0;
-        drop_r[flush_session_r]   <= 1'b0;
-        nbytes_r[flush_session_r] <= '0;
+        pages_r[sess]      <= nx_pages;
       end
       if (abandon) begin
         drop_r[cand_r]   <= 1'b1;
         nbytes_r[cand_r] <= '0;
+        pages_r[cand_r]  <= '0;
       end
     end
   end
@@ -384,16 +409,23 @@ module alb_hold_writer
     end
   end
 
-  // Largest unfinished message, by a tree of compares
+  // Largest unfinished message, by a tree of compares registered after
+  // its third level from the top. The pick is two cycles old when used, so
+  // abandon checks the session's state again.
+  localparam int unsigned CUT = 8;
   logic [MSG_LEN_W-1:0] size_level[2*SESSIONS];
   logic [CTX_W-1:0] index_level[2*SESSIONS];
+  logic [MSG_LEN_W-1:0] cut_size_r[CUT];
+  logic [CTX_W-1:0] cut_index_r[CUT];
+  logic [MSG_LEN_W-1:0] top_size[2*CUT];
+  logic [CTX_W-1:0] top_index[2*CUT];
 
   always_comb begin
     for (int s = 0; s < SESSIONS; s++) begin
       size_level[SESSIONS+s]  = (active_r[s] && !drop_r[s]) ? nbytes_r[s] : '0;
       index_level[SESSIONS+s] = CTX_W'(s);
     end
-    for (int node = SESSIONS - 1; node >= 1; node--) begin
+    for (int node = SESSIONS - 1; node >= CUT; node--) begin
       if (size_level[2*node+1] > size_level[2*node]) begin
         size_level[node]  = size_level[2*node+1];
         index_level[node] = index_level[2*node+1];
@@ -402,8 +434,42 @@ module alb_hold_writer
         index_level[node] = index_level[2*node];
       end
     end
-    size_level[0]  = '0;
-    index_level[0] = '0;
+    for (int node = 0; node < CUT; node++) begin
+      size_level[node]  = '0;
+      index_level[node] = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int node = 0; node < CUT; node++) begin
+        cut_size_r[node]  <= '0;
+        cut_index_r[node] <= '0;
+      end
+    end else begin
+      for (int node = 0; node < CUT; node++) begin
+        cut_size_r[node]  <= size_level[CUT+node];
+        cut_index_r[node] <= index_level[CUT+node];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int node = 0; node < CUT; node++) begin
+      top_size[CUT+node]  = cut_size_r[node];
+      top_index[CUT+node] = cut_index_r[node];
+    end
+    for (int node = CUT - 1; node >= 1; node--) begin
+      if (top_size[2*node+1] > top_size[2*node]) begin
+        top_size[node]  = top_size[2*node+1];
+        top_index[node] = top_index[2*node+1];
+      end else begin
+        top_size[node]  = top_size[2*node];
+        top_index[node] = top_index[2*node];
+      end
+    end
+    top_size[0]  = '0;
+    top_index[0] = '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -411,18 +477,19 @@ module alb_hold_writer
       cand_valid_r <= 1'b0;
       cand_r       <= '0;
     end else begin
-      cand_valid_r <= (size_level[1] != '0);
-      cand_r       <= index_level[1];
+      cand_valid_r <= (top_size[1] != '0);
+      cand_r       <= top_index[1];
     end
   end
 
   // Pages held by ended messages that the egress has not freed
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      held_add_r  <= '0;
       held_done_r <= '0;
     end else begin
-      held_done_r <= held_done_r
-          + (desc_push ? PAGE_COUNT_W'(desc.pages) : '0)
+      held_add_r <= desc_push ? desc.pages : '0;
+      held_done_r <= held_done_r + PAGE_COUNT_W'(held_add_r)
           - (i_done_valid ? PAGE_COUNT_W'(i_done_pages) : '0);
     end
   end
@@ -514,6 +581,11 @@ module alb_hold_writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (beat_valid_r && beat_r.msg_end) |-> st_active)
   else $error("alb_hold_writer: message end without an open message on session %0d", sess);
+  a_pages_match_bytes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_valid_r |-> (st_pages == pages_of(
+      st_nbytes
+  )))
+  else $error("alb_hold_writer: page count of session %0d out of step", sess);
   a_write_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (WQ_COUNT_W'(wq_push_count) + wq_count_r) <= WQ_COUNT_W'(WQ_DEPTH))

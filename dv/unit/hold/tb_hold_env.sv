@@ -314,10 +314,7 @@ module tb_hold_env
     flush_valid = 1'b0;
     flush_session = '0;
     if (rst_n) begin
-      if (flush_request >= 0) begin
-        do_flush(flush_request);
-        flush_request = -1;
-      end else if (idle_count != 0) begin
+      if (idle_count != 0) begin
         idle_count--;
       end else if (space_hist[FRONT_DELAY-1]) begin
         if (seg_left == 0) begin
@@ -329,8 +326,14 @@ module tb_hold_env
           if (seg_left == 0) idle_count = idle_after_seg;
         end
       end
+      // A flush applies after a beat of the same cycle
+      if (flush_request >= 0) begin
+        do_flush(flush_request);
+        flush_request = -1;
+      end
     end
   end
+
 
   always @(posedge clk) begin
     space_hist <= {space_hist[FRONT_DELAY-2:0], space_ok};
@@ -781,7 +784,9 @@ module tb_hold_env
         for (int k = 0; k < messages / 4; k++) begin
           int s;
           repeat ($urandom_range(20, 80)) @(posedge clk);
-          s = $urandom_range(0, SESSIONS - 1);
+          // Half of the flushes hit the session whose segment is streaming
+          s = ($urandom_range(0, 1) == 0 && seg_session >= 0) ? seg_session :
+              $urandom_range(0, SESSIONS - 1);
           if (open_message(s)) flush_request = s;
         end
       end

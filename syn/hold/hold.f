@@ -1,0 +1,2 @@
+-f rtl/common/common.f
+-f rtl/hold_editor/hold_editor.f
