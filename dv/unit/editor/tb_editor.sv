@@ -453,14 +453,16 @@ module tb_editor #(
     end
   endtask
 
-  // Drives the schedule, holding each beat until it is taken
+  // Drives the schedule, holding each beat until it is taken. An abort
+  // takes effect between beats, so no offered beat is ever withdrawn.
   task automatic drive_schedule(input int idle_percent);
     for (int index = 0; index < schedule.size(); index++) begin
-      while (($urandom_range(
-          99
-      ) < idle_percent) && !abort_drive) begin
+      int idle_draw;
+      idle_draw = $urandom_range(99);
+      while ((idle_draw < idle_percent) && !abort_drive) begin
         in_valid <= 1'b0;
         @(posedge clk);
+        idle_draw = $urandom_range(99);
       end
       if (abort_drive) break;
       in_valid <= 1'b1;
@@ -468,8 +470,7 @@ module tb_editor #(
       do begin
         @(posedge clk);
         if (in_valid && !in_ready) stall_cycles++;
-      end while (!in_ready && !abort_drive);
-      if (abort_drive) break;
+      end while (!in_ready);
       accepted_beats++;
       if (first_accept_cycle < 0) first_accept_cycle = cycle;
     end
