@@ -31,6 +31,8 @@ module alb_host_merger
   edit_beat_t out_beat_r;
   logic out_free;
   logic take;
+  logic source_valid;
+  edit_beat_t source_beat;
 
   // Round robin from the source after the last one served
   always_comb begin
@@ -46,7 +48,18 @@ module alb_host_merger
 
   assign source = busy_r ? current_r : grant;
   assign out_free = !out_valid_r || i_ready;
-  assign take = out_free && (busy_r || grant_valid) && i_src_valid[source];
+  assign take = out_free && (busy_r || grant_valid) && source_valid;
+
+  always_comb begin
+    source_valid = 1'b0;
+    source_beat  = '0;
+    for (int s = 0; s < SOURCES; s++) begin
+      if (source == SOURCE_W'(s)) begin
+        source_valid = i_src_valid[s];
+        source_beat  = i_src[s];
+      end
+    end
+  end
 
   always_comb begin
     o_src_ready = '0;
@@ -60,7 +73,7 @@ module alb_host_merger
       current_r <= '0;
       last_served_r <= SOURCE_W'(SOURCES - 1);
     end else if (take) begin
-      busy_r <= !i_src[source].last;
+      busy_r <= !source_beat.last;
       current_r <= source;
       last_served_r <= source;
     end
@@ -73,7 +86,7 @@ module alb_host_merger
       out_beat_r  <= '0;
     end else if (out_free) begin
       out_valid_r <= take;
-      if (take) out_beat_r <= i_src[source];
+      if (take) out_beat_r <= source_beat;
     end
   end
 
@@ -83,10 +96,10 @@ module alb_host_merger
 `ifndef SYNTHESIS
   // Whole messages only
   a_first_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (take && !busy_r) |-> i_src[source].first)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (take && !busy_r) |-> source_beat.first)
   else $error("alb_host_merger: message from source %0d starts without its first beat", source);
   a_no_first_inside :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (take && busy_r) |-> !i_src[source].first)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (take && busy_r) |-> !source_beat.first)
   else $error("alb_host_merger: source %0d starts a message inside another", source);
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_valid && !i_ready) |=> (o_valid && $stable(

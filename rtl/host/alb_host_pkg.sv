@@ -270,7 +270,9 @@ package alb_host_pkg;
     decimal_text = '0;
     decimal_text.length = 5'(digits);
     for (int unsigned i = 0; i < EXEC_ID_DIGITS; i++) begin
-      if (i < digits) decimal_text.chars[8*i+:8] = {4'h3, bcd[4*(digits-1-i)+:4]};
+      for (int unsigned d = 0; d < EXEC_ID_DIGITS; d++) begin
+        if (i < digits && d == digits - 1 - i) decimal_text.chars[8*i+:8] = {4'h3, bcd[4*d+:4]};
+      end
     end
   endfunction
 

@@ -151,10 +151,6 @@ module alb_host_regs
     return (addr >= base) && (32'(addr) < 32'(base) + 4 * words);
   endfunction
 
-  function automatic logic [15:0] word_of(input logic [15:0] addr, input logic [15:0] base);
-    return (addr - base) >> 2;
-  endfunction
-
 
   // Write channel
   assign s_axil_awready = i_rst_n && !aw_full_r;
@@ -228,9 +224,10 @@ module alb_host_regs
         cmd_index_r <= (cmd_index_r & ~wmask[15:0]) | (w_data_r[15:0] & wmask[15:0]);
       end
 
-      if (in_range(waddr, REG_CMD_DATA, CMD_WORDS)) begin
-        cmd_data_r[word_of(waddr, REG_CMD_DATA)] <=
-            (cmd_data_r[word_of(waddr, REG_CMD_DATA)] & ~wmask) | (w_data_r & wmask);
+      for (int k = 0; k < CMD_WORDS; k++) begin
+        if (waddr == REG_CMD_DATA + 16'(4 * k)) begin
+          cmd_data_r[k] <= (cmd_data_r[k] & ~wmask) | (w_data_r & wmask);
+        end
       end
 
       for (int half = 0; half < 2; half++) begin
@@ -243,18 +240,22 @@ module alb_host_regs
         end
       end
 
-      if (in_range(waddr, REG_ACCOUNT_KILL, ACCOUNT_KILL_WORDS)) begin
-        account_kill_r[32*word_of(waddr, REG_ACCOUNT_KILL)+:32] <=
-            (account_kill_r[32*word_of(waddr, REG_ACCOUNT_KILL)+:32] & ~wmask) | (w_data_r & wmask);
+      for (int k = 0; k < ACCOUNT_KILL_WORDS; k++) begin
+        if (waddr == REG_ACCOUNT_KILL + 16'(4 * k)) begin
+          account_kill_r[32*k+:32] <= (account_kill_r[32*k+:32] & ~wmask) | (w_data_r & wmask);
+        end
       end
 
-      if (in_range(waddr, REG_REJECT_CODE, REASONS) && w_strb_r[0]) begin
-        reject_code_r[word_of(waddr, REG_REJECT_CODE)] <= w_data_r[7:0];
+      for (int r = 0; r < REASONS; r++) begin
+        if (waddr == REG_REJECT_CODE + 16'(4 * r) && w_strb_r[0]) begin
+          reject_code_r[r] <= w_data_r[7:0];
+        end
       end
 
-      if (in_range(waddr, REG_SENDING_TIME, TIME_WORDS)) begin
-        sending_time_r[word_of(waddr, REG_SENDING_TIME)] <=
-            (sending_time_r[word_of(waddr, REG_SENDING_TIME)] & ~wmask) | (w_data_r & wmask);
+      for (int k = 0; k < TIME_WORDS; k++) begin
+        if (waddr == REG_SENDING_TIME + 16'(4 * k)) begin
+          sending_time_r[k] <= (sending_time_r[k] & ~wmask) | (w_data_r & wmask);
+        end
       end
     end
   end
@@ -392,24 +393,22 @@ module alb_host_regs
     if (raddr == REG_STATUS) read_word = {29'd0, i_admin_not_empty, cmd_busy, i_init_done};
     if (raddr == REG_CMD_INDEX) read_word = 32'(cmd_index_r);
     if (raddr == REG_CMD_RESULT) read_word = {29'd0, cmd_status_r, cmd_busy};
-    if (in_range(raddr, REG_CMD_DATA, CMD_WORDS)) begin
-      read_word = cmd_data_r[word_of(raddr, REG_CMD_DATA)];
-    end
-    if (in_range(raddr, REG_CMD_RDATA, CMD_WORDS)) begin
-      read_word = cmd_rdata_r[word_of(raddr, REG_CMD_RDATA)];
+    for (int k = 0; k < CMD_WORDS; k++) begin
+      if (raddr == REG_CMD_DATA + 16'(4 * k)) read_word = cmd_data_r[k];
+      if (raddr == REG_CMD_RDATA + 16'(4 * k)) read_word = cmd_rdata_r[k];
     end
     if (raddr == REG_SESSION_KILL) read_word = kill_pair[31:0];
     if (raddr == REG_SESSION_KILL + 16'd4) read_word = kill_pair[63:32];
     if (raddr == REG_SESSION_STOPPED) read_word = stopped_pair[31:0];
     if (raddr == REG_SESSION_STOPPED + 16'd4) read_word = stopped_pair[63:32];
-    if (in_range(raddr, REG_ACCOUNT_KILL, ACCOUNT_KILL_WORDS)) begin
-      read_word = account_kill_r[32*word_of(raddr, REG_ACCOUNT_KILL)+:32];
+    for (int k = 0; k < ACCOUNT_KILL_WORDS; k++) begin
+      if (raddr == REG_ACCOUNT_KILL + 16'(4 * k)) read_word = account_kill_r[32*k+:32];
     end
-    if (in_range(raddr, REG_REJECT_CODE, REASONS)) begin
-      read_word = 32'(reject_code_r[word_of(raddr, REG_REJECT_CODE)]);
+    for (int r = 0; r < REASONS; r++) begin
+      if (raddr == REG_REJECT_CODE + 16'(4 * r)) read_word = 32'(reject_code_r[r]);
     end
-    if (in_range(raddr, REG_SENDING_TIME, TIME_WORDS)) begin
-      read_word = sending_time_r[word_of(raddr, REG_SENDING_TIME)];
+    for (int k = 0; k < TIME_WORDS; k++) begin
+      if (raddr == REG_SENDING_TIME + 16'(4 * k)) read_word = sending_time_r[k];
     end
     if (in_range(raddr, REG_COUNTER, 2 * COUNTERS)) begin
       if (raddr[2]) begin
