@@ -142,7 +142,7 @@ module alb_decimal_digits
 
   // Digits kept behind an earlier point, for every room that can be left
   always_comb begin
-    for (int r = 0; r <= MAX_SCALE; r++) begin
+    for (int r = 0; r < ROOM_CODES; r++) begin
       o_piece.room_kept[r] = (digits > DIGIT_COUNT_W'(r)) ? DIGIT_COUNT_W'(r) : digits;
       o_piece.room_kept_hot[r] = kept_hot(o_piece.room_kept[r]);
     end

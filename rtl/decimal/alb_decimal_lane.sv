@@ -98,7 +98,7 @@ module alb_decimal_lane
     next.point = state.point || i_piece.point;
     next.room = state.point ? (state.room - FRAC_W'(kept)) : i_piece.fresh_room[kind];
     next.any_digit = state.any_digit || (i_piece.digits != '0);
-    next.neg = state.neg || (i_piece.minus_first && (state.chars == '0) && price);
+    next.neg = state.neg || i_piece.minus_first;
     next.off_scale = state.off_scale || beyond_nonzero;
 
     // Significant digits start at the first nonzero digit kept

@@ -13,6 +13,7 @@ package alb_decimal_pkg;
   localparam int unsigned FRAC_W = 4;
   localparam int unsigned TOTAL_DIGITS_W = 7;
   localparam int unsigned MAX_SCALE = 9;
+  localparam int unsigned ROOM_CODES = 2 ** FRAC_W;
 
   // Limits of the scaled result
   localparam int unsigned PRICE_MAX_DIGITS = NUM_MAX_DIGITS;
@@ -32,7 +33,7 @@ package alb_decimal_pkg;
     KIND_QUANTITY = 2'd1,
     KIND_INTEGER  = 2'd2
   } kind_e;
-  localparam int unsigned KINDS = 3;
+  localparam int unsigned KINDS = 4;  // every code, the last one unused
 
   // Running value in carry-save form
   typedef struct packed {
@@ -53,9 +54,10 @@ package alb_decimal_pkg;
     logic [KINDS-1:0][BEAT_DIGITS:0] fresh_kept_hot;
     logic [KINDS-1:0][FRAC_W-1:0] fresh_room;
     logic [KINDS-1:0] fresh_beyond;
-    // For a field behind a point, per room left
-    logic [MAX_SCALE:0][DIGIT_COUNT_W-1:0] room_kept;
-    logic [MAX_SCALE:0][BEAT_DIGITS:0] room_kept_hot;
+    // For a field behind a point, per room left (every code of the room, so
+    // the select has no value outside the table)
+    logic [ROOM_CODES-1:0][DIGIT_COUNT_W-1:0] room_kept;
+    logic [ROOM_CODES-1:0][BEAT_DIGITS:0] room_kept_hot;
     logic point;
     logic points_multi;
     logic minus_first;

@@ -46,9 +46,11 @@ module tb_decimal;
   int unsigned passed;
   int unsigned failed;
   bit rst_seen;
+  bit reset_applied;
   bit flush_next;
   int unsigned flush_next_session;
   bit release_next;
+  bit quiet_idle;
 
   alb_decimal #(
       .SESSIONS   (SESSIONS),
@@ -117,12 +119,13 @@ module tb_decimal;
           passed++;
         end
       end
-    end else if (rec_valid) begin
+    end else if (rec_valid && reset_applied) begin
       fail("record during reset");
     end
     if (!rst_n && rst_seen) begin
       expected.delete();
     end
+    reset_applied = !rst_n;
     rst_seen = rst_n;
     cycle++;
   end
@@ -204,7 +207,7 @@ module tb_decimal;
   task automatic idle_cycle(input bit flush, input int unsigned session);
     logic [$bits(num_beat_t)-1:0] junk;
     for (int i = 0; i < $bits(num_beat_t); i++) begin
-      junk[i] = 1'($urandom);
+      junk[i] = quiet_idle ? 1'b0 : 1'($urandom);
     end
     @(negedge clk);
     beat_valid = 1'b0;
@@ -295,6 +298,33 @@ module tb_decimal;
       end
       while (($urandom % 100) < gap_percent) begin
         idle_cycle(1'b0, 0);
+      end
+      drive_beat(made, has_end, msg_id);
+      sent += count;
+    end
+  endtask
+
+  // One segment with idle cycles after its first `head` bytes, where a flush
+  // of its own session is raised
+  task automatic send_split_segment(input int unsigned session, input int unsigned head,
+                                    input int unsigned idle_after);
+    int unsigned total;
+    int unsigned sent;
+    int unsigned count;
+    bit has_end;
+    int unsigned msg_id;
+    num_beat_t made;
+    total = stream[session].size();
+    sent  = 0;
+    while (sent < total) begin
+      count = ((total - sent) < KEEP_W) ? (total - sent) : KEEP_W;
+      made  = make_beat(session, count, sent == 0, (sent + count) == total, has_end, msg_id);
+      for (int i = 0; i < count; i++) begin
+        void'(stream[session].pop_front());
+      end
+      if (sent == head) begin
+        idle_cycle(1'b1, session);
+        repeat (idle_after + 1) idle_cycle(1'b0, 0);
       end
       drive_beat(made, has_end, msg_id);
       sent += count;
@@ -401,6 +431,9 @@ module tb_decimal;
       values.push_back("0000000000004294967295");
       values.push_back("0000000000004294967296");
       values.push_back("99999999999999999999");
+      // Multiples of 2^64, which a 64-bit value alone would take for zero
+      values.push_back("18446744073709551616");
+      values.push_back("110680464442257309696");
       values.push_back("0");
       values.push_back("812");
       values.push_back("1.0");
@@ -417,6 +450,9 @@ module tb_decimal;
       values.push_back("028147497671.0655");
       values.push_back("281474976710655");
       values.push_back("28147497671");
+      // 2^60 x 10^4 is a multiple of 2^64
+      values.push_back("1152921504606846976");
+      values.push_back("1152921504606846976.0001");
       values.push_back("40");
       values.push_back("0.0001");
       values.push_back("0.00001");
@@ -642,7 +678,7 @@ module tb_decimal;
     int unsigned msg_id;
     int unsigned other;
     num_record_t record;
-    for (int unsigned variant = 0; variant < 8; variant++) begin
+    for (int unsigned variant = 0; variant < 12; variant++) begin
       msg_id = begin_message(9, 1'b0);
       add_number(9, msg_id, NUM_SEQ, "77");
       push_text(9, "44=");
@@ -657,13 +693,24 @@ module tb_decimal;
         repeat (variant) idle_cycle(1'b0, 0);
         idle_cycle(1'b1, 9);
         send_segment(10, 1000, 0);
-      end else begin
+        idle_cycle(1'b0, 0);
+      end else if (variant < 8) begin
         send_segment(10, 8 * (variant - 4), 0);
         flush_next = 1'b1;
         flush_next_session = 9;
         send_segment(10, 1000, 0);
+        idle_cycle(1'b0, 0);
+      end else begin
+        // Nothing in between, so the flush is the newest write-back in
+        // flight. Idle beats are zero here: random ones could close the
+        // field by chance and hide a flush that writes back the open field.
+        quiet_idle = 1'b1;
+        repeat (variant - 8) idle_cycle(1'b0, 0);
+        idle_cycle(1'b1, 9);
+        idle_cycle(1'b0, 0);
+        quiet_idle = 1'b0;
+        send_segment(10, 1000, 0);
       end
-      idle_cycle(1'b0, 0);
 
       push_value(9, NUM_PRICE, "34", 1'b0, 1'b1, occurrences);
       occurrences++;
@@ -674,6 +721,51 @@ module tb_decimal;
       end_message(9, msg_id);
       send_segment(9, 1000, 0);
     end
+    drain();
+  endtask
+
+  // A flush while the session's own segment is open, between two of its beats
+  task automatic test_flush_in_segment();
+    int unsigned msg_id;
+    num_record_t record;
+    for (int unsigned variant = 0; variant < 3; variant++) begin
+      msg_id = begin_message(11, 1'b0);
+      add_number(11, msg_id, NUM_SEQ, "77");
+      push_text(11, "44=");
+      push_value(11, NUM_PRICE, "12", 1'b1, 1'b0, occurrences);
+      push_value(11, NUM_PRICE, "34", 1'b0, 1'b1, occurrences);
+      occurrences++;
+      record = '0;
+      record.session = 11;
+      message_record[msg_id] = record;
+      add_number(11, msg_id, NUM_ORDER_QTY, "5");
+      end_message(11, msg_id);
+      send_split_segment(11, 32, variant);
+    end
+    drain();
+  endtask
+
+  // A field left open when the next message starts is dropped there
+  task automatic test_open_at_start();
+    int unsigned msg_id;
+    int unsigned lost;
+    lost = begin_message(12, 1'b0);
+    add_number(12, lost, NUM_SEQ, "5");
+    push_text(12, "44=");
+    push_value(12, NUM_PRICE, "12", 1'b1, 1'b0, occurrences);
+    msg_id = begin_message(12, 1'b0);
+    push_value(12, NUM_PRICE, "34", 1'b0, 1'b1, occurrences);
+    occurrences++;
+    add_number(12, msg_id, NUM_ORDER_QTY, "5");
+    while (stream[12].size() != 0) begin
+      send_segment(12, 1 + $urandom % 24, 0);
+    end
+
+    // A piece without a start after its field has ended is not part of it
+    push_value(12, NUM_ORDER_QTY, "7", 1'b0, 1'b1, occurrences);
+    occurrences++;
+    end_message(12, msg_id);
+    send_segment(12, 1000, 0);
     drain();
   endtask
 
@@ -693,6 +785,9 @@ module tb_decimal;
     push_text(9, "44=");
     push_value(9, NUM_PRICE, "12", 1'b1, 1'b0, occurrences);
     send_segment(9, 1000, 0);
+
+    // Let the context be written, so only reset can hide it
+    repeat (6) idle_cycle(1'b0, 0);
     reset_dut(3);
 
     push_value(9, NUM_PRICE, "34", 1'b0, 1'b1, occurrences);
@@ -717,9 +812,11 @@ module tb_decimal;
     passed = 0;
     failed = 0;
     rst_seen = 1'b0;
+    reset_applied = 1'b0;
     flush_next = 1'b0;
     flush_next_session = 0;
     release_next = 1'b0;
+    quiet_idle = 1'b0;
     rst_n = 1'b0;
     beat_valid = 1'b0;
     beat = '0;
@@ -738,6 +835,8 @@ module tb_decimal;
     test_random(RANDOM_MESSAGES / 2, 20);
     $display("random done, %0d passed, %0d failed", passed, failed);
     test_flush();
+    test_flush_in_segment();
+    test_open_at_start();
     $display("flush done, %0d passed, %0d failed", passed, failed);
     test_reset();
     $display("reset done, %0d passed, %0d failed", passed, failed);
