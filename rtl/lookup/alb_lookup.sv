@@ -296,8 +296,10 @@ module alb_lookup
     chosen = SRC_CLIENT;
     issue_any = 1'b0;
     for (int step = 0; step < 3; step++) begin
+      logic [2:0] sum;
       logic [1:0] source;
-      source = (rr_r + 2'(step) >= 2'd3) ? rr_r + 2'(step) - 2'd3 : rr_r + 2'(step);
+      sum = 3'(rr_r) + 3'(step);
+      source = (sum >= 3'd3) ? 2'(sum - 3'd3) : 2'(sum);
       if (source_ready[source] && !issue_any) begin
         issue_any = 1'b1;
         chosen = source;

@@ -72,15 +72,19 @@ module alb_session_state
   logic refill_valid;
   logic [STAMP_W-1:0] stamp_r[2];
 
+  logic [SESSION_W-1:0] refill_session;
+
+  assign refill_session = (i_refill_session < SESSION_W'(SESSIONS)) ? i_refill_session : '0;
+
   alb_token_refill u_refill (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_valid (i_refill_valid),
-      .i_tokens(tokens_r[i_refill_session]),
-      .i_last  (last_r[i_refill_session]),
+      .i_tokens(tokens_r[refill_session]),
+      .i_last  (last_r[refill_session]),
       .i_now   (now_r),
-      .i_rate  (rate_r[i_refill_session]),
-      .i_depth (depth_r[i_refill_session]),
+      .i_rate  (rate_r[refill_session]),
+      .i_depth (depth_r[refill_session]),
       .o_valid (refill_valid),
       .o_tokens(o_tokens)
   );

@@ -216,8 +216,10 @@ class pipe_model;
     end
     if (sign > 0) open_notional[order.account] += 132'(order.reservation);
     else open_notional[order.account] -= 132'(order.reservation);
-    if (order.buy) open_buy[order.instrument] += sign * longint'(order.qty);
-    else open_sell[order.instrument] += sign * longint'(order.qty);
+    if (order.buy && sign > 0) open_buy[order.instrument] += longint'(order.qty);
+    if (order.buy && sign < 0) open_buy[order.instrument] -= longint'(order.qty);
+    if (!order.buy && sign > 0) open_sell[order.instrument] += longint'(order.qty);
+    if (!order.buy && sign < 0) open_sell[order.instrument] -= longint'(order.qty);
   endfunction
 
   function void end_order(order_key_t key, longint cyc);
@@ -436,7 +438,7 @@ class pipe_model;
       reason = RSN_OFF_LOT;
     else if (num.order_qty > entry.max_qty) reason = RSN_MAX_QTY;
     else if (!collar_ok(num.price, entry.ref_price, entry.band)) reason = RSN_COLLAR;
-    else if (position > 132'(entry.position_limit)) reason = RSN_POSITION;
+    else if (position > $signed(132'(entry.position_limit))) reason = RSN_POSITION;
     else if (open_sum > 132'(open_limit[account])) reason = RSN_OPEN_NOTIONAL;
     else if (gross_sum > 132'(gross_limit[account])) reason = RSN_GROSS_NOTIONAL;
     else if (!place_ok || book.size() >= orders) reason = RSN_TABLE_FULL;

@@ -285,6 +285,8 @@ module tb_pipe;
   bit flag_pipe[2][$];
   longint flag_due[2][$];
   longint last_sent[2];
+  int unsigned jitter[2];
+  bit jitter_on;
 
   task automatic send(message_t m);
     send_queue[m.op.dir].push_back(m);
@@ -297,7 +299,7 @@ module tb_pipe;
     if (rst_n && init_done) begin
       for (int dir = 0; dir < 2; dir++) begin
         if (send_queue[dir].size() != 0 && op_space_ok[dir] &&
-            cycle - last_sent[dir] >= longint'(gap[dir])) begin
+            cycle - last_sent[dir] >= longint'(gap[dir] + jitter[dir])) begin
           message_t m;
           m = send_queue[dir].pop_front();
           op_valid[dir] <= 1'b1;
@@ -309,6 +311,7 @@ module tb_pipe;
           flag_pipe[dir].push_back(m.overflow);
           flag_due[dir].push_back(cycle + 1 + (m.op.session % 3));
           last_sent[dir] = cycle;
+          jitter[dir] = jitter_on ? $urandom % 4 : 0;
         end
         if (num_due[dir].size() != 0 && num_due[dir][0] <= cycle) begin
           void'(num_due[dir].pop_front());
@@ -406,7 +409,6 @@ module tb_pipe;
                     want.rej.ref_seq,
                     rej_valid
                     ));
-              credit_due.push_back(cycle + 1 + ($urandom % 8));
             end else begin
               check(!rej_valid || dir == DIR_EXCHANGE, "reject for an op that passed");
             end
@@ -419,6 +421,7 @@ module tb_pipe;
         end
       end
       if (rej_valid && !dec_valid[DIR_CLIENT]) check(0, "reject without a client decision");
+      if (rej_valid) credit_due.push_back(cycle + 1 + ($urandom % 8));
       if (!$onehot0({rsp_valid_lookup, rsp_valid_risk})) check(0, "two units answered one command");
       if (rsp_valid_lookup || rsp_valid_risk) begin
         host_rsp_t got;
@@ -428,11 +431,13 @@ module tb_pipe;
         want = expected_rsp.pop_front();
         care = expected_care.pop_front();
         check(got.status == want.status && ((got.data ^ want.data) & care) == '0, $sformatf(
-              "command %0d answer status %0d, expected %0d, data differs %0h",
+              "command %0d index %0d answer status %0d, expected %0d, data %0h, expected %0h",
               cmd_sent.op,
+              cmd_sent.index,
               got.status,
               want.status,
-              (got.data ^ want.data) & care
+              got.data & care,
+              want.data & care
               ));
         rsp_count++;
       end
@@ -595,10 +600,12 @@ module tb_pipe;
     latency_max = 0;
     latency_sum = 0;
     latency_count = 0;
+    jitter_on = 1'b0;
     issued_count = 0;
     rsp_count = 0;
     for (int dir = 0; dir < 2; dir++) begin
       gap[dir] = OP_GAP;
+      jitter[dir] = 0;
       last_sent[dir] = -100;
       for (int s = 0; s < SESSIONS; s++) next_seq[dir][s] = 1;
     end
@@ -610,6 +617,7 @@ module tb_pipe;
 
     wait_idle();
     check_counters("end");
+    $display("decision latency at the op rate of both inputs: max %0d cycles", load_latency_max);
     $display("decision latency after the op: max %0d, mean %0.1f cycles over %0d client ops",
              latency_max, (latency_count == 0) ? 0.0 : real'(latency_sum) / latency_count,
              latency_count);
@@ -618,7 +626,12 @@ module tb_pipe;
   end
 
   initial begin
-    #2ms;
+    #20ms;
+    $display(
+        "queues: send %0d %0d, sent %0d %0d, expected %0d %0d, ready %b, empty %b, credits %0d",
+        send_queue[0].size(), send_queue[1].size(), sent[0].size(), sent[1].size(),
+        expected_dec[0].size(), expected_dec[1].size(), u_lookup.source_ready,
+        u_lookup.queue_empty, u_lookup.credits_r);
     $error("tb_pipe: timeout");
     $display("%0d passed, %0d failed", passed, failed + 1);
     $finish;
