@@ -597,9 +597,9 @@ module tb_front;
         enable <= 1'b0;
         repeat (3) @(posedge clk);
         check(tready == '0, "tready high in reset");
+        // No beat is accepted at this edge, because tready was low before it
         rst_n  <= 1'b1;
         enable <= 1'b1;
-        @(posedge clk);
         restart_expectations();
         reset_count++;
       end
