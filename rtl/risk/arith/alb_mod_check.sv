@@ -29,6 +29,7 @@ module alb_mod_check
   localparam int unsigned WIDE_W = 2 * WIDTH;
   localparam int unsigned SHIFT = WIDTH - 1;
   localparam int unsigned STAGES = 8;
+  localparam int unsigned REMAINDER_STAGE = 5;
   localparam int unsigned LOW_TERMS = LIMBS * (LIMBS + 1) / 2;
 
   logic [STAGES-1:0] valid_r;
@@ -215,14 +216,15 @@ module alb_mod_check
   // value = (q + c) x divisor + r with r < divisor makes r the true remainder,
   // so o_multiple two cycles later is exactly (value mod divisor == 0).
   a_one_correction :
-  assert property (@(posedge i_clk) !i_rst_n || !valid_r[4] || divisor_zero_s5_r
+  assert property (@(posedge i_clk) !i_rst_n || !valid_r[REMAINDER_STAGE-1] || divisor_zero_s5_r
                    || ({1'b0, remainder_r} < {divisor_s5_r, 1'b0}))
   else $error("alb_mod_check: remainder needs more than one correction");
   a_true_remainder :
-  assert property (@(posedge i_clk) !i_rst_n || !valid_r[4] || divisor_zero_s5_r
+  assert property (@(posedge i_clk) !i_rst_n || !valid_r[REMAINDER_STAGE-1] || divisor_zero_s5_r
                    || (corrected_nxt < divisor_s5_r && rebuilt == WIDE_W'(value_s5_r)))
   else $error("alb_mod_check: corrected remainder is not value mod divisor");
 
+`ifndef FORMAL
   // Known outputs
   a_valid_known :
   assert property (@(posedge i_clk) !i_rst_n || !$isunknown(o_valid))
@@ -230,6 +232,7 @@ module alb_mod_check
   a_multiple_known :
   assert property (@(posedge i_clk) !i_rst_n || !o_valid || !$isunknown(o_multiple))
   else $error("alb_mod_check: o_multiple unknown while valid");
+`endif
 `endif
 
 endmodule
