@@ -70,8 +70,8 @@ module alb_editor_packer
 
   assign o_session = beat_r.session;
 
-  // Pass bounds. Fields end in message order, so the lowest remaining field
-  // is the next one in the beat.
+  // Pass bounds. Rewritten fields come in message order, so the lowest one
+  // left is the next in the beat.
   always_comb begin
     remaining = beat_r.anchor & ~fields_done_r;
     current = remaining & (~remaining + 1'b1);
