@@ -1,8 +1,9 @@
 // Tick and lot alignment: is value a multiple of divisor, without a divider.
-// We estimate the quotient as (value x recip) >> (WIDTH-1), where recip is
-// floor(2^(WIDTH-1) / divisor) from the reciprocal divider, subtract quotient x
-// divisor from value, and subtract divisor once more when the remainder is
-// still at least divisor. The value is a multiple when that remainder is 0.
+// We estimate the quotient as (value x recip) >> (WIDTH-1), with recip equal
+// to floor(2^(WIDTH-1) / divisor) from the reciprocal divider, and subtract
+// quotient x divisor from value. One correction step subtracts divisor again
+// when the remainder is still at least divisor, and value is a multiple when
+// nothing is left or divisor is 0.
 //
 // One correction is enough: R = floor(2^(W-1)/d) > 2^(W-1)/d - 1 and
 // v < 2^(W-1) put v R / 2^(W-1) in (v/d - 1, v/d], so its floor is floor(v/d)

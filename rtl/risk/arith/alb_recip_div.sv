@@ -1,7 +1,8 @@
 // Reciprocal for the tick and lot checks, floor(2^63 / divisor), 0 for 0.
-// A restoring divider takes one quotient bit per cycle over 64 cycles, so a
-// result is ready 64 cycles after its start. The dividend is a single 1 in bit
-// 63, which only enters the remainder on the first step.
+// A restoring divider produces one quotient bit per cycle. A start taken in
+// cycle 0 raises o_done in cycle 65, and o_recip then holds until the next
+// start. The dividend is a single 1 in bit 63, so it enters the remainder on
+// the first step only.
 module alb_recip_div
   import alb_ptr_pkg::*;
 (
@@ -32,6 +33,7 @@ module alb_recip_div
   logic [RECIP_W:0] trial;
   logic fits;
 
+  // A start while busy is ignored, and the assertion below flags it
   assign start = i_start && !busy_r;
 
   // Control
