@@ -2,7 +2,8 @@
 // One input is taken for a whole message at a time. The header beat says how
 // long the message is, so we decide there whether it fits, and a message that
 // does not is taken and thrown away whole. A stored message becomes visible
-// to the reader only once its last beat is written.
+// to the reader only once its last beat is written. Only data is stored, and
+// tkeep and tlast are rebuilt from the header as the beats are read.
 module alb_host_admin
   import alb_ptr_pkg::*;
 #(
@@ -32,6 +33,7 @@ module alb_host_admin
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned PTR_W = ADDR_W + 1;
   localparam int unsigned ENTRY_W = DATA_W + KEEP_W + 1;
+  localparam int unsigned BEATS_W = MSG_LEN_W - 2;
   localparam int unsigned INPUT_W = (INPUTS > 1) ? $clog2(INPUTS) : 1;
   localparam int unsigned LENGTH_LSB = 32;
   localparam int unsigned OUT_DEPTH = 4;
@@ -60,15 +62,22 @@ module alb_host_admin
   logic store;
   logic [PTR_W-1:0] wr_ptr_r;
   logic [PTR_W-1:0] commit_ptr_r;
-  entry_t wr_entry;
   logic dropped_r;
+  logic [BEATS_W-1:0] in_beats_r;
+  logic [MSG_LEN_W-1:0] length_r;
+  logic [KEEP_W-1:0] keep_of_tail;
 
   // Reader
   logic [PTR_W-1:0] rd_ptr_r;
   logic read_issue;
   logic read_pending_r;
+  logic [DATA_W-1:0] rd_data;
   entry_t rd_entry;
   entry_t out_entry;
+  logic expect_header_r;
+  logic [BEATS_W-1:0] remaining_r;
+  logic [2:0] tail_r;
+  logic [MSG_LEN_W-1:0] rd_length;
   logic out_empty;
   logic out_full;
   logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
@@ -106,9 +115,6 @@ module alb_host_admin
   assign fits = (32'(header_beats) <= DEPTH - 32'(used));
   assign store = header ? fits : (take && storing_r);
 
-  assign wr_entry.data = i_data[source];
-  assign wr_entry.keep = i_keep[source];
-  assign wr_entry.last = i_last[source];
   assign msg_commit = store && i_last[source];
 
   always_ff @(posedge i_clk) begin
@@ -120,6 +126,8 @@ module alb_host_admin
       wr_ptr_r <= '0;
       commit_ptr_r <= '0;
       dropped_r <= 1'b0;
+      in_beats_r <= '0;
+      length_r <= '0;
     end else begin
       dropped_r <= 1'b0;
       if (header) begin
@@ -135,6 +143,12 @@ module alb_host_admin
       if (store) begin
         wr_ptr_r <= wr_ptr_r + 1'b1;
       end
+      if (header) begin
+        in_beats_r <= '0;
+        length_r   <= header_length;
+      end else if (take) begin
+        in_beats_r <= in_beats_r + 1'b1;
+      end
       if (msg_commit) begin
         commit_ptr_r <= wr_ptr_r + 1'b1;
       end
@@ -143,15 +157,15 @@ module alb_host_admin
 
   alb_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(ENTRY_W)
+      .WIDTH(DATA_W)
   ) u_ram (
       .i_clk  (i_clk),
       .i_re   (read_issue),
       .i_raddr(rd_ptr_r[ADDR_W-1:0]),
-      .o_rdata(rd_entry),
+      .o_rdata(rd_data),
       .i_we   (store),
       .i_waddr(wr_ptr_r[ADDR_W-1:0]),
-      .i_wdata(wr_entry)
+      .i_wdata(i_data[source])
   );
 
   // Reader, with a small output FIFO that covers the RAM latency
@@ -165,6 +179,44 @@ module alb_host_admin
     end else begin
       read_pending_r <= read_issue;
       if (read_issue) rd_ptr_r <= rd_ptr_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < KEEP_W; j++) begin
+      keep_of_tail[j] = (length_r[2:0] == 3'd0) || (3'(j) < length_r[2:0]);
+    end
+  end
+
+  // Framing rebuilt from the header: every beat is full but the last
+  assign rd_length = rd_data[LENGTH_LSB+:MSG_LEN_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      expect_header_r <= 1'b1;
+      remaining_r <= '0;
+      tail_r <= '0;
+    end else if (read_pending_r) begin
+      if (expect_header_r) begin
+        expect_header_r <= 1'b0;
+        remaining_r <= BEATS_W'((32'(rd_length) + 7) >> 3);
+        tail_r <= rd_length[2:0];
+      end else begin
+        remaining_r <= remaining_r - 1'b1;
+        if (remaining_r == BEATS_W'(1)) expect_header_r <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    rd_entry.data = rd_data;
+    rd_entry.keep = '1;
+    rd_entry.last = 1'b0;
+    if (!expect_header_r && remaining_r == BEATS_W'(1)) begin
+      rd_entry.last = 1'b1;
+      for (int j = 0; j < KEEP_W; j++) begin
+        rd_entry.keep[j] = (tail_r == 3'd0) || (3'(j) < tail_r);
+      end
     end
   end
 
@@ -211,6 +263,15 @@ module alb_host_admin
   a_fifo_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_pending_r |-> !out_full)
   else $error("alb_host_admin: output FIFO overrun");
+  a_length_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (take && !header && i_last[source]) |->
+      (32'(in_beats_r) + 1 == (32'(length_r) + 7) / 8) && (i_keep[source] == keep_of_tail))
+  else $error("alb_host_admin: message beats differ from the header length");
+  a_full_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (take && !i_last[source]) |-> (i_keep[source] == '1))
+  else $error("alb_host_admin: partial beat before the last");
   a_header_not_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) header |-> !i_last[source])
   else $error("alb_host_admin: header beat with tlast");

@@ -37,6 +37,52 @@ module alb_host_reject
   localparam logic [8*PIECE_BYTES-1:0] DEFAULT_TARGET = fix_text("CLIENT", 6);
   localparam int unsigned BODY_W = 10;
 
+  // A queued record keeps only what its report kind sends: ClOrdID or
+  // RefSeqNum in the first string, Symbol or OrigClOrdID in the second
+  typedef struct packed {
+    logic [SESSION_W-1:0] session;
+    reject_kind_e kind;
+    reason_e reason;
+    logic [15:0] ref_msg_type;
+    logic [7:0] side;
+    logic [8*CLORDID_CHARS-1:0] first;
+    logic [8*CLORDID_CHARS-1:0] second;
+  } slot_t;
+
+  function automatic slot_t slot_of(input reject_t rej);
+    slot_of.session = rej.session;
+    slot_of.kind = rej.kind;
+    slot_of.reason = rej.reason;
+    slot_of.ref_msg_type = rej.ref_msg_type;
+    slot_of.side = rej.side;
+    case (rej.kind)
+      REJ_EXEC_REPORT: begin
+        slot_of.first  = rej.cl_ord_id;
+        slot_of.second = (8 * CLORDID_CHARS)'(rej.symbol);
+      end
+      REJ_CANCEL_REJ: begin
+        slot_of.first  = rej.cl_ord_id;
+        slot_of.second = rej.orig_cl_ord_id;
+      end
+      default: begin
+        slot_of.first  = (8 * CLORDID_CHARS)'(rej.ref_seq);
+        slot_of.second = '0;
+      end
+    endcase
+  endfunction
+
+  function automatic reject_t record_of(input slot_t slot);
+    record_of.session = slot.session;
+    record_of.kind = slot.kind;
+    record_of.reason = slot.reason;
+    record_of.ref_msg_type = slot.ref_msg_type;
+    record_of.side = slot.side;
+    record_of.cl_ord_id = slot.first;
+    record_of.orig_cl_ord_id = slot.second;
+    record_of.symbol = slot.second[8*SYMBOL_CHARS-1:0];
+    record_of.ref_seq = slot.first[SEQ_W-1:0];
+  endfunction
+
   typedef enum logic [2:0] {
     PR_IDLE,
     PR_RECORD,
@@ -51,6 +97,7 @@ module alb_host_reject
   logic [QUEUE_PTR_W-1:0] rd_ptr_r;
   logic [QUEUE_PTR_W-1:0] queued;
   logic queue_read;
+  slot_t queue_slot;
   reject_t queue_head;
   logic [QUEUE_PTR_W:0] outstanding_r;
 
@@ -98,16 +145,18 @@ module alb_host_reject
 
   alb_ram_1r1w #(
       .DEPTH(REJECT_CREDITS),
-      .WIDTH($bits(reject_t))
+      .WIDTH($bits(slot_t))
   ) u_queue (
       .i_clk  (i_clk),
       .i_re   (queue_read),
       .i_raddr(rd_ptr_r[QUEUE_PTR_W-2:0]),
-      .o_rdata(queue_head),
+      .o_rdata(queue_slot),
       .i_we   (i_rej_valid),
       .i_waddr(wr_ptr_r[QUEUE_PTR_W-2:0]),
-      .i_wdata(i_rej)
+      .i_wdata(slot_of(i_rej))
   );
+
+  assign queue_head = record_of(queue_slot);
 
   // CompIDs, GATE and CLIENT until the host writes them
   always_ff @(posedge i_clk) begin
@@ -138,7 +187,7 @@ module alb_host_reject
 
   // Decimal texts
   assign exec_id_next = bcd_increment(exec_id_r);
-  assign exec_id_text = decimal_text(exec_id_next);
+  assign exec_id_text = decimal_text(exec_id_r);
   assign code_text = decimal_text(
       (4 * EXEC_ID_DIGITS)'(bcd_of_byte(
           (32'(rec_r.reason) < REASONS) ? i_reject_code[rec_r.reason] : 8'd0))
@@ -278,8 +327,6 @@ module alb_host_reject
       report_r.symbol_len <= string_length((8 * CLORDID_CHARS)'(rec_r.symbol));
       report_r.side <= rec_r.side;
       report_r.side_len <= (rec_r.side != 8'd0);
-      report_r.exec_id <= exec_id_text.chars;
-      report_r.exec_id_len <= exec_id_text.length;
       report_r.code <= code_text.chars[0+:24];
       report_r.code_len <= 2'(code_text.length);
       report_r.ref_type <= rec_r.ref_msg_type;
@@ -291,6 +338,8 @@ module alb_host_reject
     if (state_r == PR_CONVERT && 32'(convert_count_r) == CONVERT_CYCLES) begin
       report_r.ref_seq <= ref_seq_text.chars[0+:8*SEQ_DIGITS];
       report_r.ref_seq_len <= 4'(ref_seq_text.length);
+      report_r.exec_id <= exec_id_text.chars;
+      report_r.exec_id_len <= exec_id_text.length;
     end
 
     if (state_r == PR_BODY) begin

@@ -50,11 +50,6 @@ module alb_host_tx
   } tx_state_e;
 
   typedef struct packed {
-    logic [DATA_W-1:0] data;
-    logic [KEEP_W-1:0] keep;
-  } entry_t;
-
-  typedef struct packed {
     logic [PTR_W-1:0] start;
     logic [BEAT_W-1:0] beats;
     logic exchange;
@@ -133,7 +128,8 @@ module alb_host_tx
   logic read_pending_r;
   logic read_first_r;
   logic read_last_r;
-  entry_t rd_entry;
+  logic [DATA_W-1:0] rd_data;
+  logic [2:0] tail;
   out_entry_t out_in;
   out_entry_t out_head;
   logic out_empty;
@@ -226,15 +222,15 @@ module alb_host_tx
 
   alb_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH($bits(entry_t))
+      .WIDTH(DATA_W)
   ) u_ram (
       .i_clk  (i_clk),
       .i_re   (read_issue),
       .i_raddr(rd_ptr_r[ADDR_W-1:0]),
-      .o_rdata(rd_entry),
+      .o_rdata(rd_data),
       .i_we   (write_beat),
       .i_waddr(wr_ptr_r[ADDR_W-1:0]),
-      .i_wdata({s_tdata, s_tkeep})
+      .i_wdata(s_tdata)
   );
 
   // Scan stage, one beat behind the input
@@ -412,11 +408,17 @@ module alb_host_tx
     end
   end
 
+  // Stored messages have full beats but the last, so tkeep follows from the length
+  assign tail = reading_desc_r.desc.marks.msg_len[2:0];
+
   always_comb begin
     out_in = '0;
     out_in.exchange = reading_desc_r.exchange;
-    out_in.beat.data = rd_entry.data;
-    out_in.beat.keep = rd_entry.keep;
+    out_in.beat.data = rd_data;
+    out_in.beat.keep = '1;
+    if (read_last_r) begin
+      for (int j = 0; j < KEEP_W; j++) out_in.beat.keep[j] = (tail == 3'd0) || (3'(j) < tail);
+    end
     out_in.beat.first = read_first_r;
     out_in.beat.last = read_last_r;
     out_in.beat.seg_end = read_last_r;
