@@ -130,6 +130,57 @@ module tb_decimal;
     cycle++;
   end
 
+  // Cover points, each of which must be reached
+  typedef enum int {
+    COV_BOTH_LANES,
+    COV_TWO_ENDS,
+    COV_MIDDLE_PIECE,
+    COV_END_AND_START,
+    COV_LANE_NEWEST,
+    COV_LANE_OLDER,
+    COV_RECORD_NEWEST,
+    COV_RECORD_OLDER,
+    COV_FLUSH_WAITS,
+    COV_POINTS
+  } cover_e;
+  int unsigned covered[COV_POINTS];
+
+  always @(posedge clk) begin
+    if (rst_n && beat_valid) begin
+      if (beat.lane[1].start) covered[COV_BOTH_LANES]++;
+      if (beat.lane[0].finish && beat.lane[1].finish) covered[COV_TWO_ENDS]++;
+      if (!beat.lane[0].start && !beat.lane[0].finish && (beat.lane[0].bytes == '1)) begin
+        covered[COV_MIDDLE_PIECE]++;
+      end
+      if (beat.msg_end && beat.msg_start) covered[COV_END_AND_START]++;
+      if (flush_valid) covered[COV_FLUSH_WAITS]++;
+    end
+    if (rst_n && dut.s1_valid_r && dut.s1_seg_first_r) begin
+      if (dut.s1_lane_hit1_r) covered[COV_LANE_NEWEST]++;
+      else if (dut.s1_lane_hit2_r) covered[COV_LANE_OLDER]++;
+    end
+    if (rst_n && dut.s3_valid_r && dut.s3_seg_first_r) begin
+      if (dut.rec_wb1_valid_r && (dut.rec_wb1_session_r == dut.s3_session_r)) begin
+        covered[COV_RECORD_NEWEST]++;
+      end else if (dut.rec_wb2_valid_r && (dut.rec_wb2_session_r == dut.s3_session_r)) begin
+        covered[COV_RECORD_OLDER]++;
+      end
+    end
+  end
+
+  function automatic void check_cover();
+    cover_e point;
+    for (int c = 0; c < COV_POINTS; c++) begin
+      point = cover_e'(c);
+      if (covered[c] == 0) begin
+        fail($sformatf("cover point %s never reached", point.name()));
+      end else begin
+        $display("cover %-18s %0d", point.name(), covered[c]);
+        passed++;
+      end
+    end
+  endfunction
+
   // Stream building
 
   function automatic void push_byte(input int unsigned session, input byte data,
@@ -841,6 +892,7 @@ module tb_decimal;
     test_reset();
     $display("reset done, %0d passed, %0d failed", passed, failed);
 
+    check_cover();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
