@@ -167,7 +167,7 @@ module alb_host_regs
   assign write_waits = !i_init_done && ((waddr == REG_SESSION_RELEASE) || (waddr == REG_SESSION_FLUSH));
   assign write_en = aw_full_r && w_full_r && !b_valid_r && !write_waits;
   assign cmd_busy = (mb_state_r != MB_IDLE);
-  assign cmd_start = write_en && (waddr == REG_CMD) && !cmd_busy;
+  assign cmd_start = write_en && (waddr == REG_CMD) && w_strb_r[0] && !cmd_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

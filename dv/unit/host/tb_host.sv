@@ -1348,6 +1348,14 @@ module tb_host;
     run_command(CMD_COMP_ID_WRITE, 16'(SESSIONS), '1, result);
     check(result[2:1] == CST_REFUSED, "CompID write out of range not refused");
 
+    // A CMD write without its low byte starts nothing
+    sent_before = broadcasts;
+    axi_write(A_CMD, 32'(CMD_INSTR_READ), 4'b1110, 0, resp);
+    check(resp == OKAY, "CMD write without byte 0 not answered OKAY");
+    wait_cycles(20);
+    axi_read(A_CMD_RESULT, word);
+    check(!word[0] && broadcasts == sent_before, "CMD write without byte 0 started a command");
+
     // NOP and unknown codes are answered here
     sent_before = broadcasts;
     run_command(CMD_NOP, 0, '0, result);
