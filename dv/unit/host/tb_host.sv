@@ -863,7 +863,7 @@ module tb_host;
       beat.last = (b == beats - 1);
       host_beats.push_back(beat);
     end
-    while (host_beats.size() > 64) @(posedge clk);
+    while (host_beats.size() > 1024) @(posedge clk);
   endtask
 
   // Issue-stage model: one record a cycle while it holds a credit
@@ -1543,6 +1543,33 @@ module tb_host;
     merged_stall_percent = 0;
   endtask
 
+  // Exchange out stopped: the queue fills, pushes back, and loses nothing
+  task automatic test_host_tx_full();
+    int held;
+    host_x_stall_percent = 100;
+    for (int i = 0; i < 6; i++) begin
+      expected_t e;
+      e.data = frame_to_length(1000 + i);
+      e.session = SESSION_W'(i);
+      e.renumber = 1'b1;
+      e.check_marks = 1'b1;
+      e.marks = marks_of(e.data);
+      expect_host_x.push_back(e);
+      model_host_sent++;
+      send_host(e.data, 1'b1, e.session, e.renumber, 1'b0);
+    end
+    held = 0;
+    for (int i = 0; i < 2000; i++) begin
+      @(posedge clk);
+      if (s_host_tvalid && !s_host_tready) held++;
+    end
+    check(held > 1000, $sformatf(
+          "host queue took more than it holds (%0d cycles of push-back)", held));
+    check(expect_host_x.size() == 6, "host message left while exchange out was stopped");
+    host_x_stall_percent = 0;
+    wait_drained("host queue full");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Admin queue: both inputs, whole messages, header bits 42:32 the length.
   // A message must be stored when it fits beside the beats not yet read
@@ -1823,6 +1850,8 @@ module tb_host;
     test_merger(60);
     note("test_host_tx(80)");
     test_host_tx(80);
+    note("test_host_tx_full()");
+    test_host_tx_full();
     note("test_admin()");
     test_admin();
     note("counters after traffic");
