@@ -95,15 +95,21 @@ module alb_decoder_scan
     end
   end
 
-  // Piece masks from the number of SOH bytes before each byte
+  // Piece masks: A runs to the first SOH, B to the second, and C holds the
+  // bytes after the last one, which need not be the third
   always_comb begin
     logic [1:0] sohs_seen;
+    logic soh_later;
     sohs_seen = '0;
     for (int i = 0; i < KEEP_W; i++) begin
       mask_a[i] = i_beat.keep[i] && (sohs_seen == 2'd0);
       mask_b[i] = i_beat.keep[i] && (soh_count == 2'd2) && (sohs_seen == 2'd1);
-      mask_c[i] = i_beat.keep[i] && (soh_count != 2'd0) && (sohs_seen == soh_count);
       if (i_beat.soh[i] && (sohs_seen != 2'd3)) sohs_seen = sohs_seen + 1'b1;
+    end
+    soh_later = 1'b0;
+    for (int i = KEEP_W - 1; i >= 0; i--) begin
+      if (i_beat.soh[i]) soh_later = 1'b1;
+      mask_c[i] = i_beat.keep[i] && (soh_count != 2'd0) && !soh_later;
     end
   end
 

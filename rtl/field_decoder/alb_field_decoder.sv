@@ -275,6 +275,12 @@ module alb_field_decoder
     (o_num.lane[0].bytes < o_num.lane[1].bytes))
   else $error("alb_field_decoder: numeric lanes out of byte order");
 
+  a_no_number_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_num_valid && o_num.msg_start && !o_num.msg_end |->
+    !(o_num.lane[0].start || o_num.lane[0].finish || (o_num.lane[0].bytes != '0)))
+  else $error("alb_field_decoder: numeric piece in the beat where a message starts");
+
   a_discard_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) discard_debt_r < 6'd32)
   else $error("alb_field_decoder: discarded-byte backlog grows");

@@ -1,13 +1,14 @@
 // Unit testbench of the framer and field decoder, both directions
 `timescale 1ns / 1ps
 
-module tb_front;
+module tb_front #(
+    parameter int SESSIONS = 8
+);
   import alb_ptr_pkg::*;
 
   `include "front_model.svh"
   `include "front_gen.svh"
 
-  localparam int SESSIONS = 8;
   localparam int DIRS = 2;
 
   // Beat schedule of one input, with flush commands in between
@@ -218,7 +219,8 @@ module tb_front;
         bad: 1,
         flush: 0
     };
-    case ($urandom % 4)
+    // With all 64 sessions in use no session ID is out of range
+    case ((SESSIONS < 64) ? $urandom % 4 : 1 + $urandom % 3)
       0: b.session = SESSIONS + $urandom % (64 - SESSIONS);
       1: b.keep = 8'h00;
       2: b.keep = 8'h05 << ($urandom % 3);
@@ -697,6 +699,22 @@ module tb_front;
       add_segment(d, 3, gens[d].long_message(1500));
       add_segment(d, 3, gens[d].message(DMG_NONE));
       add_segment(d, 4, sized_message(d, 1022));
+      // Beats with three or more SOH bytes, where the last one is not the
+      // third, each followed by a message that starts at byte 0
+      begin
+        string crowded_beats[3] = '{"|||zqeD|", "|1|2|3|4", "||||||||"};
+        foreach (crowded_beats[k]) begin
+          bytes_t head;
+          bytes_t beat;
+          head = gens[d].message(DMG_NONE);
+          head = head[0:29];
+          for (int i = 0; i < 8; i++)
+          beat.push_back((crowded_beats[k][i] == "|") ? SOH : crowded_beats[k][i]);
+          add_segment(d, 4, head);
+          add_segment(d, 4, beat);
+          add_segment(d, 4, gens[d].message(DMG_NONE));
+        end
+      end
       // A run of SOH bytes inside a message puts three in one beat
       begin
         bytes_t crowded;
