@@ -1,8 +1,9 @@
 // Page pool of a hold buffer: per-page links and the free list.
 // Free pages form one linked list that is popped at its head, up to two pages
-// a cycle, and whole message chains are pushed back onto it with one link
-// write. The links sit in flops because the writer, the free list and two
-// readers all touch them in the same cycle.
+// a cycle, and a whole message chain is appended at its tail with one link
+// write, so a free never waits for the pops of the same cycle. The links sit
+// in flops because the writer, the free list and two readers all touch them
+// in the same cycle.
 module alb_hold_pages
   import alb_hold_pkg::*;
 (
@@ -35,7 +36,9 @@ module alb_hold_pages
 
   logic [PAGE_W-1:0] link_r[PAGES];
   logic [PAGE_W-1:0] head_r;
+  logic [PAGE_W-1:0] tail_r;
   logic [PAGE_COUNT_W-1:0] free_count_r;
+  logic empty_after_alloc;
 
   logic [PAGE_W-1:0] second_page;
   logic [PAGE_W-1:0] head_after_alloc;
@@ -61,12 +64,19 @@ module alb_hold_pages
   assign free_valid    = i_wfree_valid || i_efree_valid;
   assign free_chain    = i_wfree_valid ? i_wfree : i_efree;
 
+  // A chain freed into an empty list becomes the whole list
+  assign empty_after_alloc = (free_count_r == PAGE_COUNT_W'(i_alloc_count));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_r       <= '0;
+      tail_r       <= PAGE_W'(PAGES - 1);
       free_count_r <= PAGE_COUNT_W'(PAGES);
     end else begin
-      head_r <= free_valid ? free_chain.first_page : head_after_alloc;
+      head_r <= (free_valid && empty_after_alloc) ? free_chain.first_page : head_after_alloc;
+      if (free_valid) begin
+        tail_r <= free_chain.last_page;
+      end
       free_count_r <= free_count_r - PAGE_COUNT_W'(i_alloc_count)
           + (free_valid ? PAGE_COUNT_W'(free_chain.pages) : '0);
     end
@@ -77,8 +87,8 @@ module alb_hold_pages
     for (int page = 0; page < PAGES; page++) begin
       if (!i_rst_n) begin
         link_r[page] <= PAGE_W'(page + 1);
-      end else if (free_valid && free_chain.last_page == PAGE_W'(page)) begin
-        link_r[page] <= head_after_alloc;
+      end else if (free_valid && free_count_r != '0 && tail_r == PAGE_W'(page)) begin
+        link_r[page] <= free_chain.first_page;
       end else if (i_link_we && i_link_page == PAGE_W'(page)) begin
         link_r[page] <= i_link_next;
       end
@@ -102,10 +112,10 @@ module alb_hold_pages
   a_free_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_valid |-> free_chain.pages != '0)
   else $error("alb_hold_pages: empty chain freed");
-  a_link_not_freed_page :
+  a_link_not_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (free_valid && i_link_we) |-> (i_link_page != free_chain.last_page))
-  else $error("alb_hold_pages: link written on a page being freed");
+    (free_valid && free_count_r != '0 && i_link_we) |-> (i_link_page != tail_r))
+  else $error("alb_hold_pages: link written on the tail of the free list");
 `endif
 
 endmodule

@@ -136,6 +136,9 @@ module alb_hold_sched
   open_t new_entry;
   open_t host_entry;
   logic read_go;
+  logic read_want;
+  logic rd_req_r;
+  logic [LINE_W-1:0] rd_line_r;
   logic host_ending;
   logic [WMARK_W+1:0] unused_desc_bits;
 
@@ -267,12 +270,33 @@ module alb_hold_sched
 
   assign pop = (choosing && head_finishes) || (emit && cur.host && beat_last && !cur.push_host);
 
-  // Line reads for the oldest open message
-  assign o_rd_req = head_valid && !head.host && (buf_state_r == BUF_EMPTY)
-      && (head.remaining != '0) && !pop;
-  assign o_rd_line = {head.page, head.line_bit};
+  // Line reads for the oldest open message leave from a register, asked for
+  // as the buffer is emptied. The head cannot change while its read waits,
+  // because a line message is only popped after its buffer is used.
+  assign read_want = head_valid && !head.host && !pop && !rd_req_r
+      && (((buf_state_r == BUF_EMPTY) && (head.remaining != '0))
+          || (choosing && pick == PICK_HEAD_LINE));
+  assign read_go = rd_req_r && i_rd_grant;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_req_r <= 1'b0;
+    end else if (read_want) begin
+      rd_req_r <= 1'b1;
+    end else if (read_go) begin
+      rd_req_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_want) begin
+      rd_line_r <= {head.page, head.line_bit};
+    end
+  end
+
+  assign o_rd_req = rd_req_r;
+  assign o_rd_line = rd_line_r;
   assign o_link_page = head.page;
-  assign read_go = o_rd_req && i_rd_grant;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -434,6 +458,10 @@ module alb_hold_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (int'(open_count_r) + int'(push_count_r)) <= OPEN_DEPTH)
   else $error("alb_hold_sched: open list overflow");
+  a_read_same_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_go |-> (head_valid && !head.host && o_rd_line == {head.page, head.line_bit}))
+  else $error("alb_hold_sched: line read for a head that moved");
   a_host_session :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (emit && cur.host) |-> (i_src.desc.session == cur.session))

@@ -110,6 +110,16 @@ module alb_hold_writer
   hold_desc_t desc;
 
   logic unused_seg_last;
+  localparam int unsigned SPARES = 4;
+  localparam int unsigned SPARE_COUNT_W = 3;
+  logic [PAGE_W-1:0] spare_r[SPARES];
+  logic [PAGE_W-1:0] spare_next[SPARES];
+  logic [SPARE_COUNT_W-1:0] spare_count_r;
+  logic [1:0] spare_taken;
+  logic [1:0] refill_count;
+  logic link_we_r;
+  logic [PAGE_W-1:0] link_page_r;
+  logic [PAGE_W-1:0] link_next_r;
   logic space_ok_r;
   logic flag_valid_r;
   logic flag_overflow_r;
@@ -241,11 +251,52 @@ module alb_hold_writer
   assign need_page_a = storing && !too_long && (n_cont != '0)
       && ((st_nbytes[5:0] == '0) || (st_nbytes[5] && ({1'b0, offset} + 6'(n_cont) > 6'(LINE_BYTES))));
   assign need_page_b = beat_valid_r && beat_r.msg_start && (n_new != '0);
-  assign grant_a = need_page_a && (i_free_count != '0);
-  assign grant_b = need_page_b && (i_free_count > (grant_a ? PAGE_COUNT_W'(1) : '0));
-  assign page_a = i_alloc_page[0];
-  assign page_b = grant_a ? i_alloc_page[1] : i_alloc_page[0];
-  assign o_alloc_count = 2'(grant_a) + 2'(grant_b);
+  assign grant_a = need_page_a && (spare_count_r != '0);
+  assign grant_b = need_page_b && (spare_count_r > (grant_a ? SPARE_COUNT_W'(1) : '0));
+  assign page_a = spare_r[0];
+  assign page_b = grant_a ? spare_r[1] : spare_r[0];
+  assign spare_taken = 2'(grant_a) + 2'(grant_b);
+
+  // Spare pages taken from the pool ahead of need, so that the pool's pops
+  // depend on registers only. A beat takes at most two, and two come back
+  // each cycle.
+  always_comb begin
+    logic [SPARE_COUNT_W-1:0] room;
+    room = SPARE_COUNT_W'(SPARES) - spare_count_r;
+    refill_count = 2'd0;
+    if (room >= SPARE_COUNT_W'(2) && i_free_count >= PAGE_COUNT_W'(2)) begin
+      refill_count = 2'd2;
+    end else if (room != '0 && i_free_count != '0) begin
+      refill_count = 2'd1;
+    end
+  end
+  assign o_alloc_count = refill_count;
+
+  always_comb begin
+    logic [SPARE_COUNT_W-1:0] kept;
+    kept = spare_count_r - SPARE_COUNT_W'(spare_taken);
+    for (int i = 0; i < SPARES; i++) begin
+      if (SPARE_COUNT_W'(i) < kept) begin
+        spare_next[i] = spare_r[i+int'(spare_taken)];
+      end else if (SPARE_COUNT_W'(i) == kept) begin
+        spare_next[i] = i_alloc_page[0];
+      end else begin
+        spare_next[i] = i_alloc_page[1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spare_count_r <= '0;
+      for (int i = 0; i < SPARES; i++) begin
+        spare_r[i] <= '0;
+      end
+    end else begin
+      spare_count_r <= spare_count_r - SPARE_COUNT_W'(spare_taken) + SPARE_COUNT_W'(refill_count);
+      spare_r       <= spare_next;
+    end
+  end
   assign drop_now = storing && (too_long || (need_page_a && !grant_a));
   assign append = storing && !drop_now && (n_cont != '0);
 
@@ -272,10 +323,24 @@ module alb_hold_writer
   assign write_partial.data = line_a;
   assign wq_push_count = 2'(push_full) + 2'(push_partial);
 
-  // Link into a newly taken page
-  assign o_link_we = grant_a && (st_nbytes != '0);
-  assign o_link_page = st_cur;
-  assign o_link_next = page_a;
+  // Link into a newly taken page, written a cycle later. Nothing follows the
+  // link of an unfinished message before then.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_we_r <= 1'b0;
+    end else begin
+      link_we_r <= grant_a && (st_nbytes != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    link_page_r <= st_cur;
+    link_next_r <= page_a;
+  end
+
+  assign o_link_we   = link_we_r;
+  assign o_link_page = link_page_r;
+  assign o_link_next = link_next_r;
 
   // New state of the session
   always_comb begin

@@ -743,8 +743,11 @@ module tb_hold_env
       end
     end
     repeat (60) @(posedge clk);
-    check(u_dut.u_pages.free_count_r == 10'(512), $sformatf(
-          "%s left %0d pages held", name, 512 - u_dut.u_pages.free_count_r));
+    check(u_dut.u_pages.free_count_r + u_dut.u_writer.spare_count_r == 10'(512), $sformatf(
+          "%s left %0d pages held",
+          name,
+          512 - u_dut.u_pages.free_count_r - u_dut.u_writer.spare_count_r
+          ));
   endtask
 
   task automatic set_mix(int fwd_p, int dis_p, int adm_p, int garble_p);
