@@ -652,6 +652,10 @@ class alb_env;
   // End of test
 
   function void finish_report();
+    string line = "cover:";
+    foreach (model.cover_count[point])
+      line = {line, $sformatf(" [%s] %0d", point, model.cover_count[point])};
+    $display("%s", line);
     $display("decision latency max: client %0d, exchange %0d cycles (%0d, %0d decisions)",
              decision_max[0], decision_max[1], decisions[0], decisions[1]);
     $display("first-byte latency max: %0d cycles over %0d forwarded orders", sb.first_byte_max,

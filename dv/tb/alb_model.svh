@@ -66,6 +66,7 @@ class alb_model;
   longint exec_id;
 
   longint counters[COUNTERS];
+  int unsigned cover_count[string];
   int last_reason;
   bit last_forwarded;
 
@@ -308,7 +309,13 @@ class alb_model;
 
   // Outputs
 
+  function void hit(string point);
+    if (!cover_count.exists(point)) cover_count[point] = 0;
+    cover_count[point]++;
+  endfunction
+
   function void admin_copy(alb_rx_msg m, int cause);
+    hit($sformatf("admin cause %0d", cause));
     counters[dir_counter(CNT_ADMIN_COPIES, m.dir)]++;
     sb.expect_admin(m.dir, cause, m.session, m.text);
   endfunction
@@ -325,6 +332,7 @@ class alb_model;
     string report_type = msg_type == "D" ? "8" : ((msg_type == "G" || msg_type == "F") ? "9" : "j");
     int s = m.session;
     last_reason = reason;
+    hit({"reject ", reason_text(reason)});
     report.add("35", report_type);
     report.add("34", "1");
     report.add("49", sender_comp[s]);
@@ -374,11 +382,13 @@ class alb_model;
     last_reason = 0;
     last_forwarded = 0;
     if (m.garbled) begin
+      hit({"garbled ", m.garble_cause});
       counters[dir_counter(CNT_GARBLED, d)]++;
       return;
     end
     counters[dir_counter(CNT_OPS, d)]++;
     msg_type = m.value(35);
+    hit($sformatf("%s 35=%s", d == DIR_CLIENT ? "client" : "exchange", msg_type));
     seq_number = number(m, 34, NUM_INT);
 
     // Sequence reset is not seq_number-checked
@@ -393,6 +403,7 @@ class alb_model;
     if (!seq_number.bad && seq_number.value == expected_in[d][s]) begin
       expected_in[d][s]++;
     end else if (!seq_number.bad && seq_number.value < expected_in[d][s] && m.value(43) == "Y") begin
+      hit("PossDup dropped");
       counters[dir_counter(CNT_POSS_DUP, d)]++;
       return;
     end else begin
@@ -500,11 +511,15 @@ class alb_model;
     int s = m.session;
     if (msg_type == "8" || msg_type == "9") begin
       if (malformed(m, msg_type)) begin
+        hit("malformed report");
         counters[CNT_MALFORMED_REPORT]++;
       end else begin
         alb_order by_id = find_order(s, m.value(11));
         alb_order by_orig = m.has(41) ? find_order(s, m.value(41)) : null;
-        if (by_id == null && by_orig == null) counters[CNT_X_UNKNOWN_ORDER]++;
+        if (by_id == null && by_orig == null) begin
+          counters[CNT_X_UNKNOWN_ORDER]++;
+          hit("report for an unknown order");
+        end
         else if (msg_type == "8") apply_report(m, by_id, by_orig);
         else if (m.value(434) == "2" && by_id != null && by_id.pending) end_order(by_id);
       end
@@ -521,6 +536,8 @@ class alb_model;
     alb_order order = by_id != null ? by_id : by_orig;
     string exec_type = m.value(150);
     s192_t leaves = number(m, 151, NUM_QTY).value;
+    hit({"report 150=", exec_type, by_id != null ? " by 11" : " by 41"});
+    if (by_id != null && by_id.pending) hit("report on a pending entry");
     if (exec_type == "F") begin
       s192_t last_quantity = number(m, 32, NUM_QTY).value;
       s192_t last_price = number(m, 31, NUM_PRICE).value;
