@@ -88,10 +88,9 @@ module alb_lookup
   logic [1:0] queue_pop;
   op_t [1:0] queue_head;
   logic [1:0][QUEUE_COUNT_W-1:0] queue_count;
+  logic [1:0] queue_full;
 
   for (genvar dir = 0; dir < 2; dir++) begin : g_queue
-    logic full;
-
     alb_fifo #(
         .DEPTH(QUEUE_DEPTH),
         .WIDTH($bits(op_t))
@@ -100,7 +99,7 @@ module alb_lookup
         .i_rst_n(i_rst_n),
         .i_push (i_op_valid[dir]),
         .i_data (i_op[dir]),
-        .o_full (full),
+        .o_full (queue_full[dir]),
         .i_pop  (queue_pop[dir]),
         .o_data (queue_head[dir]),
         .o_empty(queue_empty[dir]),
@@ -114,11 +113,11 @@ module alb_lookup
   logic cmd_pending_r;
   host_cmd_t cmd_r;
   logic cmd_is_lookup;
-  logic cmd_is_pipe;
   logic recip_start_r;
   logic [1:0] recip_done;
   logic [1:0] recip_ready_r;
   logic [1:0][RECIP_W-1:0] recip;
+  logic [1:0] recip_busy;
   logic [RECIP_W-1:0] tick_recip_r;
   logic [RECIP_W-1:0] lot_recip_r;
 
@@ -134,7 +133,6 @@ module alb_lookup
   endfunction
 
   assign cmd_is_lookup = is_lookup_cmd(cmd_r.op);
-  assign cmd_is_pipe   = is_pipe_cmd(cmd_r.op);
 
   logic host_issue;
 
@@ -164,14 +162,12 @@ module alb_lookup
 
   // Tick and lot reciprocals
   for (genvar unit = 0; unit < 2; unit++) begin : g_recip
-    logic busy;
-
     alb_recip_div u_recip (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
         .i_start  (recip_start_r),
         .i_divisor((unit == 0) ? cmd_r.data[63:0] : {16'd0, cmd_r.data[64+:QTY_W]}),
-        .o_busy   (busy),
+        .o_busy   (recip_busy[unit]),
         .o_done   (recip_done[unit]),
         .o_recip  (recip[unit])
     );
@@ -223,37 +219,41 @@ module alb_lookup
   logic [1:0][SESSION_W-1:0] order_prev_session_r;
   logic [CREDIT_W-1:0] credits_r;
 
-  function automatic logic is_order_op(input op_t op);
-    return (op.dir == DIR_CLIENT && op.msg_type inside {MT_NEW_ORDER, MT_REPLACE});
+  function automatic logic is_order_op(input dir_e dir, input msg_type_e msg_type);
+    return (dir == DIR_CLIENT && msg_type inside {MT_NEW_ORDER, MT_REPLACE});
   endfunction
 
-  function automatic logic is_report_op(input op_t op);
-    return (op.dir == DIR_EXCHANGE && op.msg_type inside {MT_EXEC_REPORT, MT_CANCEL_REJ});
+  function automatic logic is_report_op(input dir_e dir, input msg_type_e msg_type);
+    return (dir == DIR_EXCHANGE && msg_type inside {MT_EXEC_REPORT, MT_CANCEL_REJ});
   endfunction
 
-  function automatic logic needs_credit(input op_t op);
-    return (op.dir == DIR_CLIENT) && !(op.msg_type inside {MT_HEARTBEAT, MT_TEST_REQUEST,
+  // Every client op that can be rejected holds a reject credit
+  function automatic logic needs_credit(input dir_e dir, input msg_type_e msg_type);
+    return (dir == DIR_CLIENT) && !(msg_type inside {MT_HEARTBEAT, MT_TEST_REQUEST,
         MT_SESSION_REJ, MT_STATUS_REQ, MT_LOGON, MT_RESEND, MT_SEQ_RESET, MT_LOGOUT});
   endfunction
 
   // An op with its own or orig ClOrdID on an order still in flight
-  function automatic logic order_conflict(input op_t op, input logic [TAGS-1:0] against);
+  function automatic logic order_conflict(
+      input logic [SESSION_W-1:0] session, input msg_type_e msg_type, input logic [HASH_W-1:0] hash,
+      input logic [HASH_W-1:0] orig_hash, input logic [TAGS-1:0] against);
     logic uses_orig;
     logic hit;
-    uses_orig = (op.msg_type != MT_NEW_ORDER);
+    uses_orig = (msg_type != MT_NEW_ORDER);
     hit = 1'b0;
     for (int tag = 0; tag < TAGS; tag++) begin
-      if (flight_valid_r[tag] && against[tag] && flight_session_r[tag] == op.session) begin
-        if (flight_hash_r[tag] == op.cl_ord_id_hash[0]) hit = 1'b1;
-        if (uses_orig && flight_hash_r[tag] == op.orig_cl_ord_id_hash[0]) hit = 1'b1;
-        if (flight_orig_r[tag] && flight_orig_hash_r[tag] == op.cl_ord_id_hash[0]) hit = 1'b1;
-        if (flight_orig_r[tag] && uses_orig &&
-            flight_orig_hash_r[tag] == op.orig_cl_ord_id_hash[0]) begin
-          hit = 1'b1;
-        end
+      if (flight_valid_r[tag] && against[tag] && flight_session_r[tag] == session) begin
+        if (flight_hash_r[tag] == hash) hit = 1'b1;
+        if (uses_orig && flight_hash_r[tag] == orig_hash) hit = 1'b1;
+        if (flight_orig_r[tag] && flight_orig_hash_r[tag] == hash) hit = 1'b1;
+        if (flight_orig_r[tag] && uses_orig && flight_orig_hash_r[tag] == orig_hash) hit = 1'b1;
       end
     end
     return hit;
+  endfunction
+
+  function automatic logic [COUNTERS-1:0] counter_bit(input counter_e counter);
+    return COUNTERS'(1) << counter;
   endfunction
 
   // Issue selection
@@ -274,7 +274,7 @@ module alb_lookup
   always_comb begin
     logic client_order;
     logic token_hazard;
-    client_order = is_order_op(client_op);
+    client_order = is_order_op(client_op.dir, client_op.msg_type);
     token_hazard = 1'b0;
     for (int back = 0; back < 2; back++) begin
       if (order_prev_r[back] && order_prev_session_r[back] == client_op.session) begin
@@ -282,11 +282,25 @@ module alb_lookup
       end
     end
     source_ready[SRC_CLIENT] = init_done_r && !host_block_r && !queue_empty[DIR_CLIENT] &&
-        (!needs_credit(client_op) || credits_r != '0) && !(
-        client_order && (token_hazard || !window_ok || order_conflict(client_op, flight_report_r)));
+        (!needs_credit(
+      client_op.dir, client_op.msg_type
+    ) || credits_r != '0) && !(client_order && (token_hazard || !window_ok || order_conflict(
+      client_op.session,
+      client_op.msg_type,
+      client_op.cl_ord_id_hash[0],
+      client_op.orig_cl_ord_id_hash[0],
+      flight_report_r
+    )));
     source_ready[SRC_EXCHANGE] = init_done_r && !host_block_r && !queue_empty[DIR_EXCHANGE] &&
-        !(is_report_op(exchange_op) &&
-        (report_prev_r || !window_ok || order_conflict(exchange_op, flight_order_r)));
+        !(is_report_op(
+      exchange_op.dir, exchange_op.msg_type
+    ) && (report_prev_r || !window_ok || order_conflict(
+      exchange_op.session,
+      exchange_op.msg_type,
+      exchange_op.cl_ord_id_hash[0],
+      exchange_op.orig_cl_ord_id_hash[0],
+      flight_order_r
+    )));
     source_ready[SRC_HOST] = init_done_r && !host_block_r && cmd_pending_r &&
         (cmd_is_lookup ? (cmd_r.op != CMD_INSTR_WRITE || recip_ready_r == 2'b11)
                        : (flight_count_r == '0));
@@ -322,10 +336,10 @@ module alb_lookup
   assign issue_host = host_issue;
   assign issue_to_risk = issue_any && !(host_issue && cmd_is_lookup);
   assign issue_order = (issue_any && !host_issue && is_order_op(
-      issue_op
+      issue_op.dir, issue_op.msg_type
   )) || (host_issue && cmd_r.op inside {CMD_ORDER_INSERT, CMD_ORDER_END, CMD_ORDER_READ});
-  assign issue_report = issue_any && !host_issue && is_report_op(issue_op);
-  assign issue_credit = issue_any && !host_issue && needs_credit(issue_op);
+  assign issue_report = issue_any && !host_issue && is_report_op(issue_op.dir, issue_op.msg_type);
+  assign issue_credit = issue_any && !host_issue && needs_credit(issue_op.dir, issue_op.msg_type);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -345,7 +359,9 @@ module alb_lookup
       credits_r <= CREDIT_W'(REJECT_CREDITS);
     end else begin
       report_prev_r <= issue_report;
-      order_prev_r <= {order_prev_r[0], issue_any && !host_issue && is_order_op(issue_op)};
+      order_prev_r <= {
+        order_prev_r[0], issue_any && !host_issue && is_order_op(issue_op.dir, issue_op.msg_type)
+      };
       order_prev_session_r <= {order_prev_session_r[0], issue_op.session};
       if (issue_any) begin
         rr_r <= (chosen == 2'd2) ? 2'd0 : chosen + 2'd1;
@@ -501,7 +517,7 @@ module alb_lookup
   logic stash_insert;
 
   assign claim_req = (issue_any && !host_issue && is_order_op(
-      issue_op
+      issue_op.dir, issue_op.msg_type
   )) || (host_issue && cmd_r.op == CMD_ORDER_INSERT);
 
   alb_order_index #(
@@ -538,8 +554,8 @@ module alb_lookup
   logic s1_buy;
 
   always_comb begin
-    order_probe_t target;
-    target = (probe_ord.found || probe_ord.tentative) ? probe_ord : probe_orig;
+    logic target_found;
+    target_found = probe_ord.found || probe_orig.found;
     s1_instr_found = symbol_found;
     s1_instrument = INSTR_INDEX_W'(symbol_index);
     s1_account_found = account_found;
@@ -572,11 +588,11 @@ module alb_lookup
       s1_account = probe_orig.attr.account;
       s1_buy = probe_orig.attr.buy;
     end else if (s1_op.dir == DIR_EXCHANGE) begin
-      s1_instr_found = target.found;
-      s1_instrument = target.attr.instrument;
-      s1_account_found = target.found;
-      s1_account = target.attr.account;
-      s1_buy = target.attr.buy;
+      s1_instr_found = target_found;
+      s1_instrument = probe_ord.found ? probe_ord.attr.instrument : probe_orig.attr.instrument;
+      s1_account_found = target_found;
+      s1_account = probe_ord.found ? probe_ord.attr.account : probe_orig.attr.account;
+      s1_buy = probe_ord.found ? probe_ord.attr.buy : probe_orig.attr.buy;
     end
     claim_attr = '0;
     claim_attr.account = s1_account;
@@ -712,6 +728,11 @@ module alb_lookup
   // Answers to lookup commands
   host_rsp_t rsp_nxt;
   logic rsp_valid_nxt;
+  logic [SYMBOL_SLOT_W-1:0] read_symbol_slot;
+  logic [ACCOUNT_SLOT_W-1:0] read_account_slot;
+
+  assign read_symbol_slot  = symbol_slot[cmd_r.data[0]][cmd_r.data[1]];
+  assign read_account_slot = account_slot[cmd_r.data[0]][cmd_r.data[1]];
 
   always_comb begin
     rsp_valid_nxt = 1'b0;
@@ -723,21 +744,17 @@ module alb_lookup
           CST_OK : CST_REFUSED;
     end
     if (s1_valid && s1_host && cmd_r.op inside {CMD_SYMBOL_SLOT_RD, CMD_ACCOUNT_SLOT_RD}) begin
-      logic way;
-      logic slot;
-      way = cmd_r.data[0];
-      slot = cmd_r.data[1];
       rsp_valid_nxt = 1'b1;
       if (cmd_r.op == CMD_SYMBOL_SLOT_RD) begin
         rsp_nxt.status = (cmd_r.index < CMD_INDEX_W'(SYMBOL_BUCKETS)) ? CST_OK : CST_REFUSED;
-        rsp_nxt.data[2] = symbol_slot[way][slot][SYMBOL_SLOT_W-1];
-        rsp_nxt.data[32+:INSTR_W] = symbol_slot[way][slot][SYMBOL_CHARS*8+:INSTR_W];
-        rsp_nxt.data[64+:SYMBOL_CHARS*8] = symbol_slot[way][slot][SYMBOL_CHARS*8-1:0];
+        rsp_nxt.data[2] = read_symbol_slot[SYMBOL_SLOT_W-1];
+        rsp_nxt.data[32+:INSTR_W] = read_symbol_slot[SYMBOL_CHARS*8+:INSTR_W];
+        rsp_nxt.data[64+:SYMBOL_CHARS*8] = read_symbol_slot[SYMBOL_CHARS*8-1:0];
       end else begin
         rsp_nxt.status = (cmd_r.index < CMD_INDEX_W'(ACCOUNT_BUCKETS)) ? CST_OK : CST_REFUSED;
-        rsp_nxt.data[2] = account_slot[way][slot][ACCOUNT_SLOT_W-1];
-        rsp_nxt.data[32+:ACCOUNT_W] = account_slot[way][slot][ACCOUNT_CHARS*8+:ACCOUNT_W];
-        rsp_nxt.data[64+:ACCOUNT_CHARS*8] = account_slot[way][slot][ACCOUNT_CHARS*8-1:0];
+        rsp_nxt.data[2] = read_account_slot[ACCOUNT_SLOT_W-1];
+        rsp_nxt.data[32+:ACCOUNT_W] = read_account_slot[ACCOUNT_CHARS*8+:ACCOUNT_W];
+        rsp_nxt.data[64+:ACCOUNT_CHARS*8] = read_account_slot[ACCOUNT_CHARS*8-1:0];
       end
       if (rsp_nxt.status != CST_OK) rsp_nxt.data = '0;
     end
@@ -746,18 +763,16 @@ module alb_lookup
       rsp_nxt.status = instr_index_ok ? CST_OK : CST_REFUSED;
     end
     if (s3_valid && s3_issue.host && s3_issue.cmd == CMD_INSTR_READ) begin
-      instr_entry_t entry;
-      entry = s3_out.entry;
-      rsp_valid_nxt = 1'b1;
+      rsp_valid_nxt  = 1'b1;
       rsp_nxt.status = instr_index_ok ? CST_OK : CST_REFUSED;
       if (instr_index_ok) begin
-        rsp_nxt.data[0+:PRICE_W] = entry.tick;
-        rsp_nxt.data[64+:QTY_W] = entry.lot;
-        rsp_nxt.data[128+:MULT_W] = entry.multiplier;
-        rsp_nxt.data[144+:BAND_W] = entry.band;
-        rsp_nxt.data[160+:PRICE_W] = entry.ref_price;
-        rsp_nxt.data[224+:QTY_W] = entry.max_qty;
-        rsp_nxt.data[288+:QTY_W] = entry.position_limit;
+        rsp_nxt.data[0+:PRICE_W] = s3_out.entry.tick;
+        rsp_nxt.data[64+:QTY_W] = s3_out.entry.lot;
+        rsp_nxt.data[128+:MULT_W] = s3_out.entry.multiplier;
+        rsp_nxt.data[144+:BAND_W] = s3_out.entry.band;
+        rsp_nxt.data[160+:PRICE_W] = s3_out.entry.ref_price;
+        rsp_nxt.data[224+:QTY_W] = s3_out.entry.max_qty;
+        rsp_nxt.data[288+:QTY_W] = s3_out.entry.position_limit;
         rsp_nxt.data[352+:RECIP_W] = s3_out.tick_recip;
         rsp_nxt.data[416+:RECIP_W] = s3_out.lot_recip;
       end
@@ -776,22 +791,33 @@ module alb_lookup
     end
   end
 
+  // Fields of the op that the risk unit takes from the number record instead
+  logic unused_op;
+
+  assign unused_op = ^{s1_op.garbled, s1_op.gap_fill, s1_op.ord_status, s1_op.account,
+                       s1_op.cl_ord_id_hash, s1_op.orig_cl_ord_id_hash, s1_op.symbol_hash,
+                       s1_op.account_hash, probe_ord.attr.order_index, probe_orig.attr.order_index};
+
   // Counters owned here
-  always_comb begin
-    o_cnt_inc = '0;
-    o_cnt_inc[CNT_STASH_INSERTS] = stash_insert;
-  end
+  assign o_cnt_inc = stash_insert ? counter_bit(CNT_STASH_INSERTS) : '0;
 
 `ifndef SYNTHESIS
   // Queues, credits and flight bookkeeping
   a_queue_client_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_op_valid[DIR_CLIENT] |-> (queue_count[DIR_CLIENT] < QUEUE_COUNT_W'(QUEUE_DEPTH)))
+    i_op_valid[DIR_CLIENT] |-> !queue_full[DIR_CLIENT])
   else $error("alb_lookup: client op queue overflow");
   a_queue_exchange_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_op_valid[DIR_EXCHANGE] |-> (queue_count[DIR_EXCHANGE] < QUEUE_COUNT_W'(QUEUE_DEPTH)))
+    i_op_valid[DIR_EXCHANGE] |-> !queue_full[DIR_EXCHANGE])
   else $error("alb_lookup: exchange op queue overflow");
+  a_op_session_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_op_valid[DIR_CLIENT] |-> (32'(i_op[DIR_CLIENT].session) < SESSIONS))
+  else $error("alb_lookup: op of a session out of range");
+  a_recip_idle_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) recip_start_r |-> (recip_busy == '0))
+  else $error("alb_lookup: reciprocal started while busy");
   a_credit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) credits_r <= CREDIT_W'(REJECT_CREDITS))
   else $error("alb_lookup: more reject credits than issued");

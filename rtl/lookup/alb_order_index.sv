@@ -63,7 +63,6 @@ module alb_order_index
   } window_entry_t;
 
   // Stage 1 registers
-  logic s1_valid;
   logic [ORDER_KEY_W-1:0] s1_key_a;
   logic [ORDER_KEY_W-1:0] s1_key_b;
   logic [1:0][BUCKET_W-1:0] s1_bucket_a;
@@ -97,7 +96,6 @@ module alb_order_index
   // Stage 1 capture
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s1_valid <= 1'b0;
       s1_claim_req <= 1'b0;
       s1_claim_from_b <= 1'b0;
       s1_tag <= '0;
@@ -106,7 +104,6 @@ module alb_order_index
       s1_bucket_a <= '0;
       s1_bucket_b <= '0;
     end else begin
-      s1_valid <= i_probe_valid;
       s1_claim_req <= i_probe_valid && i_claim_req;
       s1_claim_from_b <= i_claim_from_b;
       if (i_probe_valid) begin
@@ -403,6 +400,11 @@ module alb_order_index
   end
 
   assign o_window_count = count_r;
+
+  // Credits are the issue stage's business
+  logic unused_feedback;
+
+  assign unused_feedback = i_feedback.credit_return;
 
 `ifndef SYNTHESIS
   // Window and claims

@@ -305,6 +305,12 @@ module alb_exposure
     end
   end
 
+  // The check operands are used one stage earlier
+  logic unused_operands;
+
+  assign unused_operands = ^{l2_op.notional, l2_op.qty, l2_op.buy, l2_op.d_open, l2_op.d_filled,
+                             l2_op.d_net, l2_op.d_open_buy, l2_op.d_open_sell, l2_op.clear_filled};
+
 `ifndef SYNTHESIS
   // Exposure never goes below zero
   a_open_not_negative :

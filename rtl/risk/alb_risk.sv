@@ -222,6 +222,8 @@ module alb_risk
 
   function automatic num_t to_num(input num_record_t rec);
     num_t num;
+    logic unused_session;
+    unused_session = ^rec.session;
     num.seq = rec.seq;
     num.seq_ok = rec.status[NUM_SEQ].present && !rec.status[NUM_SEQ].bad;
     num.new_seq = rec.new_seq;
@@ -275,6 +277,18 @@ module alb_risk
         .o_empty(flag_empty[dir]),
         .o_count(flag_count)
     );
+
+`ifndef SYNTHESIS
+    // Records never outrun their ops by more than the queue holds
+    a_num_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_num_valid[dir] |-> (!num_full && 32'(num_count) < NUM_DEPTH))
+    else $error("alb_risk: number record queue overflow");
+    a_flag_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_msg_flag_valid[dir] |-> (!flag_full && 32'(flag_count) < NUM_DEPTH))
+    else $error("alb_risk: overflow flag queue overflow");
+`endif
   end
 
   // Kill bits as they were when each op issued
@@ -386,8 +400,12 @@ module alb_risk
   logic r1_reads;
   logic r1_table_read;
 
-  function automatic logic is_report(input stage_t op);
-    return !op.host && op.dir == DIR_EXCHANGE && op.msg_type inside {MT_EXEC_REPORT, MT_CANCEL_REJ};
+  function automatic logic [COUNTERS-1:0] counter_bit(input counter_e counter);
+    return COUNTERS'(1) << counter;
+  endfunction
+
+  function automatic logic is_report(input logic host, input dir_e dir, input msg_type_e msg_type);
+    return !host && dir == DIR_EXCHANGE && msg_type inside {MT_EXEC_REPORT, MT_CANCEL_REJ};
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -399,9 +417,11 @@ module alb_risk
   end
 
   assign r0_reads = r0.valid && (is_report(
-      r0
+      r0.host, r0.dir, r0.msg_type
   ) || (r0.host && r0.cmd inside {CMD_ORDER_READ, CMD_ORDER_END}));
-  assign r1_reads = stage_r[0].valid && is_report(stage_r[0]);
+  assign r1_reads = stage_r[0].valid && is_report(
+      stage_r[0].host, stage_r[0].dir, stage_r[0].msg_type
+  );
   assign table_re = r0_reads || r1_reads;
   assign table_raddr = r1_reads ? ORDER_W'(stage_r[0].orig.attr.order_index) :
                                   ORDER_W'(r0.ord.attr.order_index);
@@ -457,7 +477,7 @@ module alb_risk
   logic [NOTIONAL_W-1:0] mul1_product;
   logic r1_fill_product;
 
-  assign r1_fill_product = is_report(r1);
+  assign r1_fill_product = is_report(r1.host, r1.dir, r1.msg_type);
 
   alb_mod_check u_tick (
       .i_clk     (i_clk),
@@ -510,7 +530,7 @@ module alb_risk
 
   always_comb begin
     r2 = stage_r[STAGE_ENTRY41-1];
-    r2.entry_orig = is_report(r2) ? table_q : '0;
+    r2.entry_orig = is_report(r2.host, r2.dir, r2.msg_type) ? table_q : '0;
     if (r2.exec_type == "E" || !r2.ord.found) begin
       acting_entry = r2.entry_orig;
     end else begin
@@ -558,7 +578,8 @@ module alb_risk
     logic use_orig;
     logic end_orig;
     entry_t acting;
-    order_probe_t acting_probe;
+    order_loc_t acting_loc;
+    logic [ORDER_INDEX_W-1:0] acting_index;
     logic signed [SUM_W-1:0] d_open;
     logic signed [QSUM_W-1:0] d_qty;
     logic order_like;
@@ -580,6 +601,8 @@ module alb_risk
     op.report_malformed = 1'b0;
     d_open = '0;
     d_qty = '0;
+    ends = 1'b0;
+    end_orig = 1'b0;
 
     // New order, replace or host insert: reserve N
     order_like = (!op.host && op.dir == DIR_CLIENT &&
@@ -619,8 +642,8 @@ module alb_risk
     end
 
     // Execution reports
-    report8 = is_report(op) && op.msg_type == MT_EXEC_REPORT;
-    report9 = is_report(op) && op.msg_type == MT_CANCEL_REJ;
+    report8 = is_report(op.host, op.dir, op.msg_type) && op.msg_type == MT_EXEC_REPORT;
+    report9 = is_report(op.host, op.dir, op.msg_type) && op.msg_type == MT_CANCEL_REJ;
     fill = (op.exec_type == "F");
     well_formed = !op.malformed &&
         (!report8 ||
@@ -631,7 +654,8 @@ module alb_risk
     op.report_unknown = (report8 || report9) && well_formed && !known;
     use_orig = (op.exec_type == "E") || !op.ord.found;
     acting = use_orig ? op.entry_orig : op.entry_ord;
-    acting_probe = use_orig ? op.orig : op.ord;
+    acting_loc = use_orig ? op.orig.loc : op.ord.loc;
+    acting_index = use_orig ? op.orig.attr.order_index : op.ord.attr.order_index;
 
     if (report8 && well_formed && known && !(op.exec_type == "E" && !op.orig.found)) begin
       op.touch = 1'b1;
@@ -644,13 +668,13 @@ module alb_risk
         d_open = -SUM_W'(acting.reservation);
         d_qty = -QSUM_W'(acting.open_qty);
         op.del_valid[0] = 1'b1;
-        op.del_loc[0] = acting_probe.loc;
-        op.free_index[0] = acting_probe.attr.order_index;
+        op.del_loc[0] = acting_loc;
+        op.free_index[0] = acting_index;
       end else begin
         d_open = SUM_W'(mul1_product) - SUM_W'(acting.reservation);
         d_qty = QSUM_W'(op.num.leaves) - QSUM_W'(acting.open_qty);
         op.entry_write = 1'b1;
-        op.entry_index = acting_probe.attr.order_index;
+        op.entry_index = acting_index;
         op.entry_new = acting;
         op.entry_new.open_qty = op.num.leaves;
         op.entry_new.reservation = mul1_product;
@@ -761,7 +785,7 @@ module alb_risk
   logic session_write;
   logic session_ok;
 
-  assign session_ok = (l2.session < SESSION_W'(SESSIONS));
+  assign session_ok = (32'(l2.session) < SESSIONS);
 
   alb_session_state #(
       .SESSIONS     (SESSIONS),
@@ -829,19 +853,18 @@ module alb_risk
   always_comb begin
     logic dg;
     logic replace;
-    logic host_insert;
     logic target_exists;
     logic price_needed;
     logic malformed;
     reason_e reason;
-    logic admin;
     logic seq_pass;
-    logic dropped;
     action_e action;
     admin_cause_e cause;
 
     out_nxt = '0;
     out_nxt.valid = l2.valid;
+    price_needed = 1'b0;
+    malformed = 1'b0;
     out_nxt.dir = l2.dir;
     commit = 1'b0;
     seq_write = 1'b0;
@@ -851,14 +874,11 @@ module alb_risk
     session_write = 1'b0;
     action = ACT_FORWARD;
     cause = ADM_SESSION_MSG;
-    admin = 1'b0;
     seq_pass = 1'b0;
-    dropped = 1'b0;
     reason = RSN_NONE;
 
     dg = !l2.host && l2.dir == DIR_CLIENT && l2.msg_type inside {MT_NEW_ORDER, MT_REPLACE};
     replace = l2.msg_type == MT_REPLACE;
-    host_insert = l2.host && l2.cmd == CMD_ORDER_INSERT;
     target_exists = l2.orig.found || (l2.orig.tentative && accepted_r[l2.orig.owner_tag]);
 
     if (l2.valid && !l2.host) begin
@@ -874,20 +894,19 @@ module alb_risk
         seq_write = 1'b1;
         seq_value = expected + 1'b1;
       end else if (l2.num.seq_ok && l2.num.seq < expected && l2.poss_dup) begin
-        dropped = 1'b1;
         action = ACT_DISCARD;
-        out_nxt.cnt[(l2.dir==DIR_CLIENT)?CNT_C_POSS_DUP : CNT_X_POSS_DUP] = 1'b1;
+        out_nxt.cnt |= counter_bit((l2.dir == DIR_CLIENT) ? CNT_C_POSS_DUP : CNT_X_POSS_DUP);
       end else begin
         action = ACT_ADMIN;
         cause = ADM_SEQ_GAP;
         stop_set = 1'b1;
-        out_nxt.cnt[(l2.dir==DIR_CLIENT)?CNT_C_SEQ_GAP : CNT_X_SEQ_GAP] = 1'b1;
+        out_nxt.cnt |= counter_bit((l2.dir == DIR_CLIENT) ? CNT_C_SEQ_GAP : CNT_X_SEQ_GAP);
       end
 
       if (seq_pass && l2.overflow) begin
         seq_pass = 1'b0;
-        action = ACT_DISCARD;
-        out_nxt.cnt[(l2.dir==DIR_CLIENT)?CNT_C_OVERFLOW : CNT_X_OVERFLOW] = 1'b1;
+        action   = ACT_DISCARD;
+        out_nxt.cnt |= counter_bit((l2.dir == DIR_CLIENT) ? CNT_C_OVERFLOW : CNT_X_OVERFLOW);
       end
 
       if (seq_pass) begin
@@ -901,8 +920,8 @@ module alb_risk
             cause  = ADM_EXCH_REJECT;
           end
           commit = l2.touch;
-          out_nxt.cnt[CNT_X_UNKNOWN_ORDER] = l2.report_unknown;
-          out_nxt.cnt[CNT_MALFORMED_REPORT] = l2.report_malformed;
+          if (l2.report_unknown) out_nxt.cnt |= counter_bit(CNT_X_UNKNOWN_ORDER);
+          if (l2.report_malformed) out_nxt.cnt |= counter_bit(CNT_MALFORMED_REPORT);
         end else if (dg) begin
           price_needed = (l2.ord_type == "2");
           malformed = l2.malformed || !l2.num.qty_status.present || l2.num.qty_status.bad ||
@@ -950,17 +969,17 @@ module alb_risk
 
       if (out_nxt.reject) begin
         action = ACT_DISCARD;
-        out_nxt.cnt[CNT_C_REJECTED] = 1'b1;
-        out_nxt.cnt[CNT_REASON_BASE+reason] = 1'b1;
-        if (reason == RSN_TABLE_FULL) out_nxt.cnt[CNT_TABLE_FULL] = 1'b1;
+        out_nxt.cnt |= counter_bit(CNT_C_REJECTED);
+        out_nxt.cnt |= counter_bit(counter_e'(CNT_REASON_BASE + 7'(reason)));
+        if (reason == RSN_TABLE_FULL) out_nxt.cnt |= counter_bit(CNT_TABLE_FULL);
       end
       if (action inside {ACT_ADMIN, ACT_FORWARD_ADMIN}) begin
-        out_nxt.cnt[(l2.dir==DIR_CLIENT)?CNT_C_ADMIN : CNT_X_ADMIN] = 1'b1;
+        out_nxt.cnt |= counter_bit((l2.dir == DIR_CLIENT) ? CNT_C_ADMIN : CNT_X_ADMIN);
       end
       if (action inside {ACT_FORWARD, ACT_FORWARD_ADMIN}) begin
-        out_nxt.cnt[(l2.dir==DIR_CLIENT)?CNT_C_FORWARDED : CNT_X_FORWARDED] = 1'b1;
+        out_nxt.cnt |= counter_bit((l2.dir == DIR_CLIENT) ? CNT_C_FORWARDED : CNT_X_FORWARDED);
       end
-      out_nxt.cnt[(l2.dir==DIR_CLIENT)?CNT_C_MESSAGES : CNT_X_MESSAGES] = 1'b1;
+      out_nxt.cnt |= counter_bit((l2.dir == DIR_CLIENT) ? CNT_C_MESSAGES : CNT_X_MESSAGES);
       out_nxt.dec_valid = 1'b1;
       out_nxt.dec.session = l2.session;
       out_nxt.dec.action = action;
@@ -1009,7 +1028,7 @@ module alb_risk
             out_nxt.rsp.status = CST_EXISTS;
           end else if (l2.no_slot || !free_avail_next) begin
             out_nxt.rsp.status = CST_REFUSED;
-            out_nxt.cnt[CNT_TABLE_FULL] = 1'b1;
+            out_nxt.cnt |= counter_bit(CNT_TABLE_FULL);
           end else begin
             commit = 1'b1;
             out_nxt.commit_insert = 1'b1;
@@ -1154,7 +1173,20 @@ module alb_risk
   assign o_rsp = out_r.rsp;
   assign o_cnt_inc = out_r.valid ? out_r.cnt : '0;
 
+  // Stage fields that the last stages do not read, and state bits above the
+  // mailbox fields
+  logic unused_fields;
+
+  assign unused_fields = ^{l0, w, cmd_r.op, r1_entry, acting_entry, exp_net[65:64],
+                           exp_open_buy[65:64], exp_open_sell[65:64]};
+
 `ifndef SYNTHESIS
+  initial begin
+    if (PRICE_SCALE < 4 || PRICE_SCALE > 9) begin
+      $error("alb_risk: PRICE_SCALE %0d outside 4 to 9", PRICE_SCALE);
+    end
+  end
+
   // Every op meets its number record and flag
   a_num_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -10,7 +10,8 @@ module alb_session_state
     localparam int unsigned TOKEN_W = 32,
     localparam int unsigned STAMP_W = 48,
     localparam int unsigned RATE_W = 16,
-    localparam int unsigned DEPTH_W = 16
+    localparam int unsigned DEPTH_W = 16,
+    localparam int unsigned INDEX_W = $clog2(SESSIONS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -72,9 +73,12 @@ module alb_session_state
   logic refill_valid;
   logic [STAMP_W-1:0] stamp_r[2];
 
-  logic [SESSION_W-1:0] refill_session;
+  logic [INDEX_W-1:0] refill_session;
+  logic [INDEX_W-1:0] session;
 
-  assign refill_session = (i_refill_session < SESSION_W'(SESSIONS)) ? i_refill_session : '0;
+  // Host commands may name a session out of range; they are refused and read session 0
+  assign refill_session = (32'(i_refill_session) < SESSIONS) ? i_refill_session[INDEX_W-1:0] : '0;
+  assign session = (32'(i_session) < SESSIONS) ? i_session[INDEX_W-1:0] : '0;
 
   alb_token_refill u_refill (
       .i_clk   (i_clk),
@@ -100,12 +104,12 @@ module alb_session_state
   end
 
   // Reads in the decision stage
-  assign o_expected_client = expected_r[DIR_CLIENT][i_session];
-  assign o_expected_exchange = expected_r[DIR_EXCHANGE][i_session];
-  assign o_expected = expected_r[i_dir][i_session];
-  assign o_stopped = stopped_r[i_session];
-  assign o_rate = rate_r[i_session];
-  assign o_depth = depth_r[i_session];
+  assign o_expected_client = expected_r[DIR_CLIENT][session];
+  assign o_expected_exchange = expected_r[DIR_EXCHANGE][session];
+  assign o_expected = expected_r[i_dir][session];
+  assign o_stopped = stopped_r[session];
+  assign o_rate = rate_r[session];
+  assign o_depth = depth_r[session];
   assign o_stopped_all = stopped_r;
 
   // Release takes effect behind every op issued before it
@@ -131,38 +135,38 @@ module alb_session_state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stopped_r <= '1;
-      for (int session = 0; session < SESSIONS; session++) begin
-        expected_r[DIR_CLIENT][session] <= SEQ_W'(1);
-        expected_r[DIR_EXCHANGE][session] <= SEQ_W'(1);
-        tokens_r[session] <= '0;
-        last_r[session] <= '0;
-        rate_r[session] <= '0;
-        depth_r[session] <= '0;
+      for (int entry = 0; entry < SESSIONS; entry++) begin
+        expected_r[DIR_CLIENT][entry] <= SEQ_W'(1);
+        expected_r[DIR_EXCHANGE][entry] <= SEQ_W'(1);
+        tokens_r[entry] <= '0;
+        last_r[entry] <= '0;
+        rate_r[entry] <= '0;
+        depth_r[entry] <= '0;
       end
     end else begin
       if (i_seq_write) begin
-        expected_r[i_dir][i_session] <= i_seq_value;
+        expected_r[i_dir][session] <= i_seq_value;
       end
       if (i_stop) begin
-        stopped_r[i_session] <= 1'b1;
+        stopped_r[session] <= 1'b1;
       end
       if (i_take_token) begin
-        tokens_r[i_session] <= o_tokens - ONE_TOKEN;
-        last_r[i_session]   <= stamp_r[1];
+        tokens_r[session] <= o_tokens - ONE_TOKEN;
+        last_r[session]   <= stamp_r[1];
       end
       if (i_host_write) begin
-        if (i_host_mask[0]) expected_r[DIR_CLIENT][i_session] <= i_host_client_seq;
-        if (i_host_mask[1]) expected_r[DIR_EXCHANGE][i_session] <= i_host_exchange_seq;
+        if (i_host_mask[0]) expected_r[DIR_CLIENT][session] <= i_host_client_seq;
+        if (i_host_mask[1]) expected_r[DIR_EXCHANGE][session] <= i_host_exchange_seq;
         if (i_host_mask[2]) begin
-          rate_r[i_session]   <= i_host_rate;
-          depth_r[i_session]  <= i_host_depth;
-          tokens_r[i_session] <= TOKEN_W'(i_host_depth) << 16;
-          last_r[i_session]   <= now_r;
+          rate_r[session]   <= i_host_rate;
+          depth_r[session]  <= i_host_depth;
+          tokens_r[session] <= TOKEN_W'(i_host_depth) << 16;
+          last_r[session]   <= now_r;
         end
       end
       if (release_valid_r[RELEASE_DELAY-1] &&
-          release_session_r[RELEASE_DELAY-1] < SESSION_W'(SESSIONS)) begin
-        stopped_r[release_session_r[RELEASE_DELAY-1]] <= 1'b0;
+          32'(release_session_r[RELEASE_DELAY-1]) < SESSIONS) begin
+        stopped_r[release_session_r[RELEASE_DELAY-1][INDEX_W-1:0]] <= 1'b0;
       end
     end
   end
@@ -175,7 +179,7 @@ module alb_session_state
   else $error("alb_session_state: token taken from an empty bucket");
   a_session_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_seq_write || i_stop || i_take_token || i_host_write) |-> (i_session < SESSION_W'(SESSIONS)))
+    (i_seq_write || i_stop || i_take_token || i_host_write) |-> (32'(i_session) < SESSIONS))
   else $error("alb_session_state: session out of range");
 `endif
 
