@@ -275,6 +275,16 @@ module alb_host_admin
   a_header_not_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) header |-> !i_last[source])
   else $error("alb_host_admin: header beat with tlast");
+  for (genvar k = 0; k < INPUTS; k++) begin : g_input_checks
+    a_input_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_valid[k] && !o_ready[k]) |=> (i_valid[k] && $stable(
+        i_data[k]
+    ) && $stable(
+        i_last[k]
+    )))
+    else $error("alb_host_admin: input %0d changed a beat before it was taken", k);
+  end
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (m_tvalid && !m_tready) |=> (m_tvalid && $stable(

@@ -101,6 +101,14 @@ module alb_host_merger
   a_no_first_inside :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (take && busy_r) |-> !source_beat.first)
   else $error("alb_host_merger: source %0d starts a message inside another", source);
+  for (genvar s = 0; s < SOURCES; s++) begin : g_source_checks
+    a_source_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_src_valid[s] && !o_src_ready[s]) |=> (i_src_valid[s] && $stable(
+        i_src[s]
+    )))
+    else $error("alb_host_merger: source %0d changed a beat before it was taken", s);
+  end
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_valid && !i_ready) |=> (o_valid && $stable(
       o_beat

@@ -475,6 +475,26 @@ module alb_host_regs
   else $error("alb_host_regs: answer without a command");
 
   // AXI4-Lite handshakes
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (s_axil_awvalid && !s_axil_awready) |=> (s_axil_awvalid && $stable(
+      s_axil_awaddr
+  )))
+  else $error("alb_host_regs: write address changed before it was taken");
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (s_axil_wvalid && !s_axil_wready) |=> (s_axil_wvalid && $stable(
+      s_axil_wdata
+  ) && $stable(
+      s_axil_wstrb
+  )))
+  else $error("alb_host_regs: write data changed before it was taken");
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (s_axil_arvalid && !s_axil_arready) |=> (s_axil_arvalid && $stable(
+      s_axil_araddr
+  )))
+  else $error("alb_host_regs: read address changed before it was taken");
   a_bvalid_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (s_axil_bvalid && !s_axil_bready) |=> (s_axil_bvalid && $stable(

@@ -454,6 +454,22 @@ module alb_host_tx
   a_fifo_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_pending_r |-> !out_full)
   else $error("alb_host_tx: output FIFO overrun");
+  a_input_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (s_tvalid && !s_tready) |=> (s_tvalid && $stable(
+      s_tdata
+  ) && $stable(
+      s_tkeep
+  ) && $stable(
+      s_tlast
+  )))
+  else $error("alb_host_tx: input beat changed before it was taken");
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_x_valid && !i_x_ready) |=> (o_x_valid && $stable(
+      o_x
+  )))
+  else $error("alb_host_tx: exchange beat changed while stalled");
   a_desc_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_push |-> !desc_full)
   else $error("alb_host_tx: message queue overrun");
