@@ -28,6 +28,9 @@ module tb_arith;
   int unsigned passed;
   int unsigned failed;
 
+  // Outputs are checked from the first reset edge on
+  logic reset_seen;
+
   initial begin
     clk        = 1'b0;
     cycle      = 0;
@@ -36,9 +39,6 @@ module tb_arith;
     reset_seen = 1'b0;
   end
   always #1.28ns clk = ~clk;
-
-  // Outputs are checked from the first reset edge on
-  logic reset_seen;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
