@@ -1,5 +1,8 @@
 // Unit testbench of the framer and field decoder, both directions
-`timescale 1ns / 1ps
+
+// The model and generator mix byte and integer arithmetic on purpose
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
 
 module tb_front #(
     parameter int SESSIONS = 8
