@@ -25,14 +25,15 @@ module alb_framer
     input logic                 i_flush_valid,
     input logic [SESSION_W-1:0] i_flush_session,
 
-    output logic                     o_beat_valid,
-    output framed_beat_t             o_beat,
+    output logic                        o_beat_valid,
+    output framed_beat_t                o_beat,
     output logic         [COUNTERS-1:0] o_cnt_inc
 );
 
   localparam logic [7:0] SOH = 8'h01;
   localparam logic [7:0] EQUALS = 8'h3d;
-  localparam counter_e CNT_BAD_BEATS = (DIR == 0) ? CNT_C_BAD_BEATS : CNT_X_BAD_BEATS;
+  localparam logic [COUNTERS-1:0] BAD_BEATS_MASK = COUNTERS'(1) << ((DIR == 0) ? CNT_C_BAD_BEATS :
+      CNT_X_BAD_BEATS);
 
   // Input register
   logic                 in_valid_r;
@@ -46,12 +47,11 @@ module alb_framer
   logic                 keep_contiguous;
 
   assign s_tready = i_enable && i_space_ok;
-  assign accept   = s_tvalid && s_tready;
+  assign accept = s_tvalid && s_tready;
 
   // A legal tkeep is 2^n - 1 with n from 1 to 8
   assign keep_contiguous = (s_tkeep != '0) && ((s_tkeep & (s_tkeep + 1'b1)) == '0);
-  assign beat_bad = (32'(s_tuser) >= SESSIONS) || !keep_contiguous ||
-                    (!s_tlast && (s_tkeep != '1));
+  assign beat_bad = (32'(s_tuser) >= SESSIONS) || !keep_contiguous || (!s_tlast && (s_tkeep != '1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -102,10 +102,10 @@ module alb_framer
     logic state;
     state = value_at_start;
     for (int i = 0; i < KEEP_W; i++) begin
-      mark_soh[i]     = is_soh[i];
-      mark_equals[i]  = !state && is_equals[i];
-      mark_tag[i]     = in_keep_r[i] && !state && !is_soh[i] && !is_equals[i];
-      mark_value[i]   = in_keep_r[i] && state && !is_soh[i];
+      mark_soh[i]    = is_soh[i];
+      mark_equals[i] = !state && is_equals[i];
+      mark_tag[i]    = in_keep_r[i] && !state && !is_soh[i] && !is_equals[i];
+      mark_value[i]  = in_keep_r[i] && state && !is_soh[i];
       if (is_soh[i]) state = 1'b0;
       else if (mark_equals[i]) state = 1'b1;
     end
@@ -135,8 +135,7 @@ module alb_framer
       o_cnt_inc    <= '0;
     end else begin
       o_beat_valid <= good;
-      o_cnt_inc    <= '0;
-      o_cnt_inc[CNT_BAD_BEATS] <= in_valid_r && in_bad_r;
+      o_cnt_inc    <= (in_valid_r && in_bad_r) ? BAD_BEATS_MASK : '0;
     end
   end
 
@@ -156,8 +155,7 @@ module alb_framer
 
 `ifndef SYNTHESIS
   a_tready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s_tready == (i_enable && i_space_ok))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s_tready == (i_enable && i_space_ok))
   else $error("alb_framer: tready is not enable and space");
 
   a_keep_legal :
@@ -178,11 +176,17 @@ module alb_framer
   // Every kept byte has exactly one class and no class marks an empty byte
   for (genvar i = 0; i < KEEP_W; i++) begin : g_class_check
     a_one_class :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat_valid |-> ($countones({o_beat.soh[i], o_beat.equals[i], o_beat.tag[i],
-                                     o_beat.value[i]}) == (o_beat.keep[i] ? 1 : 0)))
-    else $error("alb_framer: byte %0d has %0d classes", i,
-                $countones({o_beat.soh[i], o_beat.equals[i], o_beat.tag[i], o_beat.value[i]}));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_beat_valid |-> ($countones(
+        {o_beat.soh[i], o_beat.equals[i], o_beat.tag[i], o_beat.value[i]}
+    ) == (o_beat.keep[i] ? 1 : 0)))
+    else
+      $error(
+          "alb_framer: byte %0d has %0d classes",
+          i,
+          $countones(
+              {o_beat.soh[i], o_beat.equals[i], o_beat.tag[i], o_beat.value[i]}
+          )
+      );
   end
 `endif
 
