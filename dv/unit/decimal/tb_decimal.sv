@@ -101,34 +101,36 @@ module tb_decimal;
   endfunction
 
   // Records in order, each no later than its bound
-  always @(posedge clk) begin
-    expect_t head;
-    longint unsigned latency;
-    if (rec_valid && (rst_n || rst_seen)) begin
-      if (expected.size() == 0) begin
-        fail($sformatf("unexpected record: %s", show(rec)));
-      end else begin
-        head = expected.pop_front();
-        latency = cycle - head.cycle;
-        if (rec !== head.record) begin
-          fail($sformatf(
-               "record mismatch\n  got      %s\n  expected %s", show(rec), show(head.record)));
-        end else if (latency > LATENCY_MAX) begin
-          fail($sformatf("record after %0d cycles", latency));
+  initial
+    forever begin
+      expect_t head;
+      longint unsigned latency;
+      @(posedge clk);
+      if (rec_valid && (rst_n || rst_seen)) begin
+        if (expected.size() == 0) begin
+          fail($sformatf("unexpected record: %s", show(rec)));
         end else begin
-          passed++;
+          head = expected.pop_front();
+          latency = cycle - head.cycle;
+          if (rec !== head.record) begin
+            fail($sformatf(
+                 "record mismatch\n  got      %s\n  expected %s", show(rec), show(head.record)));
+          end else if (latency > 64'(LATENCY_MAX)) begin
+            fail($sformatf("record after %0d cycles", latency));
+          end else begin
+            passed++;
+          end
         end
+      end else if (rec_valid && reset_applied) begin
+        fail("record during reset");
       end
-    end else if (rec_valid && reset_applied) begin
-      fail("record during reset");
+      if (!rst_n && rst_seen) begin
+        expected.delete();
+      end
+      reset_applied = !rst_n;
+      rst_seen = rst_n;
+      cycle++;
     end
-    if (!rst_n && rst_seen) begin
-      expected.delete();
-    end
-    reset_applied = !rst_n;
-    rst_seen = rst_n;
-    cycle++;
-  end
 
   // Cover points, each of which must be reached
   typedef enum int {
@@ -145,28 +147,30 @@ module tb_decimal;
   } cover_e;
   int unsigned covered[COV_POINTS];
 
-  always @(posedge clk) begin
-    if (rst_n && beat_valid) begin
-      if (beat.lane[1].start) covered[COV_BOTH_LANES]++;
-      if (beat.lane[0].finish && beat.lane[1].finish) covered[COV_TWO_ENDS]++;
-      if (!beat.lane[0].start && !beat.lane[0].finish && (beat.lane[0].bytes == '1)) begin
-        covered[COV_MIDDLE_PIECE]++;
+  initial
+    forever begin
+      @(posedge clk);
+      if (rst_n && beat_valid) begin
+        if (beat.lane[1].start) covered[COV_BOTH_LANES]++;
+        if (beat.lane[0].finish && beat.lane[1].finish) covered[COV_TWO_ENDS]++;
+        if (!beat.lane[0].start && !beat.lane[0].finish && (beat.lane[0].bytes == '1)) begin
+          covered[COV_MIDDLE_PIECE]++;
+        end
+        if (beat.msg_end && beat.msg_start) covered[COV_END_AND_START]++;
+        if (flush_valid) covered[COV_FLUSH_WAITS]++;
       end
-      if (beat.msg_end && beat.msg_start) covered[COV_END_AND_START]++;
-      if (flush_valid) covered[COV_FLUSH_WAITS]++;
-    end
-    if (rst_n && dut.s1_valid_r && dut.s1_seg_first_r) begin
-      if (dut.s1_lane_hit1_r) covered[COV_LANE_NEWEST]++;
-      else if (dut.s1_lane_hit2_r) covered[COV_LANE_OLDER]++;
-    end
-    if (rst_n && dut.s3_valid_r && dut.s3_seg_first_r) begin
-      if (dut.rec_wb1_valid_r && (dut.rec_wb1_session_r == dut.s3_session_r)) begin
-        covered[COV_RECORD_NEWEST]++;
-      end else if (dut.rec_wb2_valid_r && (dut.rec_wb2_session_r == dut.s3_session_r)) begin
-        covered[COV_RECORD_OLDER]++;
+      if (rst_n && dut.s1_valid_r && dut.s1_seg_first_r) begin
+        if (dut.s1_lane_hit1_r) covered[COV_LANE_NEWEST]++;
+        else if (dut.s1_lane_hit2_r) covered[COV_LANE_OLDER]++;
+      end
+      if (rst_n && dut.s3_valid_r && dut.s3_seg_first_r) begin
+        if (dut.rec_wb1_valid_r && (dut.rec_wb1_session_r == dut.s3_session_r)) begin
+          covered[COV_RECORD_NEWEST]++;
+        end else if (dut.rec_wb2_valid_r && (dut.rec_wb2_session_r == dut.s3_session_r)) begin
+          covered[COV_RECORD_OLDER]++;
+        end
       end
     end
-  end
 
   function automatic void check_cover();
     cover_e point;
@@ -476,6 +480,8 @@ module tb_decimal;
       values.push_back({repeat_char("0", 32), "1"});
       values.push_back({"-", repeat_char("0", 30), "1"});
       values.push_back({"-", repeat_char("0", 31), "1"});
+      values.push_back({repeat_char("0", 70), "1"});
+      values.push_back(repeat_char("9", 70));
     end else if (integer_field(field)) begin
       values.push_back("4294967295");
       values.push_back("4294967296");
