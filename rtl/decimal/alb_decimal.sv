@@ -39,7 +39,7 @@ module alb_decimal
   logic lane_re;
   logic [SESSION_ADDR_W-1:0] lane_raddr;
   logic [SESSIONS-1:0] lane_init_r;
-  logic [SESSIONS-1:0] rec_init_r;
+  logic [SESSIONS-1:0] record_init_r;
 
   // S1
   logic s1_valid_r;
@@ -85,7 +85,7 @@ module alb_decimal
   logic s2_msg_drop_r;
   field_end_t [LANES-1:0] s2_end_r;
   field_scaled_t [LANES-1:0] scaled;
-  logic rec_re;
+  logic record_re;
 
   // S3
   logic s3_valid_r;
@@ -97,27 +97,27 @@ module alb_decimal
   logic s3_msg_end_r;
   logic s3_msg_drop_r;
   field_scaled_t [LANES-1:0] s3_scaled_r;
-  logic s3_rec_init_r;
+  logic s3_record_init_r;
   field_result_t [LANES-1:0] result;
-  logic [NUMBERS_W-1:0] rec_rdata;
-  numbers_t rec_context;
-  numbers_t rec_base;
-  numbers_t rec_merged;
-  numbers_t rec_nxt;
-  numbers_t rec_r;
-  logic [SESSION_W-1:0] rec_session_r;
+  logic [NUMBERS_W-1:0] record_rdata;
+  numbers_t record_context;
+  numbers_t record_base;
+  numbers_t record_merged;
+  numbers_t record_nxt;
+  numbers_t record_r;
+  logic [SESSION_W-1:0] record_session_r;
 
   // Record write-backs in flight, newest first
-  logic rec_wb1_valid_r;
-  logic [SESSION_W-1:0] rec_wb1_session_r;
-  numbers_t rec_wb1_numbers_r;
-  logic rec_wb2_valid_r;
-  logic [SESSION_W-1:0] rec_wb2_session_r;
-  numbers_t rec_wb2_numbers_r;
+  logic record_wb1_valid_r;
+  logic [SESSION_W-1:0] record_wb1_session_r;
+  numbers_t record_wb1_numbers_r;
+  logic record_wb2_valid_r;
+  logic [SESSION_W-1:0] record_wb2_session_r;
+  numbers_t record_wb2_numbers_r;
 
   // Output
-  logic rec_valid_r;
-  num_record_t rec_out_r;
+  logic record_valid_r;
+  num_record_t record_out_r;
 
   // A flush takes the first cycle without a beat, so it never meets a beat's
   // write-back on the RAM write ports
@@ -167,17 +167,18 @@ module alb_decimal
       .i_wdata(lane_wb1_state_r)
   );
 
-  // Context words become valid when first written, so nothing depends on the RAM after reset
+  // A context word counts only once written, so nothing depends on what the
+  // RAMs hold after reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lane_init_r <= '0;
-      rec_init_r  <= '0;
+      lane_init_r   <= '0;
+      record_init_r <= '0;
     end else begin
       if (lane_wb1_valid_r) begin
         lane_init_r[SESSION_ADDR_W'(lane_wb1_session_r)] <= 1'b1;
       end
-      if (rec_wb1_valid_r) begin
-        rec_init_r[SESSION_ADDR_W'(rec_wb1_session_r)] <= 1'b1;
+      if (record_wb1_valid_r) begin
+        record_init_r[SESSION_ADDR_W'(record_wb1_session_r)] <= 1'b1;
       end
     end
   end
@@ -312,19 +313,19 @@ module alb_decimal
   end
 
   // S2: record of a starting segment
-  assign rec_re = s2_valid_r && s2_seg_first_r;
+  assign record_re = s2_valid_r && s2_seg_first_r;
 
   alb_ram_1r1w #(
       .DEPTH(SESSIONS),
       .WIDTH(NUMBERS_W)
-  ) u_rec_ram (
+  ) u_record_ram (
       .i_clk  (i_clk),
-      .i_re   (rec_re),
+      .i_re   (record_re),
       .i_raddr(SESSION_ADDR_W'(s2_session_r)),
-      .o_rdata(rec_rdata),
-      .i_we   (rec_wb1_valid_r),
-      .i_waddr(SESSION_ADDR_W'(rec_wb1_session_r)),
-      .i_wdata(rec_wb1_numbers_r)
+      .o_rdata(record_rdata),
+      .i_we   (record_wb1_valid_r),
+      .i_waddr(SESSION_ADDR_W'(record_wb1_session_r)),
+      .i_wdata(record_wb1_numbers_r)
   );
 
   // S2 to S3
@@ -346,7 +347,7 @@ module alb_decimal
     s3_msg_end_r   <= s2_msg_end_r;
     s3_msg_drop_r  <= s2_msg_drop_r;
     s3_scaled_r    <= scaled;
-    s3_rec_init_r  <= rec_init_r[SESSION_ADDR_W'(s2_session_r)];
+    s3_record_init_r  <= record_init_r[SESSION_ADDR_W'(s2_session_r)];
   end
 
   // S3: final add and range checks
@@ -359,75 +360,75 @@ module alb_decimal
 
   // S3: record, from the newest write-back in flight, the RAM, or the segment
   always_comb begin
-    if (rec_wb1_valid_r && (rec_wb1_session_r == s3_session_r)) begin
-      rec_context = rec_wb1_numbers_r;
-    end else if (rec_wb2_valid_r && (rec_wb2_session_r == s3_session_r)) begin
-      rec_context = rec_wb2_numbers_r;
-    end else if (s3_rec_init_r) begin
-      rec_context = numbers_t'(rec_rdata);
+    if (record_wb1_valid_r && (record_wb1_session_r == s3_session_r)) begin
+      record_context = record_wb1_numbers_r;
+    end else if (record_wb2_valid_r && (record_wb2_session_r == s3_session_r)) begin
+      record_context = record_wb2_numbers_r;
+    end else if (s3_record_init_r) begin
+      record_context = numbers_t'(record_rdata);
     end else begin
-      rec_context = '0;
+      record_context = '0;
     end
   end
 
   // Lane 1 is later in the message, so it wins over lane 0
-  assign rec_base = s3_seg_first_r ? rec_context : rec_r;
-  assign rec_merged = apply_result(apply_result(rec_base, result[0]), result[1]);
-  assign rec_nxt = s3_msg_start_r ? '0 : rec_merged;
+  assign record_base = s3_seg_first_r ? record_context : record_r;
+  assign record_merged = apply_result(apply_result(record_base, result[0]), result[1]);
+  assign record_nxt = s3_msg_start_r ? '0 : record_merged;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rec_r <= '0;
-      rec_session_r <= '0;
+      record_r <= '0;
+      record_session_r <= '0;
     end else if (s3_valid_r) begin
-      rec_r <= rec_nxt;
-      rec_session_r <= s3_session_r;
-    end else if (s3_flush_r && (rec_session_r == s3_session_r)) begin
-      rec_r <= '0;
+      record_r <= record_nxt;
+      record_session_r <= s3_session_r;
+    end else if (s3_flush_r && (record_session_r == s3_session_r)) begin
+      record_r <= '0;
     end
   end
 
   // S3: record write-back
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rec_wb1_valid_r <= 1'b0;
-      rec_wb2_valid_r <= 1'b0;
+      record_wb1_valid_r <= 1'b0;
+      record_wb2_valid_r <= 1'b0;
     end else begin
-      rec_wb1_valid_r <= (s3_valid_r && s3_seg_last_r) || s3_flush_r;
-      rec_wb2_valid_r <= rec_wb1_valid_r;
+      record_wb1_valid_r <= (s3_valid_r && s3_seg_last_r) || s3_flush_r;
+      record_wb2_valid_r <= record_wb1_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    rec_wb1_session_r <= s3_session_r;
-    rec_wb1_numbers_r <= s3_flush_r ? '0 : rec_nxt;
-    rec_wb2_session_r <= rec_wb1_session_r;
-    rec_wb2_numbers_r <= rec_wb1_numbers_r;
+    record_wb1_session_r <= s3_session_r;
+    record_wb1_numbers_r <= s3_flush_r ? '0 : record_nxt;
+    record_wb2_session_r <= record_wb1_session_r;
+    record_wb2_numbers_r <= record_wb1_numbers_r;
   end
 
   // Output
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rec_valid_r <= 1'b0;
+      record_valid_r <= 1'b0;
     end else begin
-      rec_valid_r <= s3_valid_r && s3_msg_end_r && !s3_msg_drop_r;
+      record_valid_r <= s3_valid_r && s3_msg_end_r && !s3_msg_drop_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    rec_out_r.session    <= s3_session_r;
-    rec_out_r.seq        <= rec_merged.seq;
-    rec_out_r.new_seq    <= rec_merged.new_seq;
-    rec_out_r.price      <= rec_merged.price;
-    rec_out_r.order_qty  <= rec_merged.order_qty;
-    rec_out_r.last_px    <= rec_merged.last_px;
-    rec_out_r.last_qty   <= rec_merged.last_qty;
-    rec_out_r.leaves_qty <= rec_merged.leaves_qty;
-    rec_out_r.status     <= rec_merged.status;
+    record_out_r.session    <= s3_session_r;
+    record_out_r.seq        <= record_merged.seq;
+    record_out_r.new_seq    <= record_merged.new_seq;
+    record_out_r.price      <= record_merged.price;
+    record_out_r.order_qty  <= record_merged.order_qty;
+    record_out_r.last_px    <= record_merged.last_px;
+    record_out_r.last_qty   <= record_merged.last_qty;
+    record_out_r.leaves_qty <= record_merged.leaves_qty;
+    record_out_r.status     <= record_merged.status;
   end
 
-  assign o_rec_valid = rec_valid_r;
-  assign o_rec = rec_out_r;
+  assign o_rec_valid = record_valid_r;
+  assign o_rec = record_out_r;
 
 `ifndef SYNTHESIS
   // Input beats

@@ -164,9 +164,9 @@ module tb_decimal;
         else if (dut.s1_lane_hit2_r) covered[COV_LANE_OLDER]++;
       end
       if (rst_n && dut.s3_valid_r && dut.s3_seg_first_r) begin
-        if (dut.rec_wb1_valid_r && (dut.rec_wb1_session_r == dut.s3_session_r)) begin
+        if (dut.record_wb1_valid_r && (dut.record_wb1_session_r == dut.s3_session_r)) begin
           covered[COV_RECORD_NEWEST]++;
-        end else if (dut.rec_wb2_valid_r && (dut.rec_wb2_session_r == dut.s3_session_r)) begin
+        end else if (dut.record_wb2_valid_r && (dut.record_wb2_session_r == dut.s3_session_r)) begin
           covered[COV_RECORD_OLDER]++;
         end
       end
