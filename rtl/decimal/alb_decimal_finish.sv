@@ -1,8 +1,8 @@
 // Scale alignment of a finished field, still in carry-save form. A negative
 // price goes in as ~sum + ~carry + 2, with the 2 scaled alongside as a
 // constant, so one add later gives the signed value.
-// Overflow of a price is found from its digit count alone: the scaled value
-// has digits + shift significant digits, and 19 of them reach 10^18.
+// Overflow of a price is found from its digit count alone, because the scaled
+// value has digits + shift significant digits and 19 of them reach 10^18.
 module alb_decimal_finish
   import alb_ptr_pkg::*;
   import alb_decimal_pkg::*;

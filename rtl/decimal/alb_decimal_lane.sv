@@ -1,8 +1,8 @@
-// One lane piece folded into its field. The digits kept from the piece form a
-// prefix of its packed digits: every digit before the point, then fraction
-// digits up to the scale. The running value is multiplied by 10^kept in
-// carry-save form and the chunk is added, so no carry propagates here. The
-// room (fraction digits still to keep) is also the scale shift at the end.
+// One lane piece folded into its field. The digits kept from the piece are a
+// prefix of its packed digits (those before the point, then fraction digits up
+// to the scale), and the running value is multiplied by 10^kept in carry-save
+// form with the chunk added, so no carry propagates here. The room, the
+// fraction digits still to keep, is also the scale shift at the end.
 module alb_decimal_lane
   import alb_ptr_pkg::*;
   import alb_decimal_pkg::*;
