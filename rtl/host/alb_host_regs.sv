@@ -12,6 +12,7 @@ module alb_host_regs
     parameter int unsigned INSTRUMENTS = 4096,
     parameter int unsigned PRICE_SCALE = 9,
     parameter int unsigned AXIL_ADDR_W = 16,
+    parameter int unsigned RELEASE_ANSWER_CYCLES = 16,
     localparam int unsigned COUNTER_INDEX_W = $clog2(COUNTERS)
 ) (
     input logic i_clk,
@@ -98,6 +99,8 @@ module alb_host_regs
   logic [31:0] w_data_r;
   logic [3:0] w_strb_r;
   logic b_valid_r;
+  logic b_hold_r;
+  logic [$clog2(RELEASE_ANSWER_CYCLES+1)-1:0] b_wait_r;
   logic [1:0] b_resp_r;
   logic [15:0] awaddr_wide;
   logic write_waits;
@@ -165,7 +168,7 @@ module alb_host_regs
   // Release and flush wait for the init sweep, because the sweep stops every
   // session and clears the parse state
   assign write_waits = !i_init_done && ((waddr == REG_SESSION_RELEASE) || (waddr == REG_SESSION_FLUSH));
-  assign write_en = aw_full_r && w_full_r && !b_valid_r && !write_waits;
+  assign write_en = aw_full_r && w_full_r && !b_valid_r && !b_hold_r && !write_waits;
   assign cmd_busy = (mb_state_r != MB_IDLE);
   assign cmd_start = write_en && (waddr == REG_CMD) && w_strb_r[0] && !cmd_busy;
 
@@ -174,6 +177,8 @@ module alb_host_regs
       aw_full_r <= 1'b0;
       w_full_r  <= 1'b0;
       b_valid_r <= 1'b0;
+      b_hold_r  <= 1'b0;
+      b_wait_r  <= '0;
       b_resp_r  <= RESP_OKAY;
       aw_addr_r <= '0;
       w_data_r  <= '0;
@@ -194,9 +199,23 @@ module alb_host_regs
         w_full_r <= 1'b0;
       end
 
+      // The risk engine applies a release only behind the ops already in
+      // flight, so its answer is held until SESSION_STOPPED shows it
       if (write_en) begin
-        b_valid_r <= 1'b1;
-        b_resp_r  <= ((waddr == REG_CMD) && cmd_busy) ? RESP_SLVERR : RESP_OKAY;
+        b_resp_r <= ((waddr == REG_CMD) && cmd_busy) ? RESP_SLVERR : RESP_OKAY;
+        if (waddr == REG_SESSION_RELEASE) begin
+          b_hold_r <= 1'b1;
+          b_wait_r <= ($bits(b_wait_r))'(RELEASE_ANSWER_CYCLES);
+        end else begin
+          b_valid_r <= 1'b1;
+        end
+      end else if (b_hold_r) begin
+        if (b_wait_r == '0) begin
+          b_hold_r  <= 1'b0;
+          b_valid_r <= 1'b1;
+        end else begin
+          b_wait_r <= b_wait_r - 1'b1;
+        end
       end else if (s_axil_bready) begin
         b_valid_r <= 1'b0;
       end

@@ -1207,6 +1207,8 @@ module tb_host;
     int unsigned releases;
     int unsigned flushes;
     int session;
+    longint unsigned pulsed;
+    longint unsigned answered;
     // Before init done the write waits, and nothing is pulsed
     releases = 0;
     fork
@@ -1230,13 +1232,17 @@ module tb_host;
           $urandom_range(SESSIONS, 63);
       addr = release_op ? A_SESSION_RELEASE : A_SESSION_FLUSH;
       fork
-        axi_write(addr, 32'(session), 4'hF, i % 3, resp);
+        begin
+          axi_write(addr, 32'(session), 4'hF, i % 3, resp);
+          answered = cycle;
+        end
         begin
           int seen;
           seen = 0;
           repeat (12) begin
             @(posedge clk);
             if (release_op && release_valid) begin
+              pulsed = cycle;
               seen++;
               check(release_session == SESSION_W'(session), "release of the wrong session");
             end
@@ -1251,6 +1257,11 @@ module tb_host;
         end
       join
       check(resp == OKAY, "release or flush not answered OKAY");
+      // The risk engine shows a release in SESSION_STOPPED 16 cycles after its pulse
+      if (release_op && session < SESSIONS) begin
+        check(answered >= pulsed + 16, $sformatf(
+              "release answered %0d cycles after its pulse", answered - pulsed));
+      end
     end
     wait_cycles(4);
   endtask
