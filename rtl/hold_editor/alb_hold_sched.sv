@@ -145,7 +145,13 @@ module alb_hold_sched
   assign unused_desc_bits = {i_new_desc.garbled, i_new_desc.overflow, i_new_desc.wmark};
   assign head_valid = (open_count_r != '0);
   assign host_ending = q_active_r && q_r.host && i_src_valid && i_src.last && can_load;
-  assign head = open_r[open_rd_r];
+  // The list is not a power of two deep, so its head is picked by compare
+  always_comb begin
+    head = '0;
+    for (int i = 0; i < OPEN_DEPTH; i++) begin
+      if (open_rd_r == OPEN_PTR_W'(i)) head = open_r[i];
+    end
+  end
   assign can_load = !out_valid_r || i_ready;
   assign free_slot_ok = !free_valid_r || i_free_ready;
 

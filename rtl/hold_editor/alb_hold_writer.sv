@@ -274,10 +274,14 @@ module alb_hold_writer
 
   always_comb begin
     logic [SPARE_COUNT_W-1:0] kept;
+    logic [PAGE_W-1:0] spare_pad[2*SPARES];
     kept = spare_count_r - SPARE_COUNT_W'(spare_taken);
+    for (int i = 0; i < 2 * SPARES; i++) begin
+      spare_pad[i] = (i < SPARES) ? spare_r[i%SPARES] : '0;
+    end
     for (int i = 0; i < SPARES; i++) begin
       if (SPARE_COUNT_W'(i) < kept) begin
-        spare_next[i] = spare_r[i+int'(spare_taken)];
+        spare_next[i] = spare_pad[i+int'(spare_taken)];
       end else if (SPARE_COUNT_W'(i) == kept) begin
         spare_next[i] = i_alloc_page[0];
       end else begin

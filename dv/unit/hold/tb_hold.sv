@@ -4,6 +4,7 @@ module tb_hold;
   import alb_ptr_pkg::*;
 
   localparam int unsigned SESSIONS = 64;
+  localparam int unsigned SMALL_SESSIONS = 8;
 
   // Decision to first beat on exchange out: the first-byte target of 28
   // cycles less a decision at cycle 21 of its budget
@@ -20,6 +21,7 @@ module tb_hold;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // The default build and the smallest session count, in both directions
   tb_hold_env #(
       .SESSIONS(SESSIONS),
       .DIR     (DIR_CLIENT)
@@ -33,6 +35,24 @@ module tb_hold;
       .SESSIONS(SESSIONS),
       .DIR     (DIR_EXCHANGE)
   ) u_exchange (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cycle(cycle)
+  );
+
+  tb_hold_env #(
+      .SESSIONS(SMALL_SESSIONS),
+      .DIR     (DIR_CLIENT)
+  ) u_small_client (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cycle(cycle)
+  );
+
+  tb_hold_env #(
+      .SESSIONS(SMALL_SESSIONS),
+      .DIR     (DIR_EXCHANGE)
+  ) u_small_exchange (
       .clk  (clk),
       .rst_n(rst_n),
       .cycle(cycle)
@@ -52,35 +72,86 @@ module tb_hold;
     end
   endtask
 
-  // Both directions run the same phase at once
+  // Every instance runs the same phase at once. Eight sessions can never
+  // hold the whole pool with unfinished messages, so the small build skips
+  // the exhaustion phase.
+  `define TB_HOLD_PHASE(ENV, NAME) \
+    case (NAME) \
+      "random":   ENV.phase_random(600); \
+      "flush":    ENV.phase_flush(300); \
+      "exhaust":  if (ENV.SESSIONS >= 32) ENV.phase_exhaust(); \
+      "stall":    ENV.phase_stall(); \
+      "in_phase": ENV.phase_in_phase(3); \
+      default:    ; \
+    endcase
+
   task automatic run_phase(string name);
-    int unsigned client_before;
-    int unsigned exchange_before;
-    client_before   = u_client.failed;
-    exchange_before = u_exchange.failed;
+    int unsigned failures[4];
+    failures = '{
+        u_client.failed,
+        u_exchange.failed,
+        u_small_client.failed,
+        u_small_exchange.failed
+    };
     $display("phase %s at cycle %0d", name, cycle);
     fork
       begin
-        case (name)
-          "random":   u_client.phase_random(600);
-          "flush":    u_client.phase_flush(300);
-          "exhaust":  u_client.phase_exhaust();
-          "in_phase": u_client.phase_in_phase(3);
-          default:    ;
-        endcase
+        `TB_HOLD_PHASE(u_client, name)
       end
       begin
-        case (name)
-          "random":   u_exchange.phase_random(600);
-          "flush":    u_exchange.phase_flush(300);
-          "exhaust":  u_exchange.phase_exhaust();
-          "in_phase": u_exchange.phase_in_phase(3);
-          default:    ;
-        endcase
+        `TB_HOLD_PHASE(u_exchange, name)
+      end
+      begin
+        `TB_HOLD_PHASE(u_small_client, name)
+      end
+      begin
+        `TB_HOLD_PHASE(u_small_exchange, name)
       end
     join
-    result({name, " client"}, client_before, u_client.failed);
-    result({name, " exchange"}, exchange_before, u_exchange.failed);
+    result({name, " client"}, failures[0], u_client.failed);
+    result({name, " exchange"}, failures[1], u_exchange.failed);
+    if (name != "exhaust") begin
+      result({name, " client, 8 sessions"}, failures[2], u_small_client.failed);
+      result({name, " exchange, 8 sessions"}, failures[3], u_small_exchange.failed);
+    end
+  endtask
+
+  // Reset in mid-traffic, with a beat and a flush in the first cycle after it
+  task automatic run_reset();
+    int unsigned failures[4];
+    failures = '{
+        u_client.failed,
+        u_exchange.failed,
+        u_small_client.failed,
+        u_small_exchange.failed
+    };
+    $display("phase reset at cycle %0d", cycle);
+    u_client.start_traffic();
+    u_exchange.start_traffic();
+    u_small_client.start_traffic();
+    u_small_exchange.start_traffic();
+    repeat (3000) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    u_client.forget_all();
+    u_exchange.forget_all();
+    u_small_client.forget_all();
+    u_small_exchange.forget_all();
+    u_client.first_cycle_access();
+    u_exchange.first_cycle_access();
+    u_small_client.first_cycle_access();
+    u_small_exchange.first_cycle_access();
+    rst_n <= 1'b1;
+    fork
+      u_client.finish_after_reset();
+      u_exchange.finish_after_reset();
+      u_small_client.finish_after_reset();
+      u_small_exchange.finish_after_reset();
+    join
+    result("reset client", failures[0], u_client.failed);
+    result("reset exchange", failures[1], u_exchange.failed);
+    result("reset client, 8 sessions", failures[2], u_small_client.failed);
+    result("reset exchange, 8 sessions", failures[3], u_small_exchange.failed);
   endtask
 
   initial begin
@@ -96,11 +167,13 @@ module tb_hold;
     run_phase("random");
     run_phase("flush");
     run_phase("exhaust");
+    run_phase("stall");
     run_phase("in_phase");
+    run_reset();
 
     $display("flushes: client %0d, exchange %0d", u_client.flushes, u_exchange.flushes);
     $display("messages dropped in the exhaustion phase: client %0d, exchange %0d",
-             u_client.overflowed, u_exchange.overflowed);
+             u_client.exhaust_drops, u_exchange.exhaust_drops);
     $display("admin copies: client %0d, exchange %0d", u_client.admin_copies,
              u_exchange.admin_copies);
     $display("in-phase orders: first beat into the editor at most %0d cycles after the decision",
@@ -116,8 +189,9 @@ module tb_hold;
                    LATENCY_BOUND
                    ));
     result("first-beat latency", start_failures, u_client.failed);
-    $display("checks: %0d passed, %0d failed", u_client.passed + u_exchange.passed,
-             u_client.failed + u_exchange.failed);
+    $display("checks: %0d passed, %0d failed",
+             u_client.passed + u_exchange.passed + u_small_client.passed + u_small_exchange.passed,
+             u_client.failed + u_exchange.failed + u_small_client.failed + u_small_exchange.failed);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     $finish;
   end

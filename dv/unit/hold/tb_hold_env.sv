@@ -119,6 +119,7 @@ module tb_hold_env
   int unsigned passed;
   int unsigned failed;
   int unsigned overflowed;
+  int unsigned exhaust_drops;
   int unsigned forwarded;
   int unsigned admin_copies;
   int unsigned latency_max;
@@ -222,6 +223,7 @@ module tb_hold_env
   int last_id[SESSIONS];
   int flush_request;
   int unsigned flushes;
+  bit force_beat;
 
   function automatic bit pending(int session);
     return stream_byte[session].size() != 0;
@@ -316,7 +318,8 @@ module tb_hold_env
     if (rst_n) begin
       if (idle_count != 0) begin
         idle_count--;
-      end else if (space_hist[FRONT_DELAY-1]) begin
+      end else if (space_hist[FRONT_DELAY-1] || force_beat) begin
+        force_beat = 1'b0;
         if (seg_left == 0) begin
           seg_session = pick_session();
           seg_left = (seg_session < 0) ? 0 : $urandom_range(seg_beats_min, seg_beats_max);
@@ -806,7 +809,99 @@ module tb_hold_env
     for (int s = 0; s < SESSIONS; s++) queue_message(s, 1000, 0);
     for (int s = 0; s < SESSIONS; s++) queue_message(s, 120, 0);
     wait_drained(400000, "pool exhaustion");
+    exhaust_drops = overflowed;
     check(overflowed >= 1, $sformatf("pool exhaustion dropped %0d messages", overflowed));
+  endtask
+
+  // Outputs held off until the pool fills with ended messages: the input
+  // stops, nothing is abandoned, and everything leaves once they resume
+  bit space_dropped;
+  always @(posedge clk) begin
+    if (rst_n && !space_ok && cycle > 20) space_dropped <= 1'b1;
+  end
+
+  task automatic phase_stall();
+    set_mix(100, 0, 0, 0);
+    round_robin = 1'b0;
+    seg_beats_min = 1;
+    seg_beats_max = 8;
+    decision_delay = 18;
+    overflowed = 0;
+    ready_pct = 0;
+    space_dropped = 1'b0;
+    for (int k = 0; k < 400; k++) begin
+      queue_message($urandom_range(0, SESSIONS - 1), $urandom_range(MSG_MIN, 200), 0);
+    end
+    repeat (8000) @(posedge clk);
+    check(space_dropped, "space_ok stayed high with the outputs stopped");
+    ready_pct = 80;
+    wait_drained(200000, "output stall");
+    check(overflowed == 0, $sformatf("%0d messages dropped while the outputs stalled", overflowed));
+  endtask
+
+  // Reset in mid-traffic: the model forgets everything in flight
+  task automatic start_traffic();
+    set_mix(60, 20, 10, 5);
+    round_robin = 1'b0;
+    seg_beats_min = 1;
+    seg_beats_max = 8;
+    ready_pct = 80;
+    decision_delay = 18;
+    for (int k = 0; k < 300; k++) begin
+      queue_message($urandom_range(0, SESSIONS - 1), $urandom_range(MSG_MIN, 300), 0);
+      if (CLIENT && $urandom_range(0, 99) < host_pct) begin
+        queue_host($urandom_range(0, SESSIONS - 1), $urandom_range(MSG_MIN, 200));
+      end
+    end
+  endtask
+
+  task automatic forget_all();
+    for (int s = 0; s < SESSIONS; s++) begin
+      stream_byte[s].delete();
+      stream_id[s].delete();
+      exp_fwd[s].delete();
+      out_exp[s].delete();
+      out_exp_id[s].delete();
+      out_got[s].delete();
+      out_got_cycle[s].delete();
+      in_acc[s].delete();
+      last_id[s] = -1;
+    end
+    exp_flag.delete();
+    exp_host.delete();
+    exp_admin.delete();
+    exp_cause.delete();
+    exp_out_host.delete();
+    dec_id.delete();
+    dec_due.delete();
+    dec_action.delete();
+    host_beats.delete();
+    src_order.delete();
+    src_id = -1;
+    seg_left = 0;
+    seg_session = -1;
+    idle_count = 0;
+    flush_request = -1;
+  endtask
+
+  // The first cycle after reset carries a message start and a flush
+  task automatic first_cycle_access();
+    int s;
+    s = $urandom_range(0, SESSIONS - 1);
+    queue_message(s, $urandom_range(MSG_MIN, 300), 0);
+    seg_session = s;
+    seg_left = 4;
+    force_beat = 1'b1;
+    flush_request = (s + 1) % SESSIONS;
+  endtask
+
+  task automatic finish_after_reset();
+    check(u_dut.u_pages.free_count_r + u_dut.u_writer.spare_count_r == 10'(512),
+          "pool not full after reset");
+    for (int k = 0; k < 100; k++) begin
+      queue_message($urandom_range(0, SESSIONS - 1), $urandom_range(MSG_MIN, 300), 0);
+    end
+    wait_drained(200000, "traffic after reset");
   endtask
 
   task automatic phase_in_phase(int rounds);
@@ -849,6 +944,8 @@ module tb_hold_env
     passed = 0;
     failed = 0;
     flushes = 0;
+    force_beat = 1'b0;
+    space_dropped = 1'b0;
   end
 
 endmodule
