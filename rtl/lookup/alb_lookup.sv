@@ -256,8 +256,13 @@ module alb_lookup
     return COUNTERS'(1) << counter;
   endfunction
 
+  // The mover of the ClOrdID index holds order ops back until none is in flight
+  logic mover_want;
+  logic mover_go;
+  logic mover_busy;
+
   // Issue selection
-  logic [2:0] source_ready;
+  logic [3:0] source_ready;
   logic [1:0] rr_r;
   logic [1:0] chosen;
   logic issue_any;
@@ -273,38 +278,47 @@ module alb_lookup
 
   always_comb begin
     logic client_order;
-    logic token_hazard;
+    logic client_hazard;
+    logic client_credit_ok;
+    logic exchange_report;
+    logic exchange_hazard;
+    logic host_order;
     client_order = is_order_op(client_op.dir, client_op.msg_type);
-    token_hazard = 1'b0;
-    for (int back = 0; back < 2; back++) begin
-      if (order_prev_r[back] && order_prev_session_r[back] == client_op.session) begin
-        token_hazard = 1'b1;
-      end
-    end
-    source_ready[SRC_CLIENT] = init_done_r && !host_block_r && !queue_empty[DIR_CLIENT] &&
-        (!needs_credit(
-      client_op.dir, client_op.msg_type
-    ) || credits_r != '0) && !(client_order && (token_hazard || !window_ok || order_conflict(
+    client_credit_ok = !needs_credit(client_op.dir, client_op.msg_type) || (credits_r != '0);
+    client_hazard = !window_ok || mover_want || order_conflict(
       client_op.session,
       client_op.msg_type,
       client_op.cl_ord_id_hash[0],
       client_op.orig_cl_ord_id_hash[0],
       flight_report_r
-    )));
-    source_ready[SRC_EXCHANGE] = init_done_r && !host_block_r && !queue_empty[DIR_EXCHANGE] &&
-        !(is_report_op(
-      exchange_op.dir, exchange_op.msg_type
-    ) && (report_prev_r || !window_ok || order_conflict(
+    );
+    for (int back = 0; back < 2; back++) begin
+      if (order_prev_r[back] && order_prev_session_r[back] == client_op.session) begin
+        client_hazard = 1'b1;
+      end
+    end
+    exchange_report = is_report_op(exchange_op.dir, exchange_op.msg_type);
+    exchange_hazard = report_prev_r || !window_ok || mover_want || order_conflict(
       exchange_op.session,
       exchange_op.msg_type,
       exchange_op.cl_ord_id_hash[0],
       exchange_op.orig_cl_ord_id_hash[0],
       flight_order_r
-    )));
-    source_ready[SRC_HOST] = init_done_r && !host_block_r && cmd_pending_r &&
-        (cmd_is_lookup ? (cmd_r.op != CMD_INSTR_WRITE || recip_ready_r == 2'b11)
-                       : (flight_count_r == '0));
+    );
+    host_order = cmd_r.op inside {CMD_ORDER_INSERT, CMD_ORDER_END, CMD_ORDER_READ};
+
+    source_ready[3] = 1'b0;
+    source_ready[SRC_CLIENT] = init_done_r && !host_block_r && !mover_busy &&
+        !queue_empty[DIR_CLIENT] && client_credit_ok && !(client_order && client_hazard);
+    source_ready[SRC_EXCHANGE] = init_done_r && !host_block_r && !mover_busy &&
+        !queue_empty[DIR_EXCHANGE] && !(exchange_report && exchange_hazard);
+    source_ready[SRC_HOST] = init_done_r && !host_block_r && !mover_busy && cmd_pending_r &&
+        (cmd_is_lookup ? (cmd_r.op != CMD_INSTR_WRITE || recip_ready_r == 2'b11) :
+                         (flight_count_r == '0 && !(host_order && mover_want)));
   end
+
+  // The mover starts once no op that touches the index is in flight
+  assign mover_go = mover_want && (flight_order_count_r == '0);
 
   always_comb begin
     chosen = SRC_CLIENT;
@@ -515,6 +529,7 @@ module alb_lookup
   order_attr_t claim_attr;
   logic claim_req;
   logic stash_insert;
+  logic relocation;
 
   assign claim_req = (issue_any && !host_issue && is_order_op(
       issue_op.dir, issue_op.msg_type
@@ -542,6 +557,10 @@ module alb_lookup
       .i_feedback    (i_feedback),
       .i_sweep_valid (sweep_valid && sweep_count_r < SWEEP_W'(ORDER_BUCKETS)),
       .i_sweep_bucket(sweep_count_r[ORDER_BUCKET_BITS-1:0]),
+      .o_mover_want  (mover_want),
+      .i_mover_go    (mover_go),
+      .o_mover_busy  (mover_busy),
+      .o_relocation  (relocation),
       .o_window_count(window_count),
       .o_stash_insert(stash_insert)
   );
@@ -799,7 +818,11 @@ module alb_lookup
                        s1_op.account_hash, probe_ord.attr.order_index, probe_orig.attr.order_index};
 
   // Counters owned here
-  assign o_cnt_inc = stash_insert ? counter_bit(CNT_STASH_INSERTS) : '0;
+  assign o_cnt_inc = (stash_insert ? counter_bit(
+      CNT_STASH_INSERTS
+  ) : '0) | (relocation ? counter_bit(
+      CNT_RELOCATIONS
+  ) : '0);
 
 `ifndef SYNTHESIS
   // Queues, credits and flight bookkeeping

@@ -3,7 +3,9 @@
 // keys (11 and 41), one per copy of the table, and the answer comes one cycle
 // after issue. Index writes are decided late in the pipeline, so we keep the
 // undecided inserts of ops in flight as claims (by tag) and the decided writes
-// in a window that overrides the RAM until they have landed.
+// in a window that overrides the RAM until they have landed. A mover takes
+// stash entries back into the table, directly or by first moving an occupant
+// of one of their buckets to its other way.
 module alb_order_index
   import alb_ptr_pkg::*;
 #(
@@ -41,9 +43,19 @@ module alb_order_index
     input logic                i_sweep_valid,
     input logic [BUCKET_W-1:0] i_sweep_bucket,
 
+    // Mover: it asks for a pipeline without order ops, then holds issue
+    // for three cycles while it reads the RAMs
+    output logic o_mover_want,
+    input  logic i_mover_go,
+    output logic o_mover_busy,
+    output logic o_relocation,
+
     output logic [WINDOW_W:0] o_window_count,
     output logic              o_stash_insert
 );
+
+  localparam int unsigned MOVE_INTERVAL = 256;
+  localparam int unsigned INTERVAL_W = $clog2(MOVE_INTERVAL);
 
   typedef struct packed {
     logic valid;
@@ -93,6 +105,26 @@ module alb_order_index
 
   slot_t [1:0][1:0][1:0] ram_q;  // copy, way, slot
 
+  // Mover state
+  typedef enum logic [1:0] {
+    MOVE_IDLE,
+    MOVE_READ,
+    MOVE_FIRST,
+    MOVE_SECOND
+  } move_state_e;
+
+  move_state_e move_state_r;
+  logic mover_read;
+  logic [1:0][1:0][BUCKET_W-1:0] mover_addr;  // copy, way
+  logic [STASH_INDEX_W-1:0] move_entry_r;
+  logic [1:0][BUCKET_W-1:0] move_home_r;  // the stash key's bucket in each way
+  logic [1:0][1:0][BUCKET_W-1:0] move_alt;  // occupant's bucket in its other way
+  logic [1:0][1:0][BUCKET_W-1:0] move_alt_r;
+  slot_t [1:0][1:0] move_occupant_r;
+  logic move_level2;
+  logic retry_ok_r;
+  logic [INTERVAL_W-1:0] interval_r;
+
   // Stage 1 capture
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -106,7 +138,11 @@ module alb_order_index
     end else begin
       s1_claim_req <= i_probe_valid && i_claim_req;
       s1_claim_from_b <= i_claim_from_b;
-      if (i_probe_valid) begin
+      if (mover_read) begin
+        s1_key_a <= stash_key_r[move_entry_r];
+        s1_bucket_a <= {mover_addr[0][1], mover_addr[0][0]};
+        s1_bucket_b <= {mover_addr[1][1], mover_addr[1][0]};
+      end else if (i_probe_valid) begin
         s1_tag   <= i_tag;
         s1_key_a <= i_key_a;
         s1_key_b <= i_key_b;
@@ -135,7 +171,8 @@ module alb_order_index
         logic [SLOT_W-1:0] wdata;
         logic [BUCKET_W-1:0] raddr;
 
-        assign raddr = (copy == 0) ? i_hash_a[way][BUCKET_W-1:0] : i_hash_b[way][BUCKET_W-1:0];
+        assign raddr = mover_read ? mover_addr[copy][way] :
+            (copy == 0) ? i_hash_a[way][BUCKET_W-1:0] : i_hash_b[way][BUCKET_W-1:0];
         assign we = i_sweep_valid ||
             (write_fire && (write_entry.way == 1'(way)) && (write_entry.slot == 1'(slot)));
         assign waddr = i_sweep_valid ? i_sweep_bucket : write_entry.bucket;
@@ -147,7 +184,7 @@ module alb_order_index
             .WIDTH(SLOT_W)
         ) u_ram (
             .i_clk  (i_clk),
-            .i_re   (i_probe_valid),
+            .i_re   (i_probe_valid || mover_read),
             .i_raddr(raddr),
             .o_rdata(rdata),
             .i_we   (we),
@@ -294,8 +331,11 @@ module alb_order_index
   logic fb_claim;
   logic fb_commit;
   order_loc_t fb_claim_loc;
-  window_entry_t [2:0] push_entry;
-  logic [2:0] push_valid;
+  window_entry_t [4:0] push_entry;
+  logic [4:0] push_valid;
+  window_entry_t [1:0] move_push;
+  logic [1:0] move_push_valid;
+  logic move_done;
 
   assign fb_claim = i_feedback.valid && claim_valid_r[i_feedback.tag];
   assign fb_commit = fb_claim && i_feedback.commit;
@@ -320,6 +360,8 @@ module alb_order_index
     push_entry[2].key = claim_key_r[i_feedback.tag];
     push_entry[2].attr = claim_attr_r[i_feedback.tag];
     push_entry[2].attr.order_index = i_feedback.order_index;
+    push_valid[4:3] = move_push_valid;
+    push_entry[4:3] = move_push;
   end
 
   // Claims and stash
@@ -342,6 +384,9 @@ module alb_order_index
           stash_valid_r[i_feedback.del_loc[del].stash_index] <= 1'b0;
         end
       end
+      if (move_done) begin
+        stash_valid_r[move_entry_r] <= 1'b0;
+      end
     end
   end
 
@@ -359,14 +404,183 @@ module alb_order_index
 
   assign o_stash_insert = fb_commit && fb_claim_loc.in_stash;
 
+  // Mover. It runs only while no op that touches the index is in flight, so
+  // no probe result in the pipeline can point at a slot that it moves. The
+  // new slot is written before the old one is reused, through the window.
+  logic [STASH_INDEX_W-1:0] first_stash;
+  logic [1:0][BUCKET_W-1:0] stash_home;
+  logic [1:0][HASH_W-BUCKET_W-1:0] unused_home_high;
+  logic [1:0][1:0][HASH_W-BUCKET_W-1:0] unused_alt_high;
+  logic first_free;
+  logic first_way;
+  logic first_slot;
+  logic second_free;
+  logic second_way;
+  logic second_slot;
+  logic second_target_slot;
+
+  always_comb begin
+    first_stash = '0;
+    for (int entry = STASH_ENTRIES - 1; entry >= 0; entry--) begin
+      if (stash_valid_r[entry]) first_stash = STASH_INDEX_W'(entry);
+    end
+    for (int way = 0; way < 2; way++) begin
+      {unused_home_high[way], stash_home[way]} =
+          h3_hash(HT_ORDER, 1'(way), KEY_W'(stash_key_r[move_entry_r]));
+    end
+  end
+
+  assign o_mover_want = (move_state_r == MOVE_IDLE) && (stash_valid_r != '0) && retry_ok_r &&
+      (interval_r == '0);
+  assign o_mover_busy = (move_state_r != MOVE_IDLE);
+
+  // Level 1: a free slot in one of the stash key's own buckets
+  always_comb begin
+    first_free = 1'b0;
+    first_way  = 1'b0;
+    first_slot = 1'b0;
+    for (int way = 0; way < 2; way++) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        if (!state[0][way][slot].valid && !first_free) begin
+          first_free = 1'b1;
+          first_way  = 1'(way);
+          first_slot = 1'(slot);
+        end
+      end
+    end
+    for (int way = 0; way < 2; way++) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        {unused_alt_high[way][slot], move_alt[way][slot]} =
+            h3_hash(HT_ORDER, 1'(1 - way), KEY_W'(state[0][way][slot].key));
+      end
+    end
+  end
+
+  // Level 2: an occupant whose other bucket has room; occupant (way, slot)
+  // was read through copy slot, way 1 - way
+  always_comb begin
+    second_free = 1'b0;
+    second_way = 1'b0;
+    second_slot = 1'b0;
+    second_target_slot = 1'b0;
+    for (int way = 0; way < 2; way++) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        for (int target = 0; target < 2; target++) begin
+          if (!state[slot][1-way][target].valid && !second_free) begin
+            second_free = 1'b1;
+            second_way = 1'(way);
+            second_slot = 1'(slot);
+            second_target_slot = 1'(target);
+          end
+        end
+      end
+    end
+  end
+
+  assign mover_read  = (move_state_r == MOVE_READ) || (move_state_r == MOVE_FIRST && !first_free);
+  assign move_level2 = (move_state_r == MOVE_SECOND);
+
+  always_comb begin
+    mover_addr = '0;
+    if (move_state_r == MOVE_READ) begin
+      for (int copy = 0; copy < 2; copy++) begin
+        mover_addr[copy] = stash_home;
+      end
+    end else begin
+      for (int way = 0; way < 2; way++) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          mover_addr[slot][1-way] = move_alt[way][slot];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    move_push_valid = '0;
+    move_push = '0;
+    move_done = 1'b0;
+    if (move_state_r == MOVE_FIRST && first_free) begin
+      move_done = 1'b1;
+      move_push_valid[0] = 1'b1;
+      move_push[0].insert = 1'b1;
+      move_push[0].way = first_way;
+      move_push[0].bucket = move_home_r[first_way];
+      move_push[0].slot = first_slot;
+      move_push[0].key = stash_key_r[move_entry_r];
+      move_push[0].attr = stash_attr_r[move_entry_r];
+    end
+    if (move_level2 && second_free) begin
+      move_done = 1'b1;
+      move_push_valid = 2'b11;
+      move_push[0].insert = 1'b1;
+      move_push[0].way = !second_way;
+      move_push[0].bucket = move_alt_r[second_way][second_slot];
+      move_push[0].slot = second_target_slot;
+      move_push[0].key = move_occupant_r[second_way][second_slot].key;
+      move_push[0].attr = move_occupant_r[second_way][second_slot].attr;
+      move_push[1].insert = 1'b1;
+      move_push[1].way = second_way;
+      move_push[1].bucket = move_home_r[second_way];
+      move_push[1].slot = second_slot;
+      move_push[1].key = stash_key_r[move_entry_r];
+      move_push[1].attr = stash_attr_r[move_entry_r];
+    end
+  end
+
+  assign o_relocation = move_done;
+
+  logic unused_occupant;
+
+  assign unused_occupant = ^{move_occupant_r[0][0].valid, move_occupant_r[0][1].valid,
+                             move_occupant_r[1][0].valid, move_occupant_r[1][1].valid};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      move_state_r <= MOVE_IDLE;
+      move_entry_r <= '0;
+      move_home_r <= '0;
+      move_alt_r <= '0;
+      move_occupant_r <= '0;
+      retry_ok_r <= 1'b1;
+      interval_r <= '0;
+    end else begin
+      if (interval_r != '0) interval_r <= interval_r - 1'b1;
+      // A delete or a new stash entry may make a move possible again
+      if ((|push_valid[1:0]) || o_stash_insert) retry_ok_r <= 1'b1;
+      case (move_state_r)
+        MOVE_IDLE: begin
+          if (i_mover_go) begin
+            move_state_r <= MOVE_READ;
+            move_entry_r <= first_stash;
+          end
+        end
+        MOVE_READ: begin
+          move_home_r  <= stash_home;
+          move_state_r <= MOVE_FIRST;
+        end
+        MOVE_FIRST: begin
+          move_occupant_r <= state[0];
+          move_alt_r <= move_alt;
+          move_state_r <= first_free ? MOVE_IDLE : MOVE_SECOND;
+          if (first_free) interval_r <= INTERVAL_W'(MOVE_INTERVAL - 1);
+        end
+        default: begin
+          move_state_r <= MOVE_IDLE;
+          interval_r   <= INTERVAL_W'(MOVE_INTERVAL - 1);
+          if (!second_free && !((|push_valid[1:0]) || o_stash_insert)) retry_ok_r <= 1'b0;
+        end
+      endcase
+    end
+  end
+
   // Window pointers
-  logic [1:0] push_count;
+  logic [2:0] push_count;
   logic retire;
 
   always_comb begin
     push_count = '0;
-    for (int push = 0; push < 3; push++) begin
-      push_count = push_count + 2'(push_valid[push]);
+    for (int push = 0; push < 5; push++) begin
+      push_count = push_count + 3'(push_valid[push]);
     end
   end
 
@@ -391,7 +605,7 @@ module alb_order_index
   always_ff @(posedge i_clk) begin
     logic [WINDOW_W-1:0] slot_index;
     slot_index = tail_r;
-    for (int push = 0; push < 3; push++) begin
+    for (int push = 0; push < 5; push++) begin
       if (push_valid[push]) begin
         window_r[slot_index] <= push_entry[push];
         slot_index = slot_index + 1'b1;
@@ -424,6 +638,14 @@ module alb_order_index
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (fb_commit && fb_claim_loc.in_stash) |-> !stash_valid_r[fb_claim_loc.stash_index])
   else $error("alb_order_index: stash entry committed twice");
+  a_mover_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mover_busy |-> !(i_probe_valid || (i_feedback.valid &&
+                                         (i_feedback.commit || i_feedback.del_valid != '0))))
+  else $error("alb_order_index: index op while the mover runs");
+  a_mover_go_when_asked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mover_go |-> o_mover_want)
+  else $error("alb_order_index: mover started without a request");
   a_no_write_while_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep_valid |-> (unwritten_r == '0))
   else $error("alb_order_index: index write pending during the sweep");

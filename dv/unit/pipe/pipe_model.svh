@@ -748,4 +748,22 @@ class pipe_model;
     endcase
     return rsp;
   endfunction
+
+  // The mover chose to move a key: follow it, so later placements match
+  function void relocate(order_key_t key, int way, int bucket, int slot);
+    model_order_t order;
+    if (!book.exists(key)) return;
+    order = book[key];
+    if (order.in_stash) stash_live[order.stash_index] = 0;
+    else if (slot_live[order.way][order.bucket][order.slot]) begin
+      // The old slot is reused by the stash key in the same move
+      slot_live[order.way][order.bucket][order.slot] = 0;
+    end
+    order.in_stash = 0;
+    order.way = way;
+    order.bucket = bucket;
+    order.slot = slot;
+    slot_live[way][bucket][slot] = 1;
+    book[key] = order;
+  endfunction
 endclass
