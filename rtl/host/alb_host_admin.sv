@@ -88,12 +88,17 @@ module alb_host_admin
 
   // Input choice, round robin between messages
   always_comb begin
+    int unsigned candidate;
     grant_valid = 1'b0;
     grant = '0;
     for (int step = INPUTS; step >= 1; step--) begin
-      if (i_valid[(32'(last_served_r)+step)%INPUTS]) begin
-        grant_valid = 1'b1;
-        grant = INPUT_W'((32'(last_served_r) + step) % INPUTS);
+      candidate = 32'(last_served_r) + 32'(step);
+      if (candidate >= INPUTS) candidate = candidate - INPUTS;
+      for (int k = 0; k < INPUTS; k++) begin
+        if (candidate == k && i_valid[k]) begin
+          grant_valid = 1'b1;
+          grant = INPUT_W'(k);
+        end
       end
     end
   end
@@ -266,7 +271,7 @@ module alb_host_admin
   a_length_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (take && !header && i_last[source]) |->
-      (32'(in_beats_r) + 1 == (32'(length_r) + 7) / 8) && (i_keep[source] == keep_of_tail))
+      (32'(in_beats_r) + 1 == (32'(length_r) + 7) >> 3) && (i_keep[source] == keep_of_tail))
   else $error("alb_host_admin: message beats differ from the header length");
   a_full_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -36,12 +36,17 @@ module alb_host_merger
 
   // Round robin from the source after the last one served
   always_comb begin
+    int unsigned candidate;
     grant_valid = 1'b0;
     grant = '0;
     for (int step = SOURCES; step >= 1; step--) begin
-      if (i_src_valid[(32'(last_served_r)+step)%SOURCES]) begin
-        grant_valid = 1'b1;
-        grant = SOURCE_W'((32'(last_served_r) + step) % SOURCES);
+      candidate = 32'(last_served_r) + 32'(step);
+      if (candidate >= SOURCES) candidate = candidate - SOURCES;
+      for (int k = 0; k < SOURCES; k++) begin
+        if (candidate == k && i_src_valid[k]) begin
+          grant_valid = 1'b1;
+          grant = SOURCE_W'(k);
+        end
       end
     end
   end
