@@ -60,6 +60,8 @@ module alb_hold_writer
 );
 
   localparam int unsigned WQ_PTR_W = $clog2(WQ_DEPTH);
+  localparam int unsigned SPARES = 4;
+  localparam int unsigned SPARE_COUNT_W = 3;
 
   typedef struct packed {
     logic [LINE_W-1:0] line;
@@ -91,7 +93,8 @@ module alb_hold_writer
   logic [LINE_BITS-1:0] base_line;
   logic [LINE_BITS-1:0] next_line;
 
-  // Abandon candidate
+  // Abandon candidate, two cycles old
+  logic [MSG_LEN_W-1:0] unfinished_size[SESSIONS];
   logic cand_valid_r;
   logic [CTX_W-1:0] cand_r;
   logic [MSG_PAGES_W-1:0] held_add_r;
@@ -110,8 +113,6 @@ module alb_hold_writer
   hold_desc_t desc;
 
   logic unused_seg_last;
-  localparam int unsigned SPARES = 4;
-  localparam int unsigned SPARE_COUNT_W = 3;
   logic [PAGE_W-1:0] spare_r[SPARES];
   logic [PAGE_W-1:0] spare_next[SPARES];
   logic [SPARE_COUNT_W-1:0] spare_count_r;
@@ -478,78 +479,23 @@ module alb_hold_writer
     end
   end
 
-  // Largest unfinished message, by a tree of compares registered after
-  // its third level from the top. The pick is two cycles old when used, so
-  // abandon checks the session's state again.
-  localparam int unsigned CUT = 8;
-  logic [MSG_LEN_W-1:0] size_level[2*SESSIONS];
-  logic [CTX_W-1:0] index_level[2*SESSIONS];
-  logic [MSG_LEN_W-1:0] cut_size_r[CUT];
-  logic [CTX_W-1:0] cut_index_r[CUT];
-  logic [MSG_LEN_W-1:0] top_size[2*CUT];
-  logic [CTX_W-1:0] top_index[2*CUT];
-
+  // Largest unfinished message
   always_comb begin
     for (int s = 0; s < SESSIONS; s++) begin
-      size_level[SESSIONS+s]  = (active_r[s] && !drop_r[s]) ? nbytes_r[s] : '0;
-      index_level[SESSIONS+s] = CTX_W'(s);
-    end
-    for (int node = SESSIONS - 1; node >= CUT; node--) begin
-      if (size_level[2*node+1] > size_level[2*node]) begin
-        size_level[node]  = size_level[2*node+1];
-        index_level[node] = index_level[2*node+1];
-      end else begin
-        size_level[node]  = size_level[2*node];
-        index_level[node] = index_level[2*node];
-      end
-    end
-    for (int node = 0; node < CUT; node++) begin
-      size_level[node]  = '0;
-      index_level[node] = '0;
+      unfinished_size[s] = (active_r[s] && !drop_r[s]) ? nbytes_r[s] : '0;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int node = 0; node < CUT; node++) begin
-        cut_size_r[node]  <= '0;
-        cut_index_r[node] <= '0;
-      end
-    end else begin
-      for (int node = 0; node < CUT; node++) begin
-        cut_size_r[node]  <= size_level[CUT+node];
-        cut_index_r[node] <= index_level[CUT+node];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int node = 0; node < CUT; node++) begin
-      top_size[CUT+node]  = cut_size_r[node];
-      top_index[CUT+node] = cut_index_r[node];
-    end
-    for (int node = CUT - 1; node >= 1; node--) begin
-      if (top_size[2*node+1] > top_size[2*node]) begin
-        top_size[node]  = top_size[2*node+1];
-        top_index[node] = top_index[2*node+1];
-      end else begin
-        top_size[node]  = top_size[2*node];
-        top_index[node] = top_index[2*node];
-      end
-    end
-    top_size[0]  = '0;
-    top_index[0] = '0;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cand_valid_r <= 1'b0;
-      cand_r       <= '0;
-    end else begin
-      cand_valid_r <= (top_size[1] != '0);
-      cand_r       <= top_index[1];
-    end
-  end
+  alb_hold_largest #(
+      .ENTRIES(SESSIONS),
+      .SIZE_W (MSG_LEN_W)
+  ) u_largest (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_size (unfinished_size),
+      .o_valid(cand_valid_r),
+      .o_index(cand_r)
+  );
 
   // Pages held by ended messages that the egress has not freed
   always_ff @(posedge i_clk) begin

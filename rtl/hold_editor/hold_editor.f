@@ -1,6 +1,7 @@
 rtl/hold_editor/alb_hold_pkg.sv
 -f rtl/hold_editor/editor.f
 rtl/hold_editor/alb_hold_pages.sv
+rtl/hold_editor/alb_hold_largest.sv
 rtl/hold_editor/alb_hold_writer.sv
 rtl/hold_editor/alb_hold_egress.sv
 rtl/hold_editor/alb_hold_sched.sv
