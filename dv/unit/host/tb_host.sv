@@ -1264,6 +1264,7 @@ module tb_host;
       end
     end
     wait_cycles(4);
+    expect_reg(A_STATUS, 32'd1, "STATUS after init done");
   endtask
 
   task automatic test_mailbox();
@@ -1420,6 +1421,34 @@ module tb_host;
     end
     wait_drained("rejects");
     merged_stall_percent = 0;
+  endtask
+
+  // Back-to-back reports on a free output: beats sent over cycles taken
+  task automatic test_reject_rate(input int count);
+    longint unsigned start;
+    longint unsigned beats;
+    longint unsigned bytes;
+    for (int i = 0; i < count; i++) begin
+      reject_t r;
+      r = random_reject();
+      queue_reject(r);
+      bytes += expect_reject[$].data.size();
+    end
+    beats = 0;
+    start = cycle;
+    while (expect_reject.size() != 0 && cycle < start + 100_000) begin
+      @(posedge clk);
+      if (merged_valid && merged_ready) beats++;
+    end
+    note($sformatf(
+         "reject reports: %0d reports, %0d bytes, %0d beats in %0d cycles",
+         count,
+         bytes,
+         beats,
+         cycle - start
+         ));
+    check(beats * 100 >= (cycle - start) * 80, "reject reports use less than 80% of client out");
+    wait_drained("reject rate");
   endtask
 
   // Longest and shortest fields, and each kind with every reason
@@ -1857,6 +1886,8 @@ module tb_host;
     test_rejects(150, 0);
     note("test_rejects(150, 60)");
     test_rejects(150, 60);
+    note("test_reject_rate(200)");
+    test_reject_rate(200);
     note("test_merger(60)");
     test_merger(60);
     note("test_host_tx(80)");
