@@ -69,6 +69,7 @@ class alb_env;
   function void build();
     sb = new(sessions);
     model = new(sessions, orders, instruments, price_scale, sb);
+    model.trace = $test$plusargs("TRACE");
     parser[0] = new(DIR_CLIENT, sessions);
     parser[1] = new(DIR_EXCHANGE, sessions);
     driver[0] = new("client in", client_in_vif);

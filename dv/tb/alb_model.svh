@@ -67,6 +67,7 @@ class alb_model;
 
   longint counters[COUNTERS];
   int unsigned cover_count[string];
+  bit trace;
   int last_reason;
   bit last_forwarded;
 
@@ -427,6 +428,8 @@ class alb_model;
     int s = m.session;
     if (msg_type == "D" || msg_type == "G") begin
       int reason = check_order(m, msg_type, issue_cycle);
+      if (trace) $display("model %0d: cycle %0d session %0d %s 11=%s 41=%s reason %0d", m.id, m.cycle,
+                          s, msg_type, m.value(11), m.value(41), reason);
       if (reason != 0) reject(m, msg_type, reason);
       else forward(m);
     end else if (msg_type == "F") begin
@@ -496,6 +499,10 @@ class alb_model;
         return RSN_POSITION;
     end
     order_notional = notional(price.value, quantity.value, entry.multiplier);
+    if (trace)
+      $display("model %0d: account %0d open %0d filled %0d N %0d limits %0d %0d", m.id, account,
+               open_notional[account], filled_notional[account], order_notional,
+               open_limit[account], gross_limit[account]);
     if (open_notional[account] + order_notional > open_limit[account]) return RSN_OPEN_NOTIONAL;
     if (open_notional[account] + filled_notional[account] + order_notional > gross_limit[account])
       return RSN_GROSS_NOTIONAL;
@@ -537,6 +544,10 @@ class alb_model;
     string exec_type = m.value(150);
     s192_t leaves = number(m, 151, NUM_QTY).value;
     hit({"report 150=", exec_type, by_id != null ? " by 11" : " by 41"});
+    if (trace)
+      $display("model %0d: cycle %0d session %0d report 150=%s 11=%s 41=%s 151=%s 31=%s 32=%s account %0d",
+               m.id, m.cycle, m.session, exec_type, m.value(11), m.value(41), m.value(151),
+               m.value(31), m.value(32), order.account);
     if (by_id != null && by_id.pending) hit("report on a pending entry");
     if (exec_type == "F") begin
       s192_t last_quantity = number(m, 32, NUM_QTY).value;

@@ -3,7 +3,7 @@
 class alb_log;
   static int passed;
   static int failed;
-  static int quiet_after = 40;
+  static int quiet_after = 200;
 
   // Counts a failure only; for protocol answers that every access gets
   static function void require(bit ok, string what);
@@ -49,6 +49,7 @@ class alb_scoreboard;
   alb_admin_expected admin_pending[2][$];
   int received[2];
   string last_text[2][64];
+  longint last_exec_id;
   int admin_received;
   longint first_byte_max;
   int first_byte_count;
@@ -66,6 +67,7 @@ class alb_scoreboard;
     foreach (pending[i]) pending[i].delete();
     foreach (admin_pending[d]) admin_pending[d].delete();
     for (int o = 0; o < 2; o++) for (int s = 0; s < 64; s++) next_seq[o][s] = 1;
+    last_exec_id = 0;
   endfunction
 
   function int slot(int out, int session, int source);
@@ -109,10 +111,16 @@ class alb_scoreboard;
       string wanted;
       if (pending[index].size() == 0) continue;
       item = pending[index][0];
-      wanted = item.renumber ? renumber_message(item.text, next_seq[out][session]) : item.text;
+      wanted = item.text;
+      // 35=8 rejects leave in one queue, so their 17 counts up across all sessions
+      if (source == SRC_REJECT && find_text(wanted, {string'(SOH), "35=8", string'(SOH)}) > 0)
+        wanted = replace_field(wanted, "17", $sformatf("%0d", last_exec_id + 1));
+      wanted = item.renumber ? renumber_message(wanted, next_seq[out][session]) : wanted;
       if (wanted == text) begin
         void'(pending[index].pop_front());
         if (item.renumber) next_seq[out][session]++;
+        if (source == SRC_REJECT && find_text(wanted, {string'(SOH), "35=8", string'(SOH)}) > 0)
+          last_exec_id++;
         alb_log::check(1, "");
         if (out == OUT_EXCHANGE && source == SRC_FORWARD) begin
           longint latency = first_cycle - item.in_cycle;
@@ -124,6 +132,9 @@ class alb_scoreboard;
       end
       candidates = {candidates, $sformatf("\n  expected (%s): %s", item.what, show(wanted))};
     end
+    if (out == OUT_CLIENT && find_text(text, {string'(SOH), "37=NONE", string'(SOH)}) > 0 &&
+        find_text(text, {string'(SOH), "35=8", string'(SOH)}) > 0)
+      last_exec_id = field_value(text, "17").atoi();
     alb_log::check(0, $sformatf("%s session %0d: unexpected message %s%s", names[out], session,
                                 show(text), candidates == "" ? "\n  nothing expected" :
                                 candidates));

@@ -154,7 +154,15 @@ class alb_test_random_base extends alb_test;
   endtask
 
   task traffic(int messages);
+    int drain_every = 0;
+    void'($value$plusargs("DRAIN_EVERY=%d", drain_every));
     for (int n = 0; n < messages; n++) begin
+      if (drain_every > 0 && n > 0 && n % drain_every == 0) begin
+        env.emit(DIR_CLIENT);
+        env.drain();
+        $display("drained point after %0d messages, cycle %0d", n, g_cycle);
+        check_all_exposure();
+      end
       int s = $urandom_range(session_count - 1);
       env.send(DIR_CLIENT, s, random_message(s).build());
       if (n % 8 == 7) env.emit(DIR_CLIENT);
@@ -182,7 +190,7 @@ class alb_test_random_orders extends alb_test_random_base;
     env.exchange_out.ready_percent = 70;
     env.client_out.ready_percent = 70;
     env.sb.watch_exchange = 1;
-    env.exchange_auto = 1;
+    env.exchange_auto = !$test$plusargs("NO_EXCHANGE");
     traffic(messages);
     env.drain();
     check_all_exposure();
