@@ -107,10 +107,10 @@ module alb_host_admin
 
   always_comb begin
     o_ready = '0;
-    o_ready[source] = i_enable && (busy_r || grant_valid);
+    o_ready[source] = i_rst_n && i_enable && (busy_r || grant_valid);
   end
 
-  assign take = i_enable && (busy_r || grant_valid) && i_valid[source];
+  assign take = i_rst_n && i_enable && (busy_r || grant_valid) && i_valid[source];
   assign header = take && !busy_r;
 
   // Room check on the header beat

@@ -68,7 +68,7 @@ module alb_host_merger
 
   always_comb begin
     o_src_ready = '0;
-    o_src_ready[source] = out_free && (busy_r || grant_valid);
+    o_src_ready[source] = i_rst_n && out_free && (busy_r || grant_valid);
   end
 
   // Message lock

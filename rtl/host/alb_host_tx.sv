@@ -148,7 +148,7 @@ module alb_host_tx
   // Input handshake
   assign used = wr_ptr_r - rd_ptr_r;
   assign room = (32'(used) + MAX_BEATS <= DEPTH) && !desc_full;
-  assign s_tready = i_enable && ((state_r == TX_HEADER && room) || (state_r == TX_BODY));
+  assign s_tready = i_rst_n && i_enable && ((state_r == TX_HEADER && room) || (state_r == TX_BODY));
   assign header_take = s_tvalid && s_tready && (state_r == TX_HEADER);
   assign body_take = s_tvalid && s_tready && (state_r == TX_BODY);
 

@@ -1627,6 +1627,13 @@ module tb_host;
   int admin_occupancy;
 
   task automatic send_admin(input int which, input bytes_t message, input logic [7:0] cause);
+    admin_pending_message[which].push_back(message);
+    queue_admin(which, message, cause);
+    while (admin_beats[which].size() != 0) @(posedge clk);
+  endtask
+
+  // Queues the beats of one admin message without waiting for them
+  task automatic queue_admin(input int which, input bytes_t message, input logic [7:0] cause);
     int beats;
     axis_beat_t beat;
     beats = (message.size() + 7) / 8;
@@ -1634,7 +1641,6 @@ module tb_host;
         (64'(message.size()) << 32);
     beat.keep = 8'hFF;
     beat.last = 1'b0;
-    admin_pending_message[which].push_back(message);
     admin_beats[which].push_back(beat);
     for (int b = 0; b < beats; b++) begin
       beat.data = '0;
@@ -1648,7 +1654,6 @@ module tb_host;
       beat.last = (b == beats - 1);
       admin_beats[which].push_back(beat);
     end
-    while (admin_beats[which].size() != 0) @(posedge clk);
   endtask
 
   function automatic bytes_t admin_image(input logic [DATA_W-1:0] header, input bytes_t message);
@@ -1670,6 +1675,8 @@ module tb_host;
         admin_taken = {};
         admin_taken_dropped = {};
         admin_inside = '{0, 0};
+        admin_pending_message[0] = {};
+        admin_pending_message[1] = {};
       end else begin
         if (m_admin_tvalid && m_admin_tready) begin
           admin_occupancy--;
@@ -1806,17 +1813,27 @@ module tb_host;
   task automatic test_reset_in_traffic();
     logic [31:0] word;
     merged_stall_percent = 50;
-    fork
-      for (int i = 0; i < 6; i++) send_reject(random_reject());
-      begin
-        wait_cycles(25);
-      end
-    join
+    host_x_stall_percent = 50;
+    admin_stall = 1'b1;
+    for (int i = 0; i < 6; i++) send_reject(random_reject());
+    for (int i = 0; i < 3; i++) send_host(random_message(300), 1'(i % 2), 6'(i), 1'b1, 1'b0);
+    for (int i = 0; i < 4; i++) begin
+      admin_pending_message[i%2].push_back(random_message(200));
+      queue_admin(i % 2, admin_pending_message[i%2][$], 8'd1);
+    end
+    wait_cycles(40);
+    check(
+        egress_beats.size() + host_beats.size() + admin_beats[0].size() + admin_beats[1].size() != 0
+          || merged_valid || m_admin_tvalid,
+        "reset test: no traffic in flight");
     rst_n <= 1'b0;
     idle_inputs();
     @(posedge clk);
     @(posedge clk);
     check(!merged_valid && !host_x_valid && !m_admin_tvalid, "outputs valid during reset");
+    check(!s_host_tready && admin_ready == 2'b00, "streams ready during reset");
+    admin_stall = 1'b0;
+    host_x_stall_percent = 0;
     check(!s_axil_awready && !s_axil_arready, "register port ready during reset");
     reset_models();
     init_done <= 1'b0;
