@@ -170,6 +170,8 @@ class alb_env;
     end
     latency = g_cycle - decision_pending[dir].pop_front();
     if (latency > decision_max[dir]) decision_max[dir] = latency;
+    if (sb.trace_latency > 0 && latency > 24)
+      $display("decision latency %0d in direction %0d at cycle %0d", latency, dir, g_cycle);
   endfunction
 
   task watchdog();

@@ -52,10 +52,10 @@ class alb_parser;
     // Size limit
     if (in_message[session]) begin
       message_bytes[session]++;
+      // The byte that passes the limit is the garbled message's last
       if (message_bytes[session] > MAX_MSG_BYTES) begin
         end_message(session, "over 1024 bytes", cycle);
         field_outside[session] = field_bytes[session];
-        discard_bytes++;
       end else begin
         current[session].text = {current[session].text, string'(data)};
       end

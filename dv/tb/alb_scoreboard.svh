@@ -50,6 +50,7 @@ class alb_scoreboard;
   int received[2];
   string last_text[2][64];
   longint last_exec_id;
+  int trace_latency;
   int admin_received;
   longint first_byte_max;
   int first_byte_count;
@@ -59,6 +60,7 @@ class alb_scoreboard;
 
   function new(int sessions);
     this.sessions = sessions;
+    void'($value$plusargs("TRACE_LATENCY=%d", trace_latency));
     for (int s = 0; s < 64; s++) exchange_seen[s] = new();
     reset();
   endfunction
@@ -99,24 +101,37 @@ class alb_scoreboard;
     return n;
   endfunction
 
-  // A whole message arrived on an output session
+  function string expected_text(alb_expected item, int out, int session, int source);
+    string wanted = item.text;
+    // 35=8 rejects leave in one queue, so their 17 counts up across all sessions
+    if (source == SRC_REJECT && find_text(wanted, {string'(SOH), "35=8", string'(SOH)}) > 0)
+      wanted = replace_field(wanted, "17", $sformatf("%0d", last_exec_id + 1));
+    return item.renumber ? renumber_message(wanted, next_seq[out][session]) : wanted;
+  endfunction
+
+  // A whole message arrived on an output session. It should be the oldest expected message of
+  // one source; a match further back means the ones before it are missing.
   function void receive(int out, int session, string text, longint first_cycle);
     string names[2] = '{"exchange out", "client out"};
     string candidates = "";
     received[out]++;
     last_text[out][session] = text;
-    for (int source = 0; source < 3; source++) begin
-      int index = slot(out, session, source);
-      alb_expected item;
-      string wanted;
-      if (pending[index].size() == 0) continue;
-      item = pending[index][0];
-      wanted = item.text;
-      // 35=8 rejects leave in one queue, so their 17 counts up across all sessions
-      if (source == SRC_REJECT && find_text(wanted, {string'(SOH), "35=8", string'(SOH)}) > 0)
-        wanted = replace_field(wanted, "17", $sformatf("%0d", last_exec_id + 1));
-      wanted = item.renumber ? renumber_message(wanted, next_seq[out][session]) : wanted;
-      if (wanted == text) begin
+    for (int depth = 0; depth < 8; depth++) begin
+      for (int source = 0; source < 3; source++) begin
+        int index = slot(out, session, source);
+        alb_expected item;
+        string wanted;
+        if (pending[index].size() <= depth) continue;
+        item = pending[index][depth];
+        wanted = expected_text(item, out, session, source);
+        if (depth == 0)
+          candidates = {candidates, $sformatf("\n  expected (%s): %s", item.what, show(wanted))};
+        if (wanted != text) continue;
+        for (int k = 0; k < depth; k++) begin
+          alb_expected lost = pending[index].pop_front();
+          alb_log::check(0, $sformatf("%s session %0d: %s never sent: %s", names[out], session,
+                                      lost.what, show(lost.text)));
+        end
         void'(pending[index].pop_front());
         if (item.renumber) next_seq[out][session]++;
         if (source == SRC_REJECT && find_text(wanted, {string'(SOH), "35=8", string'(SOH)}) > 0)
@@ -125,28 +140,24 @@ class alb_scoreboard;
         if (out == OUT_EXCHANGE && source == SRC_FORWARD) begin
           longint latency = first_cycle - item.in_cycle;
           if (latency > first_byte_max) first_byte_max = latency;
+          if (trace_latency > 0 && latency > trace_latency)
+            $display("first-byte latency %0d: session %0d, last input beat at cycle %0d, %s", latency,
+                     session, item.in_cycle, show(text));
           first_byte_count++;
         end
         if (out == OUT_EXCHANGE && watch_exchange) void'(exchange_seen[session].try_put(text));
         return;
       end
-      candidates = {candidates, $sformatf("\n  expected (%s): %s", item.what, show(wanted))};
     end
-    if (out == OUT_CLIENT && find_text(text, {string'(SOH), "37=NONE", string'(SOH)}) > 0 &&
-        find_text(text, {string'(SOH), "35=8", string'(SOH)}) > 0)
-      last_exec_id = field_value(text, "17").atoi();
+
+    // Nothing matches: keep the expectations and follow the numbers that the design used
     alb_log::check(0, $sformatf("%s session %0d: unexpected message %s%s", names[out], session,
                                 show(text), candidates == "" ? "\n  nothing expected" :
                                 candidates));
-    // Drop the oldest candidate so one fault does not cascade
-    for (int source = 0; source < 3; source++) begin
-      int index = slot(out, session, source);
-      if (pending[index].size() > 0) begin
-        if (pending[index][0].renumber) next_seq[out][session]++;
-        void'(pending[index].pop_front());
-        break;
-      end
-    end
+    if (field_value(text, "34") != "") next_seq[out][session] = field_value(text, "34").atoi() + 1;
+    if (out == OUT_CLIENT && find_text(text, {string'(SOH), "37=NONE", string'(SOH)}) > 0 &&
+        find_text(text, {string'(SOH), "35=8", string'(SOH)}) > 0)
+      last_exec_id = field_value(text, "17").atoi();
   endfunction
 
   function void receive_admin(int cause, int dir, int session, int length, string text);

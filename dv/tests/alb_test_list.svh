@@ -14,6 +14,8 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_throughput throughput;
   alb_test_registers registers;
   alb_test_tb_selftest tb_selftest;
+  alb_test_notional_values notional_values;
+  alb_test_duplicate_in_flight duplicate_in_flight;
   case (name)
     "example_order": begin
       example_order = new(env);
@@ -66,6 +68,14 @@ function automatic alb_test create_test(string name, alb_env env);
     "tb_selftest": begin
       tb_selftest = new(env);
       return tb_selftest;
+    end
+    "notional_values": begin
+      notional_values = new(env);
+      return notional_values;
+    end
+    "duplicate_in_flight": begin
+      duplicate_in_flight = new(env);
+      return duplicate_in_flight;
     end
     default: return null;
   endcase

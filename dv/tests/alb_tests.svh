@@ -92,6 +92,32 @@ class alb_test;
     env.next_seq[DIR_CLIENT][session] = first_seq;
   endtask
 
+  task order_read(int session, string id);
+    int status;
+    bit [31:0] data[16];
+    bit [31:0] answer[16];
+    alb_order order = env.model.find_order(session, id);
+    s192_t read_price;
+    s192_t read_quantity;
+    string_words(id, 5, data, 0);
+    env.command(CMD_ORDER_READ, session, data, 5, status, answer, 13);
+    if (order == null) begin
+      alb_log::check(status == CST_NOT_FOUND, $sformatf("order read %s: status %0d, not expected",
+                                                        id, status));
+      return;
+    end
+    read_price = s192_t'($signed({answer[9], answer[8]}));
+    read_quantity = {answer[11], answer[10]};
+    alb_log::check(status == CST_OK && answer[5][7:0] == order.account &&
+                   answer[6] == order.instrument && answer[7][7:0] == order.side &&
+                   answer[7][8] == order.pending && read_price == order.price &&
+                   read_quantity == order.quantity, $sformatf(
+                   "order read %s: status %0d account %0d instrument %0d side %0d pending %0d price %0d qty %0d, model %0d %0d %0d %0d %0d %0d",
+                   id, status, answer[5][7:0], answer[6], answer[7][7:0], answer[7][8],
+                   read_price, read_quantity, order.account, order.instrument, order.side,
+                   order.pending, order.price, order.quantity));
+  endtask
+
   // Last whole message seen on an output session
   function string last_out(int out, int session);
     return env.sb.last_text[out][session];
@@ -295,6 +321,13 @@ class alb_test_bad_checksum extends alb_test;
     send_client(3, good);
   endtask
 
+  // +CASE=<name> runs one case alone
+  function bit chosen(string name);
+    string only;
+    if (!$value$plusargs("CASE=%s", only)) return 1;
+    return only == name;
+  endfunction
+
   virtual task run();
     alb_fix_msg m;
     string pad = "";
@@ -304,99 +337,122 @@ class alb_test_bad_checksum extends alb_test;
     env.segment_max[DIR_CLIENT] = 96;
 
     // Bad checksum, then a good order on the same 34
-    m = new_order(3, "C1", "ACC3", "ESZ6", "1", "1", "6012.25");
-    m.checksum_delta = 1;
-    env.next_seq[DIR_CLIENT][3]--;
-    garbled_then_good("C1", m);
+    if (chosen("checksum")) begin
+      m = new_order(3, "C1", "ACC3", "ESZ6", "1", "1", "6012.25");
+      m.checksum_delta = 1;
+      env.next_seq[DIR_CLIENT][3]--;
+      garbled_then_good("C1", m);
+      env.drain();
+      order_read(3, "C1");
+    end
 
     // Body length
-    m = new_order(3, "C2", "ACC3", "ESZ6", "1", "1", "6012.25");
-    m.body_length_delta = -1;
-    env.next_seq[DIR_CLIENT][3]--;
-    garbled_then_good("C2", m);
-    m = new_order(3, "C3", "ACC3", "ESZ6", "1", "1", "6012.25");
-    m.body_length_text = "00000";
-    env.next_seq[DIR_CLIENT][3]--;
-    garbled_then_good("C3", m);
+    if (chosen("body_length")) begin
+      m = new_order(3, "C2", "ACC3", "ESZ6", "1", "1", "6012.25");
+      m.body_length_delta = -1;
+      env.next_seq[DIR_CLIENT][3]--;
+      garbled_then_good("C2", m);
+      m = new_order(3, "C3", "ACC3", "ESZ6", "1", "1", "6012.25");
+      m.body_length_text = "00000";
+      env.next_seq[DIR_CLIENT][3]--;
+      garbled_then_good("C3", m);
+    end
 
     // Checksum of two digits
-    m = new_order(3, "C4", "ACC3", "ESZ6", "1", "1", "6012.25");
-    m.checksum_text = "07";
-    env.next_seq[DIR_CLIENT][3]--;
-    garbled_then_good("C4", m);
+    if (chosen("checksum_digits")) begin
+      m = new_order(3, "C4", "ACC3", "ESZ6", "1", "1", "6012.25");
+      m.checksum_text = "07";
+      env.next_seq[DIR_CLIENT][3]--;
+      garbled_then_good("C4", m);
+    end
 
     // Missing and repeated 34, 35 out of place
-    m = new_order(3, "C5", "ACC3", "ESZ6", "1", "1", "6012.25");
-    m.remove("34");
-    env.next_seq[DIR_CLIENT][3]--;
-    garbled_then_good("C5", m);
-    m = new_order(3, "C6", "ACC3", "ESZ6", "1", "1", "6012.25");
-    m.add("34", "99");
-    env.next_seq[DIR_CLIENT][3]--;
-    garbled_then_good("C6", m);
-    m = new_order(3, "C7", "ACC3", "ESZ6", "1", "1", "6012.25");
-    m.tags[0] = "49";
-    m.values[0] = "DESK7";
-    m.tags[2] = "35";
-    m.values[2] = "D";
-    env.next_seq[DIR_CLIENT][3]--;
-    garbled_then_good("C7", m);
+    if (chosen("header")) begin
+      m = new_order(3, "C5", "ACC3", "ESZ6", "1", "1", "6012.25");
+      m.remove("34");
+      env.next_seq[DIR_CLIENT][3]--;
+      garbled_then_good("C5", m);
+      m = new_order(3, "C6", "ACC3", "ESZ6", "1", "1", "6012.25");
+      m.add("34", "99");
+      env.next_seq[DIR_CLIENT][3]--;
+      garbled_then_good("C6", m);
+      m = new_order(3, "C7", "ACC3", "ESZ6", "1", "1", "6012.25");
+      m.tags[0] = "49";
+      m.values[0] = "DESK7";
+      m.tags[2] = "35";
+      m.values[2] = "D";
+      env.next_seq[DIR_CLIENT][3]--;
+      garbled_then_good("C7", m);
+    end
 
     // Bad tags and an empty value
-    m = new_order(3, "C8", "ACC3", "ESZ6", "1", "1", "6012.25");
-    m.add("58x", "text");
-    env.next_seq[DIR_CLIENT][3]--;
-    garbled_then_good("C8", m);
-    m = new_order(3, "C9", "ACC3", "ESZ6", "1", "1", "6012.25");
-    m.add("123456", "text");
-    env.next_seq[DIR_CLIENT][3]--;
-    garbled_then_good("C9", m);
-    m = new_order(3, "C10", "ACC3", "ESZ6", "1", "1", "6012.25");
-    m.add("58", "");
-    env.next_seq[DIR_CLIENT][3]--;
-    garbled_then_good("C10", m);
+    if (chosen("bad_tag")) begin
+      m = new_order(3, "C8", "ACC3", "ESZ6", "1", "1", "6012.25");
+      m.add("58x", "text");
+      env.next_seq[DIR_CLIENT][3]--;
+      garbled_then_good("C8", m);
+      m = new_order(3, "C9", "ACC3", "ESZ6", "1", "1", "6012.25");
+      m.add("123456", "text");
+      env.next_seq[DIR_CLIENT][3]--;
+      garbled_then_good("C9", m);
+      m = new_order(3, "C10", "ACC3", "ESZ6", "1", "1", "6012.25");
+      m.add("58", "");
+      env.next_seq[DIR_CLIENT][3]--;
+      garbled_then_good("C10", m);
+    end
 
     // Garbage between messages, each piece ending a field
-    send_raw({"garbage", string'(SOH), "58=loose", string'(SOH), "=x", string'(SOH)});
-    send_client(3, new_order(3, "C11", "ACC3", "ESZ6", "1", "1", "6012.25"));
-    send_raw({"8=FIX.4.2", string'(SOH), "9=5", string'(SOH)});
-    send_client(3, new_order(3, "C12", "ACC3", "ESZ6", "1", "1", "6012.25"));
+    if (chosen("garbage")) begin
+      send_raw({"garbage", string'(SOH), "58=loose", string'(SOH), "=x", string'(SOH)});
+      send_client(3, new_order(3, "C11", "ACC3", "ESZ6", "1", "1", "6012.25"));
+      send_raw({"8=FIX.4.2", string'(SOH), "9=5", string'(SOH)});
+      send_client(3, new_order(3, "C12", "ACC3", "ESZ6", "1", "1", "6012.25"));
+    end
 
     // A message cut short by a new tag-8 field
-    m = new_order(3, "C13", "ACC3", "ESZ6", "1", "1", "6012.25");
-    env.next_seq[DIR_CLIENT][3]--;
-    m.omit_checksum = 1;
-    send_raw(m.build());
-    send_client(3, new_order(3, "C13", "ACC3", "ESZ6", "1", "1", "6012.25"));
+    if (chosen("inner_tag8")) begin
+      m = new_order(3, "C13", "ACC3", "ESZ6", "1", "1", "6012.25");
+      env.next_seq[DIR_CLIENT][3]--;
+      m.omit_checksum = 1;
+      send_raw(m.build());
+      send_client(3, new_order(3, "C13", "ACC3", "ESZ6", "1", "1", "6012.25"));
+    end
 
     // Over-long message, then the rest is discarded up to the next order
     for (int i = 0; i < 1100; i++) pad = {pad, string'(8'(65 + i % 26))};
-    m = new_order(3, "C14", "ACC3", "ESZ6", "1", "1", "6012.25");
-    m.add("58", pad);
-    env.next_seq[DIR_CLIENT][3]--;
-    garbled_then_good("C14", m);
+    if (chosen("overlong")) begin
+      m = new_order(3, "C14", "ACC3", "ESZ6", "1", "1", "6012.25");
+      m.add("58", pad);
+      env.next_seq[DIR_CLIENT][3]--;
+      garbled_then_good("C14", m);
+    end
 
     // Exactly 1,024 bytes passes
-    m = new_order(3, "C15", "ACC3", "ESZ6", "1", "1", "6012.25");
-    m.add("58", "x");
-    for (int i = 0; i < 3; i++) begin
-      int length = m.build().len();
-      int want = m.get("58").len() + 1024 - length;
-      m.set("58", pad.substr(0, want - 1));
+    if (chosen("exact_1024")) begin
+      m = new_order(3, "C15", "ACC3", "ESZ6", "1", "1", "6012.25");
+      m.add("58", "x");
+      for (int i = 0; i < 3; i++) begin
+        int length = m.build().len();
+        int want = m.get("58").len() + 1024 - length;
+        m.set("58", pad.substr(0, want - 1));
+      end
+      alb_log::check(m.build().len() == 1024, $sformatf("1,024-byte case built %0d bytes", m.build(
+                     ).len()));
+      send_client(3, m);
+      env.drain();
     end
-    alb_log::check(m.build().len() == 1024, $sformatf("1,024-byte case built %0d bytes", m.build(
-                   ).len()));
-    send_client(3, m);
-    env.drain();
 
     // Bad beats between messages
-    env.driver[0].push_beat(64'h0101010101010101, 8'h00, 1, 3);
-    env.driver[0].push_beat(64'h0101010101010101, 8'h05, 1, 3);
-    env.driver[0].push_beat(64'h0101010101010101, 8'h0f, 0, 3);
-    if (sessions < 64) env.driver[0].push_beat(64'h0101010101010101, 8'hff, 1, sessions);
-    send_client(3, new_order(3, "C16", "ACC3", "ESZ6", "1", "1", "6012.25"));
+    if (chosen("bad_beats")) begin
+      env.driver[0].push_beat(64'h0101010101010101, 8'h00, 1, 3);
+      env.driver[0].push_beat(64'h0101010101010101, 8'h05, 1, 3);
+      env.driver[0].push_beat(64'h0101010101010101, 8'h0f, 0, 3);
+      if (sessions < 64) env.driver[0].push_beat(64'h0101010101010101, 8'hff, 1, sessions);
+      send_client(3, new_order(3, "C16", "ACC3", "ESZ6", "1", "1", "6012.25"));
+    end
     env.drain();
     env.check_account(3);
+    env.check_position(17);
   endtask
 endclass
 
@@ -465,5 +521,75 @@ class alb_test_tb_selftest extends alb_test;
     // BodyLength counted by hand: 78 bytes from 35=D to the SOH after 44=6012.25
     alb_log::check(find_text(m.build(), {string'(SOH), "9=78", string'(SOH)}) > 0, $sformatf(
                    "example BodyLength: %s", show(m.build())));
+  endtask
+endclass
+
+// Notional of single orders over a range of magnitudes, read back after each one
+class alb_test_notional_values extends alb_test;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    string quantities[] = '{"1", "2", "40", "0.0001", "12345.6789", "999999", "3", "65536"};
+    string prices[] = '{"6012.25", "0.0001", "99999999.75", "1", "-12.5", "4294967.2961"};
+    bit [31:0] data[16];
+    int n = 0;
+    env.wait_init();
+    env.instrument_write(2, price("0.0001"), quantity("0.0001"), 50, 0, price("100"),
+                         quantity("10000000"), quantity("100000000"));
+    env.key_add(HT_SYMBOL, "WIDE", 2);
+    env.key_add(HT_ACCOUNT, "ACC9", 9);
+    env.account_write(9, huge(), huge());
+    env.session_write(1, 3, 1, 1);
+    env.release_session(1);
+    foreach (quantities[q]) begin
+      foreach (prices[p]) begin
+        string id = $sformatf("V%0d", n++);
+        send_client(1, new_order(1, id, "ACC9", "WIDE", q % 2 ? "2" : "1", quantities[q],
+                                 prices[p]));
+        env.drain(20);
+        env.check_account(9);
+        env.check_position(2);
+        string_words(id, 5, data, 0);
+        env.command_expect(CMD_ORDER_END, 1, data, 5, CST_OK, {"order end ", id});
+        env.model.end_order(env.model.find_order(1, id));
+        env.check_account(9);
+      end
+    end
+  endtask
+endclass
+
+// ClOrdIDs of ops that follow each other closely
+class alb_test_duplicate_in_flight extends alb_test;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    env.wait_init();
+    setup_example(3, 1);
+    env.segment_min[DIR_CLIENT] = 512;
+    env.segment_max[DIR_CLIENT] = 512;
+
+    // A rejected D inserts nothing, so the same ClOrdID right behind it passes
+    env.send(DIR_CLIENT, 3, new_order(3, "D1", "ACC3", "ESZ6", "1", "1", "6012.30").build());
+    env.send(DIR_CLIENT, 3, new_order(3, "D1", "ACC3", "ESZ6", "1", "1", "6012.25").build());
+    // An accepted D in flight makes the next one a duplicate
+    env.send(DIR_CLIENT, 3, new_order(3, "D2", "ACC3", "ESZ6", "1", "1", "6012.25").build());
+    env.send(DIR_CLIENT, 3, new_order(3, "D2", "ACC3", "ESZ6", "2", "1", "6012.25").build());
+    // A G whose own ClOrdID was just rejected is judged on its target
+    env.send(DIR_CLIENT, 3, new_order(3, "D3", "ACC3", "ESZ6", "1", "1", "6012.30").build());
+    env.send(DIR_CLIENT, 3, replace(3, "D3", "D1", "ACC3", "ESZ6", "1", "2", "6012.25").build());
+    env.send(DIR_CLIENT, 3, new_order(3, "D4", "ACC3", "ESZ6", "1", "1", "6012.30").build());
+    env.send(DIR_CLIENT, 3, replace(3, "D4", "NONE", "ACC3", "ESZ6", "1", "2", "6012.25").build());
+    env.emit(DIR_CLIENT);
+    env.drain();
+    alb_log::check(env.model.counters[CNT_FORWARDED] == 3 &&
+                   env.model.counters[CNT_REASON_BASE+RSN_DUPLICATE] == 1 &&
+                   env.model.counters[CNT_REASON_BASE+RSN_UNKNOWN_TARGET] == 1,
+                   "model disagrees with the test's own outcome of the in-flight ClOrdIDs");
+    env.check_account(3);
+    env.check_position(17);
   endtask
 endclass

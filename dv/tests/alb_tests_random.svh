@@ -157,13 +157,14 @@ class alb_test_random_base extends alb_test;
     int drain_every = 0;
     void'($value$plusargs("DRAIN_EVERY=%d", drain_every));
     for (int n = 0; n < messages; n++) begin
+      int s;
       if (drain_every > 0 && n > 0 && n % drain_every == 0) begin
         env.emit(DIR_CLIENT);
         env.drain();
         $display("drained point after %0d messages, cycle %0d", n, g_cycle);
         check_all_exposure();
       end
-      int s = $urandom_range(session_count - 1);
+      s = $urandom_range(session_count - 1);
       env.send(DIR_CLIENT, s, random_message(s).build());
       if (n % 8 == 7) env.emit(DIR_CLIENT);
       if (n % 64 == 63) env.wait_inputs_idle();
@@ -202,32 +203,6 @@ class alb_test_exposure extends alb_test_random_base;
   function new(alb_env env);
     super.new(env);
   endfunction
-
-  task order_read(int session, string id);
-    int status;
-    bit [31:0] data[16];
-    bit [31:0] answer[16];
-    alb_order order = env.model.find_order(session, id);
-    s192_t read_price;
-    s192_t read_quantity;
-    string_words(id, 5, data, 0);
-    env.command(CMD_ORDER_READ, session, data, 5, status, answer, 13);
-    if (order == null) begin
-      alb_log::check(status == CST_NOT_FOUND, $sformatf("order read %s: status %0d, not expected",
-                                                        id, status));
-      return;
-    end
-    read_price = s192_t'($signed({answer[9], answer[8]}));
-    read_quantity = {answer[11], answer[10]};
-    alb_log::check(status == CST_OK && answer[5][7:0] == order.account &&
-                   answer[6] == order.instrument && answer[7][7:0] == order.side &&
-                   answer[7][8] == order.pending && read_price == order.price &&
-                   read_quantity == order.quantity, $sformatf(
-                   "order read %s: status %0d account %0d instrument %0d side %0d pending %0d price %0d qty %0d, model %0d %0d %0d %0d %0d %0d",
-                   id, status, answer[5][7:0], answer[6], answer[7][7:0], answer[7][8],
-                   read_price, read_quantity, order.account, order.instrument, order.side,
-                   order.pending, order.price, order.quantity));
-  endtask
 
   task directed_limits();
     alb_instrument entry;
