@@ -639,6 +639,36 @@ task automatic test_latency();
   latency_max = (before_max > latency_max) ? before_max : latency_max;
 endtask
 
+// Reset in the middle of traffic, and a command in the first cycle after it
+task automatic test_reset_in_traffic();
+  for (int n = 0; n < 30; n++) begin
+    send(order(n % SESSIONS, next_id("RS"), "ACC1", "AAPL", 1, 10 * LOT, 100 * PRICE_ONE));
+    send(message(DIR_EXCHANGE, n % SESSIONS, MT_HEARTBEAT));
+  end
+  repeat (50) @(negedge clk);
+  rst_n = 1'b0;
+  cmd_valid <= 1'b0;
+  op_valid <= '0;
+  num_valid <= '0;
+  flag_valid <= '0;
+  release_valid <= 1'b0;
+  flush_testbench();
+  repeat (4) @(negedge clk);
+  check(!init_done, "init done in reset");
+  rst_n = 1'b1;
+  // First cycle after reset: the command waits for the sweep
+  command(CMD_SESSION_READ, 0, '0, rsp);
+  check(init_done, "command answered during the sweep after reset");
+  setup_tables();
+  release_all();
+  for (int n = 0; n < 20; n++) begin
+    send(order(n % SESSIONS, next_id("RS"), "ACC1", "AAPL", 1, 10 * LOT, 100 * PRICE_ONE));
+  end
+  wait_idle();
+  read_checks(1, 1);
+  check_counters("after reset");
+endtask
+
 task automatic run_tests();
   order_number = 0;
   $display("%0d: test_init", cycle);
@@ -676,4 +706,6 @@ task automatic run_tests();
   for (int r = RSN_SESSION_STOPPED; r <= RSN_UNSUPPORTED_MSG; r++) begin
     check(model.counters[CNT_REASON_BASE+r] != 0, $sformatf("reason %0d never hit", r));
   end
+  $display("%0d: test_reset_in_traffic", cycle);
+  test_reset_in_traffic();
 endtask

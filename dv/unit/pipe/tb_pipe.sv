@@ -4,15 +4,17 @@
 /* verilator lint_off MULTIDRIVENPROC */
 /* verilator lint_off UNUSEDSIGNAL */
 
-module tb_pipe;
+module tb_pipe
   import alb_ptr_pkg::*;
+#(
+    parameter int unsigned SESSIONS = 8,
+    parameter int unsigned ORDERS = 1024,
+    parameter int unsigned INSTRUMENTS = 256,
+    parameter int unsigned PRICE_SCALE = 4
+);
 
   `include "pipe_model.svh"
 
-  localparam int unsigned SESSIONS = 8;
-  localparam int unsigned ORDERS = 1024;
-  localparam int unsigned INSTRUMENTS = 256;
-  localparam int unsigned PRICE_SCALE = 4;
   localparam int unsigned OP_GAP = 4;
   localparam longint PRICE_ONE = 10_000;
   localparam longint QTY_ONE = 10_000;
@@ -278,7 +280,6 @@ module tb_pipe;
   // Op driver: each direction sends at most one op every OP_GAP cycles
   message_t send_queue[2][$];
   message_t sent[2][$];
-  longint arrival[2][$];
   int unsigned gap[2];
   num_record_t num_pipe[2][$];
   longint num_due[2][$];
@@ -305,7 +306,6 @@ module tb_pipe;
           op_valid[dir] <= 1'b1;
           op[dir] <= m.op;
           sent[dir].push_back(m);
-          arrival[dir].push_back(cycle);
           num_pipe[dir].push_back(m.num);
           num_due[dir].push_back(cycle + 2 + (m.op.session % 4));
           flag_pipe[dir].push_back(m.overflow);
@@ -472,6 +472,43 @@ module tb_pipe;
     cmd_valid <= 1'b0;
     while (rsp_count == answers_before) @(negedge clk);
     rsp = rsp_valid_lookup ? rsp_lookup : rsp_risk;
+  endtask
+
+  // Outputs stay idle in reset and during the init sweep
+  logic reset_seen;
+
+  // The reset is synchronous, so outputs are checked from the cycle after it is asserted
+  always @(posedge clk) begin
+    reset_seen <= !rst_n;
+    if ((!rst_n && reset_seen) || (rst_n && !init_done)) begin
+      if (dec_valid != '0 || rej_valid || rsp_valid_lookup || rsp_valid_risk || issue_valid ||
+          feedback.valid || cnt_lookup != '0 || cnt_risk != '0) begin
+        check(0, "output active in reset or the init sweep");
+      end
+    end
+  end
+
+  // A reset drops everything in flight; the testbench forgets it too
+  task automatic flush_testbench();
+    for (int dir = 0; dir < 2; dir++) begin
+      send_queue[dir].delete();
+      sent[dir].delete();
+      num_pipe[dir].delete();
+      num_due[dir].delete();
+      flag_pipe[dir].delete();
+      flag_due[dir].delete();
+      expected_dec[dir].delete();
+      dec_arrival[dir].delete();
+      last_sent[dir] = -100;
+      for (int s = 0; s < SESSIONS; s++) next_seq[dir][s] = 1;
+    end
+    credit_due.delete();
+    expected_rsp.delete();
+    expected_care.delete();
+    for (int c = 0; c < COUNTERS; c++) dut_counters[c] = 0;
+    session_kill = '0;
+    account_kill = '0;
+    model.reset();
   endtask
 
   task automatic wait_idle();
