@@ -785,7 +785,7 @@ module alb_risk
   logic session_write;
   logic session_ok;
 
-  assign session_ok = (32'(l2.session) < SESSIONS);
+  assign session_ok = (32'(cmd_r.index) < SESSIONS);
 
   alb_session_state #(
       .SESSIONS     (SESSIONS),
