@@ -30,8 +30,9 @@ class alb_env;
   bit reset_request;
   bit in_reset;
 
-  // Latency
-  longint decision_pending[2][$];
+  // Latency, and the order in which ops meet the model
+  alb_rx_msg decision_pending[2][$];
+  bit order_by_probe = 1;
   longint decision_max[2];
   int decisions[2];
   longint issue_offset = 6;
@@ -70,6 +71,7 @@ class alb_env;
     sb = new(sessions);
     model = new(sessions, orders, instruments, price_scale, sb);
     model.trace = $test$plusargs("TRACE");
+    order_by_probe = !$test$plusargs("COMPLETION_ORDER");
     parser[0] = new(DIR_CLIENT, sessions);
     parser[1] = new(DIR_EXCHANGE, sessions);
     driver[0] = new("client in", client_in_vif);
@@ -150,10 +152,13 @@ class alb_env;
       return;
     end
     for (int b = 0; b < n; b++) parser[dir].push_byte(vif.tuser, vif.tdata[8*b+:8], g_cycle);
+    // Each direction keeps completion order. Across directions the design may let exchange
+    // ops pass client ops that wait for reject credits, so by default the model takes ops in
+    // the order of their decisions on the probe.
     while (parser[dir].done.size() > 0) begin
       alb_rx_msg m = parser[dir].done.pop_front();
-      if (!m.garbled) decision_pending[dir].push_back(g_cycle);
-      model.process(m, g_cycle + issue_offset);
+      if (!m.garbled) decision_pending[dir].push_back(m);
+      if (m.garbled || !order_by_probe) model.process(m, g_cycle + issue_offset);
     end
     model.counters[dir_counter(CNT_DISCARD_BYTES, dir)] += parser[dir].discard_bytes;
     parser[dir].discard_bytes = 0;
@@ -162,13 +167,16 @@ class alb_env;
   // Decision probe
   function void on_decision(int dir);
     longint latency;
+    alb_rx_msg m;
     if (in_reset) return;
     decisions[dir]++;
     if (decision_pending[dir].size() == 0) begin
       alb_log::check(0, $sformatf("decision in direction %0d without a completed message", dir));
       return;
     end
-    latency = g_cycle - decision_pending[dir].pop_front();
+    m = decision_pending[dir].pop_front();
+    if (order_by_probe) model.process(m, g_cycle);
+    latency = g_cycle - m.cycle;
     if (latency > decision_max[dir]) decision_max[dir] = latency;
     if (sb.trace_latency > 0 && latency > 24)
       $display("decision latency %0d in direction %0d at cycle %0d", latency, dir, g_cycle);
