@@ -1,5 +1,6 @@
 // Host transmit queue. Each message is stored whole in a 2 KiB ring while a
-// scanner finds the fields 9, 34 and 10 that the editor needs. The scanner
+// scanner finds the fields 9, 34 and 10 that the editor needs, and keeps the
+// digits of 9. The scanner
 // looks at each beat together with the first two bytes of the next one, so it
 // runs one beat behind the input and takes one more cycle after tlast. A
 // complete message is queued with its edit marks and sent on to exchange out
@@ -41,6 +42,7 @@ module alb_host_tx
   localparam int unsigned WINDOW = KEEP_W + 2;
   localparam int unsigned DESC_DEPTH = 2;
   localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned BODY_DIGITS = 4;
 
   typedef enum logic [1:0] {
     TX_HEADER,
@@ -108,6 +110,12 @@ module alb_host_tx
   logic [POS_W-1:0] start_34;
   logic [KEEP_W-1:0] end_9_at;
   logic [KEEP_W-1:0] end_34_at;
+  logic [KEEP_W-1:0] digit_at;
+  logic [KEEP_W-1:0][POS_W-1:0] digit_slot;
+  logic [BODY_DIGITS-1:0][3:0] digit_r;
+  logic [BODY_DIGITS-1:0] digit_ok_r;
+  logic body_length_ok;
+  logic [MSG_LEN_W+3:0] body_length;
 
   // Queue of complete messages
   logic finish_ok;
@@ -278,6 +286,9 @@ module alb_host_tx
     start_9  = found_9_r ? start_9_r : stage_base_r + POS_W'(first_of(match_9)) + POS_W'(2);
     start_34 = found_34_r ? start_34_r : stage_base_r + POS_W'(first_of(match_34)) + POS_W'(3);
     for (int j = 0; j < KEEP_W; j++) begin
+      digit_slot[j] = stage_base_r + POS_W'(j) - start_9;
+      digit_at[j] = (found_9_r || match_9 != '0) && !end_9_r &&
+          (stage_base_r + POS_W'(j) >= start_9) && (digit_slot[j] < POS_W'(BODY_DIGITS));
       end_9_at[j] = soh_at[j] && (found_9_r || match_9 != '0) && !end_9_r &&
           (stage_base_r + POS_W'(j) >= start_9);
       end_34_at[j] = soh_at[j] && (found_34_r || match_34 != '0) && !end_34_r &&
@@ -298,7 +309,10 @@ module alb_host_tx
       mark_10_r <= '0;
       len_9_r <= '0;
       len_34_r <= '0;
+      digit_r <= '0;
+      digit_ok_r <= '0;
     end else if (header_take) begin
+      digit_ok_r <= '0;
       found_9_r <= 1'b0;
       found_34_r <= 1'b0;
       found_10_r <= 1'b0;
@@ -317,6 +331,12 @@ module alb_host_tx
         found_10_r <= 1'b1;
         mark_10_r  <= stage_base_r + POS_W'(first_of(match_10));
       end
+      for (int j = 0; j < KEEP_W; j++) begin
+        if (digit_at[j]) begin
+          digit_r[digit_slot[j][1:0]] <= window[j][3:0];
+          digit_ok_r[digit_slot[j][1:0]] <= (window[j] >= "0") && (window[j] <= "9");
+        end
+      end
       if (end_9_at != '0) begin
         end_9_r <= 1'b1;
         len_9_r <= stage_base_r + POS_W'(first_of(end_9_at)) - start_9;
@@ -328,9 +348,22 @@ module alb_host_tx
     end
   end
 
+  // Received BodyLength, one to four digits
+  always_comb begin
+    body_length = '0;
+    body_length_ok = end_9_r && (len_9_r != '0) && (len_9_r <= POS_W'(BODY_DIGITS));
+    for (int k = 0; k < BODY_DIGITS; k++) begin
+      if (POS_W'(k) < len_9_r) begin
+        body_length = (body_length << 3) + (body_length << 1) + ($bits(body_length))'(digit_r[k]);
+        if (!digit_ok_r[k]) body_length_ok = 1'b0;
+      end
+    end
+    if (body_length >= ($bits(body_length))'(1 << MSG_LEN_W)) body_length_ok = 1'b0;
+  end
+
   // Message decision
   assign finish_ok = !session_bad_r && !keep_bad_r && !oversize_r &&
-      (!renumber_r || (end_9_r && end_34_r && found_10_r && mark_10_r > start_9_r + len_9_r));
+      (!renumber_r || (body_length_ok && end_34_r && found_10_r && mark_10_r > start_9_r + len_9_r));
   assign desc_push = (state_r == TX_FINISH) && finish_ok;
 
   always_comb begin
@@ -340,7 +373,7 @@ module alb_host_tx
     desc_in.exchange = exchange_r;
     desc_in.desc.session = session_r;
     desc_in.desc.renumber = renumber_r;
-    desc_in.desc.marks.body_length = MSG_LEN_W'(mark_10_r - start_9_r - len_9_r - 1'b1);
+    desc_in.desc.marks.body_length = MSG_LEN_W'(body_length);
     desc_in.desc.marks.body_length_offset = OFFSET_W'(start_9_r);
     desc_in.desc.marks.body_length_len = FIELD_LEN_W'(len_9_r);
     desc_in.desc.marks.seq_offset = OFFSET_W'(start_34_r);

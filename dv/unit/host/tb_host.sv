@@ -565,7 +565,9 @@ module tb_host;
     mark_10 = find(data, "|10=", 0) + 1;
     marks.body_length_offset = OFFSET_W'(start_9);
     marks.body_length_len = FIELD_LEN_W'(end_9 - start_9);
-    marks.body_length = MSG_LEN_W'(mark_10 - end_9 - 1);
+    marks.body_length = 0;
+    for (int i = start_9; i < end_9; i++)
+    marks.body_length = marks.body_length * 10 + (data[i] - 8'h30);
     marks.seq_offset = OFFSET_W'(start_34);
     marks.seq_len = FIELD_LEN_W'(end_34 - start_34);
     marks.checksum_offset = OFFSET_W'(mark_10);
@@ -1557,6 +1559,16 @@ module tb_host;
           bad_keep = 1'b1;
           drop = 1'b1;
         end
+        5: begin
+          // The received BodyLength is carried even when it is wrong
+          data = frame_with_body_length(data, body_length_of(data) + 3);
+        end
+        6: begin
+          // A BodyLength of five digits, or not all digits, counts as missing
+          data = ($urandom_range(1) == 0) ? frame_with_body_length(
+              data, 10000 + $urandom_range(999)) : replace_body_length(data, "1x3");
+          drop = drop || renumber;
+        end
         4: begin
           // Exactly the largest message
           data = frame_to_length(MAX_MSG_BYTES + $urandom_range(1));
@@ -1750,6 +1762,35 @@ module tb_host;
     admin_taken = {};
     admin_taken_dropped = {};
   endtask
+
+  function automatic int body_length_of(input bytes_t data);
+    int start;
+    int value;
+    start = find(data, "|9=", 0) + 3;
+    value = 0;
+    for (int i = start; data[i] != 8'h01; i++) value = value * 10 + (data[i] - 8'h30);
+    return value;
+  endfunction
+
+  // The same message with another value in 9; 10 is recomputed
+  function automatic bytes_t replace_body_length(input bytes_t data, input string value);
+    bytes_t out;
+    int start;
+    int stop;
+    int mark_10;
+    int unsigned sum;
+    start = find(data, "|9=", 0) + 3;
+    stop = find(data, "|", start);
+    mark_10 = find(data, "|10=", 0) + 1;
+    out = {data[0:start-1], bytes_of(value), data[stop:mark_10-1]};
+    sum = 0;
+    foreach (out[i]) sum += out[i];
+    return {out, bytes_of($sformatf("10=%03d|", sum % 256))};
+  endfunction
+
+  function automatic bytes_t frame_with_body_length(input bytes_t data, input int value);
+    return replace_body_length(data, $sformatf("%0d", value));
+  endfunction
 
   // A message of exactly the given length
   function automatic bytes_t frame_to_length(input int length);
