@@ -1,8 +1,9 @@
 // Host transmit queue. Each message is stored whole in a 2 KiB ring while a
 // scanner finds the fields 9, 34 and 10 that the editor needs, and keeps the
-// digits of 9. The scanner
-// looks at each beat together with the first two bytes of the next one, so it
-// runs one beat behind the input and takes one more cycle after tlast. A
+// digits of 9. The scanner looks at each beat together with the first two
+// bytes of the next one, both from registers, so it runs two beats behind the
+// input. Value lengths are worked out once the message is in, so a message
+// takes four more cycles after tlast. A
 // complete message is queued with its edit marks and sent on to exchange out
 // or to the client-out merger; a message that breaks a rule is rewound.
 module alb_host_tx
@@ -44,10 +45,12 @@ module alb_host_tx
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned BODY_DIGITS = 4;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     TX_HEADER,
     TX_BODY,
     TX_FLUSH,
+    TX_FLUSH_LAST,
+    TX_LENGTHS,
     TX_FINISH
   } tx_state_e;
 
@@ -84,7 +87,11 @@ module alb_host_tx
   logic write_beat;
 
   // Scanner
-  logic stage_valid_r;
+  logic next_valid_r;
+  logic [DATA_W-1:0] next_data_r;
+  logic [KEEP_W-1:0] next_keep_r;
+  logic [POS_W-1:0] next_base_r;
+  logic stage_fresh_r;
   logic [DATA_W-1:0] stage_data_r;
   logic [KEEP_W-1:0] stage_keep_r;
   logic [POS_W-1:0] stage_base_r;
@@ -111,6 +118,12 @@ module alb_host_tx
   logic [KEEP_W-1:0] end_9_at;
   logic [KEEP_W-1:0] end_34_at;
   logic [KEEP_W-1:0] digit_at;
+  logic [3:0] start_9_here;
+  logic [3:0] start_34_here;
+  logic [KEEP_W-1:0] in_9;
+  logic [KEEP_W-1:0] in_34;
+  logic [POS_W-1:0] stop_9_r;
+  logic [POS_W-1:0] stop_34_r;
   logic [KEEP_W-1:0][POS_W-1:0] digit_slot;
   logic [BODY_DIGITS-1:0][3:0] digit_r;
   logic [BODY_DIGITS-1:0] digit_ok_r;
@@ -217,6 +230,12 @@ module alb_host_tx
           end
         end
         TX_FLUSH: begin
+          state_r <= TX_FLUSH_LAST;
+        end
+        TX_FLUSH_LAST: begin
+          state_r <= TX_LENGTHS;
+        end
+        TX_LENGTHS: begin
           state_r <= TX_FINISH;
         end
         TX_FINISH: begin
@@ -241,29 +260,43 @@ module alb_host_tx
       .i_wdata(s_tdata)
   );
 
-  // Scan stage, one beat behind the input
-  assign scan_fire = stage_valid_r && (body_take || state_r == TX_FLUSH);
+  // Scan stages: each beat is scanned in the cycle after it reaches the
+  // stage, with the beat after it already registered
+  assign scan_fire = stage_fresh_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage_valid_r <= 1'b0;
+      next_valid_r <= 1'b0;
+      next_data_r <= '0;
+      next_keep_r <= '0;
+      next_base_r <= '0;
+      stage_fresh_r <= 1'b0;
       stage_data_r <= '0;
       stage_keep_r <= '0;
       stage_base_r <= '0;
       prev_soh_r <= 1'b1;
     end else begin
       if (header_take) begin
-        stage_valid_r <= 1'b0;
-        prev_soh_r <= 1'b1;
-      end else if (body_take) begin
-        stage_valid_r <= (32'(beats_r) < MAX_BEATS);
-        stage_data_r  <= s_tdata;
-        stage_keep_r  <= s_tkeep;
-        stage_base_r  <= bytes_r;
-      end else if (state_r == TX_FLUSH) begin
-        stage_valid_r <= 1'b0;
+        next_valid_r  <= 1'b0;
+        stage_fresh_r <= 1'b0;
+      end else if (body_take || state_r == TX_FLUSH) begin
+        next_valid_r  <= body_take && (32'(beats_r) < MAX_BEATS);
+        next_data_r   <= s_tdata;
+        next_keep_r   <= s_tkeep;
+        next_base_r   <= bytes_r;
+        stage_fresh_r <= next_valid_r;
+        stage_data_r  <= next_data_r;
+        stage_keep_r  <= next_keep_r;
+        stage_base_r  <= next_base_r;
+      end else begin
+        stage_fresh_r <= 1'b0;
       end
-      if (scan_fire) prev_soh_r <= window[KEEP_W-1] == SOH;
+
+      if (header_take) begin
+        prev_soh_r <= 1'b1;
+      end else if (scan_fire) begin
+        prev_soh_r <= window[KEEP_W-1] == SOH;
+      end
     end
   end
 
@@ -272,7 +305,7 @@ module alb_host_tx
       window[j] = stage_keep_r[j] ? stage_data_r[8*j+:8] : 8'd0;
     end
     for (int j = 0; j < 2; j++) begin
-      window[KEEP_W+j] = (body_take && s_tkeep[j]) ? s_tdata[8*j+:8] : 8'd0;
+      window[KEEP_W+j] = (next_valid_r && next_keep_r[j]) ? next_data_r[8*j+:8] : 8'd0;
     end
 
     for (int j = 0; j < KEEP_W; j++) begin
@@ -283,16 +316,22 @@ module alb_host_tx
       match_10[j] = field_start[j] && window[j] == "1" && window[j+1] == "0" && window[j+2] == "=";
     end
 
-    start_9  = found_9_r ? start_9_r : stage_base_r + POS_W'(first_of(match_9)) + POS_W'(2);
-    start_34 = found_34_r ? start_34_r : stage_base_r + POS_W'(first_of(match_34)) + POS_W'(3);
+    // A value starting in this beat is placed by its in-beat offset, one
+    // found earlier by its registered position, to keep adders off the path
+    start_9_here = 4'(first_of(match_9)) + 4'd2;
+    start_34_here = 4'(first_of(match_34)) + 4'd3;
+    start_9 = found_9_r ? start_9_r : stage_base_r + POS_W'(start_9_here);
+    start_34 = found_34_r ? start_34_r : stage_base_r + POS_W'(start_34_here);
     for (int j = 0; j < KEEP_W; j++) begin
-      digit_slot[j] = stage_base_r + POS_W'(j) - start_9;
-      digit_at[j] = (found_9_r || match_9 != '0) && !end_9_r &&
-          (stage_base_r + POS_W'(j) >= start_9) && (digit_slot[j] < POS_W'(BODY_DIGITS));
-      end_9_at[j] = soh_at[j] && (found_9_r || match_9 != '0) && !end_9_r &&
-          (stage_base_r + POS_W'(j) >= start_9);
-      end_34_at[j] = soh_at[j] && (found_34_r || match_34 != '0) && !end_34_r &&
-          (stage_base_r + POS_W'(j) >= start_34);
+      in_9[j] = !end_9_r && (found_9_r ? (stage_base_r + POS_W'(j) >= start_9_r) :
+          (match_9 != '0) && (4'(j) >= start_9_here));
+      in_34[j] = !end_34_r && (found_34_r ? (stage_base_r + POS_W'(j) >= start_34_r) :
+          (match_34 != '0) && (4'(j) >= start_34_here));
+      digit_slot[j] = found_9_r ? stage_base_r + POS_W'(j) - start_9_r :
+          POS_W'(4'(j) - start_9_here);
+      digit_at[j] = in_9[j] && (digit_slot[j] < POS_W'(BODY_DIGITS));
+      end_9_at[j] = soh_at[j] && in_9[j];
+      end_34_at[j] = soh_at[j] && in_34[j];
     end
   end
 
@@ -309,6 +348,8 @@ module alb_host_tx
       mark_10_r <= '0;
       len_9_r <= '0;
       len_34_r <= '0;
+      stop_9_r <= '0;
+      stop_34_r <= '0;
       digit_r <= '0;
       digit_ok_r <= '0;
     end else if (header_take) begin
@@ -338,13 +379,16 @@ module alb_host_tx
         end
       end
       if (end_9_at != '0) begin
-        end_9_r <= 1'b1;
-        len_9_r <= stage_base_r + POS_W'(first_of(end_9_at)) - start_9;
+        end_9_r  <= 1'b1;
+        stop_9_r <= stage_base_r + POS_W'(first_of(end_9_at));
       end
       if (end_34_at != '0) begin
-        end_34_r <= 1'b1;
-        len_34_r <= stage_base_r + POS_W'(first_of(end_34_at)) - start_34;
+        end_34_r  <= 1'b1;
+        stop_34_r <= stage_base_r + POS_W'(first_of(end_34_at));
       end
+    end else if (state_r == TX_LENGTHS) begin
+      len_9_r  <= stop_9_r - start_9_r;
+      len_34_r <= stop_34_r - start_34_r;
     end
   end
 
