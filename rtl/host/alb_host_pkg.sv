@@ -43,6 +43,8 @@ package alb_host_pkg;
   localparam int unsigned EXEC_ID_DIGITS = 16;
   localparam int unsigned SEQ_DIGITS = 10;
 
+  // Literals such as "|35=8|" are turned into wire order, first character in
+  // byte 0, with every '|' replaced by SOH
   function automatic logic [7:0] fix_char(input logic [8*PIECE_BYTES-1:0] text,
                                           input int unsigned length, input int unsigned i);
     logic [7:0] char;
@@ -51,8 +53,6 @@ package alb_host_pkg;
     return (char == "|") ? SOH : char;
   endfunction
 
-  // Turns a literal such as "|35=8|" into wire order, first character in
-  // byte 0, with every '|' replaced by SOH
   function automatic logic [8*PIECE_BYTES-1:0] fix_text(input logic [8*PIECE_BYTES-1:0] text,
                                                         input int unsigned length);
     for (int unsigned i = 0; i < PIECE_BYTES; i++) begin
@@ -61,16 +61,17 @@ package alb_host_pkg;
   endfunction
 
   // Text (58) of each reject reason
+  localparam int unsigned TEXT_CHARS = 20;
+
   typedef struct packed {
     logic [4:0] length;
-    logic [8*20-1:0] chars;
+    logic [8*TEXT_CHARS-1:0] chars;
   } reason_text_t;
-
 
   function automatic reason_text_t text_of(input logic [8*PIECE_BYTES-1:0] text,
                                            input int unsigned length);
     text_of.length = 5'(length);
-    for (int unsigned i = 0; i < 20; i++) begin
+    for (int unsigned i = 0; i < TEXT_CHARS; i++) begin
       text_of.chars[8*i+:8] = fix_char(text, length, i);
     end
   endfunction
