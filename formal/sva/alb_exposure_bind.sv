@@ -1,0 +1,37 @@
+// Exposure forwarding checks in every alb_exposure
+bind alb_exposure alb_exposure_sva #(
+    .INSTRUMENTS(INSTRUMENTS)
+) u_exposure_sva (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_sweep_valid(i_sweep_valid),
+    .i_sweep_index(i_sweep_index),
+    .i_valid(i_valid),
+    .i_touch(i_touch),
+    .i_account(i_account),
+    .i_instrument(i_instrument),
+    .i_d_open(i_d_open),
+    .i_d_filled(i_d_filled),
+    .i_clear_filled(i_clear_filled),
+    .i_d_net(i_d_net),
+    .i_d_open_buy(i_d_open_buy),
+    .i_d_open_sell(i_d_open_sell),
+    .i_notional(i_notional),
+    .i_qty(i_qty),
+    .i_buy(i_buy),
+    .i_position_limit(i_position_limit),
+    .o_open_ok(o_open_ok),
+    .o_gross_ok(o_gross_ok),
+    .o_position_ok(o_position_ok),
+    .o_open(o_open),
+    .o_filled(o_filled),
+    .o_net(o_net),
+    .o_open_buy(o_open_buy),
+    .o_open_sell(o_open_sell),
+    .o_open_limit(o_open_limit),
+    .o_gross_limit(o_gross_limit),
+    .i_commit(i_commit),
+    .i_limit_we(i_limit_we),
+    .i_limit_account(i_limit_account),
+    .i_limit_data(i_limit_data)
+);

@@ -1,0 +1,2 @@
+formal/sva/alb_exposure_sva.sv
+formal/sva/alb_exposure_bind.sv

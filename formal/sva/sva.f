@@ -1,0 +1,2 @@
+-f formal/sva/risk_sva.f
+-f formal/sva/host_sva.f
