@@ -196,6 +196,8 @@ class alb_test_reject_flood extends alb_test;
     setup_example(0, 1);
     env.open_sessions(count);
     env.client_out.ready_percent = 25;
+    env.driver[0].count_stalls = 1;
+    env.driver[1].count_stalls = 1;
     env.segment_min[DIR_CLIENT] = 64;
     env.segment_max[DIR_CLIENT] = 256;
     for (int n = 0; n < rejects; n++) begin
@@ -213,6 +215,10 @@ class alb_test_reject_flood extends alb_test;
     env.emit(DIR_CLIENT);
     env.emit(DIR_EXCHANGE);
     env.drain();
+    $display("input stall cycles: client %0d, exchange %0d", env.driver[0].stalled,
+             env.driver[1].stalled);
+    alb_log::check(env.driver[0].stalled > 0,
+                   "cover: client in was never held back while the reject queue was full");
     env.client_out.ready_percent = 100;
 
     // Kill bits set while a message streams in
