@@ -51,7 +51,8 @@ synth:
 	@for b in default small; do \
 	  $(SYNTH_SCRIPT) $(TOP) $(RTL_LIST) syn/alb_ptr.sdc $(BUILD)/synth/$$b $(subst -G,,$(PARAMS_$$b)) \
 	    > $(BUILD)/synth/$$b.log 2>&1 || { tail -20 $(BUILD)/synth/$$b.log; exit 1; }; \
-	  echo "synth $$b: $$(tr '\n' ' ' < $(BUILD)/synth/$$b/slack.rpt)"; \
+	  echo "synth $$b: netlist as written: $$(tr '\n' ' ' < $(BUILD)/synth/$$b/slack.rpt)"; \
+	  echo "synth $$b: estimate with layout buffering: $$(grep -h 'FLOW-040' $(BUILD)/synth/$$b.log | cut -d' ' -f3-)"; \
 	done
 
 # Deliberate test bugs, each run on a copy against its unit test

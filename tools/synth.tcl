@@ -35,6 +35,9 @@ foreach p $params { lappend rtl_args -parameter $p }
 set_thread_count 8
 set_design_rules -same_polarity
 set_reset_inputs i_rst_n
+# Windows that are compared in parallel (in-flight keys, write-backs) stay in
+# registers; RAMs go through the wrappers, which map them to macros.
+set_memory_limit 16384
 read_rtl {*}$rtl_args {*}[read_list $file_list]
 link_design $top
 read_sdc $sdc

@@ -36,7 +36,9 @@ SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|logic|localpa
 def candidates(unit):
     rows = []
     unit_dir = os.path.join(ROOT, "rtl", unit)
-    for dirpath, _, files in os.walk(unit_dir):
+    for dirpath, dirs, files in os.walk(unit_dir):
+        # A unit's subfolders are units of their own (risk/arith)
+        dirs[:] = []
         for name in sorted(files):
             if not name.endswith(".sv"):
                 continue

@@ -519,4 +519,95 @@ package alb_ptr_pkg;
     logic credit_return;
   } risk_feedback_t;
 
+  // Risk unit records (decision pipeline internal)
+  localparam int unsigned RISK_SUM_W = NOTIONAL_W + 5;
+  localparam int unsigned RISK_QSUM_W = POSITION_W + 5;
+
+  // Number record as kept in the per-direction queue
+  typedef struct packed {
+    logic [SEQ_W-1:0] seq;
+    logic seq_ok;
+    logic [SEQ_W-1:0] new_seq;
+    logic new_seq_ok;
+    logic signed [PRICE_W-1:0] price;
+    logic [PRICE_W-1:0] price_abs;
+    num_status_t price_status;
+    logic [QTY_W-1:0] qty;
+    num_status_t qty_status;
+    logic [PRICE_W-1:0] last_px_abs;
+    num_status_t last_px_status;
+    logic [QTY_W-1:0] last_qty;
+    num_status_t last_qty_status;
+    logic [QTY_W-1:0] leaves;
+    num_status_t leaves_status;
+  } risk_num_t;
+
+  // Open-order table entry
+  typedef struct packed {
+    logic signed [PRICE_W-1:0] price;
+    logic [QTY_W-1:0] open_qty;
+    logic [NOTIONAL_W-1:0] reservation;
+    logic [7:0] side;
+    logic [ACCOUNT_W-1:0] account;
+    logic [INSTR_INDEX_W-1:0] instrument;
+    logic pending;
+  } order_entry_t;
+
+  // One op as it moves down the pipeline
+  typedef struct packed {
+    logic valid;
+    logic [PIPE_TAG_W-1:0] tag;
+    logic host;
+    cmd_e cmd;
+    dir_e dir;
+    logic [SESSION_W-1:0] session;
+    msg_type_e msg_type;
+    logic malformed;
+    logic poss_dup;
+    logic [7:0] side;
+    logic [7:0] ord_type;
+    logic [7:0] exec_type;
+    logic [7:0] cxl_rej_to;
+    logic credit;
+    logic instr_found;
+    logic [INSTR_INDEX_W-1:0] instrument;
+    logic account_found;
+    logic [ACCOUNT_W-1:0] account;
+    logic buy;
+    order_probe_t ord;
+    order_probe_t orig;
+    logic claim;
+    logic no_slot;
+    logic [QTY_W-1:0] max_qty;
+    logic [QTY_W-1:0] position_limit;
+    logic [BAND_W-1:0] band;
+    logic [MULT_W-1:0] multiplier;
+    logic session_kill;
+    logic account_kill;
+    logic overflow;
+    risk_num_t num;
+    order_entry_t entry_ord;
+    order_entry_t entry_orig;
+    order_entry_t entry_new;
+    logic [NOTIONAL_W-1:0] notional;
+    logic collar_ok;
+    logic tick_ok;
+    logic lot_ok;
+    // Changes worked out before the decision
+    logic touch;
+    logic clear_filled;
+    logic signed [RISK_SUM_W-1:0] d_open;
+    logic signed [RISK_SUM_W-1:0] d_filled;
+    logic signed [RISK_QSUM_W-1:0] d_net;
+    logic signed [RISK_QSUM_W-1:0] d_open_buy;
+    logic signed [RISK_QSUM_W-1:0] d_open_sell;
+    logic entry_write;
+    logic [ORDER_INDEX_W-1:0] entry_index;
+    logic [1:0] del_valid;
+    order_loc_t [1:0] del_loc;
+    logic [1:0][ORDER_INDEX_W-1:0] free_index;
+    logic report_unknown;
+    logic report_malformed;
+  } risk_op_t;
+
 endpackage

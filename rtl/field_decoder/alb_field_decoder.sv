@@ -35,7 +35,12 @@ module alb_field_decoder
   localparam int unsigned CONTEXT_W = $bits(context_t);
   localparam logic [COUNTERS-1:0] GARBLED_MASK = COUNTERS'(1) << ((DIR == 0) ? CNT_C_GARBLED :
       CNT_X_GARBLED);
-  localparam logic [5:0] DISCARD_MAX = 6'd15;
+  // Discarded bytes wait here until they can leave at eight a cycle. A failed
+  // start text can release up to nine bytes of earlier beats of each session,
+  // so the backlog is bounded by ten bytes a session plus a few beats.
+  localparam int unsigned BACKLOG_MAX = START_LEN * SESSIONS + 4 * KEEP_W;
+  localparam int unsigned BACKLOG_W = $clog2(BACKLOG_MAX + 1);
+  localparam logic [BACKLOG_W-1:0] DISCARD_MAX = BACKLOG_W'(KEEP_W);
 
   // Scan and context read
   scan_t                 scan;
@@ -155,9 +160,9 @@ module alb_field_decoder
   logic     [SESSION_W-1:0] msg_session_r;
   logic     [          4:0] discard_r;
   logic                     garbled_r;
-  logic     [          5:0] discard_debt_r;
-  logic     [          5:0] discard_total;
-  logic     [          5:0] discard_out;
+  logic     [BACKLOG_W-1:0] discard_backlog_r;
+  logic     [BACKLOG_W-1:0] discard_total;
+  logic     [BACKLOG_W-1:0] discard_out;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -186,20 +191,19 @@ module alb_field_decoder
     end
   end
 
-  // Discarded bytes, at most 15 a cycle; the counters run a cycle behind the
-  // beats, which nothing downstream depends on
-  assign discard_total = discard_debt_r + 6'(discard_r);
+  // Discarded bytes, at most eight a cycle and a cycle behind the beats
+  assign discard_total = discard_backlog_r + BACKLOG_W'(discard_r);
   assign discard_out   = (discard_total > DISCARD_MAX) ? DISCARD_MAX : discard_total;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_discard_bytes <= '0;
-      discard_debt_r  <= '0;
-      o_cnt_inc       <= '0;
+      o_discard_bytes   <= '0;
+      discard_backlog_r <= '0;
+      o_cnt_inc         <= '0;
     end else begin
-      o_discard_bytes <= discard_out[3:0];
-      discard_debt_r  <= discard_total - discard_out;
-      o_cnt_inc       <= garbled_r ? GARBLED_MASK : '0;
+      o_discard_bytes   <= discard_out[3:0];
+      discard_backlog_r <= discard_total - discard_out;
+      o_cnt_inc         <= garbled_r ? GARBLED_MASK : '0;
     end
   end
 
@@ -281,9 +285,14 @@ module alb_field_decoder
     !(o_num.lane[0].start || o_num.lane[0].finish || (o_num.lane[0].bytes != '0)))
   else $error("alb_field_decoder: numeric piece in the beat where a message starts");
 
+  a_discard_per_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_discard_bytes <= 4'(KEEP_W))
+  else $error("alb_field_decoder: %0d discarded bytes in one cycle", o_discard_bytes);
+
   a_discard_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) discard_debt_r < 6'd32)
-  else $error("alb_field_decoder: discarded-byte backlog grows");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (32'(discard_backlog_r) + 32'(discard_r)) <= BACKLOG_MAX)
+  else $error("alb_field_decoder: discarded-byte backlog of %0d", discard_backlog_r);
 `endif
 
 endmodule

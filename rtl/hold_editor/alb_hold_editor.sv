@@ -109,6 +109,10 @@ module alb_hold_editor
   logic [LINE_W-1:0] ram_addr;
 
   // Egress to scheduler
+  logic [SESSIONS-1:0] busy;
+  logic [SESSIONS-1:0] wanted;
+  logic stream_valid;
+  logic [SESSION_W-1:0] stream_session;
   logic new_valid;
   logic new_ready;
   hold_desc_t new_desc;
@@ -179,6 +183,8 @@ module alb_hold_editor
       .o_wr_urgent     (wr_urgent),
       .o_wr_pushed     (wr_pushed),
       .o_wr_count      (wr_count),
+      .o_stream_valid  (stream_valid),
+      .o_stream_session(stream_session),
       .o_desc_valid    (desc_valid),
       .o_desc          (desc),
       .i_desc_pop      (desc_pop)
@@ -235,6 +241,8 @@ module alb_hold_editor
       .i_rd_data    (rd_data),
       .o_link_page  (read_page[1]),
       .i_link_next  (read_next[1]),
+      .i_busy       (busy),
+      .o_wanted     (wanted),
       .o_new_valid  (new_valid),
       .i_new_ready  (new_ready),
       .o_new_desc   (new_desc),
@@ -253,27 +261,31 @@ module alb_hold_editor
       .SESSIONS  (SESSIONS),
       .INTERLEAVE(INTERLEAVE)
   ) u_sched (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_new_valid (new_valid),
-      .o_new_ready (new_ready),
-      .i_new_desc  (new_desc),
-      .i_new_line  (new_line),
-      .i_src_valid (sched_src_valid),
-      .o_src_ready (sched_src_ready),
-      .i_src       (i_src),
-      .o_rd_req    (sched_rd_req),
-      .o_rd_line   (sched_rd_line),
-      .i_rd_grant  (sched_rd_grant),
-      .i_rd_data   (rd_data),
-      .o_link_page (read_page[0]),
-      .i_link_next (read_next[0]),
-      .o_free_valid(sched_free_valid),
-      .i_free_ready(sched_free_ready),
-      .o_free      (sched_free),
-      .o_valid     (sched_valid),
-      .i_ready     (sched_ready),
-      .o_beat      (sched_beat)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .o_busy          (busy),
+      .i_wanted        (wanted),
+      .i_stream_valid  (stream_valid),
+      .i_stream_session(stream_session),
+      .i_new_valid     (new_valid),
+      .o_new_ready     (new_ready),
+      .i_new_desc      (new_desc),
+      .i_new_line      (new_line),
+      .i_src_valid     (sched_src_valid),
+      .o_src_ready     (sched_src_ready),
+      .i_src           (i_src),
+      .o_rd_req        (sched_rd_req),
+      .o_rd_line       (sched_rd_line),
+      .i_rd_grant      (sched_rd_grant),
+      .i_rd_data       (rd_data),
+      .o_link_page     (read_page[0]),
+      .i_link_next     (read_next[0]),
+      .o_free_valid    (sched_free_valid),
+      .i_free_ready    (sched_free_ready),
+      .o_free          (sched_free),
+      .o_valid         (sched_valid),
+      .i_ready         (sched_ready),
+      .o_beat          (sched_beat)
   );
 
   // Freed chains: the scheduler first

@@ -1,16 +1,17 @@
 // Hold egress: pairs stored messages with decisions, in order. Descriptors
-// move into a short stage where the first line of each message is read ahead
-// of its decision. Garbled messages leave the stage without a decision,
-// discarded and overflowed ones free their pages, forwarded ones go to the
-// scheduler, and admin ones are copied to the admin port behind a header beat
-// before they are freed or forwarded.
+// move into a small pool of slots where the first line of each message is
+// read ahead of its decision. Garbled messages leave without a decision,
+// discarded and overflowed ones free their pages, and admin ones are copied
+// to the admin port behind a header beat. A forwarded message waits in its
+// slot until the scheduler has no open message of its session, and the
+// oldest such message is offered first, so one busy session holds up no other.
 module alb_hold_egress
   import alb_ptr_pkg::*;
   import alb_hold_pkg::*;
 #(
     parameter int unsigned SESSIONS = 64,
     parameter dir_e DIR = DIR_CLIENT,
-    parameter int unsigned STAGE_DEPTH = 4,
+    parameter int unsigned SLOTS = 8,
     parameter int unsigned DEC_DEPTH = 64,
     parameter int unsigned WQ_COUNT_W = 4
 ) (
@@ -36,7 +37,9 @@ module alb_hold_egress
     output logic [PAGE_W-1:0] o_link_page,
     input logic [PAGE_W-1:0] i_link_next,
 
-    // Forwarded message with its first line
+    // Forwarded message with its first line, and the scheduler's open sessions
+    input logic [SESSIONS-1:0] i_busy,
+    output logic [SESSIONS-1:0] o_wanted,
     output logic o_new_valid,
     input logic i_new_ready,
     output hold_desc_t o_new_desc,
@@ -55,9 +58,16 @@ module alb_hold_egress
     output logic o_admin_last
 );
 
-  localparam int unsigned STAGE_PTR_W = $clog2(STAGE_DEPTH);
-  localparam int unsigned STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned DEC_COUNT_W = $clog2(DEC_DEPTH + 1);
+  localparam int unsigned CTX_W = $clog2(SESSIONS);
+
+  typedef enum logic [2:0] {
+    SLOT_DECIDE,
+    SLOT_ADMIN,
+    SLOT_ADMIN_FREE,
+    SLOT_FORWARD
+  } slot_state_e;
 
   typedef enum logic [1:0] {
     ADM_IDLE,
@@ -71,14 +81,19 @@ module alb_hold_egress
     BUF_FULL
   } buf_e;
 
-  // Stage of descriptors with their first lines
-  hold_desc_t stage_desc_r[STAGE_DEPTH];
-  logic [LINE_BITS-1:0] stage_line_r[STAGE_DEPTH];
-  logic [STAGE_PTR_W-1:0] stage_rd_r;
-  logic [STAGE_PTR_W-1:0] stage_wr_r;
-  logic [STAGE_COUNT_W-1:0] stage_count_r;
+  // Slots, their age order and the order in which they meet decisions
+  logic [SLOTS-1:0] slot_valid_r;
+  slot_state_e slot_state_r[SLOTS];
+  logic [SLOTS-1:0] slot_forward_r;
+  hold_desc_t slot_desc_r[SLOTS];
+  logic [LINE_BITS-1:0] slot_line_r[SLOTS];
+  logic [SLOTS-1:0] older_r[SLOTS];
   logic fill_pending_r;
-  logic [STAGE_PTR_W-1:0] fill_slot_r;
+  logic [SLOT_W-1:0] fill_slot_r;
+  logic pair_empty;
+  logic pair_full;
+  logic [SLOT_W-1:0] pair_slot;
+  logic [$clog2(SLOTS+1)-1:0] unused_pair_count;
 
   // Decision queue
   logic dec_empty;
@@ -92,7 +107,7 @@ module alb_hold_egress
 
   // Admin copy
   admin_state_e adm_state_r;
-  logic adm_done_r;
+  logic [SLOT_W-1:0] adm_slot_r;
   logic [SESSION_W-1:0] adm_session_r;
   logic [MSG_LEN_W-1:0] adm_length_r;
   admin_cause_e adm_cause_r;
@@ -110,27 +125,43 @@ module alb_hold_egress
   logic free_valid_r;
   page_chain_t free_r;
 
-  // Stage fill
+  // Fill
   logic [WMARK_W-1:0] since_mark;
   logic writes_done;
   logic fill_needs_line;
   logic fill_ok;
+  logic slot_free_any;
+  logic [SLOT_W-1:0] slot_free_index;
   logic prefetch_req;
   logic prefetch_go;
   logic admin_req;
   logic admin_go;
   logic fill;
 
-  // Head
-  logic head_valid;
-  hold_desc_t head;
-  logic head_line_ok;
-  logic head_has_dec;
+  // Pairing
+  hold_desc_t pair;
+  logic pair_line_ok;
+  logic pair_has_dec;
   action_e action;
   logic free_slot_ok;
-  logic head_done;
-  logic head_free;
+  logic pair_done;
+  logic pair_free;
+  logic pair_forward;
   logic admin_start;
+  logic admin_finish;
+  logic admin_free_any;
+  logic [SLOT_W-1:0] admin_free_index;
+  logic admin_free_go;
+  logic unused_pair;
+
+  // Offer to the scheduler
+  logic [SLOTS-1:0] forward_now;
+  logic [SLOTS-1:0] pending;
+  logic [SLOTS-1:0] eligible;
+  logic [SLOTS-1:0] offer_onehot;
+  logic [SLOT_W-1:0] offer_index;
+  logic offer_taken;
+
   logic adm_can_load;
   logic adm_emit;
   logic adm_last_beat;
@@ -139,8 +170,19 @@ module alb_hold_egress
   assign since_mark = i_wr_pushed - i_desc.wmark;
   assign writes_done = (since_mark >= WMARK_W'(i_wr_count));
   assign fill_needs_line = !i_desc.garbled && !i_desc.overflow && (i_desc.pages != '0);
-  assign fill_ok = i_desc_valid && writes_done && !fill_pending_r
-      && (stage_count_r != STAGE_COUNT_W'(STAGE_DEPTH));
+
+  always_comb begin
+    slot_free_any   = 1'b0;
+    slot_free_index = '0;
+    for (int i = SLOTS - 1; i >= 0; i--) begin
+      if (!slot_valid_r[i]) begin
+        slot_free_any   = 1'b1;
+        slot_free_index = SLOT_W'(i);
+      end
+    end
+  end
+
+  assign fill_ok = i_desc_valid && writes_done && !fill_pending_r && slot_free_any && !pair_full;
   assign prefetch_req = fill_ok && fill_needs_line;
   assign fill = fill_ok && (!fill_needs_line || prefetch_go);
   assign o_desc_pop = fill;
@@ -156,34 +198,40 @@ module alb_hold_egress
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage_rd_r     <= '0;
-      stage_wr_r     <= '0;
-      stage_count_r  <= '0;
       fill_pending_r <= 1'b0;
       fill_slot_r    <= '0;
     end else begin
-      if (fill) begin
-        stage_wr_r <= stage_wr_r + STAGE_PTR_W'(1);
-      end
-      if (head_done) begin
-        stage_rd_r <= stage_rd_r + STAGE_PTR_W'(1);
-      end
-      stage_count_r  <= stage_count_r + STAGE_COUNT_W'(fill) - STAGE_COUNT_W'(head_done);
       fill_pending_r <= prefetch_go;
       if (prefetch_go) begin
-        fill_slot_r <= stage_wr_r;
+        fill_slot_r <= slot_free_index;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (fill) begin
-      stage_desc_r[stage_wr_r] <= i_desc;
+      slot_desc_r[slot_free_index] <= i_desc;
     end
     if (fill_pending_r) begin
-      stage_line_r[fill_slot_r] <= i_rd_data;
+      slot_line_r[fill_slot_r] <= i_rd_data;
     end
   end
+
+  // Slots meet decisions in fill order
+  alb_fifo #(
+      .DEPTH(SLOTS),
+      .WIDTH(SLOT_W)
+  ) u_pair_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (fill),
+      .i_data (slot_free_index),
+      .o_full (pair_full),
+      .i_pop  (pair_done),
+      .o_data (pair_slot),
+      .o_empty(pair_empty),
+      .o_count(unused_pair_count)
+  );
 
   // Decision queue
   alb_fifo #(
@@ -201,53 +249,148 @@ module alb_hold_egress
       .o_count(unused_dec_count)
   );
 
-  // Head of the stage
-  assign head_valid = (stage_count_r != '0);
-  assign head = stage_desc_r[stage_rd_r];
-  assign head_line_ok = !(fill_pending_r && fill_slot_r == stage_rd_r);
   // A decision arriving at an empty queue is used in the same cycle
   assign dec_bypass = dec_empty && i_dec_valid;
   assign dec_head = dec_empty ? i_dec : dec_queued;
-  assign head_has_dec = !dec_empty || i_dec_valid;
+  assign pair_has_dec = !dec_empty || i_dec_valid;
   assign dec_push = i_dec_valid && !(dec_bypass && dec_pop);
-  assign action = head.overflow ? ACT_DISCARD : dec_head.action;
-  assign free_slot_ok = !free_valid_r || i_free_ready;
+
+  // Pairing of the oldest undecided slot
+  assign pair = slot_desc_r[pair_slot];
+  assign pair_line_ok = !(fill_pending_r && fill_slot_r == pair_slot);
+  assign action = pair.overflow ? ACT_DISCARD : dec_head.action;
+  assign free_slot_ok = (!free_valid_r || i_free_ready) && !admin_free_any;
 
   always_comb begin
-    head_done   = 1'b0;
-    head_free   = 1'b0;
-    admin_start = 1'b0;
-    o_new_valid = 1'b0;
-    if (head_valid && head.garbled) begin
-      head_free = (head.pages != '0);
-      head_done = free_slot_ok || !head_free;
-    end else if (head_valid && head_has_dec) begin
+    pair_done    = 1'b0;
+    pair_free    = 1'b0;
+    pair_forward = 1'b0;
+    admin_start  = 1'b0;
+    if (!pair_empty && pair.garbled) begin
+      pair_free = (pair.pages != '0);
+      pair_done = free_slot_ok || !pair_free;
+    end else if (!pair_empty && pair_has_dec) begin
       case (action)
         ACT_FORWARD: begin
-          o_new_valid = head_line_ok;
-          head_done   = o_new_valid && i_new_ready;
+          pair_forward = 1'b1;
+          pair_done    = 1'b1;
         end
         ACT_ADMIN, ACT_FORWARD_ADMIN: begin
-          admin_start = !adm_done_r && (adm_state_r == ADM_IDLE) && head_line_ok;
-          if (adm_done_r && action == ACT_ADMIN) begin
-            head_free = 1'b1;
-            head_done = free_slot_ok;
-          end else if (adm_done_r) begin
-            o_new_valid = 1'b1;
-            head_done   = i_new_ready;
-          end
+          admin_start = (adm_state_r == ADM_IDLE) && pair_line_ok;
+          pair_done   = admin_start;
         end
         default: begin
-          head_free = (head.pages != '0);
-          head_done = free_slot_ok || !head_free;
+          pair_free = (pair.pages != '0);
+          pair_done = free_slot_ok || !pair_free;
         end
       endcase
     end
   end
 
-  assign dec_pop = head_done && !head.garbled;
-  assign o_new_desc = head;
-  assign o_new_line = stage_line_r[stage_rd_r];
+  assign dec_pop = pair_done && !pair.garbled;
+  assign unused_pair = ^{pair.marks, pair.wmark};
+
+  // A slot whose admin copy is done and that is not forwarded frees its pages
+  always_comb begin
+    admin_free_any   = 1'b0;
+    admin_free_index = '0;
+    for (int i = SLOTS - 1; i >= 0; i--) begin
+      if (slot_valid_r[i] && slot_state_r[i] == SLOT_ADMIN_FREE) begin
+        admin_free_any   = 1'b1;
+        admin_free_index = SLOT_W'(i);
+      end
+    end
+  end
+  assign admin_free_go = admin_free_any && (!free_valid_r || i_free_ready);
+
+  // Offer: the oldest forwarded slot whose session has nothing open in the
+  // scheduler and no older message still waiting
+  always_comb begin
+    // A slot decided for forwarding in this cycle is offered at once
+    for (int i = 0; i < SLOTS; i++) begin
+      forward_now[i] = slot_valid_r[i] && (slot_state_r[i] == SLOT_FORWARD
+          || (pair_forward && pair_slot == SLOT_W'(i)));
+      pending[i] = forward_now[i] || (slot_valid_r[i] && slot_state_r[i] == SLOT_ADMIN
+          && slot_forward_r[i]);
+    end
+    for (int i = 0; i < SLOTS; i++) begin
+      eligible[i] = forward_now[i] && !i_busy[CTX_W'(slot_desc_r[i].session)]
+          && !(fill_pending_r && fill_slot_r == SLOT_W'(i));
+      for (int j = 0; j < SLOTS; j++) begin
+        if (j != i && pending[j] && older_r[j][i]
+            && slot_desc_r[j].session == slot_desc_r[i].session) begin
+          eligible[i] = 1'b0;
+        end
+      end
+    end
+    for (int i = 0; i < SLOTS; i++) begin
+      offer_onehot[i] = eligible[i];
+      for (int j = 0; j < SLOTS; j++) begin
+        if (j != i && eligible[j] && older_r[j][i]) offer_onehot[i] = 1'b0;
+      end
+    end
+    offer_index = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (offer_onehot[i]) offer_index = SLOT_W'(i);
+    end
+  end
+
+  // Sessions with a message waiting, decided for forwarding or not decided
+  // yet, whose open message the scheduler serves first
+  always_comb begin
+    o_wanted = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (slot_valid_r[i] && (slot_state_r[i] == SLOT_FORWARD || (slot_state_r[i] == SLOT_DECIDE
+          && !slot_desc_r[i].garbled && !slot_desc_r[i].overflow))) begin
+        o_wanted[CTX_W'(slot_desc_r[i].session)] = 1'b1;
+      end
+    end
+  end
+
+  assign o_new_valid = (eligible != '0);
+  assign o_new_desc  = slot_desc_r[offer_index];
+  assign o_new_line  = slot_line_r[offer_index];
+  assign offer_taken = o_new_valid && i_new_ready;
+
+  // Slot states
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_valid_r   <= '0;
+      slot_forward_r <= '0;
+      for (int i = 0; i < SLOTS; i++) begin
+        slot_state_r[i] <= SLOT_DECIDE;
+        older_r[i]      <= '0;
+      end
+    end else begin
+      if (fill) begin
+        slot_valid_r[slot_free_index] <= 1'b1;
+        slot_state_r[slot_free_index] <= SLOT_DECIDE;
+        for (int j = 0; j < SLOTS; j++) begin
+          older_r[j][slot_free_index] <= slot_valid_r[j];
+        end
+        older_r[slot_free_index] <= '0;
+      end
+      if (pair_done) begin
+        if (pair_forward) begin
+          slot_state_r[pair_slot] <= SLOT_FORWARD;
+        end else if (admin_start) begin
+          slot_state_r[pair_slot]   <= SLOT_ADMIN;
+          slot_forward_r[pair_slot] <= (action == ACT_FORWARD_ADMIN);
+        end else begin
+          slot_valid_r[pair_slot] <= 1'b0;
+        end
+      end
+      if (admin_finish) begin
+        slot_state_r[adm_slot_r] <= slot_forward_r[adm_slot_r] ? SLOT_FORWARD : SLOT_ADMIN_FREE;
+      end
+      if (admin_free_go) begin
+        slot_valid_r[admin_free_index] <= 1'b0;
+      end
+      if (offer_taken) begin
+        slot_valid_r[offer_index] <= 1'b0;
+      end
+    end
+  end
 
   // Freed chains
   always_ff @(posedge i_clk) begin
@@ -258,11 +401,16 @@ module alb_hold_egress
       if (free_valid_r && i_free_ready) begin
         free_valid_r <= 1'b0;
       end
-      if (head_done && head_free) begin
+      if (admin_free_go) begin
         free_valid_r      <= 1'b1;
-        free_r.first_page <= head.first_page;
-        free_r.last_page  <= head.last_page;
-        free_r.pages      <= head.pages;
+        free_r.first_page <= slot_desc_r[admin_free_index].first_page;
+        free_r.last_page  <= slot_desc_r[admin_free_index].last_page;
+        free_r.pages      <= slot_desc_r[admin_free_index].pages;
+      end else if (pair_done && pair_free) begin
+        free_valid_r      <= 1'b1;
+        free_r.first_page <= pair.first_page;
+        free_r.last_page  <= pair.last_page;
+        free_r.pages      <= pair.pages;
       end
     end
   end
@@ -275,11 +423,12 @@ module alb_hold_egress
   assign adm_emit = adm_can_load && ((adm_state_r == ADM_HEADER)
       || (adm_state_r == ADM_DATA && adm_buf_r == BUF_FULL));
   assign adm_last_beat = (adm_remaining_r <= MSG_LEN_W'(KEEP_W));
+  assign admin_finish = adm_emit && (adm_state_r == ADM_DATA) && adm_last_beat;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       adm_state_r     <= ADM_IDLE;
-      adm_done_r      <= 1'b0;
+      adm_slot_r      <= '0;
       adm_buf_r       <= BUF_EMPTY;
       adm_index_r     <= '0;
       adm_remaining_r <= '0;
@@ -289,20 +438,18 @@ module alb_hold_egress
       adm_length_r    <= '0;
       adm_cause_r     <= ADM_SESSION_MSG;
     end else begin
-      if (head_done) begin
-        adm_done_r <= 1'b0;
-      end
       case (adm_state_r)
         ADM_IDLE: begin
           if (admin_start) begin
             adm_state_r     <= ADM_HEADER;
-            adm_session_r   <= head.session;
-            adm_length_r    <= head.length;
+            adm_slot_r      <= pair_slot;
+            adm_session_r   <= pair.session;
+            adm_length_r    <= pair.length;
             adm_cause_r     <= dec_head.cause;
             adm_buf_r       <= BUF_FULL;
             adm_index_r     <= '0;
-            adm_remaining_r <= head.length;
-            adm_page_r      <= head.first_page;
+            adm_remaining_r <= pair.length;
+            adm_page_r      <= pair.first_page;
             adm_line_bit_r  <= 1'b1;
           end
         end
@@ -315,7 +462,6 @@ module alb_hold_egress
             adm_remaining_r <= adm_last_beat ? '0 : adm_remaining_r - MSG_LEN_W'(KEEP_W);
             if (adm_last_beat) begin
               adm_state_r <= ADM_IDLE;
-              adm_done_r  <= 1'b1;
               adm_buf_r   <= BUF_EMPTY;
             end else if (adm_index_r == 2'(BEATS_PER_LINE - 1)) begin
               adm_buf_r <= BUF_EMPTY;
@@ -338,7 +484,7 @@ module alb_hold_egress
 
   always_ff @(posedge i_clk) begin
     if (admin_start) begin
-      adm_line_r <= stage_line_r[stage_rd_r];
+      adm_line_r <= slot_line_r[pair_slot];
     end else if (adm_buf_r == BUF_PENDING) begin
       adm_line_r <= i_rd_data;
     end
@@ -379,12 +525,12 @@ module alb_hold_egress
   else $error("alb_hold_egress: decision queue overflow");
   a_dec_session :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (head_valid && !head.garbled && head_has_dec) |-> (dec_head.session == head.session))
+    (!pair_empty && !pair.garbled && pair_has_dec) |-> (dec_head.session == pair.session))
   else
     $error(
         "alb_hold_egress: decision for session %0d paired with a message of session %0d",
         dec_head.session,
-        head.session
+        pair.session
     );
   a_admin_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -392,10 +538,10 @@ module alb_hold_egress
       o_admin_data
   )))
   else $error("alb_hold_egress: admin beat changed while stalled");
-  a_new_stable :
+  a_offer_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_new_valid && !i_new_ready) |=> o_new_valid)
-  else $error("alb_hold_egress: forwarded message withdrawn");
+    o_new_valid |-> !i_busy[CTX_W'(o_new_desc.session)])
+  else $error("alb_hold_egress: message offered for a busy session");
 `endif
 
 endmodule

@@ -1,10 +1,13 @@
 // Egress scheduler: emits decided messages, and host messages when
-// INTERLEAVE is set, in quanta of one 32-byte line (four beats). With
-// INTERLEAVE a newly decided message takes the next quantum, otherwise the
-// oldest open message is served, and every open message keeps its place in a
-// list of open messages with its read position. Without INTERLEAVE messages
-// leave whole, one after another. The next line of the oldest open message
-// is read while the current quantum drains.
+// INTERLEAVE is set, in quanta of one 32-byte line (four beats). A newly
+// decided message takes the next quantum, and the rest of it stays open in a
+// context of its session. Between new messages we serve the host message, then
+// an open message whose session has a decided message waiting behind it, then
+// the one whose session is streaming in now and may soon have one, then the
+// oldest, so that each is gone before the next message of its session is
+// decided. The next
+// line is read while the current quantum drains. Without INTERLEAVE messages
+// leave whole, one after another.
 module alb_hold_sched
   import alb_ptr_pkg::*;
   import alb_hold_pkg::*;
@@ -15,7 +18,11 @@ module alb_hold_sched
     input logic i_clk,
     input logic i_rst_n,
 
-    // Decided message with its first line
+    // Decided message with its first line, and the sessions with an open message
+    output logic [SESSIONS-1:0] o_busy,
+    input logic [SESSIONS-1:0] i_wanted,
+    input logic i_stream_valid,
+    input logic [SESSION_W-1:0] i_stream_session,
     input logic i_new_valid,
     output logic o_new_ready,
     input hold_desc_t i_new_desc,
@@ -45,25 +52,11 @@ module alb_hold_sched
     output edit_beat_t o_beat
 );
 
-  localparam int unsigned OPEN_DEPTH = INTERLEAVE ? SESSIONS + 1 : 1;
-  localparam int unsigned OPEN_PTR_W = (OPEN_DEPTH > 1) ? $clog2(OPEN_DEPTH) : 1;
-  localparam int unsigned OPEN_COUNT_W = $clog2(OPEN_DEPTH + 1);
   localparam int unsigned CTX_W = $clog2(SESSIONS);
+  localparam int unsigned AGE_W = 10;
 
   typedef struct packed {
     logic host;
-    logic [SESSION_W-1:0] session;
-    logic [PAGE_W-1:0] page;
-    logic line_bit;
-    logic [MSG_LEN_W-1:0] remaining;
-    logic [PAGE_W-1:0] first_page;
-    logic [PAGE_W-1:0] last_page;
-    logic [MSG_PAGES_W-1:0] pages;
-  } open_t;
-
-  typedef struct packed {
-    logic host;
-    logic push_host;
     logic [SESSION_W-1:0] session;
     logic [LINE_BITS-1:0] line;
     logic [1:0] index;
@@ -76,8 +69,8 @@ module alb_hold_sched
     PICK_NONE,
     PICK_NEW_LINE,
     PICK_NEW_HOST,
-    PICK_HEAD_LINE,
-    PICK_HEAD_HOST
+    PICK_HOST,
+    PICK_OPEN_LINE
   } pick_e;
 
   typedef enum logic [1:0] {
@@ -86,17 +79,31 @@ module alb_hold_sched
     BUF_FULL
   } buf_e;
 
-  // Open messages, oldest at the read pointer
-  open_t open_r[OPEN_DEPTH];
-  logic [OPEN_PTR_W-1:0] open_rd_r;
-  logic [OPEN_PTR_W-1:0] open_wr_r;
-  logic [OPEN_COUNT_W-1:0] open_count_r;
-  logic [SESSIONS-1:0] busy_r;
-  logic host_open_r;
+  // Open message of each session: next line to read, bytes not yet emitted
+  logic [SESSIONS-1:0] open_r;
+  logic [PAGE_W-1:0] open_page_r[SESSIONS];
+  logic [SESSIONS-1:0] open_line_bit_r;
+  logic [MSG_LEN_W-1:0] open_remaining_r[SESSIONS];
+  logic [PAGE_W-1:0] open_first_r[SESSIONS];
+  logic [PAGE_W-1:0] open_last_r[SESSIONS];
+  logic [MSG_PAGES_W-1:0] open_pages_r[SESSIONS];
 
-  // Line of the oldest open message
+  // Host message in progress
+  logic host_open_r;
+  logic [CTX_W-1:0] host_session_r;
+
+  // Line of the open message chosen next
   buf_e buf_state_r;
+  logic [CTX_W-1:0] buf_session_r;
   logic [LINE_BITS-1:0] buf_line_r;
+  logic rd_req_r;
+  logic [CTX_W-1:0] target_r;
+  logic [CTX_W-1:0] last_served_r;
+  logic [AGE_W-1:0] open_count_r;
+  logic [AGE_W-1:0] open_stamp_r[SESSIONS];
+  logic [AGE_W:0] age[SESSIONS];
+  logic oldest_valid;
+  logic [CTX_W-1:0] oldest;
 
   // Quantum in progress and output register
   logic q_active_r;
@@ -106,14 +113,14 @@ module alb_hold_sched
   logic free_valid_r;
   page_chain_t free_r;
 
-  logic head_valid;
-  open_t head;
+  logic [SESSIONS-1:0] busy;
   logic can_load;
   logic free_slot_ok;
   logic new_ok;
+  logic host_new_ok;
   logic host_ok;
-  logic head_line_ok;
-  logic head_host_ok;
+  logic open_line_ok;
+  logic host_ending;
   pick_e pick;
   logic choosing;
   quantum_t picked;
@@ -124,64 +131,54 @@ module alb_hold_sched
   logic quantum_end;
   edit_beat_t beat;
   logic new_continues;
-  logic head_finishes;
-  logic host_unfinished;
-  logic pop;
-  logic [1:0] push_count;
-  open_t push_first;
-  open_t push_second;
-  logic [1:0] push_count_r;
-  open_t push_first_r;
-  open_t push_second_r;
-  open_t new_entry;
-  open_t host_entry;
-  logic read_go;
+  logic open_finishes;
+  logic [CTX_W-1:0] new_session;
+  logic [CTX_W-1:0] buf_session;
+  logic target_valid;
+  logic [CTX_W-1:0] target;
   logic read_want;
-  logic rd_req_r;
-  logic [LINE_W-1:0] rd_line_r;
-  logic host_ending;
+  logic read_go;
   logic [WMARK_W+1:0] unused_desc_bits;
 
   assign unused_desc_bits = {i_new_desc.garbled, i_new_desc.overflow, i_new_desc.wmark};
-  assign head_valid = (open_count_r != '0);
-  assign host_ending = q_active_r && q_r.host && i_src_valid && i_src.last && can_load;
-  // The list is not a power of two deep, so its head is picked by compare
+  assign new_session = CTX_W'(i_new_desc.session);
+  assign buf_session = buf_session_r;
+
   always_comb begin
-    head = '0;
-    for (int i = 0; i < OPEN_DEPTH; i++) begin
-      if (open_rd_r == OPEN_PTR_W'(i)) head = open_r[i];
-    end
+    busy = open_r;
+    if (host_open_r) busy[host_session_r] = 1'b1;
   end
+  assign o_busy = busy;
+
   assign can_load = !out_valid_r || i_ready;
   assign free_slot_ok = !free_valid_r || i_free_ready;
+  assign host_ending = q_active_r && q_r.host && i_src_valid && i_src.last && can_load;
 
   // Candidates for the next quantum
-  assign new_ok = i_new_valid && !busy_r[CTX_W'(i_new_desc.session)]
+  assign new_ok = i_new_valid && !busy[new_session]
       && (free_slot_ok || (i_new_desc.length > MSG_LEN_W'(LINE_BYTES)))
-      && (INTERLEAVE || !head_valid);
-  assign host_ok = INTERLEAVE && i_src_valid && i_src.first && !host_open_r
-      && !busy_r[CTX_W'(i_src.desc.session)];
-  assign head_line_ok = head_valid && !head.host && (buf_state_r == BUF_FULL)
-      && (free_slot_ok || (head.remaining > MSG_LEN_W'(LINE_BYTES)));
-  assign head_host_ok = head_valid && head.host && !host_ending;
+      && (INTERLEAVE || (open_r == '0));
+  assign host_new_ok = INTERLEAVE && i_src_valid && i_src.first && !host_open_r
+      && !busy[CTX_W'(i_src.desc.session)];
+  assign host_ok = INTERLEAVE && host_open_r && !host_ending;
+  assign open_line_ok = (buf_state_r == BUF_FULL)
+      && (free_slot_ok || (open_remaining_r[buf_session] > MSG_LEN_W'(LINE_BYTES)));
 
   always_comb begin
     pick = PICK_NONE;
     if (INTERLEAVE) begin
       if (new_ok) pick = PICK_NEW_LINE;
-      else if (host_ok) pick = PICK_NEW_HOST;
-      else if (head_line_ok) pick = PICK_HEAD_LINE;
-      else if (head_host_ok) pick = PICK_HEAD_HOST;
+      else if (host_new_ok) pick = PICK_NEW_HOST;
+      else if (host_ok) pick = PICK_HOST;
+      else if (open_line_ok) pick = PICK_OPEN_LINE;
     end else begin
-      if (head_line_ok) pick = PICK_HEAD_LINE;
+      if (open_line_ok) pick = PICK_OPEN_LINE;
       else if (new_ok) pick = PICK_NEW_LINE;
     end
   end
 
   always_comb begin
-    picked           = '0;
-    picked.host      = (pick == PICK_NEW_HOST) || (pick == PICK_HEAD_HOST);
-    picked.push_host = (pick == PICK_NEW_HOST);
+    picked = '0;
     case (pick)
       PICK_NEW_LINE: begin
         picked.session   = i_new_desc.session;
@@ -190,14 +187,20 @@ module alb_hold_sched
         picked.first     = 1'b1;
         picked.marks     = i_new_desc.marks;
       end
-      PICK_NEW_HOST:  picked.session = i_src.desc.session;
-      PICK_HEAD_LINE: begin
-        picked.session   = head.session;
-        picked.line      = buf_line_r;
-        picked.remaining = head.remaining;
+      PICK_NEW_HOST: begin
+        picked.host    = 1'b1;
+        picked.session = i_src.desc.session;
       end
-      PICK_HEAD_HOST: picked.session = head.session;
-      default:        ;
+      PICK_HOST: begin
+        picked.host    = 1'b1;
+        picked.session = SESSION_W'(host_session_r);
+      end
+      PICK_OPEN_LINE: begin
+        picked.session   = SESSION_W'(buf_session);
+        picked.line      = buf_line_r;
+        picked.remaining = open_remaining_r[buf_session];
+      end
+      default: ;
     endcase
   end
 
@@ -230,127 +233,164 @@ module alb_hold_sched
 
   // A pick is taken when idle, or at the end of the quantum in progress
   assign choosing = can_load && (pick != PICK_NONE) && (!q_active_r || quantum_end);
-
-  // Effects of the pick
-  assign new_continues = (pick == PICK_NEW_LINE) && (i_new_desc.length > MSG_LEN_W'(LINE_BYTES));
-  assign head_finishes = (pick == PICK_HEAD_LINE) && (head.remaining <= MSG_LEN_W'(LINE_BYTES));
-  assign host_unfinished = quantum_end && cur.host && cur.push_host && !beat_last;
   assign o_new_ready = choosing && (pick == PICK_NEW_LINE);
+  assign new_continues = (pick == PICK_NEW_LINE) && (i_new_desc.length > MSG_LEN_W'(LINE_BYTES));
+  assign open_finishes = (pick == PICK_OPEN_LINE)
+      && (open_remaining_r[buf_session] <= MSG_LEN_W'(LINE_BYTES));
 
-  always_comb begin
-    new_entry            = '0;
-    new_entry.session    = i_new_desc.session;
-    new_entry.page       = i_new_desc.first_page;
-    new_entry.line_bit   = 1'b1;
-    new_entry.remaining  = i_new_desc.length - MSG_LEN_W'(LINE_BYTES);
-    new_entry.first_page = i_new_desc.first_page;
-    new_entry.last_page  = i_new_desc.last_page;
-    new_entry.pages      = i_new_desc.pages;
-    host_entry           = '0;
-    host_entry.host      = 1'b1;
-    host_entry.session   = cur.session;
-  end
-
-  // An unfinished host message joins the list before a message picked in
-  // the same cycle, because it started first
-  always_comb begin
-    push_count  = 2'(host_unfinished) + 2'(choosing && new_continues);
-    push_first  = host_unfinished ? host_entry : new_entry;
-    push_second = new_entry;
-  end
-
-  // New entries join the list a cycle after their pick, which keeps the pick
-  // out of the list's write decode
+  // Open messages
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      push_count_r <= '0;
+      open_r          <= '0;
+      open_line_bit_r <= '0;
+      for (int s = 0; s < SESSIONS; s++) begin
+        open_page_r[s]      <= '0;
+        open_remaining_r[s] <= '0;
+        open_first_r[s]     <= '0;
+        open_last_r[s]      <= '0;
+        open_pages_r[s]     <= '0;
+      end
     end else begin
-      push_count_r <= push_count;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    push_first_r  <= push_first;
-    push_second_r <= push_second;
-  end
-
-  assign pop = (choosing && head_finishes) || (emit && cur.host && beat_last && !cur.push_host);
-
-  // Line reads for the oldest open message leave from a register, asked for
-  // as the buffer is emptied. The head cannot change while its read waits,
-  // because a line message is only popped after its buffer is used.
-  assign read_want = head_valid && !head.host && !pop && !rd_req_r
-      && (((buf_state_r == BUF_EMPTY) && (head.remaining != '0))
-          || (choosing && pick == PICK_HEAD_LINE));
-  assign read_go = rd_req_r && i_rd_grant;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_req_r <= 1'b0;
-    end else if (read_want) begin
-      rd_req_r <= 1'b1;
-    end else if (read_go) begin
-      rd_req_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (read_want) begin
-      rd_line_r <= {head.page, head.line_bit};
-    end
-  end
-
-  assign o_rd_req = rd_req_r;
-  assign o_rd_line = rd_line_r;
-  assign o_link_page = head.page;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      open_rd_r    <= '0;
-      open_wr_r    <= '0;
-      open_count_r <= '0;
-    end else begin
-      open_rd_r    <= pop ? ptr_add(open_rd_r, 1) : open_rd_r;
-      open_wr_r    <= ptr_add(open_wr_r, push_count_r);
-      open_count_r <= open_count_r + OPEN_COUNT_W'(push_count_r) - OPEN_COUNT_W'(pop);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (push_count_r != '0) begin
-      open_r[open_wr_r] <= push_first_r;
-    end
-    if (push_count_r == 2'd2) begin
-      open_r[ptr_add(open_wr_r, 1)] <= push_second_r;
-    end
-    if (choosing && pick == PICK_HEAD_LINE && !head_finishes) begin
-      open_r[open_rd_r].remaining <= head.remaining - MSG_LEN_W'(LINE_BYTES);
-    end
-    if (read_go) begin
-      open_r[open_rd_r].line_bit <= !head.line_bit;
-      if (head.line_bit) begin
-        open_r[open_rd_r].page <= i_link_next;
+      if (choosing && new_continues) begin
+        open_r[new_session]           <= 1'b1;
+        open_page_r[new_session]      <= i_new_desc.first_page;
+        open_line_bit_r[new_session]  <= 1'b1;
+        open_remaining_r[new_session] <= i_new_desc.length - MSG_LEN_W'(LINE_BYTES);
+        open_first_r[new_session]     <= i_new_desc.first_page;
+        open_last_r[new_session]      <= i_new_desc.last_page;
+        open_pages_r[new_session]     <= i_new_desc.pages;
+      end
+      if (choosing && pick == PICK_OPEN_LINE) begin
+        if (open_finishes) begin
+          open_r[buf_session] <= 1'b0;
+        end else begin
+          open_remaining_r[buf_session] <= open_remaining_r[buf_session] - MSG_LEN_W'(LINE_BYTES);
+        end
+      end
+      if (read_go) begin
+        open_line_bit_r[target_r] <= !open_line_bit_r[target_r];
+        if (open_line_bit_r[target_r]) begin
+          open_page_r[target_r] <= i_link_next;
+        end
       end
     end
   end
 
-  function automatic logic [OPEN_PTR_W-1:0] ptr_add(input logic [OPEN_PTR_W-1:0] ptr,
-                                                    input logic [1:0] count);
-    logic [OPEN_PTR_W:0] sum;
-    sum = {1'b0, ptr} + (OPEN_PTR_W + 1)'(count);
-    if (sum >= (OPEN_PTR_W + 1)'(OPEN_DEPTH)) sum = sum - (OPEN_PTR_W + 1)'(OPEN_DEPTH);
-    return sum[OPEN_PTR_W-1:0];
-  endfunction
-
-  // Head line buffer
+  // Host message
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      buf_state_r <= BUF_EMPTY;
+      host_open_r    <= 1'b0;
+      host_session_r <= '0;
+    end else begin
+      if (choosing && pick == PICK_NEW_HOST) begin
+        host_open_r    <= 1'b1;
+        host_session_r <= CTX_W'(i_src.desc.session);
+      end
+      if (emit && cur.host && beat_last) begin
+        host_open_r <= 1'b0;
+      end
+    end
+  end
+
+  // Which open message to read next: one with a message waiting behind it,
+  // else the one of the session streaming in, else the oldest. The oldest is
+  // two cycles old, so the one served last, or the next open session after
+  // it, stands in when it has closed.
+  always_comb begin
+    logic [SESSIONS-1:0] wanted_open;
+    logic [SESSIONS-1:0] after_last;
+    wanted_open  = i_wanted & open_r;
+    after_last   = '0;
+    target_valid = (open_r != '0);
+    target       = last_served_r;
+    if (!open_r[last_served_r]) begin
+      for (int s = 0; s < SESSIONS; s++) begin
+        after_last[s] = open_r[s] && (CTX_W'(s) > last_served_r);
+      end
+      for (int s = SESSIONS - 1; s >= 0; s--) begin
+        if (open_r[s]) target = CTX_W'(s);
+      end
+      for (int s = SESSIONS - 1; s >= 0; s--) begin
+        if (after_last[s]) target = CTX_W'(s);
+      end
+    end
+    if (oldest_valid && open_r[oldest]) target = oldest;
+    if (i_stream_valid && open_r[CTX_W'(i_stream_session)]) target = CTX_W'(i_stream_session);
+    for (int s = SESSIONS - 1; s >= 0; s--) begin
+      if (wanted_open[s]) target = CTX_W'(s);
+    end
+  end
+
+  // Oldest open message, two cycles old. Ages count openings modulo
+  // 2^AGE_W, which only blurs the order of a message left open that long.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_count_r <= '0;
+      for (int s = 0; s < SESSIONS; s++) begin
+        open_stamp_r[s] <= '0;
+      end
+    end else if (choosing && new_continues) begin
+      open_count_r              <= open_count_r + AGE_W'(1);
+      open_stamp_r[new_session] <= open_count_r;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SESSIONS; s++) begin
+      age[s] = open_r[s] ? {1'b0, open_count_r - open_stamp_r[s]} + (AGE_W + 1)'(1) : '0;
+    end
+  end
+
+  alb_hold_largest #(
+      .ENTRIES(SESSIONS),
+      .SIZE_W (AGE_W + 1)
+  ) u_oldest (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_size (age),
+      .o_valid(oldest_valid),
+      .o_index(oldest)
+  );
+
+  // The read leaves from a register. An open message only closes after its
+  // buffered line is used, so the target stays open while its read waits.
+  assign read_want = target_valid && !rd_req_r && (buf_state_r == BUF_EMPTY);
+  assign read_go = rd_req_r && i_rd_grant;
+  assign o_rd_req = rd_req_r;
+  assign o_rd_line = {open_page_r[target_r], open_line_bit_r[target_r]};
+  assign o_link_page = open_page_r[target_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_req_r      <= 1'b0;
+      target_r      <= '0;
+      last_served_r <= '0;
+    end else begin
+      if (read_want) begin
+        rd_req_r      <= 1'b1;
+        target_r      <= target;
+        last_served_r <= target;
+      end else if (read_go) begin
+        rd_req_r <= 1'b0;
+      end
+    end
+  end
+
+  // Line buffer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buf_state_r   <= BUF_EMPTY;
+      buf_session_r <= '0;
     end else begin
       case (buf_state_r)
-        BUF_EMPTY:   if (read_go) buf_state_r <= BUF_PENDING;
+        BUF_EMPTY: begin
+          if (read_go) begin
+            buf_state_r   <= BUF_PENDING;
+            buf_session_r <= target_r;
+          end
+        end
         BUF_PENDING: buf_state_r <= BUF_FULL;
-        default:     if (choosing && pick == PICK_HEAD_LINE) buf_state_r <= BUF_EMPTY;
+        default: if (choosing && pick == PICK_OPEN_LINE) buf_state_r <= BUF_EMPTY;
       endcase
     end
   end
@@ -358,29 +398,6 @@ module alb_hold_sched
   always_ff @(posedge i_clk) begin
     if (buf_state_r == BUF_PENDING) begin
       buf_line_r <= i_rd_data;
-    end
-  end
-
-  // Sessions with an open message, and the host stream
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_r      <= '0;
-      host_open_r <= 1'b0;
-    end else begin
-      if (choosing && new_continues) begin
-        busy_r[CTX_W'(i_new_desc.session)] <= 1'b1;
-      end
-      if (choosing && head_finishes) begin
-        busy_r[CTX_W'(head.session)] <= 1'b0;
-      end
-      if (choosing && pick == PICK_NEW_HOST) begin
-        busy_r[CTX_W'(i_src.desc.session)] <= 1'b1;
-        host_open_r <= 1'b1;
-      end
-      if (emit && cur.host && beat_last) begin
-        busy_r[CTX_W'(cur.session)] <= 1'b0;
-        host_open_r <= 1'b0;
-      end
     end
   end
 
@@ -441,11 +458,11 @@ module alb_hold_sched
         free_r.first_page <= i_new_desc.first_page;
         free_r.last_page  <= i_new_desc.last_page;
         free_r.pages      <= i_new_desc.pages;
-      end else if (choosing && head_finishes) begin
+      end else if (choosing && open_finishes) begin
         free_valid_r      <= 1'b1;
-        free_r.first_page <= head.first_page;
-        free_r.last_page  <= head.last_page;
-        free_r.pages      <= head.pages;
+        free_r.first_page <= open_first_r[buf_session];
+        free_r.last_page  <= open_last_r[buf_session];
+        free_r.pages      <= open_pages_r[buf_session];
       end
     end
   end
@@ -460,22 +477,24 @@ module alb_hold_sched
       o_beat
   )))
   else $error("alb_hold_sched: output changed while stalled");
-  a_open_room :
+  a_read_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_req_r |-> open_r[target_r])
+  else $error("alb_hold_sched: line read for session %0d with nothing open", target_r);
+  a_buffer_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (int'(open_count_r) + int'(push_count_r)) <= OPEN_DEPTH)
-  else $error("alb_hold_sched: open list overflow");
-  a_read_same_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    read_go |-> (head_valid && !head.host && o_rd_line == {head.page, head.line_bit}))
-  else $error("alb_hold_sched: line read for a head that moved");
+    (buf_state_r != BUF_EMPTY) |-> open_r[buf_session_r])
+  else $error("alb_hold_sched: buffered line of session %0d with nothing open", buf_session_r);
   a_host_session :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (emit && cur.host) |-> (i_src.desc.session == cur.session))
   else $error("alb_hold_sched: host message changed session");
-  a_new_message_fits :
+  a_one_line_message_or_more :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_new_valid |-> (i_new_desc.length != '0))
   else $error("alb_hold_sched: empty message");
+  a_whole_messages :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !INTERLEAVE |-> $onehot0(open_r))
+  else $error("alb_hold_sched: two open messages without interleaving");
 `endif
 
 endmodule

@@ -53,6 +53,10 @@ module alb_hold_writer
     output logic [WMARK_W-1:0] o_wr_pushed,
     output logic [WQ_COUNT_W-1:0] o_wr_count,
 
+    // Session of the segment streaming in
+    output logic o_stream_valid,
+    output logic [SESSION_W-1:0] o_stream_session,
+
     // Descriptors in message-end order
     output logic o_desc_valid,
     output hold_desc_t o_desc,
@@ -112,7 +116,8 @@ module alb_hold_writer
   logic desc_push;
   hold_desc_t desc;
 
-  logic unused_seg_last;
+  logic stream_valid_r;
+  logic [SESSION_W-1:0] stream_session_r;
   logic [PAGE_W-1:0] spare_r[SPARES];
   logic [PAGE_W-1:0] spare_next[SPARES];
   logic [SPARE_COUNT_W-1:0] spare_count_r;
@@ -216,16 +221,15 @@ module alb_hold_writer
   );
 
   // Session state
-  assign flushed_now     = flush2_valid_r && (flush2_session_r == sess);
-  assign unused_seg_last = beat_r.seg_last;
-  assign sess            = CTX_W'(beat_r.session);
-  assign st_active       = active_r[sess] && !flushed_now;
-  assign st_drop         = drop_r[sess] && !flushed_now;
-  assign st_first        = first_page_r[sess];
-  assign st_cur          = cur_page_r[sess];
-  assign st_nbytes       = flushed_now ? '0 : nbytes_r[sess];
-  assign st_pages        = flushed_now ? '0 : pages_r[sess];
-  assign base_line       = (live_valid_r && live_session_r == sess) ? live_line_r : ctx_rdata;
+  assign flushed_now = flush2_valid_r && (flush2_session_r == sess);
+  assign sess        = CTX_W'(beat_r.session);
+  assign st_active   = active_r[sess] && !flushed_now;
+  assign st_drop     = drop_r[sess] && !flushed_now;
+  assign st_first    = first_page_r[sess];
+  assign st_cur      = cur_page_r[sess];
+  assign st_nbytes   = flushed_now ? '0 : nbytes_r[sess];
+  assign st_pages    = flushed_now ? '0 : pages_r[sess];
+  assign base_line   = (live_valid_r && live_session_r == sess) ? live_line_r : ctx_rdata;
 
   // Bytes of the open message and of a new one
   always_comb begin
@@ -570,6 +574,20 @@ module alb_hold_writer
       flag_overflow_r <= desc.overflow;
     end
   end
+
+  // Segment in progress
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stream_valid_r   <= 1'b0;
+      stream_session_r <= '0;
+    end else if (beat_valid_r) begin
+      stream_valid_r   <= !beat_r.seg_last;
+      stream_session_r <= beat_r.session;
+    end
+  end
+
+  assign o_stream_valid   = stream_valid_r;
+  assign o_stream_session = stream_session_r;
 
   assign o_space_ok       = space_ok_r;
   assign o_msg_flag_valid = flag_valid_r;

@@ -183,7 +183,7 @@ module alb_host_reject
   assign text = reason_text(report_r.reason);
   assign unused_bits = ^{text.chars, rec_r.ref_seq, body_text.length, ref_seq_text.chars[8*EXEC_ID_DIGITS-1:8*SEQ_DIGITS],
                          code_text.chars[8*EXEC_ID_DIGITS-1:24], code_text.length[4:2],
-                         ref_seq_text.length[4], body_text.chars[8*EXEC_ID_DIGITS-1:24]};
+                         ref_seq_text.length[4], body_text.chars[8*EXEC_ID_DIGITS-1:24], i_comp_id_session};
 
   // Decimal texts
   assign exec_id_next = bcd_increment(exec_id_r);

@@ -49,9 +49,7 @@ module alb_risk
   localparam int unsigned NUM_DEPTH = 16;
   localparam int unsigned TAGS = 2 ** PIPE_TAG_W;
   localparam int unsigned EXPOSURE_W = NOTIONAL_W + 2;
-  localparam int unsigned SUM_W = NOTIONAL_W + 5;
   localparam int unsigned QUANTITY_W = POSITION_W + 2;
-  localparam int unsigned QSUM_W = POSITION_W + 5;
   localparam int unsigned KILL_DELAY = 4;
   localparam int unsigned STAGES = 11;
   localparam int unsigned STAGE_ENTRY41 = 2;
@@ -68,36 +66,6 @@ module alb_risk
   localparam int unsigned RELEASE_DELAY = 4 + STAGE_L2;
   localparam logic [31:0] ONE_TOKEN = 32'h0001_0000;
 
-  // Number record as kept in the per-direction queue
-  typedef struct packed {
-    logic [SEQ_W-1:0] seq;
-    logic seq_ok;
-    logic [SEQ_W-1:0] new_seq;
-    logic new_seq_ok;
-    logic signed [PRICE_W-1:0] price;
-    logic [PRICE_W-1:0] price_abs;
-    num_status_t price_status;
-    logic [QTY_W-1:0] qty;
-    num_status_t qty_status;
-    logic [PRICE_W-1:0] last_px_abs;
-    num_status_t last_px_status;
-    logic [QTY_W-1:0] last_qty;
-    num_status_t last_qty_status;
-    logic [QTY_W-1:0] leaves;
-    num_status_t leaves_status;
-  } num_t;
-
-  // Open-order table entry
-  typedef struct packed {
-    logic signed [PRICE_W-1:0] price;
-    logic [QTY_W-1:0] open_qty;
-    logic [NOTIONAL_W-1:0] reservation;
-    logic [7:0] side;
-    logic [ACCOUNT_W-1:0] account;
-    logic [INSTR_INDEX_W-1:0] instrument;
-    logic pending;
-  } entry_t;
-
   // Reject fields, parked by tag until the decision
   typedef struct packed {
     logic [15:0] msg_type_str;
@@ -107,64 +75,7 @@ module alb_risk
     logic [SYMBOL_CHARS*8-1:0] symbol;
   } reject_info_t;
 
-  // One op as it moves down the pipeline
-  typedef struct packed {
-    logic valid;
-    logic [PIPE_TAG_W-1:0] tag;
-    logic host;
-    cmd_e cmd;
-    dir_e dir;
-    logic [SESSION_W-1:0] session;
-    msg_type_e msg_type;
-    logic malformed;
-    logic poss_dup;
-    logic [7:0] side;
-    logic [7:0] ord_type;
-    logic [7:0] exec_type;
-    logic [7:0] cxl_rej_to;
-    logic credit;
-    logic instr_found;
-    logic [INSTR_INDEX_W-1:0] instrument;
-    logic account_found;
-    logic [ACCOUNT_W-1:0] account;
-    logic buy;
-    order_probe_t ord;
-    order_probe_t orig;
-    logic claim;
-    logic no_slot;
-    logic [QTY_W-1:0] max_qty;
-    logic [QTY_W-1:0] position_limit;
-    logic [BAND_W-1:0] band;
-    logic [MULT_W-1:0] multiplier;
-    logic session_kill;
-    logic account_kill;
-    logic overflow;
-    num_t num;
-    entry_t entry_ord;
-    entry_t entry_orig;
-    entry_t entry_new;
-    logic [NOTIONAL_W-1:0] notional;
-    logic collar_ok;
-    logic tick_ok;
-    logic lot_ok;
-    // Changes worked out before the decision
-    logic touch;
-    logic clear_filled;
-    logic signed [SUM_W-1:0] d_open;
-    logic signed [SUM_W-1:0] d_filled;
-    logic signed [QSUM_W-1:0] d_net;
-    logic signed [QSUM_W-1:0] d_open_buy;
-    logic signed [QSUM_W-1:0] d_open_sell;
-    logic entry_write;
-    logic [ORDER_INDEX_W-1:0] entry_index;
-    logic [1:0] del_valid;
-    order_loc_t [1:0] del_loc;
-    logic [1:0][ORDER_INDEX_W-1:0] free_index;
-    logic report_unknown;
-    logic report_malformed;
-  } stage_t;
-
-  stage_t stage_r[STAGES];
+  risk_op_t stage_r[STAGES];
 
   // L2: the decision
   typedef struct packed {
@@ -217,11 +128,11 @@ module alb_risk
   logic [1:0] num_pop;
   logic [1:0] num_empty;
   logic [1:0] flag_empty;
-  num_t [1:0] num_head;
+  risk_num_t [1:0] num_head;
   logic [1:0] overflow_head;
 
-  function automatic num_t to_num(input num_record_t rec);
-    num_t num;
+  function automatic risk_num_t to_num(input num_record_t rec);
+    risk_num_t num;
     logic unused_session;
     unused_session = ^rec.session;
     num.seq = rec.seq;
@@ -247,21 +158,47 @@ module alb_risk
     logic flag_full;
     logic [$clog2(NUM_DEPTH+1)-1:0] num_count;
     logic [$clog2(NUM_DEPTH+1)-1:0] flag_count;
+    logic head_valid_r;
+    risk_num_t head_r;
+    risk_num_t queue_out;
+    logic queue_empty;
+    logic take;
+
+    // The head record waits in a register, so the arithmetic units see a
+    // flop and a two-way select instead of the queue's read mux.
+    assign take = !head_valid_r || num_pop[dir];
 
     alb_fifo #(
         .DEPTH(NUM_DEPTH),
-        .WIDTH($bits(num_t))
+        .WIDTH($bits(risk_num_t))
     ) u_num (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_push (i_num_valid[dir]),
+        .i_push (i_num_valid[dir] && !(take && queue_empty)),
         .i_data (to_num(i_num[dir])),
         .o_full (num_full),
-        .i_pop  (num_pop[dir]),
-        .o_data (num_head[dir]),
-        .o_empty(num_empty[dir]),
+        .i_pop  (take && !queue_empty),
+        .o_data (queue_out),
+        .o_empty(queue_empty),
         .o_count(num_count)
     );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        head_valid_r <= 1'b0;
+        head_r <= '0;
+      end else if (take) begin
+        head_valid_r <= !queue_empty || i_num_valid[dir];
+        if (!queue_empty) begin
+          head_r <= queue_out;
+        end else if (i_num_valid[dir]) begin
+          head_r <= to_num(i_num[dir]);
+        end
+      end
+    end
+
+    assign num_head[dir]  = head_r;
+    assign num_empty[dir] = !head_valid_r;
 
     alb_fifo #(
         .DEPTH(NUM_DEPTH),
@@ -312,7 +249,7 @@ module alb_risk
   end
 
   // R0: the op arrives
-  stage_t r0;
+  risk_op_t r0;
 
   always_comb begin
     r0 = '0;
@@ -392,10 +329,10 @@ module alb_risk
   // Order table: 11 is read at R0, 41 at R1; reports issue two cycles apart
   logic table_re;
   logic [ORDER_W-1:0] table_raddr;
-  entry_t table_q;
+  order_entry_t table_q;
   logic table_we;
   logic [ORDER_W-1:0] table_waddr;
-  entry_t table_wdata;
+  order_entry_t table_wdata;
   logic r0_reads;
   logic r1_reads;
   logic r1_table_read;
@@ -428,7 +365,7 @@ module alb_risk
 
   alb_ram_1r1w #(
       .DEPTH(ORDERS),
-      .WIDTH($bits(entry_t))
+      .WIDTH($bits(order_entry_t))
   ) u_table (
       .i_clk  (i_clk),
       .i_re   (table_re),
@@ -440,8 +377,8 @@ module alb_risk
   );
 
   // R1: number record, arithmetic start
-  stage_t r1;
-  num_t   host_num;
+  risk_op_t  r1;
+  risk_num_t host_num;
 
   always_comb begin
     logic signed [PRICE_W-1:0] price;
@@ -524,8 +461,8 @@ module alb_risk
   );
 
   // R2: entry of 41; the report's new reservation starts
-  stage_t r2;
-  entry_t acting_entry;
+  risk_op_t r2;
+  order_entry_t acting_entry;
   logic [PRICE_W-1:0] acting_price_abs;
 
   always_comb begin
@@ -552,7 +489,7 @@ module alb_risk
   );
 
   // R5: order notional and collar
-  stage_t r5;
+  risk_op_t r5;
 
   always_comb begin
     r5 = stage_r[STAGE_MUL0-1];
@@ -561,156 +498,19 @@ module alb_risk
   end
 
   // R6: what the op changes if it commits
-  stage_t r6;
+  risk_op_t r6;
 
-  function automatic logic quantity_ok(input num_status_t status);
-    return status.present && !status.bad && !status.off_scale;
-  endfunction
-
-  always_comb begin
-    stage_t op;
-    logic report8;
-    logic report9;
-    logic well_formed;
-    logic known;
-    logic fill;
-    logic ends;
-    logic use_orig;
-    logic end_orig;
-    entry_t acting;
-    order_loc_t acting_loc;
-    logic [ORDER_INDEX_W-1:0] acting_index;
-    logic signed [SUM_W-1:0] d_open;
-    logic signed [QSUM_W-1:0] d_qty;
-    logic order_like;
-
-    op = stage_r[STAGE_DELTA-1];
-    op.touch = 1'b0;
-    op.clear_filled = 1'b0;
-    op.d_open = '0;
-    op.d_filled = '0;
-    op.d_net = '0;
-    op.d_open_buy = '0;
-    op.d_open_sell = '0;
-    op.entry_write = 1'b0;
-    op.entry_index = '0;
-    op.del_valid = '0;
-    op.del_loc = '0;
-    op.free_index = '0;
-    op.report_unknown = 1'b0;
-    op.report_malformed = 1'b0;
-    d_open = '0;
-    d_qty = '0;
-    ends = 1'b0;
-    end_orig = 1'b0;
-
-    // New order, replace or host insert: reserve N
-    order_like = (!op.host && op.dir == DIR_CLIENT &&
-                  op.msg_type inside {MT_NEW_ORDER, MT_REPLACE}) ||
-        (op.host && op.cmd == CMD_ORDER_INSERT);
-    op.entry_new.price = op.num.price;
-    op.entry_new.open_qty = op.num.qty;
-    op.entry_new.reservation = op.notional;
-    op.entry_new.side = op.host ? cmd_r.data[224+:8] : op.side;
-    op.entry_new.account = op.account;
-    op.entry_new.instrument = op.instrument;
-    op.entry_new.pending = !op.host && op.msg_type == MT_REPLACE;
-    if (!op.host && op.msg_type == MT_REPLACE) begin
-      op.entry_new.side = op.buy ? "1" : "2";
-    end
-    if (order_like) begin
-      op.touch  = op.instr_found && op.account_found;
-      op.d_open = SUM_W'(op.notional);
-      if (op.buy) op.d_open_buy = QSUM_W'(op.num.qty);
-      else op.d_open_sell = QSUM_W'(op.num.qty);
-    end
-
-    // Host end of an entry
-    if (op.host && op.cmd == CMD_ORDER_END && op.ord.found) begin
-      op.touch  = 1'b1;
-      op.d_open = -SUM_W'(op.entry_ord.reservation);
-      if (op.buy) op.d_open_buy = -QSUM_W'(op.entry_ord.open_qty);
-      else op.d_open_sell = -QSUM_W'(op.entry_ord.open_qty);
-      op.del_valid[0] = 1'b1;
-      op.del_loc[0] = op.ord.loc;
-      op.free_index[0] = op.ord.attr.order_index;
-    end
-
-    if (op.host && op.cmd == CMD_GROSS_CLEAR) begin
-      op.touch = 1'b1;
-      op.clear_filled = 1'b1;
-    end
-
-    // Execution reports
-    report8 = is_report(op.host, op.dir, op.msg_type) && op.msg_type == MT_EXEC_REPORT;
-    report9 = is_report(op.host, op.dir, op.msg_type) && op.msg_type == MT_CANCEL_REJ;
-    fill = (op.exec_type == "F");
-    well_formed = !op.malformed &&
-        (!report8 ||
-         (quantity_ok(op.num.leaves_status) &&
-          (!fill || (quantity_ok(op.num.last_px_status) && quantity_ok(op.num.last_qty_status)))));
-    known = op.ord.found || op.orig.found;
-    op.report_malformed = (report8 || report9) && !well_formed;
-    op.report_unknown = (report8 || report9) && well_formed && !known;
-    use_orig = (op.exec_type == "E") || !op.ord.found;
-    acting = use_orig ? op.entry_orig : op.entry_ord;
-    acting_loc = use_orig ? op.orig.loc : op.ord.loc;
-    acting_index = use_orig ? op.orig.attr.order_index : op.ord.attr.order_index;
-
-    if (report8 && well_formed && known && !(op.exec_type == "E" && !op.orig.found)) begin
-      op.touch = 1'b1;
-      if (fill && op.exec_type != "E") begin
-        op.d_filled = SUM_W'(op.notional);
-        op.d_net = op.buy ? QSUM_W'(op.num.last_qty) : -QSUM_W'(op.num.last_qty);
-      end
-      ends = (op.exec_type inside {"4", "8", "C", "3"}) || (op.num.leaves == '0);
-      if (ends) begin
-        d_open = -SUM_W'(acting.reservation);
-        d_qty = -QSUM_W'(acting.open_qty);
-        op.del_valid[0] = 1'b1;
-        op.del_loc[0] = acting_loc;
-        op.free_index[0] = acting_index;
-      end else begin
-        d_open = SUM_W'(mul1_product) - SUM_W'(acting.reservation);
-        d_qty = QSUM_W'(op.num.leaves) - QSUM_W'(acting.open_qty);
-        op.entry_write = 1'b1;
-        op.entry_index = acting_index;
-        op.entry_new = acting;
-        op.entry_new.open_qty = op.num.leaves;
-        op.entry_new.reservation = mul1_product;
-        if (op.exec_type == "5" && !use_orig) op.entry_new.pending = 1'b0;
-      end
-      end_orig = (op.exec_type == "5") && op.ord.found && op.orig.found &&
-          (op.orig.attr.order_index != op.ord.attr.order_index);
-      if (end_orig) begin
-        d_open = d_open - SUM_W'(op.entry_orig.reservation);
-        d_qty = d_qty - QSUM_W'(op.entry_orig.open_qty);
-        op.del_valid[1] = 1'b1;
-        op.del_loc[1] = op.orig.loc;
-        op.free_index[1] = op.orig.attr.order_index;
-      end
-      op.d_open = d_open;
-      if (op.buy) op.d_open_buy = d_qty;
-      else op.d_open_sell = d_qty;
-    end
-
-    if (report9 && well_formed && op.ord.found && op.cxl_rej_to == "2" &&
-        op.entry_ord.pending) begin
-      op.touch  = 1'b1;
-      op.d_open = -SUM_W'(op.entry_ord.reservation);
-      if (op.buy) op.d_open_buy = -QSUM_W'(op.entry_ord.open_qty);
-      else op.d_open_sell = -QSUM_W'(op.entry_ord.open_qty);
-      op.del_valid[0] = 1'b1;
-      op.del_loc[0] = op.ord.loc;
-      op.free_index[0] = op.ord.attr.order_index;
-    end
-    r6 = op;
-  end
+  alb_order_update u_update (
+      .i_op             (stage_r[STAGE_DELTA-1]),
+      .i_leaves_notional(mul1_product),
+      .i_host_side      (cmd_r.data[224+:8]),
+      .o_op             (r6)
+  );
 
   // L0..L2: exposure, sessions and the decision
-  stage_t l0;
-  stage_t l1;
-  stage_t l2;
+  risk_op_t l0;
+  risk_op_t l1;
+  risk_op_t l2;
 
   assign l0 = stage_r[STAGE_L0-1];
   assign l2 = stage_r[STAGE_L2-1];
@@ -791,32 +591,33 @@ module alb_risk
       .SESSIONS     (SESSIONS),
       .RELEASE_DELAY(RELEASE_DELAY)
   ) u_session (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_refill_valid     (l0.valid),
-      .i_refill_session   (l0.session),
-      .i_session          (l2.session),
-      .i_dir              (l2.dir),
-      .o_expected         (expected),
-      .o_expected_client  (expected_client),
-      .o_expected_exchange(expected_exchange),
-      .o_stopped          (stopped),
-      .o_tokens           (tokens),
-      .o_rate             (token_rate),
-      .o_depth            (token_depth),
-      .i_seq_write        (seq_write),
-      .i_seq_value        (seq_value),
-      .i_stop             (stop_set),
-      .i_take_token       (take_token),
-      .i_host_write       (session_write),
-      .i_host_mask        (cmd_r.data[2:0]),
-      .i_host_client_seq  (cmd_r.data[32+:SEQ_W]),
-      .i_host_exchange_seq(cmd_r.data[64+:SEQ_W]),
-      .i_host_rate        (cmd_r.data[96+:16]),
-      .i_host_depth       (cmd_r.data[128+:16]),
-      .i_release_valid    (i_release_valid),
-      .i_release_session  (i_release_session),
-      .o_stopped_all      (o_session_stopped)
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_select_session_valid(stage_r[STAGE_L0-2].valid),
+      .i_select_session      (stage_r[STAGE_L0-2].session),
+      .i_refill_valid        (l0.valid),
+      .i_session             (l2.session),
+      .i_dir                 (l2.dir),
+      .o_expected            (expected),
+      .o_expected_client     (expected_client),
+      .o_expected_exchange   (expected_exchange),
+      .o_stopped             (stopped),
+      .o_tokens              (tokens),
+      .o_rate                (token_rate),
+      .o_depth               (token_depth),
+      .i_seq_write           (seq_write),
+      .i_seq_value           (seq_value),
+      .i_stop                (stop_set),
+      .i_take_token          (take_token),
+      .i_host_write          (session_write),
+      .i_host_mask           (cmd_r.data[2:0]),
+      .i_host_client_seq     (cmd_r.data[32+:SEQ_W]),
+      .i_host_exchange_seq   (cmd_r.data[64+:SEQ_W]),
+      .i_host_rate           (cmd_r.data[96+:16]),
+      .i_host_depth          (cmd_r.data[128+:16]),
+      .i_release_valid       (i_release_valid),
+      .i_release_session     (i_release_session),
+      .o_stopped_all         (o_session_stopped)
   );
 
   // Free order indices
@@ -1107,7 +908,7 @@ module alb_risk
   end
 
   // W: outputs, table and free-list updates
-  stage_t w;
+  risk_op_t w;
 
   assign w = stage_r[STAGE_W-1];
   assign free_pop = out_r.valid && out_r.commit_insert;

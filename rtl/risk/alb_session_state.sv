@@ -16,9 +16,11 @@ module alb_session_state
     input logic i_clk,
     input logic i_rst_n,
 
-    // Token refill, started two cycles before the decision
+    // Token refill: the bucket is selected three cycles before the decision
+    // and refilled in the two cycles after
+    input logic                 i_select_session_valid,
+    input logic [SESSION_W-1:0] i_select_session,
     input logic                 i_refill_valid,
-    input logic [SESSION_W-1:0] i_refill_session,
 
     // Decision stage
     input  logic [SESSION_W-1:0] i_session,
@@ -73,22 +75,40 @@ module alb_session_state
   logic refill_valid;
   logic [STAMP_W-1:0] stamp_r[2];
 
-  logic [INDEX_W-1:0] refill_session;
+  logic [INDEX_W-1:0] select_session;
   logic [INDEX_W-1:0] session;
+  logic [TOKEN_W-1:0] select_tokens_r;
+  logic [STAMP_W-1:0] select_last_r;
+  logic [RATE_W-1:0] select_rate_r;
+  logic [DEPTH_W-1:0] select_depth_r;
 
   // Host commands may name a session out of range; they are refused and read session 0
-  assign refill_session = (32'(i_refill_session) < SESSIONS) ? i_refill_session[INDEX_W-1:0] : '0;
+  assign select_session = (32'(i_select_session) < SESSIONS) ? i_select_session[INDEX_W-1:0] : '0;
   assign session = (32'(i_session) < SESSIONS) ? i_session[INDEX_W-1:0] : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      select_tokens_r <= '0;
+      select_last_r   <= '0;
+      select_rate_r   <= '0;
+      select_depth_r  <= '0;
+    end else if (i_select_session_valid) begin
+      select_tokens_r <= tokens_r[select_session];
+      select_last_r   <= last_r[select_session];
+      select_rate_r   <= rate_r[select_session];
+      select_depth_r  <= depth_r[select_session];
+    end
+  end
 
   alb_token_refill u_refill (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_valid (i_refill_valid),
-      .i_tokens(tokens_r[refill_session]),
-      .i_last  (last_r[refill_session]),
+      .i_tokens(select_tokens_r),
+      .i_last  (select_last_r),
       .i_now   (now_r),
-      .i_rate  (rate_r[refill_session]),
-      .i_depth (depth_r[refill_session]),
+      .i_rate  (select_rate_r),
+      .i_depth (select_depth_r),
       .o_valid (refill_valid),
       .o_tokens(o_tokens)
   );

@@ -1,5 +1,6 @@
 -f rtl/risk/arith/arith.f
 rtl/risk/alb_exposure.sv
 rtl/risk/alb_free_list.sv
+rtl/risk/alb_order_update.sv
 rtl/risk/alb_session_state.sv
 rtl/risk/alb_risk.sv

@@ -470,6 +470,8 @@ module tb_front #(
         if (framer_cnt[d][d?CNT_X_BAD_BEATS : CNT_C_BAD_BEATS]) bad_counted[d]++;
         if (decoder_cnt[d][d?CNT_X_GARBLED : CNT_C_GARBLED]) garbled_counted[d]++;
         discard_counted[d] += discard[d];
+        check(discard[d] <= 4'd8, $sformatf("dir %0d: %0d discarded bytes in one cycle", d,
+                                            discard[d]));
         check(
             (framer_cnt[d] & ~(64'd1 << (d ? CNT_X_BAD_BEATS : CNT_C_BAD_BEATS))) == 0 &&
               (decoder_cnt[d] & ~(64'd1 << (d ? CNT_X_GARBLED : CNT_C_GARBLED))) == 0,
@@ -518,6 +520,8 @@ module tb_front #(
       drive(1);
     join
     repeat (20) @(posedge clk);
+    // Discarded bytes may still be draining at eight a cycle
+    while (discard != '0) @(posedge clk);
   endtask
 
   // Final counts of one phase
@@ -758,6 +762,48 @@ module tb_front #(
     return ($urandom % 2) ? 1 + $urandom % 12 : 64 + $urandom % 64;
   endfunction
 
+  // Loose fields and near-miss start texts between messages, in segments of
+  // 8 to 96 bytes
+  task automatic phase_garbage();
+    for (int d = 0; d < DIRS; d++) begin
+      bytes_t junk;
+      bytes_t stream;
+      fix_gen::put(junk, "garbage|58=loose|=x|8=FIX.4.2|9=5|");
+      foreach (junk[i]) if (junk[i] == "|") junk[i] = SOH;
+      for (int m = 0; m < 24; m++) begin
+        for (int r = 0; r < 1 + $urandom % 3; r++) stream = {stream, junk};
+        stream = {stream, gens[d].message(DMG_NONE)};
+      end
+      while (stream.size() > 0) begin
+        int count;
+        count = 8 + $urandom % 89;
+        add_segment(d, 3, stream[0:((count<stream.size())?count : stream.size())-1]);
+        stream = stream[((count<stream.size())?count : stream.size()):$];
+      end
+    end
+    run_both();
+    check_totals("garbage between messages");
+  endtask
+
+  // Every session holds nine bytes of a start text, and then all of them fail
+  // in back-to-back beats, so far more than eight bytes a beat are released
+  task automatic phase_backlog();
+    for (int d = 0; d < DIRS; d++) begin
+      bytes_t head;
+      bytes_t tail;
+      fix_gen::put(head, "8=FIX.4.4");
+      fix_gen::put(tail, "XXXXXXXX");
+      for (int s = 0; s < SESSIONS; s++) add_segment(d, s, head);
+      for (int s = 0; s < SESSIONS; s++) add_segment(d, s, tail);
+      for (int s = 0; s < SESSIONS; s++) begin
+        add_segment(d, s, {SOH});
+        add_segment(d, s, gens[d].message(DMG_NONE));
+      end
+    end
+    run_both();
+    check_totals("failed start texts in every session");
+  endtask
+
   task automatic phase_flush();
     for (int d = 0; d < DIRS; d++) begin
       bytes_t msg;
@@ -818,6 +864,8 @@ module tb_front #(
     phase_split();
     phase_long();
     phase_flush();
+    phase_garbage();
+    phase_backlog();
     phase_restart();
     phase_reset();
     space_random = 1;

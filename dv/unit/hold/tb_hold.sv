@@ -82,6 +82,7 @@ module tb_hold;
       "exhaust":  if (ENV.SESSIONS >= 32) ENV.phase_exhaust(); \
       "stall":    ENV.phase_stall(); \
       "in_phase": ENV.phase_in_phase(3); \
+      "load":     ENV.phase_load(12); \
       default:    ; \
     endcase
 
@@ -169,6 +170,8 @@ module tb_hold;
     run_phase("exhaust");
     run_phase("stall");
     run_phase("in_phase");
+    run_phase("load");
+
     run_reset();
 
     $display("flushes: client %0d, exchange %0d", u_client.flushes, u_exchange.flushes);
@@ -177,18 +180,30 @@ module tb_hold;
     $display("admin copies: client %0d, exchange %0d", u_client.admin_copies,
              u_exchange.admin_copies);
     $display("in-phase orders: first beat into the editor at most %0d cycles after the decision",
-             u_client.latency_max);
+             u_client.in_phase_editor_max);
     $display("in-phase orders: first beat on exchange out at most %0d cycles after the decision",
-             u_client.out_latency_max);
+             u_client.in_phase_latency_max);
+    $display(
+        "target load: first beat on exchange out at most %0d cycles after the decision, %0d after the decision and the rest of the message before it in its session",
+        u_client.load_latency_max, u_client.load_excess_max);
     start_failures = u_client.failed;
-    u_client.check(u_client.out_latency_count == SESSIONS * 3, $sformatf(
-                   "%0d in-phase orders measured", u_client.out_latency_count));
-    u_client.check(u_client.out_latency_max <= LATENCY_BOUND, $sformatf(
-                   "first beat %0d cycles after the decision, bound %0d",
-                   u_client.out_latency_max,
+    u_client.check(u_client.in_phase_latency_count == SESSIONS * 3, $sformatf(
+                   "%0d in-phase orders measured", u_client.in_phase_latency_count));
+    u_client.check(u_client.in_phase_latency_max <= LATENCY_BOUND, $sformatf(
+                   "in-phase orders: first beat %0d cycles after the decision, bound %0d",
+                   u_client.in_phase_latency_max,
                    LATENCY_BOUND
                    ));
-    result("first-beat latency", start_failures, u_client.failed);
+    result("first-beat latency, in-phase orders", start_failures, u_client.failed);
+    start_failures = u_client.failed;
+    u_client.check(u_client.load_latency_count == SESSIONS * 12, $sformatf(
+                   "%0d orders measured under the target load", u_client.load_latency_count));
+    u_client.check(u_client.load_excess_max <= LATENCY_BOUND, $sformatf(
+                   "target load: first beat %0d cycles after the decision and the earlier message of its session, bound %0d",
+                   u_client.load_excess_max,
+                   LATENCY_BOUND
+                   ));
+    result("first-beat latency, target load", start_failures, u_client.failed);
     $display("checks: %0d passed, %0d failed",
              u_client.passed + u_exchange.passed + u_small_client.passed + u_small_exchange.passed,
              u_client.failed + u_exchange.failed + u_small_client.failed + u_small_exchange.failed);

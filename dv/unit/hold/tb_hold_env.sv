@@ -95,9 +95,14 @@ module tb_hold_env
     bit overflow;
     int unsigned end_cycle;
     int unsigned dec_cycle;
+    int prev_id;
+    int unsigned first_cycle;
   } message_t;
 
   message_t msgs[$];
+
+  // Last message queued on each session
+  int last_queued[SESSIONS];
 
   // Byte streams of each session: the byte and its message id, or -1 outside
   logic [7:0] stream_byte[SESSIONS][$];
@@ -161,10 +166,12 @@ module tb_hold_env
     logic [7:0] bytes[$];
     seq = 1 + $urandom_range(0, 9999);
     filler = 1;
+    // The smallest filler that reaches the length; where BodyLength gains a
+    // digit the message comes out one byte longer
     for (int f = 1; f < total; f++) begin
       body   = 5 + 3 + digits(seq) + 1 + 3 + f + 1;
       header = 10 + 2 + digits(body) + 1;
-      if (header + body + 7 == total) begin
+      if (header + body + 7 >= total) begin
         filler = f;
         break;
       end
@@ -192,6 +199,8 @@ module tb_hold_env
     m.overflow = 1'b0;
     m.end_cycle = 0;
     m.dec_cycle = 0;
+    m.prev_id = -1;
+    m.first_cycle = 0;
     msgs.push_back(m);
     return msgs.size() - 1;
   endfunction
@@ -200,6 +209,8 @@ module tb_hold_env
   function automatic void queue_message(int session, int total, int noise);
     int id;
     id = make_message(session, total, ($urandom_range(0, 99) < garble_pct), 1'b0);
+    msgs[id].prev_id = last_queued[session];
+    last_queued[session] = id;
     for (int i = 0; i < noise; i++) begin
       stream_byte[session].push_back(8'h41);
       stream_id[session].push_back(-1);
@@ -617,6 +628,17 @@ module tb_hold_env
   int unsigned out_got_cycle[SESSIONS][$];
   logic [7:0] in_acc[SESSIONS][$];
   int unsigned out_latency_max;
+  int out_latency_worst;
+  int out_excess_max;
+  int out_excess_worst;
+  int load_excess_max;
+  int unsigned in_phase_latency_max;
+  int unsigned in_phase_latency_count;
+  int unsigned in_phase_editor_max;
+  int in_phase_latency_worst;
+  int unsigned load_latency_max;
+  int unsigned load_latency_count;
+  int load_latency_worst;
   int unsigned out_latency_count;
 
   function automatic void edit_message(input logic [7:0] in[$], input edit_marks_t marks,
@@ -714,8 +736,24 @@ module tb_hold_env
         got_cycle = out_got_cycle[s].pop_front();
         ok &= (out_got[s].pop_front() == out_exp[s].pop_front());
         if (id >= 0 && measure_latency && CLIENT && !msgs[id].host) begin
+          int unsigned base;
+          int prev;
+          msgs[id].first_cycle = got_cycle;
+          // A message waits for the rest of the one before it in its session,
+          // which leaves at one beat a cycle from its own first beat at best
+          base = msgs[id].dec_cycle;
+          prev = msgs[id].prev_id;
+          if (prev >= 0 && msgs[prev].first_cycle != 0
+              && msgs[prev].first_cycle + (msgs[prev].bytes.size() + 7) / 8 > base) begin
+            base = msgs[prev].first_cycle + (msgs[prev].bytes.size() + 7) / 8;
+          end
           if (got_cycle - msgs[id].dec_cycle > out_latency_max) begin
-            out_latency_max = got_cycle - msgs[id].dec_cycle;
+            out_latency_max   = got_cycle - msgs[id].dec_cycle;
+            out_latency_worst = id;
+          end
+          if (int'(got_cycle) - int'(base) > out_excess_max) begin
+            out_excess_max = int'(got_cycle) - int'(base);
+            out_excess_worst = id;
           end
           out_latency_count++;
         end
@@ -904,6 +942,43 @@ module tb_hold_env
     wait_drained(200000, "traffic after reset");
   endtask
 
+  // The target load: 256-byte segments in round robin with link overhead,
+  // orders of 100 to 400 bytes whose neighbours differ by at most 48 bytes
+  task automatic phase_load(int per_session);
+    int length[SESSIONS];
+    set_mix(100, 0, 0, 0);
+    round_robin = 1'b1;
+    rr_next = 0;
+    seg_beats_min = 32;
+    seg_beats_max = 32;
+    idle_after_seg = 10;
+    ready_pct = 100;
+    decision_delay = 17;
+    measure_latency = 1'b1;
+    latency_max = 0;
+    latency_count = 0;
+    out_latency_max = 0;
+    out_latency_count = 0;
+    out_excess_max = 0;
+    foreach (length[s]) length[s] = $urandom_range(100, 400);
+    for (int n = 0; n < per_session; n++) begin
+      for (int s = 0; s < SESSIONS; s++) begin
+        length[s] += $urandom_range(0, 96) - 48;
+        if (length[s] < 100) length[s] = 100;
+        if (length[s] > 400) length[s] = 400;
+        queue_message(s, length[s], 0);
+      end
+    end
+    wait_drained(400000, "target load");
+    load_latency_max = out_latency_max;
+    load_excess_max = out_excess_max;
+    load_latency_worst = out_latency_worst;
+    load_latency_count = out_latency_count;
+    measure_latency = 1'b0;
+    idle_after_seg = 0;
+    seg_beats_min = 1;
+  endtask
+
   task automatic phase_in_phase(int rounds);
     set_mix(100, 0, 0, 0);
     round_robin = 1'b1;
@@ -918,13 +993,18 @@ module tb_hold_env
     latency_count = 0;
     out_latency_max = 0;
     out_latency_count = 0;
+    out_excess_max = 0;
     for (int k = 0; k < rounds; k++) begin
       for (int s = 0; s < SESSIONS; s++) queue_message(s, 400, 0);
     end
     wait_drained(400000, "in-phase orders");
+    in_phase_latency_max = out_latency_max;
+    in_phase_latency_count = out_latency_count;
+    in_phase_editor_max = latency_max;
+    in_phase_latency_worst = out_latency_worst;
     measure_latency = 1'b0;
-    idle_after_seg  = 0;
-    seg_beats_min   = 1;
+    idle_after_seg = 0;
+    seg_beats_min = 1;
   endtask
 
   initial begin
@@ -937,7 +1017,10 @@ module tb_hold_env
     seg_beats_max = 8;
     rr_next = 0;
     round_robin = 1'b0;
-    for (int s = 0; s < SESSIONS; s++) last_id[s] = -1;
+    for (int s = 0; s < SESSIONS; s++) begin
+      last_id[s] = -1;
+      last_queued[s] = -1;
+    end
     measure_latency = 1'b0;
     host_pct = 10;
     space_hist = '0;
