@@ -672,6 +672,11 @@ class alb_env;
     $display("first-byte latency max: %0d cycles over %0d forwarded orders", sb.first_byte_max,
              sb.first_byte_count);
     $display("%0d passed, %0d failed", alb_log::passed, alb_log::failed);
+`ifdef VERILATOR
+    // Run with +verilator+error+limit+N so that every failure is counted; this makes the exit
+    // status show them
+    if (alb_log::failed > 0) $stop;
+`endif
     $finish;
   endfunction
 
