@@ -190,6 +190,7 @@ endclass
 // Admin queue consumer
 class alb_admin_monitor;
   virtual alb_stream_if vif;
+  alb_model model;
   int ready_percent = 100;
   alb_scoreboard sb;
   bit in_message;
@@ -228,6 +229,7 @@ class alb_admin_monitor;
     if (vif.tlast) begin
       in_message = 0;
       sb.receive_admin(header[7:0], header[8], header[21:16], header[42:32], text);
+      model.admin_used -= model.admin_size(text.len());
     end
   endfunction
 endclass

@@ -80,6 +80,7 @@ class alb_env;
     exchange_out = new("exchange out", OUT_EXCHANGE, exchange_out_vif, sb, sessions);
     client_out = new("client out", OUT_CLIENT, client_out_vif, sb, sessions);
     admin = new(admin_vif, sb);
+    admin.model = model;
     host = new(axil_vif);
     for (int d = 0; d < 2; d++) begin
       segment_min[d] = 256;

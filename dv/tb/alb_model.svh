@@ -100,6 +100,7 @@ class alb_model;
       open_notional[a] = 0;
       filled_notional[a] = 0;
     end
+    admin_used = 0;
     instrument_table.delete();
     symbol_slot_index.delete();
     symbol_slot_key.delete();
@@ -315,9 +316,23 @@ class alb_model;
     cover_count[point]++;
   endfunction
 
+  // Admin queue space in bytes, header beat included, in whole beats
+  int admin_used;
+
+  function int admin_size(int length);
+    return 8 + 8 * ((length + 7) / 8);
+  endfunction
+
+  // Counters 9 and 19 count every message bound for the admin queue, dropped or not
   function void admin_copy(alb_rx_msg m, int cause);
     hit($sformatf("admin cause %0d", cause));
     counters[dir_counter(CNT_ADMIN_COPIES, m.dir)]++;
+    if (admin_used + admin_size(m.text.len()) > 4096) begin
+      hit("admin message dropped");
+      counters[CNT_ADMIN_DROPPED]++;
+      return;
+    end
+    admin_used += admin_size(m.text.len());
     sb.expect_admin(m.dir, cause, m.session, m.text);
   endfunction
 

@@ -143,6 +143,24 @@ class alb_test_session_admin extends alb_test;
     env.send_host(1, s, 1, m.build());
     env.drain();
 
+    // The admin queue holds four messages of about 1,000 bytes; the next two are dropped
+    env.admin.ready_percent = 0;
+    for (int n = 0; n < 6; n++) begin
+      string pad = "";
+      m = header(DIR_EXCHANGE, s, "j");
+      m.add("45", "2");
+      m.add("380", "3");
+      m.add("58", "x");
+      for (int i = 0; i < 1000 - m.build().len(); i++) pad = {pad, "z"};
+      m.set("58", {"x", pad});
+      env.send_exchange(s, m);
+    end
+    repeat (3000) @(posedge env.ctrl_vif.clk);
+    alb_log::check(env.model.counters[CNT_ADMIN_DROPPED] == 2,
+                   "model: admin messages dropped for lack of space");
+    env.admin.ready_percent = 100;
+    env.drain();
+
     // Logout from the exchange stops the session
     env.send_exchange(s, session_message(DIR_EXCHANGE, s, "5"));
     send_client(s, new_order(s, "N8", "ACC3", "ESZ6", "1", "5", "6010"));
