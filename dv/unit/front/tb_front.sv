@@ -470,8 +470,8 @@ module tb_front #(
         if (framer_cnt[d][d?CNT_X_BAD_BEATS : CNT_C_BAD_BEATS]) bad_counted[d]++;
         if (decoder_cnt[d][d?CNT_X_GARBLED : CNT_C_GARBLED]) garbled_counted[d]++;
         discard_counted[d] += discard[d];
-        check(discard[d] <= 4'd8, $sformatf("dir %0d: %0d discarded bytes in one cycle", d,
-                                            discard[d]));
+        check(discard[d] <= 4'd8, $sformatf(
+              "dir %0d: %0d discarded bytes in one cycle", d, discard[d]));
         check(
             (framer_cnt[d] & ~(64'd1 << (d ? CNT_X_BAD_BEATS : CNT_C_BAD_BEATS))) == 0 &&
               (decoder_cnt[d] & ~(64'd1 << (d ? CNT_X_GARBLED : CNT_C_GARBLED))) == 0,
