@@ -93,22 +93,52 @@ module alb_lookup
   logic [1:0][QUEUE_COUNT_W-1:0] queue_count;
   logic [1:0] queue_full;
 
+  // Each queue keeps its head in a register, so the issue decision starts
+  // from flops rather than from the queue's read mux
   for (genvar dir = 0; dir < 2; dir++) begin : g_queue
+    logic head_valid_r;
+    op_t head_r;
+    op_t behind;
+    logic behind_empty;
+    logic behind_full;
+    logic [$clog2(QUEUE_DEPTH)-1:0] behind_count;
+    logic take;
+
+    assign take = !head_valid_r || queue_pop[dir];
+
     alb_fifo #(
-        .DEPTH(QUEUE_DEPTH),
+        .DEPTH(QUEUE_DEPTH - 1),
         .WIDTH($bits(op_t))
     ) u_queue (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_push (i_op_valid[dir]),
+        .i_push (i_op_valid[dir] && !(take && behind_empty)),
         .i_data (i_op[dir]),
-        .o_full (queue_full[dir]),
-        .i_pop  (queue_pop[dir]),
-        .o_data (queue_head[dir]),
-        .o_empty(queue_empty[dir]),
-        .o_count(queue_count[dir])
+        .o_full (behind_full),
+        .i_pop  (take && !behind_empty),
+        .o_data (behind),
+        .o_empty(behind_empty),
+        .o_count(behind_count)
     );
 
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        head_valid_r <= 1'b0;
+        head_r <= '0;
+      end else if (take) begin
+        head_valid_r <= !behind_empty || i_op_valid[dir];
+        if (!behind_empty) begin
+          head_r <= behind;
+        end else if (i_op_valid[dir]) begin
+          head_r <= i_op[dir];
+        end
+      end
+    end
+
+    assign queue_head[dir] = head_r;
+    assign queue_empty[dir] = !head_valid_r;
+    assign queue_count[dir] = QUEUE_COUNT_W'(behind_count) + QUEUE_COUNT_W'(head_valid_r);
+    assign queue_full[dir] = behind_full && head_valid_r;
     assign o_op_space_ok[dir] = (queue_count[dir] <= QUEUE_COUNT_W'(QUEUE_DEPTH - QUEUE_SPACE));
   end
 
