@@ -15,6 +15,7 @@ module tb_arith;
   localparam int unsigned REFILL_LATENCY = 2;
   localparam int unsigned DIVIDE_LATENCY = 65;  // at most 70 allowed
   localparam int unsigned RESET_ROUNDS = 8;
+  localparam longint unsigned CYCLE_LIMIT = 2_000_000;
 
   localparam logic [63:0] PRICE_MAX = 64'h7FFF_FFFF_FFFF_FFFF;
   localparam logic [63:0] PRICE_MIN = 64'h8000_0000_0000_0000;
@@ -43,6 +44,15 @@ module tb_arith;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  // Watchdog: a run that stops making progress fails instead of hanging
+  always @(posedge clk) begin
+    if (cycle == CYCLE_LIMIT) begin
+      fail($sformatf("watchdog: no end after %0d cycles", CYCLE_LIMIT));
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+    end
   end
 
   function automatic void fail(input string what);
