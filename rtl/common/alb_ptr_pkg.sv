@@ -3,7 +3,6 @@ package alb_ptr_pkg;
 
   // Fixed sizes
   localparam int unsigned SESSION_W = 6;
-  localparam int unsigned MAX_SESSIONS = 64;
   localparam int unsigned ACCOUNTS = 256;
   localparam int unsigned ACCOUNT_W = 8;
   localparam int unsigned DATA_W = 64;
@@ -25,7 +24,6 @@ package alb_ptr_pkg;
   localparam int unsigned POSITION_W = 64;
   localparam int unsigned SEQ_W = 32;
   localparam int unsigned RECIP_W = 64;
-  localparam int unsigned RECIP_SHIFT = 63;
 
   // Keys and hashes
   localparam int unsigned KEY_W = 168;
@@ -598,6 +596,7 @@ package alb_ptr_pkg;
     logic clear_filled;
     logic signed [RISK_SUM_W-1:0] d_open;
     logic signed [RISK_SUM_W-1:0] d_filled;
+    logic signed [RISK_SUM_W-1:0] d_gross;
     logic signed [RISK_QSUM_W-1:0] d_net;
     logic signed [RISK_QSUM_W-1:0] d_open_buy;
     logic signed [RISK_QSUM_W-1:0] d_open_sell;
