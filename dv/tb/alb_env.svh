@@ -674,9 +674,9 @@ class alb_env;
              sb.first_byte_count);
     $display("%0d passed, %0d failed", alb_log::passed, alb_log::failed);
 `ifdef VERILATOR
-    // Run with +verilator+error+limit+N so that every failure is counted; this makes the exit
-    // status show them
-    if (alb_log::failed > 0) $stop;
+    // With +verilator+error+limit+N every failure is counted and the run goes on, and the exit
+    // status stays 0, so a failed run ends here
+    if (alb_log::failed > 0) $fatal(1, "%0d checks failed", alb_log::failed);
 `endif
     $finish;
   endfunction
