@@ -3,6 +3,7 @@
 .DEFAULT_GOAL := all
 
 include tools/tools.mk
+include tools/arith.mk tools/decimal.mk
 
 SEED  ?= 1
 TEST  ?=
