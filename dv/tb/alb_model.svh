@@ -264,9 +264,17 @@ class alb_model;
     if (m.value(11).len() > 20 || m.value(41).len() > 20) return 1;
     if (m.value(1).len() > 16 || m.value(55).len() > 16) return 1;
     foreach (chars[i]) if (m.has(chars[i]) && m.value(chars[i]).len() != 1) return 1;
-    if (bad_number(m, 36, NUM_INT) || bad_number(m, 38, NUM_QTY) || bad_number(m, 32, NUM_QTY) ||
-        bad_number(m, 151, NUM_QTY) || bad_number(m, 44, NUM_PRICE) || bad_number(m, 31, NUM_PRICE))
-      return 1;
+
+    // Only the numbers that the type needs can make it malformed
+    if (m.dir == DIR_CLIENT && (msg_type == "D" || msg_type == "G")) begin
+      if (bad_number(m, 38, NUM_QTY)) return 1;
+      if (m.value(40) == "2" && bad_number(m, 44, NUM_PRICE)) return 1;
+    end else if (m.dir == DIR_EXCHANGE && msg_type == "8") begin
+      if (bad_number(m, 151, NUM_QTY)) return 1;
+      if (m.value(150) == "F" && (bad_number(m, 31, NUM_PRICE) || bad_number(m, 32, NUM_QTY)))
+        return 1;
+    end
+
     if (m.dir == DIR_CLIENT && msg_type == "D") begin
       required = '{11, 1, 55, 54, 38, 40};
       if (m.value(40) == "2") required.push_back(44);

@@ -16,6 +16,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_tb_selftest tb_selftest;
   alb_test_notional_values notional_values;
   alb_test_duplicate_in_flight duplicate_in_flight;
+  alb_test_malformed malformed;
   case (name)
     "example_order": begin
       example_order = new(env);
@@ -76,6 +77,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "duplicate_in_flight": begin
       duplicate_in_flight = new(env);
       return duplicate_in_flight;
+    end
+    "malformed": begin
+      malformed = new(env);
+      return malformed;
     end
     default: return null;
   endcase

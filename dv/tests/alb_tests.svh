@@ -593,3 +593,108 @@ class alb_test_duplicate_in_flight extends alb_test;
     env.check_position(17);
   endtask
 endclass
+
+// Every way a message can be malformed, on both inputs
+class alb_test_malformed extends alb_test;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  function alb_fix_msg order(string id);
+    return new_order(3, id, "ACC3", "ESZ6", "1", "1", "6012.25");
+  endfunction
+
+  virtual task run();
+    alb_fix_msg m;
+    env.wait_init();
+    setup_example(3, 1);
+    env.session_write(3, 2, 0, 1);
+
+    m = order("M1");
+    m.remove("54");
+    send_client(3, m);
+    m = order("M2");
+    m.set("54", "12");
+    send_client(3, m);
+    m = order("M3");
+    m.set("1", "ACCOUNT-NAME-17CH");
+    send_client(3, m);
+    m = order("M4");
+    m.add("38", "2");
+    send_client(3, m);
+    m = order("M5");
+    m.set("44", "12-");
+    send_client(3, m);
+    m = order("M6");
+    m.remove("44");
+    send_client(3, m);
+    m = order("M7");
+    m.remove("44");
+    m.set("40", "1");
+    send_client(3, m);
+    m = order("M8");
+    m.set("40", "1");
+    m.remove("54");
+    send_client(3, m);
+    // A bad number that a D does not need leaves it well formed
+    m = order("M9");
+    m.add("31", "1..5");
+    send_client(3, m);
+    m = order("M10");
+    m.add("43", "YY");
+    send_client(3, m);
+    send_client(3, order("M11"));
+    m = replace(3, "M12", "M11", "ACC3", "ESZ6", "1", "2", "6012.25");
+    m.remove("41");
+    send_client(3, m);
+    m = replace(3, "M13", "M11", "ACC3", "ESZ6", "1", "2", "6012.25");
+    m.remove("38");
+    send_client(3, m);
+    m = cancel(3, "M14", "M11", "ESZ6", "1");
+    m.remove("55");
+    send_client(3, m);
+    m = cancel(3, "M15", "M11", "ESZ6", "1");
+    m.add("11", "M15");
+    send_client(3, m);
+    env.drain();
+
+    // Malformed reports are forwarded and counted without touching exposure
+    m = env.execution(3, "M11", "", "F", "1", "ESZ6", "1", 0);
+    m.add("31", "6012.25");
+    send_report(m, "39");
+    m = env.execution(3, "M11", "", "F", "1", "ESZ6", "1", 0);
+    m.add("32", "1");
+    env.send_exchange(3, m);
+    m = env.execution(3, "M11", "", "4", "4", "ESZ6", "1", 0);
+    m.set("151", "-1");
+    env.send_exchange(3, m);
+    m = env.report_header(3);
+    m.set("35", "9");
+    m.add("11", "M16");
+    m.add("41", "M11");
+    m.add("39", "0");
+    env.send_exchange(3, m);
+    env.drain();
+    env.check_account(3);
+    env.check_position(17);
+    alb_log::check(env.model.counters[CNT_MALFORMED_REPORT] == 4, $sformatf(
+                   "model counted %0d malformed reports, the test sent 4",
+                   env.model.counters[CNT_MALFORMED_REPORT]));
+
+    // A SequenceReset with a bad 36 stops the session and leaves the expected number
+    m = header(DIR_CLIENT, 3, "4");
+    m.add("36", "5x");
+    send_client(3, m);
+    env.drain();
+    env.release_session(3);
+    send_client(3, order("M17"));
+    env.drain();
+    env.check_account(3);
+  endtask
+
+  // The report without one field
+  task send_report(alb_fix_msg m, string tag);
+    m.remove(tag);
+    env.send_exchange(3, m);
+  endtask
+endclass

@@ -143,6 +143,18 @@ class alb_test_random_base extends alb_test;
     end else begin
       m = new_order(s, id, account, symbol, side, "1.2.3", format_price(entry.reference_price));
     end
+    // Now and then a market order, a missing side or a repeated quantity
+    if (m.get("35") == "D" || m.get("35") == "G") begin
+      case ($urandom_range(99))
+        0, 1: begin
+          m.set("40", "1");
+          m.remove("44");
+        end
+        2: m.remove("54");
+        3: m.add("38", "1");
+        default: ;
+      endcase
+    end
     if ($urandom_range(9) == 0) m.shuffle_body();
     sent_ids[s].push_back(id);
     return m;
