@@ -1,9 +1,9 @@
 // Account and instrument exposure with forwarding between ops in flight.
 // State is read two cycles before the decision and written one cycle after
-// it. The two older ops that have decided but not yet landed in the RAMs are
-// forwarded by value; the op one cycle ahead is still deciding, so we compute
-// every check and every new value both with and without its change and pick
-// one when its decision is known.
+// it, and the older ops that have decided but not yet landed are forwarded by
+// value. The op one cycle ahead is still deciding, so every check and new
+// value is computed both with and without its change, and we add its change
+// to ours one stage early to keep each wide sum to two operands.
 module alb_exposure
   import alb_ptr_pkg::*;
 #(
@@ -27,6 +27,7 @@ module alb_exposure
     input logic        [   INSTR_W-1:0] i_instrument,
     input logic signed [     SUM_W-1:0] i_d_open,
     input logic signed [     SUM_W-1:0] i_d_filled,
+    input logic signed [     SUM_W-1:0] i_d_gross,
     input logic                         i_clear_filled,
     input logic signed [    QSUM_W-1:0] i_d_net,
     input logic signed [    QSUM_W-1:0] i_d_open_buy,
@@ -41,7 +42,7 @@ module alb_exposure
     output logic                         o_gross_ok,
     output logic                         o_position_ok,
     output logic        [EXPOSURE_W-1:0] o_open,
-    output logic        [EXPOSURE_W-1:0] o_filled,
+    output logic        [EXPOSURE_W-1:0] o_gross,
     output logic signed [QUANTITY_W-1:0] o_net,
     output logic        [QUANTITY_W-1:0] o_open_buy,
     output logic        [QUANTITY_W-1:0] o_open_sell,
@@ -55,10 +56,24 @@ module alb_exposure
     input logic [2*NOTIONAL_W-1:0] i_limit_data
 );
 
+  // Gross is kept beside its parts, so its check is a two-operand sum
   typedef struct packed {
     logic [EXPOSURE_W-1:0] open;
     logic [EXPOSURE_W-1:0] filled;
+    logic [EXPOSURE_W-1:0] gross;
   } account_state_t;
+
+  // Our change plus, for the second assumption, that of the op ahead
+  typedef struct packed {
+    logic signed [SUM_W-1:0] open;
+    logic signed [SUM_W-1:0] filled;
+    logic signed [SUM_W-1:0] gross;
+    logic signed [SUM_W-1:0] open_sum;
+    logic signed [SUM_W-1:0] gross_sum;
+    logic signed [SUM_W-1:0] new_open;
+    logic signed [SUM_W-1:0] new_filled;
+    logic signed [SUM_W-1:0] new_gross;
+  } addend_t;
 
   typedef struct packed {
     logic signed [QUANTITY_W-1:0] net;
@@ -73,6 +88,7 @@ module alb_exposure
     logic [INSTR_W-1:0] instrument;
     logic signed [SUM_W-1:0] d_open;
     logic signed [SUM_W-1:0] d_filled;
+    logic signed [SUM_W-1:0] d_gross;
     logic clear_filled;
     logic signed [QSUM_W-1:0] d_net;
     logic signed [QSUM_W-1:0] d_open_buy;
@@ -87,10 +103,12 @@ module alb_exposure
   typedef struct packed {
     logic signed [SUM_W-1:0]  open;
     logic signed [SUM_W-1:0]  filled;
+    logic signed [SUM_W-1:0]  gross;
     logic signed [SUM_W-1:0]  open_sum;
     logic signed [SUM_W-1:0]  gross_sum;
     logic signed [SUM_W-1:0]  new_open;
     logic signed [SUM_W-1:0]  new_filled;
+    logic signed [SUM_W-1:0]  new_gross;
     logic signed [QSUM_W-1:0] net;
     logic signed [QSUM_W-1:0] open_buy;
     logic signed [QSUM_W-1:0] open_sell;
@@ -131,6 +149,7 @@ module alb_exposure
     l0_op.instrument = i_instrument;
     l0_op.d_open = i_d_open;
     l0_op.d_filled = i_d_filled;
+    l0_op.d_gross = i_d_gross;
     l0_op.clear_filled = i_clear_filled;
     l0_op.d_net = i_d_net;
     l0_op.d_open_buy = i_d_open_buy;
@@ -139,6 +158,36 @@ module alb_exposure
     l0_op.qty = i_qty;
     l0_op.buy = i_buy;
     l0_op.position_limit = i_position_limit;
+  end
+
+  // L0: add the change of the op that will be one cycle ahead
+  addend_t [1:0] addend_nxt;
+  addend_t [1:0] l1_addend;
+
+  always_comb begin
+    logic ahead_account;
+    ahead_account = l1_op.valid && l1_op.touch && l1_op.account == i_account;
+    for (int ahead = 0; ahead < 2; ahead++) begin
+      logic signed [SUM_W-1:0] open;
+      logic signed [SUM_W-1:0] filled;
+      logic signed [SUM_W-1:0] gross;
+      open   = '0;
+      filled = '0;
+      gross  = '0;
+      if (ahead == 1 && ahead_account) begin
+        open   = l1_op.d_open;
+        filled = l1_op.d_filled;
+        gross  = l1_op.d_gross;
+      end
+      addend_nxt[ahead].open = open;
+      addend_nxt[ahead].filled = filled;
+      addend_nxt[ahead].gross = gross;
+      addend_nxt[ahead].open_sum = open + SUM_W'(i_notional);
+      addend_nxt[ahead].gross_sum = gross + SUM_W'(i_notional);
+      addend_nxt[ahead].new_open = open + i_d_open;
+      addend_nxt[ahead].new_filled = filled + i_d_filled;
+      addend_nxt[ahead].new_gross = gross + i_d_gross;
+    end
   end
 
   // State RAMs, written at W
@@ -206,36 +255,33 @@ module alb_exposure
   end
 
   always_comb begin
-    logic ahead_account;
     logic ahead_instr;
-    ahead_account = l2_op.valid && l2_op.touch && l2_op.account == l1_op.account;
-    ahead_instr   = l2_op.valid && l2_op.touch && l2_op.instrument == l1_op.instrument;
+    ahead_instr = l2_op.valid && l2_op.touch && l2_op.instrument == l1_op.instrument;
     for (int ahead = 0; ahead < 2; ahead++) begin
       logic signed [ SUM_W-1:0] open;
-      logic signed [ SUM_W-1:0] filled;
       logic signed [QSUM_W-1:0] net;
       logic signed [QSUM_W-1:0] open_buy;
       logic signed [QSUM_W-1:0] open_sell;
-      open = SUM_W'(base_account.open);
-      filled = SUM_W'(base_account.filled);
       net = QSUM_W'(base_instr.net);
       open_buy = QSUM_W'(base_instr.open_buy);
       open_sell = QSUM_W'(base_instr.open_sell);
-      if (ahead == 1 && ahead_account) begin
-        open   = open + l2_op.d_open;
-        filled = filled + l2_op.d_filled;
-      end
       if (ahead == 1 && ahead_instr) begin
         net = net + l2_op.d_net;
         open_buy = open_buy + l2_op.d_open_buy;
         open_sell = open_sell + l2_op.d_open_sell;
       end
+      open = SUM_W'(base_account.open) + l1_addend[ahead].open;
       cand_nxt[ahead].open = open;
-      cand_nxt[ahead].filled = filled;
-      cand_nxt[ahead].open_sum = open + SUM_W'(l1_op.notional);
-      cand_nxt[ahead].gross_sum = open + filled + SUM_W'(l1_op.notional);
-      cand_nxt[ahead].new_open = open + l1_op.d_open;
-      cand_nxt[ahead].new_filled = l1_op.clear_filled ? '0 : filled + l1_op.d_filled;
+      cand_nxt[ahead].filled = SUM_W'(base_account.filled) + l1_addend[ahead].filled;
+      cand_nxt[ahead].gross = SUM_W'(base_account.gross) + l1_addend[ahead].gross;
+      cand_nxt[ahead].open_sum = SUM_W'(base_account.open) + l1_addend[ahead].open_sum;
+      cand_nxt[ahead].gross_sum = SUM_W'(base_account.gross) + l1_addend[ahead].gross_sum;
+      cand_nxt[ahead].new_open = SUM_W'(base_account.open) + l1_addend[ahead].new_open;
+      cand_nxt[ahead].new_filled = l1_op.clear_filled ? '0 :
+          SUM_W'(base_account.filled) + l1_addend[ahead].new_filled;
+      // Clearing the filled part leaves gross equal to the open notional
+      cand_nxt[ahead].new_gross = l1_op.clear_filled ? open :
+          SUM_W'(base_account.gross) + l1_addend[ahead].new_gross;
       cand_nxt[ahead].net = net;
       cand_nxt[ahead].open_buy = open_buy;
       cand_nxt[ahead].open_sell = open_sell;
@@ -256,7 +302,7 @@ module alb_exposure
   assign o_gross_ok = chosen.gross_sum <= $signed(SUM_W'(l2_gross_limit));
   assign o_position_ok = chosen.position_sum <= $signed(QSUM_W'(l2_op.position_limit));
   assign o_open = EXPOSURE_W'(chosen.open);
-  assign o_filled = EXPOSURE_W'(chosen.filled);
+  assign o_gross = EXPOSURE_W'(chosen.gross);
   assign o_net = QUANTITY_W'(chosen.net);
   assign o_open_buy = QUANTITY_W'(chosen.open_buy);
   assign o_open_sell = QUANTITY_W'(chosen.open_sell);
@@ -271,12 +317,14 @@ module alb_exposure
     if (i_commit) begin
       final_nxt.account_state.open = EXPOSURE_W'(chosen.new_open);
       final_nxt.account_state.filled = EXPOSURE_W'(chosen.new_filled);
+      final_nxt.account_state.gross = EXPOSURE_W'(chosen.new_gross);
       final_nxt.instr_state.net = QUANTITY_W'(chosen.new_net);
       final_nxt.instr_state.open_buy = QUANTITY_W'(chosen.new_open_buy);
       final_nxt.instr_state.open_sell = QUANTITY_W'(chosen.new_open_sell);
     end else begin
       final_nxt.account_state.open = EXPOSURE_W'(chosen.open);
       final_nxt.account_state.filled = EXPOSURE_W'(chosen.filled);
+      final_nxt.account_state.gross = EXPOSURE_W'(chosen.gross);
       final_nxt.instr_state.net = QUANTITY_W'(chosen.net);
       final_nxt.instr_state.open_buy = QUANTITY_W'(chosen.open_buy);
       final_nxt.instr_state.open_sell = QUANTITY_W'(chosen.open_sell);
@@ -287,6 +335,7 @@ module alb_exposure
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       l1_op <= '0;
+      l1_addend <= '0;
       l2_op <= '0;
       l2_cand <= '0;
       l2_open_limit <= '0;
@@ -296,6 +345,7 @@ module alb_exposure
       w_commit_r <= 1'b0;
     end else begin
       l1_op <= l0_op;
+      l1_addend <= addend_nxt;
       l2_op <= l1_op;
       l2_cand <= cand_nxt;
       {l2_gross_limit, l2_open_limit} <= limit_q;
@@ -308,7 +358,7 @@ module alb_exposure
   // The check operands are used one stage earlier
   logic unused_operands;
 
-  assign unused_operands = ^{l2_op.notional, l2_op.qty, l2_op.buy, l2_op.d_open, l2_op.d_filled,
+  assign unused_operands = ^{l2_op.notional, l2_op.qty, l2_op.buy, l2_op.d_open, l2_op.d_filled, l2_op.d_gross,
                              l2_op.d_net, l2_op.d_open_buy, l2_op.d_open_sell, l2_op.clear_filled};
 
 `ifndef SYNTHESIS

@@ -507,6 +507,14 @@ module alb_risk
       .o_op             (r6)
   );
 
+  // R7: the gross change, one add ahead of the exposure stages
+  risk_op_t r7;
+
+  always_comb begin
+    r7 = stage_r[6];
+    r7.d_gross = r7.d_open + r7.d_filled;
+  end
+
   // L0..L2: exposure, sessions and the decision
   risk_op_t l0;
   risk_op_t l1;
@@ -525,7 +533,7 @@ module alb_risk
   logic exp_gross_ok;
   logic exp_position_ok;
   logic [EXPOSURE_W-1:0] exp_open;
-  logic [EXPOSURE_W-1:0] exp_filled;
+  logic [EXPOSURE_W-1:0] exp_gross;
   logic signed [QUANTITY_W-1:0] exp_net;
   logic [QUANTITY_W-1:0] exp_open_buy;
   logic [QUANTITY_W-1:0] exp_open_sell;
@@ -546,6 +554,7 @@ module alb_risk
       .i_instrument    (l0.instrument[INSTR_W-1:0]),
       .i_d_open        (l0.d_open),
       .i_d_filled      (l0.d_filled),
+      .i_d_gross       (l0.d_gross),
       .i_clear_filled  (l0.clear_filled),
       .i_d_net         (l0.d_net),
       .i_d_open_buy    (l0.d_open_buy),
@@ -558,7 +567,7 @@ module alb_risk
       .o_gross_ok      (exp_gross_ok),
       .o_position_ok   (exp_position_ok),
       .o_open          (exp_open),
-      .o_filled        (exp_filled),
+      .o_gross         (exp_gross),
       .o_net           (exp_net),
       .o_open_buy      (exp_open_buy),
       .o_open_sell     (exp_open_sell),
@@ -806,7 +815,7 @@ module alb_risk
             out_nxt.rsp.data[0+:NOTIONAL_W]   = exp_open_limit;
             out_nxt.rsp.data[128+:NOTIONAL_W] = exp_gross_limit;
             out_nxt.rsp.data[256+:NOTIONAL_W] = NOTIONAL_W'(exp_open);
-            out_nxt.rsp.data[384+:NOTIONAL_W] = NOTIONAL_W'(exp_open + exp_filled);
+            out_nxt.rsp.data[384+:NOTIONAL_W] = NOTIONAL_W'(exp_gross);
           end
         end
         CMD_GROSS_CLEAR: begin
@@ -899,7 +908,7 @@ module alb_risk
       stage_r[4] <= stage_r[3];
       stage_r[5] <= r5;
       stage_r[6] <= r6;
-      stage_r[7] <= stage_r[6];
+      stage_r[7] <= r7;
       stage_r[8] <= stage_r[7];
       stage_r[9] <= l1;
       stage_r[10] <= l2;
@@ -978,7 +987,7 @@ module alb_risk
   // mailbox fields
   logic unused_fields;
 
-  assign unused_fields = ^{l0, w, cmd_r.op, r1_entry, acting_entry, exp_net[65:64],
+  assign unused_fields = ^{l0, w, cmd_r.op, r1_entry, acting_entry, exp_open[129:128], exp_gross[129:128], exp_net[65:64],
                            exp_open_buy[65:64], exp_open_sell[65:64]};
 
 `ifndef SYNTHESIS
