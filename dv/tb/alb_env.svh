@@ -375,6 +375,8 @@ class alb_env;
     if (want == CST_OK)
       void'(model.insert_order(session, cl_ord_id, account, instrument_index, side, price,
                                quantity, 0));
+    // Counter 23 also counts host inserts refused for a full table
+    if (want == CST_REFUSED) model.counters[CNT_TABLE_FULL]++;
   endtask
 
   // Standard setup: every session released with both inbound numbers at 1

@@ -17,6 +17,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_notional_values notional_values;
   alb_test_duplicate_in_flight duplicate_in_flight;
   alb_test_malformed malformed;
+  alb_test_table_full table_full;
   case (name)
     "example_order": begin
       example_order = new(env);
@@ -81,6 +82,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "malformed": begin
       malformed = new(env);
       return malformed;
+    end
+    "table_full": begin
+      table_full = new(env);
+      return table_full;
     end
     default: return null;
   endcase

@@ -698,3 +698,32 @@ class alb_test_malformed extends alb_test;
     env.send_exchange(3, m);
   endtask
 endclass
+
+// The open-order table filled by host inserts, then by one order
+class alb_test_table_full extends alb_test;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    bit [31:0] data[16];
+    env.wait_init();
+    setup_example(3, 1);
+    for (int n = 0; n < env.orders - 1; n++)
+      env.order_insert(3, $sformatf("H%0d", n), 3, 17, "1", price("6012.25"), quantity("1"));
+    env.check_account(3);
+    send_client(3, new_order(3, "LAST", "ACC3", "ESZ6", "1", "1", "6012.25"));
+    send_client(3, new_order(3, "OVER", "ACC3", "ESZ6", "1", "1", "6012.25"));
+    env.drain();
+    env.order_insert(3, "EXTRA", 3, 17, "1", price("6012.25"), quantity("1"));
+    string_words("H0", 5, data, 0);
+    env.command_expect(CMD_ORDER_END, 3, data, 5, CST_OK, "order end H0");
+    env.model.end_order(env.model.find_order(3, "H0"));
+    send_client(3, new_order(3, "AGAIN", "ACC3", "ESZ6", "1", "1", "6012.25"));
+    env.drain();
+    alb_log::check(env.model.counters[CNT_TABLE_FULL] == 1 && env.model.order_table.num() ==
+                   env.orders, "model disagrees with the test's own count of table entries");
+    env.check_account(3);
+    env.check_position(17);
+  endtask
+endclass
