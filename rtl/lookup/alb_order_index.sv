@@ -44,7 +44,7 @@ module alb_order_index
     input logic [BUCKET_W-1:0] i_sweep_bucket,
 
     // Mover: it asks for a pipeline without order ops, then holds issue
-    // for three cycles while it reads the RAMs
+    // for four cycles while it reads the RAMs
     output logic o_mover_want,
     input  logic i_mover_go,
     output logic o_mover_busy,
@@ -106,10 +106,11 @@ module alb_order_index
   slot_t [1:0][1:0][1:0] ram_q;  // copy, way, slot
 
   // Mover state
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     MOVE_IDLE,
     MOVE_READ,
     MOVE_FIRST,
+    MOVE_ALT,
     MOVE_SECOND
   } move_state_e;
 
@@ -451,7 +452,7 @@ module alb_order_index
     for (int way = 0; way < 2; way++) begin
       for (int slot = 0; slot < 2; slot++) begin
         {unused_alt_high[way][slot], move_alt[way][slot]} =
-            h3_hash(HT_ORDER, 1'(1 - way), KEY_W'(state[0][way][slot].key));
+            h3_hash(HT_ORDER, 1'(1 - way), KEY_W'(move_occupant_r[way][slot].key));
       end
     end
   end
@@ -477,7 +478,7 @@ module alb_order_index
     end
   end
 
-  assign mover_read  = (move_state_r == MOVE_READ) || (move_state_r == MOVE_FIRST && !first_free);
+  assign mover_read  = (move_state_r == MOVE_READ) || (move_state_r == MOVE_ALT);
   assign move_level2 = (move_state_r == MOVE_SECOND);
 
   always_comb begin
@@ -560,9 +561,12 @@ module alb_order_index
         end
         MOVE_FIRST: begin
           move_occupant_r <= state[0];
-          move_alt_r <= move_alt;
-          move_state_r <= first_free ? MOVE_IDLE : MOVE_SECOND;
+          move_state_r <= first_free ? MOVE_IDLE : MOVE_ALT;
           if (first_free) interval_r <= INTERVAL_W'(MOVE_INTERVAL - 1);
+        end
+        MOVE_ALT: begin
+          move_alt_r   <= move_alt;
+          move_state_r <= MOVE_SECOND;
         end
         default: begin
           move_state_r <= MOVE_IDLE;
