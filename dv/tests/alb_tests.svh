@@ -721,7 +721,7 @@ class alb_test_table_full extends alb_test;
     env.model.end_order(env.model.find_order(3, "H0"));
     send_client(3, new_order(3, "AGAIN", "ACC3", "ESZ6", "1", "1", "6012.25"));
     env.drain();
-    alb_log::check(env.model.counters[CNT_TABLE_FULL] == 1 && env.model.order_table.num() ==
+    alb_log::check(env.model.counters[CNT_TABLE_FULL] == 2 && env.model.order_table.num() ==
                    env.orders, "model disagrees with the test's own count of table entries");
     env.check_account(3);
     env.check_position(17);
