@@ -26,8 +26,7 @@ class alb_env;
   alb_admin_monitor admin;
   alb_axil_host host;
 
-  // Reset control, driven by the top module
-  bit reset_request;
+  // Set while the design is held in reset
   bit in_reset;
 
   // Latency, and the order in which ops meet the model
@@ -35,6 +34,7 @@ class alb_env;
   bit order_by_probe = 1;
   longint decision_max[2];
   int decisions[2];
+  // Completion to issue, used only in completion order
   longint issue_offset = 6;
 
   // Traffic shaping per input
@@ -72,6 +72,7 @@ class alb_env;
     model = new(sessions, orders, instruments, price_scale, sb);
     model.trace = $test$plusargs("TRACE");
     order_by_probe = !$test$plusargs("COMPLETION_ORDER");
+    void'($value$plusargs("CYCLE_LIMIT=%d", cycle_limit));
     parser[0] = new(DIR_CLIENT, sessions);
     parser[1] = new(DIR_EXCHANGE, sessions);
     driver[0] = new("client in", client_in_vif);
@@ -529,8 +530,6 @@ class alb_env;
   string book_symbol[string];
   string book_side[string];
   longint book_leaves[string];
-  longint book_price[string];
-  int exchange_sequence_locked;
 
   function alb_fix_msg report_header(int session);
     alb_fix_msg m = new();
@@ -599,7 +598,6 @@ class alb_env;
       book_symbol[key] = field_of(text, "55");
       book_side[key] = field_of(text, "54");
       book_leaves[key] = quantity;
-      book_price[key] = 0;
       send_exchange(s, execution(s, id, "", "0", "0", book_symbol[key], book_side[key], quantity));
       if ($urandom_range(99) < fill_percent && quantity >= 1) begin
         longint fill = $urandom_range(int'(quantity), 1);
