@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Runs unit and top-level tests; prints one line per test and a summary.
+# Runs unit and top-level tests in parallel; prints one line per test and a summary.
 # Usage: regress.sh [TEST] [SEED] [BUILD_DIR]
 set -u
 test_filter=${1:-}
@@ -8,65 +8,77 @@ build=${3:-build/test}
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root" || exit 2
 mkdir -p "$build"
+rm -f "$build"/*.result
 
 : "${SIM_RUN:?SIM_RUN is not set; run through make}"
+jobs=${JOBS:-$(nproc)}
 
-passed=0
-failed=0
-known=0
-failures=()
-
-is_known() {
-  grep -qE "^$1([[:space:]]|$)" dv/known_issues.list 2>/dev/null
-}
-
+# One job: name, file list, top, seed, extra arguments
 run_one() {
-  local name=$1 list=$2 top=$3 run_seed=$4
-  shift 4
-  local log="$build/$name.s$run_seed.log"
-  timeout 900 $SIM_RUN -f "$list" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$run_seed" "$@" > "$log" 2>&1
-  local rc=$?
-  # A test passes only when the simulator exits 0 and the testbench printed its closing line with no failure
+  local index=$1 name=$2 list=$3 top=$4 run_seed=$5
+  shift 5
+  local tag log rc status
+  tag=$(printf '%03d' "$index")
+  log="$build/$tag.$name.s$run_seed.log"
+  timeout 1200 $SIM_RUN -f "$list" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$run_seed" "$@" > "$log" 2>&1
+  rc=$?
+  # A pass needs exit 0 and the testbench's closing line with no failure
   if [ $rc -eq 0 ] && grep -qE '^[0-9]+ passed, 0 failed' "$log"; then
-    if is_known "$name"; then
-      echo "PASS  $name (seed $run_seed), listed as a known issue"
-    else
-      echo "PASS  $name (seed $run_seed)"
-    fi
-    passed=$((passed + 1))
-  elif is_known "$name"; then
-    echo "KNOWN $name (seed $run_seed) fails, see dv/known_issues.list ($log)"
-    known=$((known + 1))
+    status=PASS
   else
-    echo "FAIL  $name (seed $run_seed) rc=$rc ($log)"
-    failed=$((failed + 1))
-    failures+=("$name")
+    status=FAIL
   fi
+  echo "$status $name $run_seed $rc $log $*" > "$build/$tag.result"
 }
+export -f run_one
+export build SIM_RUN SIM_TOP_OPT SIM_SEED_OPT
 
-# Unit testbenches
+# Job list
+index=0
+joblist="$build/jobs.txt"
+: > "$joblist"
 while read -r unit unit_seed rest; do
   case "$unit" in ''|'#'*) continue ;; esac
   [ -n "$test_filter" ] && [ "$test_filter" != "$unit" ] && continue
   [ -n "$test_filter" ] && unit_seed=$seed
-  # shellcheck disable=SC2086
-  run_one "$unit" "dv/unit/$unit/files.f" "tb_$unit" "$unit_seed" $rest
+  index=$((index + 1))
+  echo "$index $unit dv/unit/$unit/files.f tb_$unit $unit_seed $rest" >> "$joblist"
 done < dv/unit.list
-
-# Top-level tests
 while read -r name test_seed rest; do
   case "$name" in ''|'#'*) continue ;; esac
   [ -n "$test_filter" ] && [ "$test_filter" != "$name" ] && continue
   [ -n "$test_filter" ] && test_seed=$seed
-  # shellcheck disable=SC2086
-  run_one "$name" dv/tb/tb.f tb "$test_seed" "+TEST=$name" $rest
+  index=$((index + 1))
+  echo "$index $name dv/tb/tb.f tb $test_seed +TEST=$name $rest" >> "$joblist"
 done < dv/tests/regress.list
 
-total=$((passed + failed + known))
-if [ $total -eq 0 ]; then
+if [ "$index" -eq 0 ]; then
   echo "no test matched '${test_filter}'"
   exit 1
 fi
+
+# shellcheck disable=SC2016
+xargs -d '\n' -n 1 -P "$jobs" bash -c 'run_one $1' _ < "$joblist"
+
+passed=0
+failed=0
+known=0
+for result in "$build"/*.result; do
+  read -r status name run_seed rc log extra < "$result"
+  listed=no
+  grep -qE "^$name([[:space:]]|$)" dv/known_issues.list && listed=yes
+  if [ "$status" = PASS ]; then
+    passed=$((passed + 1))
+    [ $listed = yes ] && note=", listed as a known issue" || note=""
+    echo "PASS  $name (seed $run_seed${extra:+, $extra})$note"
+  elif [ $listed = yes ]; then
+    known=$((known + 1))
+    echo "KNOWN $name (seed $run_seed${extra:+, $extra}) fails, a listed known issue ($log)"
+  else
+    failed=$((failed + 1))
+    echo "FAIL  $name (seed $run_seed${extra:+, $extra}) rc=$rc ($log)"
+  fi
+done
 echo "known issues failing: $known"
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ]
