@@ -14,7 +14,8 @@ module alb_decoder_step
     output num_beat_t        o_num,
     output logic             o_op_valid,
     output context_t         o_msg,
-    output logic       [4:0] o_discard,
+    output logic             o_abort,
+    output logic       [3:0] o_prior,
     output logic             o_garbled
 );
 
@@ -559,16 +560,11 @@ module alb_decoder_step
   assign o_op_valid = normal_end && !end_garbled;
   assign o_msg      = ctx_c;
 
-  // Discarded bytes and garbled messages
-  always_comb begin
-    logic [4:0] count;
-    count = '0;
-    for (int i = 0; i < KEEP_W; i++) begin
-      if (i_scan.keep[i] && !old_mask[i] && !new_mask[i]) count = count + 1'b1;
-    end
-    if (end_kind == END_ABORT) count = count + 5'(i_ctx.pos) + 5'(end_pos) + 1'b1;
-    o_discard = count;
-    o_garbled = (end_kind != END_NONE) && (end_kind != END_ABORT) && end_garbled;
-  end
+  // Failed start texts and garbled messages. The discarded bytes are counted
+  // after the output register; a failed start text also discards the bytes
+  // of the candidate in earlier beats.
+  assign o_abort    = (end_kind == END_ABORT);
+  assign o_prior    = 4'(i_ctx.pos);
+  assign o_garbled  = (end_kind != END_NONE) && (end_kind != END_ABORT) && end_garbled;
 
 endmodule

@@ -71,8 +71,6 @@ module alb_field_decoder
   logic                   ctx_valid_r;
   logic     [INDEX_W-1:0] ctx_session_r;
   context_t               ctx_r;
-  logic                   wb_valid_r;
-  logic     [INDEX_W-1:0] wb_session_r;
   context_t               wb_r;
 
   alb_ram_1r1w #(
@@ -96,31 +94,45 @@ module alb_field_decoder
 
   assign s1_session = s1_scan_r.session[INDEX_W-1:0];
 
-  // Newest context wins: the beat just decoded, then the write landing now
-  always_comb begin
-    if (!known_r[s1_session]) begin
-      ctx_in = '0;
-    end else if (ctx_valid_r && (ctx_session_r == s1_session)) begin
-      ctx_in = ctx_r;
-    end else if (wb_valid_r && (wb_session_r == s1_session)) begin
-      ctx_in = wb_r;
-    end else begin
-      ctx_in = context_t'(ram_rdata);
+  // Context source of the next beat, chosen a cycle early so that the select
+  // is a register: the beat now in decode, then the write landing with the
+  // read, then the RAM, and zeros for a session that reset or a flush cleared
+  logic [INDEX_W-1:0] in_session;
+  logic               in_flushed;
+  logic               in_known;
+  logic               use_ctx_r;
+  logic               use_wb_r;
+  logic               use_ram_r;
+
+  assign in_session = i_beat.session[INDEX_W-1:0];
+  assign in_flushed = i_flush_valid && (i_flush_session == SESSION_W'(in_session));
+  assign in_known = !in_flushed && (known_r[in_session] || (s1_valid_r && (s1_session == in_session)));
+
+  always_ff @(posedge i_clk) begin
+    if (i_beat_valid) begin
+      use_ctx_r <= in_known && s1_valid_r && (s1_session == in_session);
+      use_wb_r  <= in_known && !(s1_valid_r && (s1_session == in_session)) && ctx_valid_r &&
+          (ctx_session_r == in_session);
+      use_ram_r <= in_known && !(s1_valid_r && (s1_session == in_session)) &&
+          !(ctx_valid_r && (ctx_session_r == in_session));
     end
+  end
+
+  always_comb begin
+    ctx_in = ({CONTEXT_W{use_ctx_r}} & ctx_r) | ({CONTEXT_W{use_wb_r}} & wb_r) |
+        ({CONTEXT_W{use_ram_r}} & ram_rdata);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       known_r     <= '0;
       ctx_valid_r <= 1'b0;
-      wb_valid_r  <= 1'b0;
     end else begin
       if (s1_valid_r) known_r[s1_session] <= 1'b1;
       if (i_flush_valid && (32'(i_flush_session) < SESSIONS)) begin
         known_r[i_flush_session[INDEX_W-1:0]] <= 1'b0;
       end
       ctx_valid_r <= s1_valid_r;
-      wb_valid_r  <= ctx_valid_r;
     end
   end
 
@@ -130,8 +142,7 @@ module alb_field_decoder
       ctx_session_r <= s1_session;
     end
     if (ctx_valid_r) begin
-      wb_r         <= ctx_r;
-      wb_session_r <= ctx_session_r;
+      wb_r <= ctx_r;
     end
   end
 
@@ -140,7 +151,8 @@ module alb_field_decoder
   num_beat_t        num_next;
   logic             op_valid_next;
   context_t         msg_next;
-  logic       [4:0] discard_next;
+  logic             abort_next;
+  logic       [3:0] abort_prior_next;
   logic             garbled_next;
 
   alb_decoder_step u_step (
@@ -151,14 +163,18 @@ module alb_field_decoder
       .o_num     (num_next),
       .o_op_valid(op_valid_next),
       .o_msg     (msg_next),
-      .o_discard (discard_next),
+      .o_abort   (abort_next),
+      .o_prior   (abort_prior_next),
       .o_garbled (garbled_next)
   );
 
   // Output registers
   context_t                 msg_r;
   logic     [SESSION_W-1:0] msg_session_r;
-  logic     [          4:0] discard_r;
+  logic     [   KEEP_W-1:0] keep_r;
+  logic                     abort_r;
+  logic     [          3:0] abort_prior_r;
+  logic     [          4:0] discard_count;
   logic                     garbled_r;
   logic     [BACKLOG_W-1:0] discard_backlog_r;
   logic     [BACKLOG_W-1:0] discard_total;
@@ -169,30 +185,42 @@ module alb_field_decoder
       o_hold_valid <= 1'b0;
       o_num_valid  <= 1'b0;
       o_op_valid   <= 1'b0;
-      discard_r    <= '0;
+      abort_r      <= 1'b0;
       garbled_r    <= 1'b0;
     end else begin
       o_hold_valid <= s1_valid_r;
       o_num_valid  <= s1_valid_r;
       o_op_valid   <= s1_valid_r && op_valid_next;
-      discard_r    <= s1_valid_r ? discard_next : '0;
+      abort_r      <= s1_valid_r && abort_next;
       garbled_r    <= s1_valid_r && garbled_next;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) begin
-      o_hold <= hold_next;
-      o_num  <= num_next;
-    end
-    if (s1_valid_r && op_valid_next) begin
+      o_hold        <= hold_next;
+      o_num         <= num_next;
+      keep_r        <= s1_scan_r.keep;
+      abort_prior_r <= abort_prior_next;
       msg_r         <= msg_next;
       msg_session_r <= s1_scan_r.session;
     end
   end
 
-  // Discarded bytes, at most eight a cycle and a cycle behind the beats
-  assign discard_total = discard_backlog_r + BACKLOG_W'(discard_r);
+  // Discarded bytes, counted from the registered hold beat: the kept bytes
+  // that are not stored, and on a failed start text the bytes of the candidate
+  always_comb begin
+    discard_count = '0;
+    if (o_hold_valid) begin
+      for (int i = 0; i < KEEP_W; i++) begin
+        if (keep_r[i] && !o_hold.store[i]) discard_count = discard_count + 1'b1;
+      end
+      if (abort_r) discard_count = discard_count + 5'(abort_prior_r) + 5'(o_hold.end_byte) + 1'b1;
+    end
+  end
+
+  // At most eight a cycle, a cycle behind the beats
+  assign discard_total = discard_backlog_r + BACKLOG_W'(discard_count);
   assign discard_out   = (discard_total > DISCARD_MAX) ? DISCARD_MAX : discard_total;
 
   always_ff @(posedge i_clk) begin
@@ -291,7 +319,7 @@ module alb_field_decoder
 
   a_discard_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (32'(discard_backlog_r) + 32'(discard_r)) <= BACKLOG_MAX)
+    (32'(discard_backlog_r) + 32'(discard_count)) <= BACKLOG_MAX)
   else $error("alb_field_decoder: discarded-byte backlog of %0d", discard_backlog_r);
 `endif
 
