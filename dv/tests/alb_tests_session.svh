@@ -114,6 +114,16 @@ class alb_test_session_admin extends alb_test;
     check_out_seq(s, OUT_CLIENT);
     env.release_session(s);
 
+    // A new client-out number applies to the next report
+    begin
+      bit [31:0] data[16];
+      data[0] = 1;
+      data[1] = 99999;
+      env.command_expect(CMD_OUT_SEQ_WRITE, s, data, 2, CST_OK, "client-out number");
+      env.sb.next_seq[OUT_CLIENT][s] = 99999;
+      check_out_seq(s, OUT_CLIENT);
+    end
+
     // Exchange session reject and business reject reach the host, the session keeps running
     m = header(DIR_EXCHANGE, s, "3");
     m.add("45", "2");
@@ -468,6 +478,21 @@ class alb_test_registers extends alb_test;
       send_client(4, new_order(4, $sformatf("T%0d", n), "ACC3", "NEG", "1", "10", "-12.5"));
     env.drain();
     alb_log::check(env.model.counters[CNT_REASON_BASE+RSN_THROTTLE] == 2, "throttle in the model");
+
+    // Refill of one token per 1,008 cycles into a bucket of one: orders far apart pass, the
+    // second of a close pair is throttled
+    env.session_write(4, 4, 0, 0, 65, 1);
+    send_client(4, new_order(4, "U0", "ACC3", "NEG", "1", "10", "-12.5"));
+    env.drain();
+    repeat (1500) @(posedge env.ctrl_vif.clk);
+    send_client(4, new_order(4, "U1", "ACC3", "NEG", "1", "10", "-12.5"));
+    send_client(4, new_order(4, "U2", "ACC3", "NEG", "1", "10", "-12.5"));
+    env.drain();
+    repeat (1500) @(posedge env.ctrl_vif.clk);
+    send_client(4, new_order(4, "U3", "ACC3", "NEG", "1", "10", "-12.5"));
+    env.drain();
+    alb_log::check(env.model.counters[CNT_REASON_BASE+RSN_THROTTLE] == 3,
+                   "model disagrees with the test's own count of throttled orders");
 
     // Interrupt follows the admin queue
     env.admin.ready_percent = 0;
