@@ -535,7 +535,8 @@ not found (a cancel's own ClOrdID is never in the table).
 
 An exchange refusal with 35=3 or 35=j reaches the host through the admin
 queue. It names the refused message by RefSeqNum (45), the outbound number
-that the gate gave it, and the host ends the order with ``CMD_ORDER_END``.
+that the gate gave it. See `Rules not yet built`_ for how the gate will map
+that number back to the order.
 
 Outbound editing
 ----------------
@@ -981,3 +982,20 @@ A message also waits for the earlier messages of its own session, which share
 its byte stream. A message that follows a longer one of its session in the
 same segment can start only (L_prev - L)/8 cycles after its budget, so the
 first-byte bound holds while that difference stays under about 56 bytes.
+
+Rules not yet built
+-------------------
+
+These rules are part of the specification but the current design does not
+implement them yet. The project's known-issues list carries each one.
+
+- RefSeqNum translation. Each session keeps a map of its recent outbound 34
+  values on exchange out to the client's original 34 and order entry. A
+  forwarded 35=3 or 35=j has its 45 replaced by the client's original number,
+  and when it refers to a D or G, the refused order's entry is ended and its
+  exposure released, as a 35=8 with 150=8 would. A number that has left the
+  map passes unchanged and is counted.
+- Client-out copy. Every message emitted on client out is also copied, with
+  its final 34, 9 and 10, to a lossless host stream, so that the host can
+  answer a client's ResendRequest with the gate's own reports and rejects.
+  Client out waits for that stream rather than drop a copy.
