@@ -333,6 +333,21 @@ class alb_test_reset_traffic extends alb_test_random_base;
                    "ID read in the first cycle after reset: done %0d value %08x", read_done,
                    id_value));
     alb_log::check(write_done, "CONTROL write in the first cycle after reset never answered");
+
+    // Nothing is taken while the init sweep runs
+    begin
+      bit [31:0] status;
+      longint taken = env.driver[0].accepted + env.driver[1].accepted + env.host_driver.accepted;
+      int polls = 0;
+      // A beat taken while the read is in flight may already follow the end of the sweep
+      do begin
+        longint taken_before = env.driver[0].accepted + env.driver[1].accepted +
+            env.host_driver.accepted;
+        env.reg_read(REG_STATUS, status);
+        if (!status[0])
+          alb_log::check(taken_before == taken, "an input accepted a beat during the init sweep");
+      end while (!status[0] && polls++ < 20000);
+    end
   endtask
 
   virtual task run();
