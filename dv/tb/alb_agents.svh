@@ -24,7 +24,7 @@ class alb_stream_driver;
 
   function new(string name, virtual alb_stream_if vif);
     this.name = name;
-    this.vif = vif;
+    this.vif  = vif;
   endfunction
 
   function void clear();
@@ -65,10 +65,10 @@ class alb_stream_driver;
 
   task run();
     vif.tvalid = 0;
-    vif.tdata = 0;
-    vif.tkeep = 0;
-    vif.tlast = 0;
-    vif.tuser = 0;
+    vif.tdata  = 0;
+    vif.tkeep  = 0;
+    vif.tlast  = 0;
+    vif.tuser  = 0;
     forever begin
       @(posedge vif.clk);
       if (vif.tvalid && vif.tready) begin
@@ -85,13 +85,14 @@ class alb_stream_driver;
       if (current != null && wait_cycles > 0) begin
         wait_cycles--;
         vif.tvalid = 0;
-      end else if (current != null && !(gap_percent > 0 && $urandom_range(99) < gap_percent
-                                                 && !vif.tvalid)) begin
+      end else if (current != null && !(gap_percent > 0 && $urandom_range(
+              99
+          ) < gap_percent && !vif.tvalid)) begin
         vif.tvalid = 1;
-        vif.tdata = current.data;
-        vif.tkeep = current.keep;
-        vif.tlast = current.last;
-        vif.tuser = current.user;
+        vif.tdata  = current.data;
+        vif.tkeep  = current.keep;
+        vif.tlast  = current.last;
+        vif.tuser  = current.user;
       end else begin
         vif.tvalid = 0;
       end
@@ -153,11 +154,13 @@ class alb_output_monitor;
       return;
     end
     if (open_segment && s != last_session)
-      alb_log::check(0, $sformatf("%s: session %0d starts inside a segment of session %0d", name,
-                                  s, last_session));
+      alb_log::check(0, $sformatf(
+                     "%s: session %0d starts inside a segment of session %0d", name, s, last_session
+                     ));
     if (!interleave_allowed && s != last_session && buffer[last_session].len() > 0)
-      alb_log::check(0, $sformatf("%s: session %0d interleaved into a message of session %0d",
-                                  name, s, last_session));
+      alb_log::check(
+          0, $sformatf(
+          "%s: session %0d interleaved into a message of session %0d", name, s, last_session));
     last_session = s;
     open_segment = !vif.tlast;
     if (buffer[s].len() == 0) first_cycle[s] = g_cycle;
@@ -170,8 +173,9 @@ class alb_output_monitor;
     string text;
     if (buffer[s].len() < 10) return;
     if (buffer[s].substr(0, 9) != {"8=FIX.4.4", string'(SOH)}) begin
-      alb_log::check(0, $sformatf("%s session %0d: stream does not start a message: %s", name, s,
-                                  show(buffer[s])));
+      alb_log::check(0, $sformatf(
+                     "%s session %0d: stream does not start a message: %s", name, s, show(buffer[s])
+                     ));
       buffer[s] = "";
       return;
     end
@@ -179,10 +183,11 @@ class alb_output_monitor;
     if (end_mark < 0 || buffer[s].len() < end_mark + 8) return;
     text = buffer[s].substr(0, end_mark + 7);
     if (buffer[s].len() != end_mark + 8 || !last)
-      alb_log::check(0, $sformatf("%s session %0d: message does not end its segment: %s", name, s,
-                                  show(buffer[s])));
-    buffer[s] = buffer[s].len() > end_mark + 8 ? buffer[s].substr(end_mark + 8,
-                                                                   buffer[s].len() - 1) : "";
+      alb_log::check(
+          0, $sformatf(
+          "%s session %0d: message does not end its segment: %s", name, s, show(buffer[s])));
+    buffer[s] = buffer[s].len() > end_mark + 8 ?
+        buffer[s].substr(end_mark + 8, buffer[s].len() - 1) : "";
     sb.receive(out, s, text, first_cycle[s]);
   endfunction
 endclass
@@ -199,7 +204,7 @@ class alb_admin_monitor;
 
   function new(virtual alb_stream_if vif, alb_scoreboard sb);
     this.vif = vif;
-    this.sb = sb;
+    this.sb  = sb;
   endfunction
 
   function void reset();
@@ -247,14 +252,14 @@ class alb_axil_host;
 
   function void idle();
     vif.awvalid = 0;
-    vif.awaddr = 0;
-    vif.wvalid = 0;
-    vif.wdata = 0;
-    vif.wstrb = 0;
-    vif.bready = 0;
+    vif.awaddr  = 0;
+    vif.wvalid  = 0;
+    vif.wdata   = 0;
+    vif.wstrb   = 0;
+    vif.bready  = 0;
     vif.arvalid = 0;
-    vif.araddr = 0;
-    vif.rready = 0;
+    vif.araddr  = 0;
+    vif.rready  = 0;
   endfunction
 
   task write(int address, bit [31:0] data, output bit [1:0] response);
@@ -267,12 +272,12 @@ class alb_axil_host;
     lock.get();
     while (!(address_done && data_done)) begin
       @(negedge vif.clk);
-      vif.awaddr = 16'(address);
-      vif.wdata = data;
-      vif.wstrb = 4'hf;
+      vif.awaddr  = 16'(address);
+      vif.wdata   = data;
+      vif.wstrb   = 4'hf;
       vif.awvalid = !address_done && address_delay == 0;
-      vif.wvalid = !data_done && data_delay == 0;
-      vif.bready = 1;
+      vif.wvalid  = !data_done && data_delay == 0;
+      vif.bready  = 1;
       if (address_delay > 0) address_delay--;
       if (data_delay > 0) data_delay--;
       @(posedge vif.clk);
@@ -284,7 +289,9 @@ class alb_axil_host;
     vif.awvalid = 0;
     vif.wvalid = 0;
     response = 2'b11;
-    while (waited++ <= timeout_cycles) begin
+    while (
+    waited++
+    <= timeout_cycles) begin
       @(posedge vif.clk);
       if (vif.bvalid) begin
         response = vif.bresp;
@@ -301,9 +308,9 @@ class alb_axil_host;
     int waited = 0;
     lock.get();
     @(negedge vif.clk);
-    vif.araddr = 16'(address);
+    vif.araddr  = 16'(address);
     vif.arvalid = 1;
-    vif.rready = 1;
+    vif.rready  = 1;
     forever begin
       @(posedge vif.clk);
       if (vif.arready || ++waited > timeout_cycles) break;
@@ -312,7 +319,9 @@ class alb_axil_host;
     vif.arvalid = 0;
     data = 0;
     response = 2'b11;
-    while (waited++ <= timeout_cycles) begin
+    while (
+    waited++
+    <= timeout_cycles) begin
       if (vif.rvalid) begin
         data = vif.rdata;
         response = vif.rresp;

@@ -105,7 +105,7 @@ class alb_env;
     for (int d = 0; d < 2; d++) begin
       decision_pending[d].delete();
       for (int s = 0; s < 64; s++) begin
-        stream[d][s] = "";
+        stream[d][s]   = "";
         next_seq[d][s] = 1;
       end
     end
@@ -208,9 +208,10 @@ class alb_env;
     for (int k = 0; k < cycles; k++) begin
       @(posedge ctrl_vif.clk);
       if (k > 0)
-        alb_log::check(!exchange_out_vif.tvalid && !client_out_vif.tvalid && !admin_vif.tvalid &&
+        alb_log::check(
+            !exchange_out_vif.tvalid && !client_out_vif.tvalid && !admin_vif.tvalid &&
                        !client_in_vif.tready && !exchange_in_vif.tready && !host_vif.tready,
-                       "a stream port is valid or ready during reset");
+            "a stream port is valid or ready during reset");
     end
     reset_state();
     @(negedge ctrl_vif.clk);
@@ -224,15 +225,15 @@ class alb_env;
   task reg_write(int address, bit [31:0] data, bit [1:0] want = 0);
     bit [1:0] response;
     host.write(address, data, response);
-    alb_log::require(response == want, $sformatf("register write 0x%04x answered %0d, expected %0d",
-                                               address, response, want));
+    alb_log::require(response == want, $sformatf(
+                     "register write 0x%04x answered %0d, expected %0d", address, response, want));
   endtask
 
   task reg_read(int address, output bit [31:0] data);
     bit [1:0] response;
     host.read(address, data, response);
     alb_log::require(response == 0, $sformatf("register read 0x%04x answered %0d", address, response
-                                            ));
+                     ));
   endtask
 
   task command(int op, int index, bit [31:0] data[16], int words, output int status,
@@ -257,8 +258,9 @@ class alb_env;
     int status;
     bit [31:0] answer[16];
     command(op, index, data, words, status, answer, 0);
-    alb_log::check(status == want, $sformatf("command %0d index %0d %s: status %0d, expected %0d",
-                                             op, index, what, status, want));
+    alb_log::check(
+        status == want, $sformatf(
+        "command %0d index %0d %s: status %0d, expected %0d", op, index, what, status, want));
   endtask
 
   task wait_init();
@@ -304,14 +306,17 @@ class alb_env;
       int bucket = model.bucket_of(table_id, way, key);
       for (int slot = 0; slot < 2; slot++) begin
         int k = model.slot_key(table_id, way, bucket, slot);
-        bit taken = table_id == HT_SYMBOL ? model.symbol_slot_key.exists(k) :
-            model.account_slot_key.exists(k);
+        bit taken = table_id == HT_SYMBOL ? model.symbol_slot_key.exists(
+            k
+        ) : model.account_slot_key.exists(
+            k
+        );
         if (taken) continue;
         data[0] = {29'd0, 1'b1, 1'(slot), 1'(way)};
         data[1] = index;
         string_words(key, 4, data, 2);
-        command_expect(table_id == HT_SYMBOL ? CMD_SYMBOL_SLOT_WR : CMD_ACCOUNT_SLOT_WR, bucket, data,
-                       6, CST_OK, {"slot write ", key});
+        command_expect(table_id == HT_SYMBOL ? CMD_SYMBOL_SLOT_WR : CMD_ACCOUNT_SLOT_WR, bucket,
+                       data, 6, CST_OK, {"slot write ", key});
         model.write_slot(table_id, bucket, way, slot, 1, index, key);
         return;
       end
@@ -324,12 +329,12 @@ class alb_env;
     put_wide(data, 0, 4, open_limit);
     put_wide(data, 4, 4, gross_limit);
     command_expect(CMD_ACCOUNT_WRITE, index, data, 8, CST_OK, "account write");
-    model.open_limit[index] = open_limit;
+    model.open_limit[index]  = open_limit;
     model.gross_limit[index] = gross_limit;
   endtask
 
-  task session_write(int session, int mask, longint client_seq, longint exchange_seq,
-                     int rate = 0, int depth = 0);
+  task session_write(int session, int mask, longint client_seq, longint exchange_seq, int rate = 0,
+                     int depth = 0);
     bit [31:0] data[16];
     data[0] = mask;
     data[1] = 32'(client_seq);
@@ -364,8 +369,9 @@ class alb_env;
   task order_insert(int session, string cl_ord_id, int account, int instrument_index, byte side,
                     s192_t price, s192_t quantity);
     bit [31:0] data[16];
-    int want = model.find_order(session, cl_ord_id) != null ? CST_EXISTS :
-        (model.order_table.num() >= orders ? CST_REFUSED : CST_OK);
+    int want = model.find_order(
+        session, cl_ord_id
+    ) != null ? CST_EXISTS : (model.order_table.num() >= orders ? CST_REFUSED : CST_OK);
     string_words(cl_ord_id, 5, data, 0);
     data[5] = account;
     data[6] = instrument_index;
@@ -374,8 +380,9 @@ class alb_env;
     put_wide(data, 10, 2, quantity);
     command_expect(CMD_ORDER_INSERT, session, data, 12, want, {"order insert ", cl_ord_id});
     if (want == CST_OK)
-      void'(model.insert_order(session, cl_ord_id, account, instrument_index, side, price,
-                               quantity, 0));
+      void'(model.insert_order(
+          session, cl_ord_id, account, instrument_index, side, price, quantity, 0
+      ));
     // Counter 23 also counts host inserts refused for a full table
     if (want == CST_REFUSED) model.counters[CNT_TABLE_FULL]++;
   endtask
@@ -397,14 +404,20 @@ class alb_env;
     s192_t gross_value = 0;
     command(CMD_ACCOUNT_READ, index, data, 0, status, answer);
     for (int k = 0; k < 4; k++) begin
-      open_value[32*k+:32] = answer[8+k];
+      open_value[32*k+:32]  = answer[8+k];
       gross_value[32*k+:32] = answer[12+k];
     end
-    alb_log::check(status == CST_OK && open_value == model.open_notional[index] &&
+    alb_log::check(
+        status == CST_OK && open_value == model.open_notional[index] &&
                    gross_value == model.open_notional[index] + model.filled_notional[index],
-                   $sformatf("account %0d: open %0d gross %0d, model open %0d gross %0d", index,
-                             open_value, gross_value, model.open_notional[index],
-                             model.open_notional[index] + model.filled_notional[index]));
+        $sformatf(
+        "account %0d: open %0d gross %0d, model open %0d gross %0d",
+        index,
+        open_value,
+        gross_value,
+        model.open_notional[index],
+        model.open_notional[index] + model.filled_notional[index]
+        ));
   endtask
 
   task check_position(int index);
@@ -415,15 +428,26 @@ class alb_env;
     bit signed [63:0] buy_value;
     bit signed [63:0] sell_value;
     command(CMD_POSITION_READ, index, data, 0, status, answer, 6);
-    net_value = {answer[1], answer[0]};
-    buy_value = {answer[3], answer[2]};
+    net_value  = {answer[1], answer[0]};
+    buy_value  = {answer[3], answer[2]};
     sell_value = {answer[5], answer[4]};
-    alb_log::check(status == CST_OK && net_value == model.net(index) &&
-                   buy_value == model.buy_open(index) && sell_value == model.sell_open(index),
-                   $sformatf(
+    alb_log::check(status == CST_OK && net_value == model.net(index) && buy_value == model.buy_open(
+                   index) && sell_value == model.sell_open(index), $sformatf(
                    "instrument %0d: net %0d buy %0d sell %0d, model net %0d buy %0d sell %0d",
-                   index, net_value, buy_value, sell_value, model.net(index),
-                   model.buy_open(index), model.sell_open(index)));
+                   index,
+                   net_value,
+                   buy_value,
+                   sell_value,
+                   model.net(
+                       index
+                   ),
+                   model.buy_open(
+                       index
+                   ),
+                   model.sell_open(
+                       index
+                   )
+                   ));
   endtask
 
   task check_counters();
@@ -436,8 +460,8 @@ class alb_env;
       value = {high[15:0], low};
       // Stash use depends on the hash layout, not on the specified behaviour
       if (c == CNT_STASH_INSERTS || c == CNT_STASH_MOVES) continue;
-      alb_log::check(value == model.counters[c], $sformatf("counter %0d: %0d, model %0d", c,
-                                                           value, model.counters[c]));
+      alb_log::check(value == model.counters[c], $sformatf(
+                     "counter %0d: %0d, model %0d", c, value, model.counters[c]));
     end
   endtask
 
@@ -450,9 +474,13 @@ class alb_env;
     header[16] = renumber;
     host_driver.push_beat(header, 8'hff, 0, 0);
     host_driver.push_segment(0, text, 0);
-    if (renumber && (find_text(text, {string'(SOH), "9="}) < 0 ||
-                     find_text(text, {string'(SOH), "34="}) < 0 ||
-                     find_text(text, {string'(SOH), "10="}) < 0))
+    if (renumber && (find_text(
+            text, {string'(SOH), "9="}
+        ) < 0 || find_text(
+            text, {string'(SOH), "34="}
+        ) < 0 || find_text(
+            text, {string'(SOH), "10="}
+        ) < 0))
       valid = 0;
     if (!valid) begin
       model.counters[CNT_HOST_DROPPED]++;
@@ -588,23 +616,31 @@ class alb_env;
   endtask
 
   function void answer(int s, string text);
-    string msg_type = field_of(text, "35");
-    string id = field_of(text, "11");
-    string orig = field_of(text, "41");
-    string key = $sformatf("%0d:%s", s, id);
-    string orig_key = $sformatf("%0d:%s", s, orig);
+    string  msg_type = field_of(text, "35");
+    string  id = field_of(text, "11");
+    string  orig = field_of(text, "41");
+    string  key = $sformatf("%0d:%s", s, id);
+    string  orig_key = $sformatf("%0d:%s", s, orig);
     longint quantity = field_of(text, "38").atoi();
     if (msg_type == "D") begin
       book_symbol[key] = field_of(text, "55");
-      book_side[key] = field_of(text, "54");
+      book_side[key]   = field_of(text, "54");
       book_leaves[key] = quantity;
       send_exchange(s, execution(s, id, "", "0", "0", book_symbol[key], book_side[key], quantity));
       if ($urandom_range(99) < fill_percent && quantity >= 1) begin
         longint fill = $urandom_range(int'(quantity), 1);
         alb_fix_msg m;
         book_leaves[key] -= fill;
-        m = execution(s, id, "", "F", book_leaves[key] == 0 ? "2" : "1", book_symbol[key],
-                      book_side[key], book_leaves[key]);
+        m = execution(
+            s,
+            id,
+            "",
+            "F",
+            book_leaves[key] == 0 ? "2" : "1",
+            book_symbol[key],
+            book_side[key],
+            book_leaves[key]
+        );
         m.add("31", field_of(text, "44"));
         m.add("32", $sformatf("%0d", fill));
         send_exchange(s, m);
@@ -624,8 +660,10 @@ class alb_env;
         m.add("32", "1");
         send_exchange(s, m);
       end
-      send_exchange(s, execution(s, id, orig, "E", "E", book_symbol[orig_key], book_side[orig_key],
-                                 book_leaves[orig_key]));
+      send_exchange(
+          s, execution(
+          s, id, orig, "E", "E", book_symbol[orig_key], book_side[orig_key], book_leaves[orig_key]
+          ));
       if ($urandom_range(99) < replace_reject_percent) begin
         alb_fix_msg m = report_header(s);
         m.set("35", "9");
@@ -637,16 +675,19 @@ class alb_env;
         send_exchange(s, m);
       end else begin
         book_symbol[key] = book_symbol[orig_key];
-        book_side[key] = book_side[orig_key];
+        book_side[key]   = book_side[orig_key];
         book_leaves[key] = quantity;
         book_leaves.delete(orig_key);
-        send_exchange(s, execution(s, id, orig, "5", "0", book_symbol[key], book_side[key],
-                                   quantity));
+        send_exchange(s, execution(s, id, orig, "5", "0", book_symbol[key], book_side[key], quantity
+                      ));
       end
-    end else if (msg_type == "F" && book_leaves.exists(orig_key) &&
-                 $urandom_range(99) >= cancel_reject_percent) begin
-      send_exchange(s, execution(s, id, orig, "4", "4", book_symbol[orig_key], book_side[orig_key],
-                                 0));
+    end else if (msg_type == "F" && book_leaves.exists(
+            orig_key
+        ) && $urandom_range(
+            99
+        ) >= cancel_reject_percent) begin
+      send_exchange(s, execution(
+                    s, id, orig, "4", "4", book_symbol[orig_key], book_side[orig_key], 0));
       book_leaves.delete(orig_key);
     end else if (msg_type == "F") begin
       alb_fix_msg m = report_header(s);
@@ -666,7 +707,7 @@ class alb_env;
   function void finish_report();
     string line = "cover:";
     foreach (model.cover_count[point])
-      line = {line, $sformatf(" [%s] %0d", point, model.cover_count[point])};
+    line = {line, $sformatf(" [%s] %0d", point, model.cover_count[point])};
     $display("%s", line);
     $display("decision latency max: client %0d, exchange %0d cycles (%0d, %0d decisions)",
              decision_max[0], decision_max[1], decisions[0], decisions[1]);
@@ -684,9 +725,11 @@ class alb_env;
   task finish(bit counters = 1);
     drain();
     sb.report_leftovers();
-    alb_log::check(decision_pending[0].size() == 0 && decision_pending[1].size() == 0,
-                   $sformatf("messages without a decision: client %0d, exchange %0d",
-                             decision_pending[0].size(), decision_pending[1].size()));
+    alb_log::check(decision_pending[0].size() == 0 && decision_pending[1].size() == 0, $sformatf(
+                   "messages without a decision: client %0d, exchange %0d",
+                   decision_pending[0].size(),
+                   decision_pending[1].size()
+                   ));
     if (counters) check_counters();
     finish_report();
   endtask

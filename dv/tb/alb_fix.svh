@@ -46,16 +46,16 @@ class alb_fix_msg;
       int j = 2 + $urandom_range(i - 2, 1);
       string tag = tags[i];
       string value = values[i];
-      tags[i] = tags[j];
+      tags[i]   = tags[j];
       values[i] = values[j];
-      tags[j] = tag;
+      tags[j]   = tag;
       values[j] = value;
     end
   endfunction
 
   function alb_fix_msg copy();
     alb_fix_msg other = new();
-    other.tags = tags;
+    other.tags   = tags;
     other.values = values;
     return other;
   endfunction
@@ -72,7 +72,9 @@ class alb_fix_msg;
     head = {"8=FIX.4.4", string'(SOH), "9=", length_text, string'(SOH), body};
     if (omit_checksum) return head;
     sum = (checksum(head, head.len()) + checksum_delta) & 255;
-    return {head, "10=", checksum_text != "" ? checksum_text : $sformatf("%03d", sum), string'(SOH)};
+    return {
+      head, "10=", checksum_text != "" ? checksum_text : $sformatf("%03d", sum), string'(SOH)
+    };
   endfunction
 endclass
 

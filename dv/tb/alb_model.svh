@@ -149,7 +149,7 @@ class alb_model;
     int k = slot_key(table_id, way, bucket, slot);
     if (table_id == HT_SYMBOL) begin
       if (valid) begin
-        symbol_slot_key[k] = key;
+        symbol_slot_key[k]   = key;
         symbol_slot_index[k] = index;
       end else begin
         symbol_slot_key.delete(k);
@@ -157,7 +157,7 @@ class alb_model;
       end
     end else begin
       if (valid) begin
-        account_slot_key[k] = key;
+        account_slot_key[k]   = key;
         account_slot_index[k] = index;
       end else begin
         account_slot_key.delete(k);
@@ -393,8 +393,8 @@ class alb_model;
     counters[CNT_REJECTS_SENT]++;
     counters[CNT_REASON_BASE+reason]++;
     if (reason == RSN_TABLE_FULL) counters[CNT_TABLE_FULL]++;
-    sb.expect_out(OUT_CLIENT, s, SRC_REJECT, report.build(), 1, m.cycle,
-                  $sformatf("reject %s of message %0d", reason_text(reason), m.id));
+    sb.expect_out(OUT_CLIENT, s, SRC_REJECT, report.build(), 1, m.cycle, $sformatf(
+                  "reject %s of message %0d", reason_text(reason), m.id));
   endfunction
 
   // One op, in completion order
@@ -426,7 +426,9 @@ class alb_model;
 
     if (!seq_number.bad && seq_number.value == expected_in[d][s]) begin
       expected_in[d][s]++;
-    end else if (!seq_number.bad && seq_number.value < expected_in[d][s] && m.value(43) == "Y") begin
+    end else if (!seq_number.bad && seq_number.value < expected_in[d][s] && m.value(
+            43
+        ) == "Y") begin
       hit("PossDup dropped");
       counters[dir_counter(CNT_POSS_DUP, d)]++;
       return;
@@ -451,8 +453,21 @@ class alb_model;
     int s = m.session;
     if (msg_type == "D" || msg_type == "G") begin
       int reason = check_order(m, msg_type, issue_cycle);
-      if (trace) $display("model %0d: cycle %0d session %0d %s 11=%s 41=%s reason %0d", m.id, m.cycle,
-                          s, msg_type, m.value(11), m.value(41), reason);
+      if (trace)
+        $display(
+            "model %0d: cycle %0d session %0d %s 11=%s 41=%s reason %0d",
+            m.id,
+            m.cycle,
+            s,
+            msg_type,
+            m.value(
+                11
+            ),
+            m.value(
+                41
+            ),
+            reason
+        );
       if (reason != 0) reject(m, msg_type, reason);
       else forward(m);
     end else if (msg_type == "F") begin
@@ -488,7 +503,7 @@ class alb_model;
     end else begin
       account = find_slot(HT_ACCOUNT, m.value(1));
       instrument_index = find_slot(HT_SYMBOL, m.value(55));
-      side = m.value(54).len() > 0 ? m.value(54)[0] : 0;
+      side = m.value(54).len() > 0 ? m.value(54) [0] : 0;
     end
 
     if (stopped[s]) return RSN_STOPPED;
@@ -509,31 +524,48 @@ class alb_model;
     if (entry.lot != 0 && (quantity.off_scale || quantity.value % entry.lot != 0))
       return RSN_OFF_LOT;
     if (quantity.value > entry.max_quantity) return RSN_MAX_QTY;
-    if (entry.band != 0 &&
-        s192_t'(abs_value(price.value - entry.reference_price)) * 10000 >
-        s192_t'(abs_value(entry.reference_price)) * entry.band)
+    if (entry.band != 0 && s192_t'(abs_value(
+            price.value - entry.reference_price
+        )) * 10000 > s192_t'(abs_value(
+            entry.reference_price
+        )) * entry.band)
       return RSN_COLLAR;
     if (side == "1") begin
-      if (net(instrument_index) + buy_open(instrument_index) + quantity.value > entry.position_limit)
+      if (net(
+              instrument_index
+          ) + buy_open(
+              instrument_index
+          ) + quantity.value > entry.position_limit)
         return RSN_POSITION;
     end else begin
-      if (sell_open(instrument_index) + quantity.value - net(instrument_index) >
-          entry.position_limit)
+      if (sell_open(
+              instrument_index
+          ) + quantity.value - net(
+              instrument_index
+          ) > entry.position_limit)
         return RSN_POSITION;
     end
     order_notional = notional(price.value, quantity.value, entry.multiplier);
     if (trace)
-      $display("model %0d: account %0d open %0d filled %0d N %0d limits %0d %0d", m.id, account,
-               open_notional[account], filled_notional[account], order_notional,
-               open_limit[account], gross_limit[account]);
+      $display(
+          "model %0d: account %0d open %0d filled %0d N %0d limits %0d %0d",
+          m.id,
+          account,
+          open_notional[account],
+          filled_notional[account],
+          order_notional,
+          open_limit[account],
+          gross_limit[account]
+      );
     if (open_notional[account] + order_notional > open_limit[account]) return RSN_OPEN_NOTIONAL;
     if (open_notional[account] + filled_notional[account] + order_notional > gross_limit[account])
       return RSN_GROSS_NOTIONAL;
     if (order_table.num() >= orders) return RSN_TABLE_FULL;
     if (!take_token(s, issue_cycle)) return RSN_THROTTLE;
 
-    void'(insert_order(s, m.value(11), account, instrument_index, side, price.value,
-                       quantity.value, is_replace));
+    void'(insert_order(
+        s, m.value(11), account, instrument_index, side, price.value, quantity.value, is_replace
+    ));
     return 0;
   endfunction
 
@@ -549,8 +581,7 @@ class alb_model;
         if (by_id == null && by_orig == null) begin
           counters[CNT_X_UNKNOWN_ORDER]++;
           hit("report for an unknown order");
-        end
-        else if (msg_type == "8") apply_report(m, by_id, by_orig);
+        end else if (msg_type == "8") apply_report(m, by_id, by_orig);
         else if (m.value(434) == "2" && by_id != null && by_id.pending) end_order(by_id);
       end
       forward(m);
@@ -568,9 +599,29 @@ class alb_model;
     s192_t leaves = number(m, 151, NUM_QTY).value;
     hit({"report 150=", exec_type, by_id != null ? " by 11" : " by 41"});
     if (trace)
-      $display("model %0d: cycle %0d session %0d report 150=%s 11=%s 41=%s 151=%s 31=%s 32=%s account %0d",
-               m.id, m.cycle, m.session, exec_type, m.value(11), m.value(41), m.value(151),
-               m.value(31), m.value(32), order.account);
+      $display(
+          "model %0d: cycle %0d session %0d report 150=%s 11=%s 41=%s 151=%s 31=%s 32=%s account %0d",
+          m.id,
+          m.cycle,
+          m.session,
+          exec_type,
+          m.value(
+              11
+          ),
+          m.value(
+              41
+          ),
+          m.value(
+              151
+          ),
+          m.value(
+              31
+          ),
+          m.value(
+              32
+          ),
+          order.account
+      );
     if (by_id != null && by_id.pending) hit("report on a pending entry");
     if (exec_type == "F") begin
       s192_t last_quantity = number(m, 32, NUM_QTY).value;
@@ -578,8 +629,9 @@ class alb_model;
       int index = order.instrument;
       if (!net_position.exists(index)) net_position[index] = 0;
       net_position[index] += order.side == "1" ? last_quantity : -last_quantity;
-      filled_notional[order.account] +=
-          notional(last_price, last_quantity, instrument(index).multiplier);
+      filled_notional[order.account] += notional(
+          last_price, last_quantity, instrument(index).multiplier
+      );
     end
     if (exec_type == "E") begin
       if (by_orig != null) begin

@@ -67,7 +67,7 @@ class alb_parser;
     if (data == SOH) begin
       end_field(session, cycle);
     end else if (!in_value[session] && data == "=") begin
-      in_value[session] = 1;
+      in_value[session]   = 1;
       has_equals[session] = 1;
     end else if (in_value[session]) begin
       value_text[session] = {value_text[session], string'(data)};
@@ -117,8 +117,8 @@ class alb_parser;
 
     // A tag-8 field ends the current message
     if (in_message[session] && tag_value == 8) begin
-      current[session].text = current[session].text.substr(0,
-                                                            current[session].text.len() - bytes - 1);
+      current[session].text =
+          current[session].text.substr(0, current[session].text.len() - bytes - 1);
       end_message(session, "tag 8 inside a message", cycle);
     end
 

@@ -122,15 +122,17 @@ class alb_scoreboard;
         alb_expected item;
         string wanted;
         if (pending[index].size() <= depth) continue;
-        item = pending[index][depth];
+        item   = pending[index][depth];
         wanted = expected_text(item, out, session, source);
         if (depth == 0)
           candidates = {candidates, $sformatf("\n  expected (%s): %s", item.what, show(wanted))};
         if (wanted != text) continue;
         for (int k = 0; k < depth; k++) begin
           alb_expected lost = pending[index].pop_front();
-          alb_log::check(0, $sformatf("%s session %0d: %s never sent: %s", names[out], session,
-                                      lost.what, show(lost.text)));
+          alb_log::check(
+              0, $sformatf(
+              "%s session %0d: %s never sent: %s", names[out], session, lost.what, show(lost.text)
+              ));
         end
         void'(pending[index].pop_front());
         if (item.renumber) next_seq[out][session]++;
@@ -141,8 +143,15 @@ class alb_scoreboard;
           longint latency = first_cycle - item.in_cycle;
           if (latency > first_byte_max) first_byte_max = latency;
           if (trace_latency > 0 && latency > trace_latency)
-            $display("first-byte latency %0d: session %0d, last input beat at cycle %0d, %s", latency,
-                     session, item.in_cycle, show(text));
+            $display(
+                "first-byte latency %0d: session %0d, last input beat at cycle %0d, %s",
+                latency,
+                session,
+                item.in_cycle,
+                show(
+                    text
+                )
+            );
           first_byte_count++;
         end
         if (out == OUT_EXCHANGE && watch_exchange) void'(exchange_seen[session].try_put(text));
@@ -151,12 +160,21 @@ class alb_scoreboard;
     end
 
     // Nothing matches: keep the expectations and follow the numbers that the design used
-    alb_log::check(0, $sformatf("%s session %0d: unexpected message %s%s", names[out], session,
-                                show(text), candidates == "" ? "\n  nothing expected" :
-                                candidates));
+    alb_log::check(0, $sformatf(
+                   "%s session %0d: unexpected message %s%s",
+                   names[out],
+                   session,
+                   show(
+                       text
+                   ),
+                   candidates == "" ? "\n  nothing expected" : candidates
+                   ));
     if (field_value(text, "34") != "") next_seq[out][session] = field_value(text, "34").atoi() + 1;
-    if (out == OUT_CLIENT && find_text(text, {string'(SOH), "37=NONE", string'(SOH)}) > 0 &&
-        find_text(text, {string'(SOH), "35=8", string'(SOH)}) > 0)
+    if (out == OUT_CLIENT && find_text(
+            text, {string'(SOH), "37=NONE", string'(SOH)}
+        ) > 0 && find_text(
+            text, {string'(SOH), "35=8", string'(SOH)}
+        ) > 0)
       last_exec_id = field_value(text, "17").atoi();
   endfunction
 
@@ -164,32 +182,63 @@ class alb_scoreboard;
     alb_admin_expected item;
     admin_received++;
     if (dir > 1 || admin_pending[dir].size() == 0) begin
-      alb_log::check(0, $sformatf("admin: unexpected message cause %0d dir %0d session %0d: %s",
-                                  cause, dir, session, show(text)));
+      alb_log::check(0, $sformatf(
+                     "admin: unexpected message cause %0d dir %0d session %0d: %s",
+                     cause,
+                     dir,
+                     session,
+                     show(
+                         text
+                     )
+                     ));
       return;
     end
     item = admin_pending[dir].pop_front();
     alb_log::check(
-        item.cause == cause && item.session == session && item.text == text &&
-        length == text.len(),
+        item.cause == cause && item.session == session && item.text == text && length == text.len(),
         $sformatf(
-            "admin dir %0d: got cause %0d session %0d length %0d %s\n  expected cause %0d session %0d length %0d %s",
-            dir, cause, session, length, show(text), item.cause, item.session, item.text.len(),
-            show(item.text)));
+        "admin dir %0d: got cause %0d session %0d length %0d %s\n  expected cause %0d session %0d length %0d %s",
+        dir,
+        cause,
+        session,
+        length,
+        show(
+            text
+        ),
+        item.cause,
+        item.session,
+        item.text.len(),
+        show(
+            item.text
+        )
+        ));
   endfunction
 
   function void report_leftovers();
     string names[3] = '{"forwarded", "reject", "host"};
     foreach (pending[i]) begin
       if (pending[i].size() > 0)
-        alb_log::check(0, $sformatf("%s session %0d: %0d %s messages never arrived, first %s",
-                                    i / 192 == 0 ? "exchange out" : "client out", (i / 3) % 64,
-                                    pending[i].size(), names[i%3], show(pending[i][0].text)));
+        alb_log::check(0, $sformatf(
+                       "%s session %0d: %0d %s messages never arrived, first %s",
+                       i / 192 == 0 ? "exchange out" : "client out",
+                       (i / 3) % 64,
+                       pending[i].size(),
+                       names[i%3],
+                       show(
+                           pending[i][0].text
+                       )
+                       ));
     end
     foreach (admin_pending[d]) begin
       if (admin_pending[d].size() > 0)
-        alb_log::check(0, $sformatf("admin dir %0d: %0d messages never arrived, first %s", d,
-                                    admin_pending[d].size(), show(admin_pending[d][0].text)));
+        alb_log::check(0, $sformatf(
+                       "admin dir %0d: %0d messages never arrived, first %s",
+                       d,
+                       admin_pending[d].size(),
+                       show(
+                           admin_pending[d][0].text
+                       )
+                       ));
     end
   endfunction
 endclass

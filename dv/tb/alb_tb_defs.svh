@@ -181,7 +181,8 @@ function automatic u128_t abs_value(s192_t value);
 endfunction
 
 // String to 32-bit words, character i in byte i mod 4 of word i/4
-function automatic void string_words(string text, int words, ref bit [31:0] data[16], input int first);
+function automatic void string_words(string text, int words, ref bit [31:0] data[16],
+                                     input int first);
   for (int w = 0; w < words; w++) data[first+w] = 0;
   for (int i = 0; i < text.len() && i < words * 4; i++) data[first+i/4][8*(i%4)+:8] = text[i];
 endfunction
@@ -194,8 +195,14 @@ endfunction
 
 // H3 hash over a 168-bit key, rows from a 32-bit xorshift generator
 function automatic bit [15:0] h3_hash(int table_id, int way, bit [167:0] key);
-  bit [31:0] seeds[6] = '{32'h6A09E667, 32'hBB67AE85, 32'h3C6EF372, 32'hA54FF53A, 32'h510E527F,
-                          32'h9B05688C};
+  bit [31:0] seeds[6] = '{
+      32'h6A09E667,
+      32'hBB67AE85,
+      32'h3C6EF372,
+      32'hA54FF53A,
+      32'h510E527F,
+      32'h9B05688C
+  };
   bit [31:0] state = seeds[2*table_id+way];
   bit [15:0] hash = 0;
   for (int i = 0; i < 168; i++) begin
@@ -256,8 +263,8 @@ function automatic num_t convert_number(string text, num_kind_e kind, int price_
   for (int i = (fraction < scale ? fraction : scale); i < scale; i++) mantissa = mantissa * 10;
   case (kind)
     NUM_PRICE: if (mantissa >= s192_t'(64'd1000000000000000000)) result.bad = 1;
-    NUM_QTY: if (mantissa >= (s192_t'(1) << 48)) result.bad = 1;
-    default: if (mantissa >= (s192_t'(1) << 32)) result.bad = 1;
+    NUM_QTY:   if (mantissa >= (s192_t'(1) << 48)) result.bad = 1;
+    default:   if (mantissa >= (s192_t'(1) << 32)) result.bad = 1;
   endcase
   result.value = negative ? -mantissa : mantissa;
   return result;

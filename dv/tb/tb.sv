@@ -99,14 +99,18 @@ module tb;
 
   // Output handshakes hold until accepted
   property held_until_ready(valid, ready, payload);
-    @(posedge clk) disable iff (!ctrl.rst_n) valid && !ready |=> valid && $stable(payload);
+    @(posedge clk) disable iff (!ctrl.rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
   endproperty
 
   exchange_out_held :
   assert property (held_until_ready(
       exchange_out.tvalid,
       exchange_out.tready,
-      {exchange_out.tdata, exchange_out.tkeep, exchange_out.tlast, exchange_out.tuser}
+      {
+        exchange_out.tdata, exchange_out.tkeep, exchange_out.tlast, exchange_out.tuser
+      }
   ))
   else alb_log::check(0, "exchange out changed before tready");
 
@@ -114,7 +118,9 @@ module tb;
   assert property (held_until_ready(
       client_out.tvalid,
       client_out.tready,
-      {client_out.tdata, client_out.tkeep, client_out.tlast, client_out.tuser}
+      {
+        client_out.tdata, client_out.tkeep, client_out.tlast, client_out.tuser
+      }
   ))
   else alb_log::check(0, "client out changed before tready");
 
@@ -134,7 +140,7 @@ module tb;
 
   initial begin
     alb_test test;
-    string name;
+    string   name;
     g_cycle = 0;
     ctrl.rst_n = 1'b0;
     if (!$value$plusargs("TEST=%s", name)) name = "example_order";

@@ -39,8 +39,8 @@ class alb_test;
     return m;
   endfunction
 
-  function alb_fix_msg new_order(int session, string id, string account, string symbol,
-                                 string side, string qty, string px);
+  function alb_fix_msg new_order(int session, string id, string account, string symbol, string side,
+                                 string qty, string px);
     alb_fix_msg m = header(DIR_CLIENT, session, "D");
     m.add("11", id);
     m.add("1", account);
@@ -82,8 +82,8 @@ class alb_test;
 
   // ESZ6 and ACC3 from the worked example, on instrument 17 and account 3
   task setup_example(int session = 3, longint first_seq = 812);
-    env.instrument_write(17, price("0.25"), quantity("1"), 50, 150, price("6010.00"),
-                         quantity("100000"), quantity("1000000"));
+    env.instrument_write(17, price("0.25"), quantity("1"), 50, 150, price("6010.00"), quantity(
+                         "100000"), quantity("1000000"));
     env.key_add(HT_SYMBOL, "ESZ6", 17);
     env.key_add(HT_ACCOUNT, "ACC3", 3);
     env.account_write(3, huge(), huge());
@@ -102,20 +102,34 @@ class alb_test;
     string_words(id, 5, data, 0);
     env.command(CMD_ORDER_READ, session, data, 5, status, answer, 13);
     if (order == null) begin
-      alb_log::check(status == CST_NOT_FOUND, $sformatf("order read %s: status %0d, not expected",
-                                                        id, status));
+      alb_log::check(status == CST_NOT_FOUND, $sformatf(
+                     "order read %s: status %0d, not expected", id, status));
       return;
     end
     read_price = s192_t'($signed({answer[9], answer[8]}));
     read_quantity = {answer[11], answer[10]};
-    alb_log::check(status == CST_OK && answer[5][7:0] == order.account &&
+    alb_log::check(
+        status == CST_OK && answer[5][7:0] == order.account &&
                    answer[6] == order.instrument && answer[7][7:0] == order.side &&
                    answer[7][8] == order.pending && read_price == order.price &&
-                   read_quantity == order.quantity, $sformatf(
-                   "order read %s: status %0d account %0d instrument %0d side %0d pending %0d price %0d qty %0d, model %0d %0d %0d %0d %0d %0d",
-                   id, status, answer[5][7:0], answer[6], answer[7][7:0], answer[7][8],
-                   read_price, read_quantity, order.account, order.instrument, order.side,
-                   order.pending, order.price, order.quantity));
+                   read_quantity == order.quantity,
+        $sformatf(
+        "order read %s: status %0d account %0d instrument %0d side %0d pending %0d price %0d qty %0d, model %0d %0d %0d %0d %0d %0d",
+        id,
+        status,
+        answer[5][7:0],
+        answer[6],
+        answer[7][7:0],
+        answer[7][8],
+        read_price,
+        read_quantity,
+        order.account,
+        order.instrument,
+        order.side,
+        order.pending,
+        order.price,
+        order.quantity
+        ));
   endtask
 
   // Last whole message seen on an output session
@@ -125,8 +139,17 @@ class alb_test;
 
   function void expect_field(string text, string tag, string value, string what);
     alb_log::check(env.field_of(text, tag) == value, $sformatf(
-                   "%s: field %s is '%s', expected '%s' in %s", what, tag, env.field_of(
-                   text, tag), value, show(text)));
+                   "%s: field %s is '%s', expected '%s' in %s",
+                   what,
+                   tag,
+                   env.field_of(
+                       text, tag
+                   ),
+                   value,
+                   show(
+                       text
+                   )
+                   ));
   endfunction
 endclass
 
@@ -162,8 +185,14 @@ class alb_test_example_order extends alb_test;
     expected = m.copy();
     expected.set("34", "1");
     alb_log::check(last_out(OUT_EXCHANGE, 3) == expected.build(), $sformatf(
-                   "example order: exchange out %s, expected %s", show(last_out(OUT_EXCHANGE, 3)),
-                   show(expected.build())));
+                   "example order: exchange out %s, expected %s",
+                   show(
+                       last_out(OUT_EXCHANGE, 3)
+                   ),
+                   show(
+                       expected.build()
+                   )
+                   ));
 
     // A longer outbound number changes 9
     data[0] = 0;
@@ -178,8 +207,14 @@ class alb_test_example_order extends alb_test;
     expected = m.copy();
     expected.set("34", "123456");
     alb_log::check(last_out(OUT_EXCHANGE, 3) == expected.build(), $sformatf(
-                   "renumbered order: exchange out %s, expected %s", show(last_out(OUT_EXCHANGE, 3)
-                   ), show(expected.build())));
+                   "renumbered order: exchange out %s, expected %s",
+                   show(
+                       last_out(OUT_EXCHANGE, 3)
+                   ),
+                   show(
+                       expected.build()
+                   )
+                   ));
     env.check_account(3);
     env.check_position(17);
   endtask
@@ -196,8 +231,12 @@ class alb_test_collar_reject extends alb_test;
     send_client(3, new_order(3, id, "ACC3", "ESZ6", "1", "40", px));
     env.drain();
     alb_log::check(env.model.last_reason == reason, $sformatf(
-                   "model outcome for %s at %s: reason %0d, test expects %0d", id, px,
-                   env.model.last_reason, reason));
+                   "model outcome for %s at %s: reason %0d, test expects %0d",
+                   id,
+                   px,
+                   env.model.last_reason,
+                   reason
+                   ));
     if (reason == 0) return;
     text = last_out(OUT_CLIENT, 3);
     expect_field(text, "35", "8", id);
@@ -248,10 +287,11 @@ class alb_test_trailing_zeros extends alb_test;
     send_client(3, new_order(3, "T5", "ACC3", "ESZ6", "2", "40.5", "6012.25"));
     send_client(3, new_order(3, "T6", "ACC3", "ESZ6", "2", "0040", "006012.25"));
     env.drain();
-    alb_log::check(env.model.counters[CNT_REASON_BASE+RSN_OFF_TICK] == 1 &&
+    alb_log::check(
+        env.model.counters[CNT_REASON_BASE+RSN_OFF_TICK] == 1 &&
                    env.model.counters[CNT_REASON_BASE+RSN_OFF_LOT] == 2 &&
                    env.model.counters[CNT_FORWARDED] == 3,
-                   "model disagrees with the test's own outcome of the trailing-zero orders");
+        "model disagrees with the test's own outcome of the trailing-zero orders");
     env.check_account(3);
     env.check_position(17);
   endtask
@@ -274,7 +314,9 @@ class alb_test_split_fields extends alb_test;
     env.driver[0].gap_percent = 10;
     env.exchange_out.ready_percent = 80;
     for (int i = 0; i < 400; i++)
-      other = {other, new_order(5, $sformatf("B%0d", i), "ACC3", "ESZ6", "2", "1", "6011.50").build()};
+      other = {
+        other, new_order(5, $sformatf("B%0d", i), "ACC3", "ESZ6", "2", "1", "6011.50").build()
+      };
     begin
       alb_fix_msg probe = new_order(3, "S0", "ACC3", "ESZ6", "1", "1", "6012.25");
       string text = probe.build();
@@ -436,8 +478,8 @@ class alb_test_bad_checksum extends alb_test;
         int want = m.get("58").len() + 1024 - length;
         m.set("58", pad.substr(0, want - 1));
       end
-      alb_log::check(m.build().len() == 1024, $sformatf("1,024-byte case built %0d bytes", m.build(
-                     ).len()));
+      alb_log::check(m.build().len() == 1024, $sformatf(
+                     "1,024-byte case built %0d bytes", m.build().len()));
       send_client(3, m);
       env.drain();
     end
@@ -464,9 +506,8 @@ class alb_test_tb_selftest extends alb_test;
 
   function void number_case(string text, bit bad, bit off_scale, s192_t value);
     num_t n = convert_number(text, NUM_PRICE, 9);
-    alb_log::check(n.bad == bad && n.off_scale == off_scale && (bad || n.value == value),
-                   $sformatf("convert %s: bad %0d off %0d value %0d", text, n.bad, n.off_scale,
-                             n.value));
+    alb_log::check(n.bad == bad && n.off_scale == off_scale && (bad || n.value == value), $sformatf(
+                   "convert %s: bad %0d off %0d value %0d", text, n.bad, n.off_scale, n.value));
   endfunction
 
   function alb_rx_msg parse_one(string text);
@@ -500,7 +541,7 @@ class alb_test_tb_selftest extends alb_test;
     alb_log::check(q.bad, "integer of 2^32 is bad");
 
     // Framing
-    m = new_order(3, "A91", "ACC3", "ESZ6", "1", "40", "6012.25");
+    m  = new_order(3, "A91", "ACC3", "ESZ6", "1", "40", "6012.25");
     rx = parse_one(m.build());
     alb_log::check(rx != null && !rx.garbled && rx.value(44) == "6012.25", "good message parsed");
     m.checksum_delta = 1;
@@ -536,8 +577,8 @@ class alb_test_notional_values extends alb_test;
     bit [31:0] data[16];
     int n = 0;
     env.wait_init();
-    env.instrument_write(2, price("0.0001"), quantity("0.0001"), 50, 0, price("100"),
-                         quantity("10000000"), quantity("100000000"));
+    env.instrument_write(2, price("0.0001"), quantity("0.0001"), 50, 0, price("100"), quantity(
+                         "10000000"), quantity("100000000"));
     env.key_add(HT_SYMBOL, "WIDE", 2);
     env.key_add(HT_ACCOUNT, "ACC9", 9);
     env.account_write(9, huge(), huge());
@@ -546,8 +587,8 @@ class alb_test_notional_values extends alb_test;
     foreach (quantities[q]) begin
       foreach (prices[p]) begin
         string id = $sformatf("V%0d", n++);
-        send_client(1, new_order(1, id, "ACC9", "WIDE", q % 2 ? "2" : "1", quantities[q],
-                                 prices[p]));
+        send_client(1, new_order(1, id, "ACC9", "WIDE", q % 2 ? "2" : "1", quantities[q], prices[p]
+                    ));
         env.drain(20);
         env.check_account(9);
         env.check_position(2);
@@ -585,10 +626,11 @@ class alb_test_duplicate_in_flight extends alb_test;
     env.send(DIR_CLIENT, 3, replace(3, "D4", "NONE", "ACC3", "ESZ6", "1", "2", "6012.25").build());
     env.emit(DIR_CLIENT);
     env.drain();
-    alb_log::check(env.model.counters[CNT_FORWARDED] == 3 &&
+    alb_log::check(
+        env.model.counters[CNT_FORWARDED] == 3 &&
                    env.model.counters[CNT_REASON_BASE+RSN_DUPLICATE] == 1 &&
                    env.model.counters[CNT_REASON_BASE+RSN_UNKNOWN_TARGET] == 1,
-                   "model disagrees with the test's own outcome of the in-flight ClOrdIDs");
+        "model disagrees with the test's own outcome of the in-flight ClOrdIDs");
     env.check_account(3);
     env.check_position(17);
   endtask
@@ -679,7 +721,8 @@ class alb_test_malformed extends alb_test;
     env.check_position(17);
     alb_log::check(env.model.counters[CNT_MALFORMED_REPORT] == 4, $sformatf(
                    "model counted %0d malformed reports, the test sent 4",
-                   env.model.counters[CNT_MALFORMED_REPORT]));
+                   env.model.counters[CNT_MALFORMED_REPORT]
+                   ));
 
     // A SequenceReset with a bad 36 stops the session and leaves the expected number
     m = header(DIR_CLIENT, 3, "4");
@@ -721,8 +764,9 @@ class alb_test_table_full extends alb_test;
     env.model.end_order(env.model.find_order(3, "H0"));
     send_client(3, new_order(3, "AGAIN", "ACC3", "ESZ6", "1", "1", "6012.25"));
     env.drain();
-    alb_log::check(env.model.counters[CNT_TABLE_FULL] == 2 && env.model.order_table.num() ==
-                   env.orders, "model disagrees with the test's own count of table entries");
+    alb_log::check(
+        env.model.counters[CNT_TABLE_FULL] == 2 && env.model.order_table.num() == env.orders,
+        "model disagrees with the test's own count of table entries");
     env.check_account(3);
     env.check_position(17);
   endtask

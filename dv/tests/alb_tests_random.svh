@@ -25,7 +25,8 @@ class alb_test_random_base extends alb_test;
     whole = $sformatf("%0d", magnitude / unit);
     fraction = $sformatf("%0d", magnitude % unit);
     while (fraction.len() < scale) fraction = {"0", fraction};
-    if (!keep_zeros) while (fraction.len() > 0 && fraction[fraction.len()-1] == "0")
+    if (!keep_zeros)
+      while (fraction.len() > 0 && fraction[fraction.len()-1] == "0")
       fraction = fraction.substr(0, fraction.len() - 2);
     return {value < 0 ? "-" : "", whole, fraction.len() > 0 ? {".", fraction} : ""};
   endfunction
@@ -47,14 +48,14 @@ class alb_test_random_base extends alb_test;
     this.account_count = account_count;
     this.instrument_count = instrument_count;
     for (int i = 0; i < instrument_count; i++) begin
-      s192_t tick = price(ticks[$urandom_range(ticks.size() - 1)]);
-      s192_t lot = quantity(lots[$urandom_range(lots.size() - 1)]);
+      s192_t tick = price(ticks[$urandom_range(ticks.size()-1)]);
+      s192_t lot = quantity(lots[$urandom_range(lots.size()-1)]);
       s192_t reference_price = tick * $urandom_range(500000, 1000);
       int index = (i * 37 + 5) % instruments_in_build();
       symbol_names.push_back($sformatf("SYM%0d", i));
       instrument_index.push_back(index);
-      env.instrument_write(index, tick, lot, multipliers[$urandom_range(multipliers.size() - 1)],
-                           bands[$urandom_range(bands.size() - 1)], reference_price,
+      env.instrument_write(index, tick, lot, multipliers[$urandom_range(multipliers.size()-1)],
+                           bands[$urandom_range(bands.size()-1)], reference_price,
                            lot * $urandom_range(100, 20), lot * $urandom_range(400, 60));
       env.key_add(HT_SYMBOL, symbol_names[i], index);
     end
@@ -80,19 +81,23 @@ class alb_test_random_base extends alb_test;
   task tune_limits();
     for (int a = 0; a < account_count; a++) begin
       alb_instrument entry = env.model.instrument(instrument_index[a%instrument_count]);
-      s192_t typical = s192_t'(abs_value(entry.reference_price)) * entry.max_quantity / 2 *
-          entry.multiplier;
-      env.account_write(account_index[a], typical * $urandom_range(12, 3),
-                        typical * $urandom_range(30, 8));
+      s192_t typical = s192_t'(abs_value(
+          entry.reference_price
+      )) * entry.max_quantity / 2 * entry.multiplier;
+      env.account_write(account_index[a], typical * $urandom_range(12, 3), typical * $urandom_range(
+                        30, 8));
     end
   endtask
 
   // A price near the edges: on tick, off by one tick, off by one unit, at the collar bounds
   function s192_t pick_price(alb_instrument entry);
-    s192_t deviation = entry.band == 0 ? entry.tick * 20 :
-        s192_t'(abs_value(entry.reference_price)) * entry.band / 10000;
+    s192_t deviation = entry.band == 0 ? entry.tick * 20 : s192_t'(abs_value(
+        entry.reference_price
+    )) * entry.band / 10000;
     s192_t edge_value = deviation / entry.tick * entry.tick;
-    case ($urandom_range(7))
+    case ($urandom_range(
+        7
+    ))
       0: return entry.reference_price + edge_value;
       1: return entry.reference_price - edge_value;
       2: return entry.reference_price + edge_value + entry.tick;
@@ -103,7 +108,9 @@ class alb_test_random_base extends alb_test;
   endfunction
 
   function s192_t pick_quantity(alb_instrument entry);
-    case ($urandom_range(7))
+    case ($urandom_range(
+        7
+    ))
       0: return entry.max_quantity;
       1: return entry.max_quantity + entry.lot;
       2: return entry.max_quantity - entry.lot;
@@ -116,25 +123,49 @@ class alb_test_random_base extends alb_test;
     int kind = $urandom_range(99);
     int pick = $urandom_range(instrument_count - 1);
     alb_instrument entry = env.model.instrument(instrument_index[pick]);
-    string account = $urandom_range(49) == 0 ? "NOBODY" :
-        account_names[$urandom_range(account_count - 1)];
+    string account = $urandom_range(
+        49
+    ) == 0 ? "NOBODY" : account_names[$urandom_range(
+        account_count-1
+    )];
     string symbol = $urandom_range(49) == 0 ? "NOSYM" : symbol_names[pick];
     string side = $urandom_range(1) ? "1" : "2";
     string id = $sformatf("R%0d", id_counter++);
     alb_fix_msg m;
     if ($urandom_range(99) < 3 && sent_ids[s].size() > 0)
-      id = sent_ids[s][$urandom_range(sent_ids[s].size() - 1)];
+      id = sent_ids[s][$urandom_range(sent_ids[s].size()-1)];
     if (kind < 60 || sent_ids[s].size() == 0) begin
-      m = new_order(s, id, account, symbol, side, format_quantity(pick_quantity(entry)),
-                    format_price(pick_price(entry)));
+      m = new_order(
+          s,
+          id,
+          account,
+          symbol,
+          side,
+          format_quantity(
+              pick_quantity(entry)
+          ),
+          format_price(
+              pick_price(entry))
+      );
     end else if (kind < 80) begin
-      string orig = sent_ids[s][$urandom_range(sent_ids[s].size() - 1)];
+      string orig = sent_ids[s][$urandom_range(sent_ids[s].size()-1)];
       alb_order target = env.model.find_order(s, orig);
       if (target != null) entry = env.model.instrument(target.instrument);
-      m = replace(s, id, orig, account, symbol, side, format_quantity(pick_quantity(entry)),
-                  format_price(pick_price(entry)));
+      m = replace(
+          s,
+          id,
+          orig,
+          account,
+          symbol,
+          side,
+          format_quantity(
+              pick_quantity(entry)
+          ),
+          format_price(
+              pick_price(entry))
+      );
     end else if (kind < 92) begin
-      m = cancel(s, id, sent_ids[s][$urandom_range(sent_ids[s].size() - 1)], symbol, side);
+      m = cancel(s, id, sent_ids[s][$urandom_range(sent_ids[s].size()-1)], symbol, side);
     end else if (kind < 95) begin
       m = header(DIR_CLIENT, s, "0");
     end else if (kind < 97) begin
@@ -145,7 +176,9 @@ class alb_test_random_base extends alb_test;
     end
     // Now and then a market order, a missing side or a repeated quantity
     if (m.get("35") == "D" || m.get("35") == "G") begin
-      case ($urandom_range(99))
+      case ($urandom_range(
+          99
+      ))
         0, 1: begin
           m.set("40", "1");
           m.remove("44");
@@ -293,7 +326,7 @@ class alb_test_exposure extends alb_test_random_base;
       env.drain();
       check_all_exposure();
       for (int s = 0; s < session_count; s++)
-        if (sent_ids[s].size() > 0) order_read(s, sent_ids[s][$urandom_range(sent_ids[s].size() - 1)]);
+      if (sent_ids[s].size() > 0) order_read(s, sent_ids[s][$urandom_range(sent_ids[s].size()-1)]);
     end
   endtask
 endclass
@@ -323,8 +356,9 @@ class alb_test_throughput extends alb_test;
     foreach (length[s]) length[s] = $urandom_range(400, 100);
     for (int n = 0; n < per_session; n++) begin
       for (int s = 0; s < sessions; s++) begin
-        alb_fix_msg order = new_order(s, $sformatf("L%0d_%0d", s, n), "LOADACC", "LOAD", "1", "1",
-                                      "50.25");
+        alb_fix_msg order = new_order(
+            s, $sformatf("L%0d_%0d", s, n), "LOADACC", "LOAD", "1", "1", "50.25"
+        );
         alb_fix_msg report = header(DIR_EXCHANGE, s, "8");
         int target;
         // Neighbouring lengths stay within 48 bytes
@@ -356,13 +390,14 @@ class alb_test_throughput extends alb_test;
              env.driver[1].stalled);
     alb_log::check(env.driver[0].stalled == 0 && env.driver[1].stalled == 0,
                    "an input dropped tready under the target load");
-    alb_log::check(env.decision_max[0] <= 24 && env.decision_max[1] <= 24, $sformatf(
-                   "decision latency %0d / %0d cycles exceeds 24", env.decision_max[0],
-                   env.decision_max[1]));
+    alb_log::check(
+        env.decision_max[0] <= 24 && env.decision_max[1] <= 24, $sformatf(
+        "decision latency %0d / %0d cycles exceeds 24", env.decision_max[0], env.decision_max[1]));
     alb_log::check(env.sb.first_byte_max <= 28, $sformatf(
                    "first-byte latency %0d cycles exceeds 28", env.sb.first_byte_max));
-    alb_log::check(env.decisions[0] == sessions * per_session && env.decisions[1] ==
-                   sessions * per_session, "decision count under load");
+    alb_log::check(
+        env.decisions[0] == sessions * per_session && env.decisions[1] == sessions * per_session,
+        "decision count under load");
   endtask
 
   function string pad_to(alb_fix_msg m, int target);

@@ -21,8 +21,8 @@ class alb_test_session_admin extends alb_test;
     env.reg_read(REG_SESSION_STOPPED, low);
     env.reg_read(REG_SESSION_STOPPED + 4, high);
     for (int s = 0; s < sessions; s++) want[s] = env.model.stopped[s];
-    alb_log::check({high, low} == want, $sformatf("SESSION_STOPPED %016x, model %016x", {high, low},
-                                                  want));
+    alb_log::check({high, low} == want, $sformatf(
+                   "SESSION_STOPPED %016x, model %016x", {high, low}, want));
   endtask
 
   task check_out_seq(int session, int out);
@@ -32,8 +32,12 @@ class alb_test_session_admin extends alb_test;
     data[0] = out == OUT_CLIENT;
     env.command(CMD_OUT_SEQ_READ, session, data, 1, status, answer, 2);
     alb_log::check(status == CST_OK && answer[1] == env.sb.next_seq[out][session], $sformatf(
-                   "outbound number of session %0d output %0d: %0d, expected %0d", session, out,
-                   answer[1], env.sb.next_seq[out][session]));
+                   "outbound number of session %0d output %0d: %0d, expected %0d",
+                   session,
+                   out,
+                   answer[1],
+                   env.sb.next_seq[out][session]
+                   ));
   endtask
 
   virtual task run();
@@ -41,8 +45,8 @@ class alb_test_session_admin extends alb_test;
     alb_fix_msg m;
     string resend;
     env.wait_init();
-    env.instrument_write(17, price("0.25"), quantity("1"), 50, 150, price("6010.00"),
-                         quantity("100000"), quantity("1000000"));
+    env.instrument_write(17, price("0.25"), quantity("1"), 50, 150, price("6010.00"), quantity(
+                         "100000"), quantity("1000000"));
     env.key_add(HT_SYMBOL, "ESZ6", 17);
     env.key_add(HT_ACCOUNT, "ACC3", 3);
     env.account_write(3, huge(), huge());
@@ -224,13 +228,14 @@ class alb_test_reject_flood extends alb_test;
     setup_example(0, 1);
     env.open_sessions(count);
     env.client_out.ready_percent = 25;
-    env.driver[0].count_stalls = 1;
-    env.driver[1].count_stalls = 1;
-    env.segment_min[DIR_CLIENT] = 64;
-    env.segment_max[DIR_CLIENT] = 256;
+    env.driver[0].count_stalls   = 1;
+    env.driver[1].count_stalls   = 1;
+    env.segment_min[DIR_CLIENT]  = 64;
+    env.segment_max[DIR_CLIENT]  = 256;
     for (int n = 0; n < rejects; n++) begin
       int s = n % count;
-      env.send(DIR_CLIENT, s, new_order(s, $sformatf("F%0d", n), "ACC3", "NOSUCH", "1", "1", "1").build());
+      env.send(DIR_CLIENT, s, new_order(s, $sformatf("F%0d", n), "ACC3", "NOSUCH", "1", "1", "1"
+               ).build());
       if (n % 4 == 0) begin
         alb_fix_msg beat = header(DIR_EXCHANGE, s, "0");
         env.send(DIR_EXCHANGE, s, beat.build());
@@ -307,11 +312,13 @@ class alb_test_reset_traffic extends alb_test_random_base;
     env.axil_vif.wstrb = 4'hf;
     env.axil_vif.wvalid = 1;
     env.axil_vif.bready = 1;
-    while (!(read_done && write_done) && waited++ < 200) begin
+    while (!(read_done && write_done) &&
+    waited++
+    < 200) begin
       @(posedge env.ctrl_vif.clk);
       if (env.axil_vif.arvalid && env.axil_vif.arready) env.axil_vif.arvalid <= 0;
       if (env.axil_vif.rvalid && env.axil_vif.rready) begin
-        id_value = env.axil_vif.rdata;
+        id_value  = env.axil_vif.rdata;
         read_done = 1;
         env.axil_vif.rready <= 0;
       end
@@ -321,17 +328,18 @@ class alb_test_reset_traffic extends alb_test_random_base;
         write_done = 1;
         env.axil_vif.bready <= 0;
       end
-      alb_log::check(!(env.client_in_vif.tvalid && env.client_in_vif.tready) &&
+      alb_log::check(
+          !(env.client_in_vif.tvalid && env.client_in_vif.tready) &&
                      !(env.exchange_in_vif.tvalid && env.exchange_in_vif.tready) &&
                      !(env.host_vif.tvalid && env.host_vif.tready),
-                     "an input accepted a beat right after reset");
+          "an input accepted a beat right after reset");
     end
     @(negedge env.ctrl_vif.clk);
     env.host.idle();
     env.host.lock.put();
-    alb_log::check(read_done && id_value == 32'h414C4231, $sformatf(
-                   "ID read in the first cycle after reset: done %0d value %08x", read_done,
-                   id_value));
+    alb_log::check(
+        read_done && id_value == 32'h414C4231, $sformatf(
+        "ID read in the first cycle after reset: done %0d value %08x", read_done, id_value));
     alb_log::check(write_done, "CONTROL write in the first cycle after reset never answered");
 
     // Nothing is taken while the init sweep runs
@@ -346,7 +354,9 @@ class alb_test_reset_traffic extends alb_test_random_base;
         env.reg_read(REG_STATUS, status);
         if (!status[0])
           alb_log::check(taken_before == taken, "an input accepted a beat during the init sweep");
-      end while (!status[0] && polls++ < 20000);
+      end while (!status[0] &&
+      polls++
+      < 20000);
     end
   endtask
 
@@ -389,8 +399,8 @@ class alb_test_registers extends alb_test;
   task read_expect(int address, bit [31:0] want, string what);
     bit [31:0] value;
     env.reg_read(address, value);
-    alb_log::check(value == want, $sformatf("%s (0x%04x): %08x, expected %08x", what, address,
-                                            value, want));
+    alb_log::check(value == want, $sformatf(
+                   "%s (0x%04x): %08x, expected %08x", what, address, value, want));
   endtask
 
   virtual task run();
@@ -400,8 +410,15 @@ class alb_test_registers extends alb_test;
     int status;
     string time_text = "20261220-07:35:01.250";
     read_expect(REG_ID, 32'h414C4231, "ID");
-    read_expect(REG_BUILD, {4'd0, 4'($clog2(env.instruments)), 4'd0, 4'($clog2(env.orders)), 4'd0,
-                            4'(price_scale), 8'(sessions)}, "BUILD");
+    read_expect(REG_BUILD, {
+                4'd0,
+                4'($clog2(env.instruments)),
+                4'd0,
+                4'($clog2(env.orders)),
+                4'd0,
+                4'(price_scale),
+                8'(sessions)
+                }, "BUILD");
     env.wait_init();
     read_expect(REG_STATUS, 32'h1, "STATUS after init");
     read_expect('h0030, 0, "unmapped");
@@ -414,7 +431,8 @@ class alb_test_registers extends alb_test;
     env.reg_write(REG_CMD_INDEX, 32'hffff_abcd);
     read_expect(REG_CMD_INDEX, 32'h0000_abcd, "CMD_INDEX");
     for (int r = 1; r < REASONS; r++)
-      read_expect(REG_REJECT_CODE + 4 * r, default_reject_code(r), $sformatf("REJECT_CODE[%0d]", r));
+      read_expect(REG_REJECT_CODE + 4 * r, default_reject_code(r), $sformatf("REJECT_CODE[%0d]", r
+                  ));
     for (int k = 0; k < 6; k++) begin
       string reset_text = "19700101-00:00:00.000";
       bit [31:0] word = 0;
@@ -423,8 +441,10 @@ class alb_test_registers extends alb_test;
     end
     read_expect(REG_SESSION_STOPPED, sessions >= 32 ? 32'hffff_ffff : (32'h1 << sessions) - 1,
                 "SESSION_STOPPED low");
-    read_expect(REG_SESSION_STOPPED + 4, sessions == 64 ? 32'hffff_ffff :
-                (sessions > 32 ? (32'h1 << (sessions - 32)) - 1 : 0), "SESSION_STOPPED high");
+    read_expect(
+        REG_SESSION_STOPPED + 4,
+        sessions == 64 ? 32'hffff_ffff : (sessions > 32 ? (32'h1 << (sessions - 32)) - 1 : 0),
+        "SESSION_STOPPED high");
 
     // Hash probe against the specified generator
     for (int t = 0; t < 3; t++) begin
@@ -435,11 +455,20 @@ class alb_test_registers extends alb_test;
         data[0] = t;
         for (int k = 0; k < 6; k++) data[1+k] = wide_key[32*k+:32];
         env.command(CMD_HASH_PROBE, 0, data, 7, status, answer, 2);
-        alb_log::check(status == CST_OK && answer[0][15:0] == h3_hash(t, 0, wide_key) &&
-                       answer[1][15:0] == h3_hash(t, 1, wide_key), $sformatf(
-                       "hash probe table %0d key %s: %04x %04x, expected %04x %04x", t, key,
-                       answer[0][15:0], answer[1][15:0], h3_hash(t, 0, wide_key), h3_hash(t, 1,
-                                                                                          wide_key)));
+        alb_log::check(status == CST_OK && answer[0][15:0] == h3_hash(t, 0, wide_key
+                       ) && answer[1][15:0] == h3_hash(t, 1, wide_key), $sformatf(
+                       "hash probe table %0d key %s: %04x %04x, expected %04x %04x",
+                       t,
+                       key,
+                       answer[0][15:0],
+                       answer[1][15:0],
+                       h3_hash(
+                           t, 0, wide_key
+                       ),
+                       h3_hash(
+                           t, 1, wide_key
+                       )
+                       ));
       end
     end
 
@@ -447,18 +476,19 @@ class alb_test_registers extends alb_test;
     env.instrument_write(5, price("0.05"), quantity("10"), 25, 300, -price("12.5"), quantity("500"),
                          quantity("900"));
     env.command(CMD_INSTR_READ, 5, data, 0, status, answer, 11);
-    alb_log::check(status == CST_OK && {answer[1], answer[0]} == price("0.05") &&
-                   answer[2] == quantity("10") && answer[4] == {16'd300, 16'd25} &&
-                   $signed({answer[6], answer[5]}) == -price("12.5") && answer[7] == quantity("500")
-                   && answer[9] == quantity("900"), "instrument read back");
+    alb_log::check(status == CST_OK && {answer[1], answer[0]} == price("0.05"
+                   ) && answer[2] == quantity("10") && answer[4] == {16'd300, 16'd25} && $signed(
+                   {answer[6], answer[5]}) == -price("12.5") && answer[7] == quantity("500"
+                   ) && answer[9] == quantity("900"), "instrument read back");
     env.key_add(HT_SYMBOL, "NEG", 5);
     begin
       int bucket = env.model.bucket_of(HT_SYMBOL, 0, "NEG");
       data[0] = 0;
       env.command(CMD_SYMBOL_SLOT_RD, bucket, data, 1, status, answer, 6);
-      alb_log::check(status == CST_OK && answer[0][2] && answer[1] == 5 && answer[2] == {
-                     8'd0, "GEN"}, $sformatf("symbol slot read: valid %0d index %0d key %08x",
-                                             answer[0][2], answer[1], answer[2]));
+      alb_log::check(
+          status == CST_OK && answer[0][2] && answer[1] == 5 && answer[2] == {8'd0, "GEN"},
+          $sformatf(
+          "symbol slot read: valid %0d index %0d key %08x", answer[0][2], answer[1], answer[2]));
     end
     env.command(CMD_INSTR_READ, env.instruments, data, 0, status, answer, 0);
     alb_log::check(status == CST_REFUSED, "instrument index out of range not refused");
