@@ -2,8 +2,8 @@
 // State is read two cycles before the decision and written one cycle after
 // it, and the older ops that have decided but not yet landed are forwarded by
 // value. The op one cycle ahead is still deciding, so every check and new
-// value is computed both with and without its change, and we add its change
-// to ours one stage early to keep each wide sum to two operands.
+// value is computed both with and without its change, and the choice is made
+// once its decision is known.
 module alb_exposure
   import alb_ptr_pkg::*;
 #(
@@ -160,13 +160,13 @@ module alb_exposure
     l0_op.position_limit = i_position_limit;
   end
 
-  // L0: add the change of the op that will be one cycle ahead
-  addend_t [1:0] addend_nxt;
+  // What each candidate adds to the state: our change, and for the second
+  // candidate that of the op ahead
   addend_t [1:0] l1_addend;
 
   always_comb begin
     logic ahead_account;
-    ahead_account = l1_op.valid && l1_op.touch && l1_op.account == i_account;
+    ahead_account = l2_op.valid && l2_op.touch && l2_op.account == l1_op.account;
     for (int ahead = 0; ahead < 2; ahead++) begin
       logic signed [SUM_W-1:0] open;
       logic signed [SUM_W-1:0] filled;
@@ -175,18 +175,18 @@ module alb_exposure
       filled = '0;
       gross  = '0;
       if (ahead == 1 && ahead_account) begin
-        open   = l1_op.d_open;
-        filled = l1_op.d_filled;
-        gross  = l1_op.d_gross;
+        open   = l2_op.d_open;
+        filled = l2_op.d_filled;
+        gross  = l2_op.d_gross;
       end
-      addend_nxt[ahead].open = open;
-      addend_nxt[ahead].filled = filled;
-      addend_nxt[ahead].gross = gross;
-      addend_nxt[ahead].open_sum = open + SUM_W'(i_notional);
-      addend_nxt[ahead].gross_sum = gross + SUM_W'(i_notional);
-      addend_nxt[ahead].new_open = open + i_d_open;
-      addend_nxt[ahead].new_filled = filled + i_d_filled;
-      addend_nxt[ahead].new_gross = gross + i_d_gross;
+      l1_addend[ahead].open = open;
+      l1_addend[ahead].filled = filled;
+      l1_addend[ahead].gross = gross;
+      l1_addend[ahead].open_sum = open + SUM_W'(l1_op.notional);
+      l1_addend[ahead].gross_sum = gross + SUM_W'(l1_op.notional);
+      l1_addend[ahead].new_open = open + l1_op.d_open;
+      l1_addend[ahead].new_filled = filled + l1_op.d_filled;
+      l1_addend[ahead].new_gross = gross + l1_op.d_gross;
     end
   end
 
@@ -335,7 +335,6 @@ module alb_exposure
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       l1_op <= '0;
-      l1_addend <= '0;
       l2_op <= '0;
       l2_cand <= '0;
       l2_open_limit <= '0;
@@ -345,7 +344,6 @@ module alb_exposure
       w_commit_r <= 1'b0;
     end else begin
       l1_op <= l0_op;
-      l1_addend <= addend_nxt;
       l2_op <= l1_op;
       l2_cand <= cand_nxt;
       {l2_gross_limit, l2_open_limit} <= limit_q;
@@ -358,7 +356,7 @@ module alb_exposure
   // The check operands are used one stage earlier
   logic unused_operands;
 
-  assign unused_operands = ^{l2_op.notional, l2_op.qty, l2_op.buy, l2_op.d_open, l2_op.d_filled, l2_op.d_gross,
+  assign unused_operands = ^{l2_op.notional, l2_op.qty, l2_op.buy,
                              l2_op.d_net, l2_op.d_open_buy, l2_op.d_open_sell, l2_op.clear_filled};
 
 `ifndef SYNTHESIS
