@@ -88,11 +88,13 @@ module alb_order_index
   logic [ORDER_KEY_W-1:0] claim_key_r[TAGS];
   order_loc_t claim_loc_r[TAGS];
   order_attr_t claim_attr_r[TAGS];
+  logic [1:0][BUCKET_W-1:0] claim_home_r[TAGS];
 
   // Stash
   logic [STASH_ENTRIES-1:0] stash_valid_r;
   logic [ORDER_KEY_W-1:0] stash_key_r[STASH_ENTRIES];
   order_attr_t stash_attr_r[STASH_ENTRIES];
+  logic [1:0][BUCKET_W-1:0] stash_home_r[STASH_ENTRIES];
 
   // Window of decided index writes, oldest at head; entries between head and
   // write have landed and stay one more cycle for probes that read before
@@ -396,10 +398,12 @@ module alb_order_index
       claim_key_r[s1_tag]  <= s1_key_a;
       claim_loc_r[s1_tag]  <= place;
       claim_attr_r[s1_tag] <= claim_attr;
+      claim_home_r[s1_tag] <= s1_bucket_a;
     end
     if (fb_commit && fb_claim_loc.in_stash) begin
       stash_key_r[fb_claim_loc.stash_index]  <= claim_key_r[i_feedback.tag];
       stash_attr_r[fb_claim_loc.stash_index] <= push_entry[2].attr;
+      stash_home_r[fb_claim_loc.stash_index] <= claim_home_r[i_feedback.tag];
     end
   end
 
@@ -410,7 +414,6 @@ module alb_order_index
   // new slot is written before the old one is reused, through the window.
   logic [STASH_INDEX_W-1:0] first_stash;
   logic [1:0][BUCKET_W-1:0] stash_home;
-  logic [1:0][HASH_W-BUCKET_W-1:0] unused_home_high;
   logic [1:0][1:0][HASH_W-BUCKET_W-1:0] unused_alt_high;
   logic first_free;
   logic first_way;
@@ -425,11 +428,10 @@ module alb_order_index
     for (int entry = STASH_ENTRIES - 1; entry >= 0; entry--) begin
       if (stash_valid_r[entry]) first_stash = STASH_INDEX_W'(entry);
     end
-    for (int way = 0; way < 2; way++) begin
-      {unused_home_high[way], stash_home[way]} =
-          h3_hash(HT_ORDER, 1'(way), KEY_W'(stash_key_r[move_entry_r]));
-    end
   end
+
+  // The buckets of a stash key are kept from its insert, so the mover needs no hash here
+  assign stash_home = stash_home_r[move_entry_r];
 
   assign o_mover_want = (move_state_r == MOVE_IDLE) && (stash_valid_r != '0) && retry_ok_r &&
       (interval_r == '0);
