@@ -57,7 +57,10 @@ package alb_decoder_pkg;
     logic a_start_text;
     logic c_start_text;
     logic [KEEP_W-1:0][START_LEN-1:0] start_match;
-    logic [KEEP_W-1:0][7:0] prefix_sum;
+    logic [7:0] sum_first;
+    logic [7:0] sum_soh_last;
+    logic [7:0] sum_all;
+    logic [7:0] sum_tail;
   } scan_t;
 
   // Parse state of one session, kept in the context RAM between segments

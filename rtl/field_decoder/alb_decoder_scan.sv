@@ -183,7 +183,10 @@ module alb_decoder_scan
     o_scan.a_start_text = a_start_text;
     o_scan.c_start_text = c_start_text;
     o_scan.start_match = start_match;
-    o_scan.prefix_sum = prefix_sum;
+    o_scan.sum_first = prefix_sum[soh_first];
+    o_scan.sum_soh_last = prefix_sum[soh_last];
+    o_scan.sum_all = prefix_sum[last];
+    o_scan.sum_tail = (soh_count == 2'd0) ? prefix_sum[last] : prefix_sum[last] - prefix_sum[soh_last];
   end
 
 endmodule

@@ -145,19 +145,33 @@ module alb_decoder_step
     return next;
   endfunction
 
-  // Header checks at the SOH of the tag-10 field
-  function automatic logic checksum_garbled(input context_t ctx, input field_end_t f);
-    logic [BODY_LENGTH_W:0] number;
-    logic [  MSG_LEN_W-1:0] counted;
-    number = head_number(f.head, f.value_len);
+  // Header checks at the SOH of the tag-10 field, all but the checksum
+  function automatic logic header_garbled(input context_t ctx, input field_end_t f);
+    logic [MSG_LEN_W-1:0] counted;
     counted = f.start_pos - ctx.body_start;
-    checksum_garbled = ctx.garbled || f.bad || (ctx.field_count < 3'd3) ||
+    header_garbled = ctx.garbled || f.bad || (ctx.field_count < 3'd3) ||
         !ctx.seen[FLD_MSG_SEQ_NUM] || (f.value_len != VALUE_LEN_W'(3)) ||
-        number[BODY_LENGTH_W] || (number[BODY_LENGTH_W-1:0] != BODY_LENGTH_W'(f.start_sum)) ||
         (ctx.body_length != BODY_LENGTH_W'(counted));
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // The three digits of a byte sum, hundreds first
+  function automatic logic [2:0][7:0] sum_text(input logic [7:0] sum);
+    logic [7:0] rest;
+    logic [1:0] hundreds;
+    logic [3:0] tens;
+    hundreds = (sum >= 8'd200) ? 2'd2 : (sum >= 8'd100) ? 2'd1 : 2'd0;
+    rest = sum - 8'(hundreds) * 8'd100;
+    tens = '0;
+    for (int k = 1; k < 10; k++) begin
+      if (rest >= 8'(10 * k)) tens = 4'(k);
+    end
+    rest = rest - 8'(tens) * 8'd10;
+    sum_text[0] = 8'h30 | 8'(hundreds);
+    sum_text[1] = 8'h30 | 8'(tens);
+    sum_text[2] = 8'h30 | rest;
+  endfunction
 
   // Empty message state for a new candidate
   function automatic context_t message_reset(input context_t ctx);
@@ -187,27 +201,30 @@ module alb_decoder_step
     next.cxl_rej_to         = '0;
     next.poss_dup           = '0;
     next.gap_fill           = '0;
-    next.cl_ord_id          = '0;
-    next.orig_cl_ord_id     = '0;
-    next.symbol             = '0;
-    next.account            = '0;
     return next;
   endfunction
 
-  // Captured string that a piece of value writes
+  // Captured string that a piece of value writes. The first piece of a value
+  // clears the string, and the op masks strings whose tag was not seen, so a
+  // message end never has to clear them.
   function automatic context_t capture(
       input context_t ctx, input field_e code, input logic dup, input logic [KEEP_W-1:0][7:0] chars,
       input logic [COUNT_W-1:0] count, input logic [VALUE_LEN_W-1:0] base);
     context_t next;
-    next = ctx;
+    logic first;
+    next  = ctx;
+    first = (base == '0);
     if (!dup) begin
       case (code)
-        FLD_CL_ORD_ID: next.cl_ord_id = write_text(ctx.cl_ord_id, chars, count, base);
-        FLD_ORIG_CL_ORD: next.orig_cl_ord_id = write_text(ctx.orig_cl_ord_id, chars, count, base);
+        FLD_CL_ORD_ID: next.cl_ord_id = write_text(first ? '0 : ctx.cl_ord_id, chars, count, base);
+        FLD_ORIG_CL_ORD:
+        next.orig_cl_ord_id = write_text(first ? '0 : ctx.orig_cl_ord_id, chars, count, base);
         FLD_SYMBOL:
-        next.symbol = SYMBOL_TEXT_W'(write_text(TEXT_W'(ctx.symbol), chars, count, base));
+        next.symbol =
+            SYMBOL_TEXT_W'(write_text(first ? '0 : TEXT_W'(ctx.symbol), chars, count, base));
         FLD_ACCOUNT:
-        next.account = ACCOUNT_TEXT_W'(write_text(TEXT_W'(ctx.account), chars, count, base));
+        next.account =
+            ACCOUNT_TEXT_W'(write_text(first ? '0 : TEXT_W'(ctx.account), chars, count, base));
         default: ;
       endcase
     end
@@ -263,7 +280,7 @@ module alb_decoder_step
     end_b.value_len = VALUE_LEN_W'(i_scan.b.value_count);
     end_b.head = i_scan.b.value_chars[HEAD_CHARS-1:0];
     end_b.start_pos = i_ctx.pos + MSG_LEN_W'(i_scan.soh_first) + 1'b1;
-    end_b.start_sum = i_ctx.sum + i_scan.prefix_sum[i_scan.soh_first];
+    end_b.start_sum = i_ctx.sum + i_scan.sum_first;
     end_b.end_pos = i_ctx.pos + MSG_LEN_W'(i_scan.soh_second);
   end
 
@@ -280,7 +297,6 @@ module alb_decoder_step
   end_e              end_kind;
   logic [BYTE_W-1:0] end_pos;
   logic              end_on_a;
-  logic              end_on_b;
   logic              new_start;
   logic [BYTE_W-1:0] new_pos;
   logic [KEEP_W-1:0] old_mask;
@@ -324,7 +340,6 @@ module alb_decoder_step
     end_kind     = END_NONE;
     end_pos      = i_scan.last;
     end_on_a     = 1'b0;
-    end_on_b     = 1'b0;
     if (crowded) begin
       if (i_ctx.in_msg) begin
         end_kind = candidate_at_start ? END_ABORT : END_CROWDED;
@@ -351,7 +366,6 @@ module alb_decoder_step
                    i_scan.b.equals) begin
         end_kind = END_CHECKSUM;
         end_pos  = i_scan.soh_second;
-        end_on_b = 1'b1;
       end else if (real_after_a && i_scan.has_c && i_scan.c_is_eight) begin
         end_kind = END_EIGHT;
         end_pos  = i_scan.soh_last;
@@ -361,7 +375,6 @@ module alb_decoder_step
       end_kind = END_LIMIT;
       end_pos  = limit_pos;
       end_on_a = 1'b0;
-      end_on_b = 1'b0;
     end
 
     // New candidate at the last field that starts in the beat
@@ -387,29 +400,47 @@ module alb_decoder_step
   end
 
   // Fields, captures and numeric pieces
-  context_t ctx_a;
-  context_t ctx_b;
-  context_t ctx_c;
-  logic     a_in_msg;
-  logic     b_in_msg;
-  logic     c_in_msg;
-  logic     b_dup;
-  logic     c_dup;
-  logic     message_continues;
-  logic     normal_end;
-  logic     end_garbled;
+  context_t       ctx_a;
+  context_t       ctx_b;
+  context_t       ctx_c;
+  logic           a_in_msg;
+  logic           b_in_msg;
+  logic           c_in_msg;
+  logic           a_checksum;
+  logic           b_checksum;
+  logic           b_live;
+  logic           c_live;
+  logic     [9:0] b_number;
+  logic           b_digits;
+  logic           b_dup;
+  logic           c_dup;
+  logic           message_continues;
+  logic           normal_end;
+  logic           garbled_a;
+  logic           garbled_b;
+  logic           end_garbled;
 
   always_comb begin
     a_in_msg = real_at_start;
     b_in_msg = real_after_a && i_scan.has_b && !((end_kind != END_NONE) && (end_pos <= i_scan.soh_first));
     c_in_msg = real_after_a && i_scan.has_c && (end_kind == END_NONE);
 
+    // The context only has to be right for a message that goes on, and the
+    // op for one that ends at its tag-10 field, so pieces B and C update it
+    // unless a tag-10 field ends before them. Any other end of the message
+    // discards what they wrote, and this keeps the end cause out of the loop.
+    a_checksum = real_at_start && (i_scan.soh_count != 2'd0) && a_has_value &&
+        (a_field == FLD_CHECKSUM) && !a_field_bad;
+    b_checksum = i_scan.has_b && (i_scan.b_code == FLD_CHECKSUM) && i_scan.b.equals;
+    b_live = real_after_a && i_scan.has_b && !a_checksum;
+    c_live = real_after_a && i_scan.has_c && !a_checksum && !b_checksum;
+
     // Piece A and its field end
     ctx_a = i_ctx;
     if (a_in_msg && a_has_value) begin
       ctx_a = capture(ctx_a, a_field, a_dup, i_scan.a.value_chars, i_scan.a.value_count, a_base);
     end
-    if (a_in_msg && (i_scan.soh_count != 2'd0) && !end_on_a) ctx_a = field_end(ctx_a, end_a);
+    if (a_in_msg && (i_scan.soh_count != 2'd0) && !a_checksum) ctx_a = field_end(ctx_a, end_a);
     if (confirm) begin
       ctx_a.candidate = 1'b0;
       ctx_a.field_count = 3'd1;
@@ -419,21 +450,30 @@ module alb_decoder_step
     // Piece B
     b_dup = ctx_a.seen[i_scan.b_code];
     ctx_b = ctx_a;
-    if (b_in_msg && i_scan.b.equals) begin
+    if (b_live && i_scan.b.equals) begin
       ctx_b = capture(ctx_b, i_scan.b_code, b_dup, i_scan.b.value_chars, i_scan.b.value_count, '0);
     end
-    if (b_in_msg && !end_on_b) ctx_b = field_end(ctx_b, end_b);
+    if (b_live && !b_checksum) ctx_b = field_end(ctx_b, end_b);
 
     // Piece C
     c_dup = ctx_b.seen[i_scan.c_code];
     ctx_c = ctx_b;
-    if (c_in_msg && i_scan.c.equals) begin
+    if (c_live && i_scan.c.equals) begin
       ctx_c = capture(ctx_c, i_scan.c_code, c_dup, i_scan.c.value_chars, i_scan.c.value_count, '0);
     end
 
-    normal_end  = (end_kind == END_CHECKSUM);
-    end_garbled = end_on_a ? checksum_garbled(ctx_a, end_a) : checksum_garbled(ctx_b, end_b);
-    if (!normal_end) end_garbled = 1'b1;
+    // A tag-10 field that ends in piece A left every header field in the
+    // context, and one that ends in piece B sees only piece A's field end
+    normal_end = (end_kind == END_CHECKSUM);
+    garbled_a  = header_garbled(i_ctx, end_a) || (end_a.head[2:0] != sum_text(end_a.start_sum));
+    b_number   = '0;
+    b_digits   = 1'b1;
+    for (int k = 0; k < 3; k++) begin
+      b_number = b_number * 10 + 10'(i_scan.b.value_chars[k][3:0]);
+      if (!is_digit(i_scan.b.value_chars[k])) b_digits = 1'b0;
+    end
+    garbled_b = header_garbled(ctx_a, end_b) || !b_digits || (b_number != 10'(end_b.start_sum));
+    end_garbled = !normal_end || (end_on_a ? garbled_a : garbled_b);
     message_continues = i_ctx.in_msg && (end_kind == END_NONE);
   end
 
@@ -446,11 +486,10 @@ module alb_decoder_step
       o_ctx.candidate = 1'b1;
       o_ctx.candidate_count = COUNT_W'(i_scan.last - new_pos) + 1'b1;
       o_ctx.pos = MSG_LEN_W'(i_scan.last - new_pos) + 1'b1;
-      o_ctx.sum             = (new_pos == '0) ? i_scan.prefix_sum[i_scan.last] :
-          i_scan.prefix_sum[i_scan.last] - i_scan.prefix_sum[new_pos-1'b1];
+      o_ctx.sum = i_scan.sum_tail;
     end else if (message_continues) begin
       o_ctx.pos = i_ctx.pos + MSG_LEN_W'(i_scan.last) + 1'b1;
-      o_ctx.sum = i_ctx.sum + i_scan.prefix_sum[i_scan.last];
+      o_ctx.sum = i_ctx.sum + i_scan.sum_all;
       if (candidate_at_start && !confirm) begin
         o_ctx.candidate_count = i_ctx.candidate_count + COUNT_W'(i_scan.last) + 1'b1;
       end
@@ -470,7 +509,7 @@ module alb_decoder_step
       o_ctx.value_len    = VALUE_LEN_W'(i_scan.c.value_count);
       o_ctx.value_head   = i_scan.c.value_chars[HEAD_CHARS-1:0];
       o_ctx.field_pos    = new_start ? '0 : i_ctx.pos + MSG_LEN_W'(i_scan.soh_last) + 1'b1;
-      o_ctx.field_sum    = new_start ? '0 : i_ctx.sum + i_scan.prefix_sum[i_scan.soh_last];
+      o_ctx.field_sum    = new_start ? '0 : i_ctx.sum + i_scan.sum_soh_last;
     end else begin
       o_ctx.in_value     = a_has_value;
       o_ctx.tag_len      = i_ctx.in_value ? i_ctx.tag_len : a_tag_len;

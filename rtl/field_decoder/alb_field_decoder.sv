@@ -242,10 +242,19 @@ module alb_field_decoder
     logic [KEY_W-1:0] orig_key;
     logic [KEY_W-1:0] symbol_key;
     logic [KEY_W-1:0] account_key;
-    order_key           = {2'b00, msg_session_r, msg_r.cl_ord_id};
-    orig_key            = {2'b00, msg_session_r, msg_r.orig_cl_ord_id};
-    symbol_key          = KEY_W'(msg_r.symbol);
-    account_key         = KEY_W'(msg_r.account);
+    logic [CLORDID_CHARS*8-1:0] cl_ord_id;
+    logic [CLORDID_CHARS*8-1:0] orig_cl_ord_id;
+    logic [SYMBOL_CHARS*8-1:0] symbol;
+    logic [ACCOUNT_CHARS*8-1:0] account;
+    // Strings are left over from earlier messages until their tag is seen
+    cl_ord_id           = msg_r.seen[FLD_CL_ORD_ID] ? msg_r.cl_ord_id : '0;
+    orig_cl_ord_id      = msg_r.seen[FLD_ORIG_CL_ORD] ? msg_r.orig_cl_ord_id : '0;
+    symbol              = msg_r.seen[FLD_SYMBOL] ? msg_r.symbol : '0;
+    account             = msg_r.seen[FLD_ACCOUNT] ? msg_r.account : '0;
+    order_key           = {2'b00, msg_session_r, cl_ord_id};
+    orig_key            = {2'b00, msg_session_r, orig_cl_ord_id};
+    symbol_key          = KEY_W'(symbol);
+    account_key         = KEY_W'(account);
     o_op                = '0;
     o_op.dir            = dir_e'(DIR);
     o_op.session        = msg_session_r;
@@ -260,10 +269,10 @@ module alb_field_decoder
     o_op.ord_status     = msg_r.ord_status;
     o_op.cxl_rej_to     = msg_r.cxl_rej_to;
     o_op.msg_type_str   = msg_r.msg_type_str;
-    o_op.cl_ord_id      = msg_r.cl_ord_id;
-    o_op.orig_cl_ord_id = msg_r.orig_cl_ord_id;
-    o_op.symbol         = msg_r.symbol;
-    o_op.account        = msg_r.account;
+    o_op.cl_ord_id      = cl_ord_id;
+    o_op.orig_cl_ord_id = orig_cl_ord_id;
+    o_op.symbol         = symbol;
+    o_op.account        = account;
     for (int way = 0; way < 2; way++) begin
       o_op.cl_ord_id_hash[way]      = h3_hash(HT_ORDER, way[0], order_key);
       o_op.orig_cl_ord_id_hash[way] = h3_hash(HT_ORDER, way[0], orig_key);
