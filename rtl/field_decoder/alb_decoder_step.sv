@@ -145,13 +145,16 @@ module alb_decoder_step
     return next;
   endfunction
 
-  // Header checks at the SOH of the tag-10 field, all but the checksum
-  function automatic logic header_garbled(input context_t ctx, input field_end_t f);
-    logic [MSG_LEN_W-1:0] counted;
-    counted = f.start_pos - ctx.body_start;
+  // Header checks at the SOH of the tag-10 field, all but the checksum. The
+  // body length is checked as the expected start of the field, which needs
+  // no add after the field's position is known.
+  function automatic logic header_garbled(input context_t ctx, input field_end_t f,
+                                          input context_t body);
+    logic [MSG_LEN_W-1:0] body_end;
+    body_end = MSG_LEN_W'(body.body_length) + body.body_start;
     header_garbled = ctx.garbled || f.bad || (ctx.field_count < 3'd3) ||
         !ctx.seen[FLD_MSG_SEQ_NUM] || (f.value_len != VALUE_LEN_W'(3)) ||
-        (ctx.body_length != BODY_LENGTH_W'(counted));
+        (body.body_length >= BODY_LENGTH_W'(1 << MSG_LEN_W)) || (body_end != f.start_pos);
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
@@ -463,16 +466,20 @@ module alb_decoder_step
     end
 
     // A tag-10 field that ends in piece A left every header field in the
-    // context, and one that ends in piece B sees only piece A's field end
+    // context, and one that ends in piece B sees only piece A's field end.
+    // When piece A is the 9 field, a 10 field in piece B is garbled by the
+    // field count, so the body length is taken from the context alone.
     normal_end = (end_kind == END_CHECKSUM);
-    garbled_a  = header_garbled(i_ctx, end_a) || (end_a.head[2:0] != sum_text(end_a.start_sum));
-    b_number   = '0;
-    b_digits   = 1'b1;
+    garbled_a = header_garbled(i_ctx, end_a, i_ctx) ||
+        (end_a.head[2:0] != sum_text(end_a.start_sum));
+    b_number = '0;
+    b_digits = 1'b1;
     for (int k = 0; k < 3; k++) begin
       b_number = b_number * 10 + 10'(i_scan.b.value_chars[k][3:0]);
       if (!is_digit(i_scan.b.value_chars[k])) b_digits = 1'b0;
     end
-    garbled_b = header_garbled(ctx_a, end_b) || !b_digits || (b_number != 10'(end_b.start_sum));
+    garbled_b = header_garbled(ctx_a, end_b, i_ctx) || !b_digits ||
+        (b_number != 10'(end_b.start_sum));
     end_garbled = !normal_end || (end_on_a ? garbled_a : garbled_b);
     message_continues = i_ctx.in_msg && (end_kind == END_NONE);
   end
