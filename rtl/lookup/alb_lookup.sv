@@ -101,13 +101,13 @@ module alb_lookup
     op_t behind;
     logic behind_empty;
     logic behind_full;
-    logic [$clog2(QUEUE_DEPTH)-1:0] behind_count;
+    logic [$clog2(QUEUE_DEPTH+1)-1:0] behind_count;
     logic take;
 
     assign take = !head_valid_r || queue_pop[dir];
 
     alb_fifo #(
-        .DEPTH(QUEUE_DEPTH - 1),
+        .DEPTH(QUEUE_DEPTH),
         .WIDTH($bits(op_t))
     ) u_queue (
         .i_clk  (i_clk),
@@ -138,7 +138,7 @@ module alb_lookup
     assign queue_head[dir] = head_r;
     assign queue_empty[dir] = !head_valid_r;
     assign queue_count[dir] = QUEUE_COUNT_W'(behind_count) + QUEUE_COUNT_W'(head_valid_r);
-    assign queue_full[dir] = behind_full && head_valid_r;
+    assign queue_full[dir] = (queue_count[dir] >= QUEUE_COUNT_W'(QUEUE_DEPTH)) || behind_full;
     assign o_op_space_ok[dir] = (queue_count[dir] <= QUEUE_COUNT_W'(QUEUE_DEPTH - QUEUE_SPACE));
   end
 
