@@ -316,6 +316,7 @@ module alb_lookup
     logic exchange_report;
     logic exchange_hazard;
     logic host_order;
+    logic blocked;
     client_order = is_order_op(client_op.dir, client_op.msg_type);
     client_credit_ok = !needs_credit(client_op.dir, client_op.msg_type) || (credits_r != '0);
     client_hazard = !window_ok || mover_want || order_conflict(
@@ -341,11 +342,11 @@ module alb_lookup
     host_order = cmd_r.op inside {CMD_ORDER_INSERT, CMD_ORDER_END, CMD_ORDER_READ};
 
     source_ready[3] = 1'b0;
-    source_ready[SRC_CLIENT] = init_done_r && !host_block_r && !mover_busy &&
-        !queue_empty[DIR_CLIENT] && client_credit_ok && !(client_order && client_hazard);
-    source_ready[SRC_EXCHANGE] = init_done_r && !host_block_r && !mover_busy &&
-        !queue_empty[DIR_EXCHANGE] && !(exchange_report && exchange_hazard);
-    source_ready[SRC_HOST] = init_done_r && !host_block_r && !mover_busy && cmd_pending_r &&
+    // Nothing is chosen in the cycle the mover starts, so its reads find the RAMs free
+    blocked = !init_done_r || host_block_r || mover_busy || mover_go;
+    source_ready[SRC_CLIENT] = !blocked && !queue_empty[DIR_CLIENT] && client_credit_ok && !(client_order && client_hazard);
+    source_ready[SRC_EXCHANGE] = !blocked && !queue_empty[DIR_EXCHANGE] && !(exchange_report && exchange_hazard);
+    source_ready[SRC_HOST] = !blocked && cmd_pending_r &&
         (cmd_is_lookup ? (cmd_r.op != CMD_INSTR_WRITE || recip_ready_r == 2'b11) :
                          (flight_count_r == '0 && !(host_order && mover_want)));
   end
@@ -369,7 +370,6 @@ module alb_lookup
   end
 
   op_t  issue_op;
-  logic issue_host;
   logic issue_to_risk;
   logic issue_order;
   logic issue_report;
@@ -380,7 +380,6 @@ module alb_lookup
   assign host_issue = issue_any && chosen == SRC_HOST;
   assign issue_op = (chosen == SRC_CLIENT) ? client_op :
                     (chosen == SRC_EXCHANGE) ? exchange_op : host_op;
-  assign issue_host = host_issue;
   assign issue_to_risk = issue_any && !(host_issue && cmd_is_lookup);
   assign issue_order = (issue_any && !host_issue && is_order_op(
       issue_op.dir, issue_op.msg_type
@@ -447,6 +446,40 @@ module alb_lookup
     end
   end
 
+  // Address stage: the op chosen in the last cycle reads the index RAMs.
+  // Choosing and addressing in one cycle does not close timing.
+  logic p0_valid;
+  logic p0_risk;
+  logic p0_host;
+  logic p0_credit;
+  logic p0_claim_req;
+  op_t p0_op;
+  logic [PIPE_TAG_W-1:0] p0_tag;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p0_valid <= 1'b0;
+      p0_risk <= 1'b0;
+      p0_host <= 1'b0;
+      p0_credit <= 1'b0;
+      p0_claim_req <= 1'b0;
+      p0_op <= '0;
+      p0_tag <= '0;
+    end else begin
+      p0_valid <= issue_any;
+      p0_risk <= issue_to_risk;
+      p0_host <= host_issue;
+      p0_credit <= issue_credit;
+      p0_claim_req <= (issue_any && !host_issue && is_order_op(
+          issue_op.dir, issue_op.msg_type
+      )) || (host_issue && cmd_r.op == CMD_ORDER_INSERT);
+      if (issue_any) begin
+        p0_op  <= issue_op;
+        p0_tag <= tag_r;
+      end
+    end
+  end
+
   // Symbol and Account tables
   logic symbol_found;
   logic [INSTR_W-1:0] symbol_index;
@@ -459,15 +492,15 @@ module alb_lookup
   logic [1:0][SYMBOL_BUCKET_W-1:0] symbol_bucket;
   logic [1:0][ACCOUNT_BUCKET_W-1:0] account_bucket;
 
-  assign symbol_host  = host_issue && cmd_r.op inside {CMD_SYMBOL_SLOT_WR, CMD_SYMBOL_SLOT_RD};
-  assign account_host = host_issue && cmd_r.op inside {CMD_ACCOUNT_SLOT_WR, CMD_ACCOUNT_SLOT_RD};
+  assign symbol_host  = p0_host && cmd_r.op inside {CMD_SYMBOL_SLOT_WR, CMD_SYMBOL_SLOT_RD};
+  assign account_host = p0_host && cmd_r.op inside {CMD_ACCOUNT_SLOT_WR, CMD_ACCOUNT_SLOT_RD};
 
   always_comb begin
     for (int way = 0; way < 2; way++) begin
       symbol_bucket[way] = symbol_host ? cmd_r.index[SYMBOL_BUCKET_W-1:0] :
-                                         issue_op.symbol_hash[way][SYMBOL_BUCKET_W-1:0];
+                                         p0_op.symbol_hash[way][SYMBOL_BUCKET_W-1:0];
       account_bucket[way] = account_host ? cmd_r.index[ACCOUNT_BUCKET_W-1:0] :
-                                           issue_op.account_hash[way][ACCOUNT_BUCKET_W-1:0];
+                                           p0_op.account_hash[way][ACCOUNT_BUCKET_W-1:0];
     end
   end
 
@@ -480,8 +513,8 @@ module alb_lookup
       (cmd_r.data[32+:32] < 32'(INSTRUMENTS));
   assign account_index_ok = (cmd_r.index < CMD_INDEX_W'(ACCOUNT_BUCKETS)) &&
       (cmd_r.data[32+:32] < 32'(ACCOUNTS));
-  assign symbol_wr = host_issue && cmd_r.op == CMD_SYMBOL_SLOT_WR && symbol_index_ok;
-  assign account_wr = host_issue && cmd_r.op == CMD_ACCOUNT_SLOT_WR && account_index_ok;
+  assign symbol_wr = p0_host && cmd_r.op == CMD_SYMBOL_SLOT_WR && symbol_index_ok;
+  assign account_wr = p0_host && cmd_r.op == CMD_ACCOUNT_SLOT_WR && account_index_ok;
 
   alb_key_table #(
       .BUCKETS(SYMBOL_BUCKETS),
@@ -489,9 +522,9 @@ module alb_lookup
   ) u_symbol (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_rd_en(issue_any),
+      .i_rd_en(p0_valid),
       .i_rd_bucket(symbol_bucket),
-      .i_key(issue_op.symbol),
+      .i_key(p0_op.symbol),
       .o_found(symbol_found),
       .o_index(symbol_index),
       .o_slot(symbol_slot),
@@ -511,9 +544,9 @@ module alb_lookup
   ) u_account (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_rd_en(issue_any),
+      .i_rd_en(p0_valid),
       .i_rd_bucket(account_bucket),
-      .i_key(issue_op.account),
+      .i_key(p0_op.account),
       .o_found(account_found),
       .o_index(account_index),
       .o_slot(account_slot),
@@ -544,13 +577,13 @@ module alb_lookup
       s1_op <= '0;
       s1_tag <= '0;
     end else begin
-      s1_valid  <= issue_any;
-      s1_risk   <= issue_to_risk;
-      s1_host   <= issue_host;
-      s1_credit <= issue_credit;
-      if (issue_any) begin
-        s1_op  <= issue_op;
-        s1_tag <= tag_r;
+      s1_valid  <= p0_valid;
+      s1_risk   <= p0_risk;
+      s1_host   <= p0_host;
+      s1_credit <= p0_credit;
+      if (p0_valid) begin
+        s1_op  <= p0_op;
+        s1_tag <= p0_tag;
       end
     end
   end
@@ -565,9 +598,7 @@ module alb_lookup
   logic stash_insert;
   logic relocation;
 
-  assign claim_req = (issue_any && !host_issue && is_order_op(
-      issue_op.dir, issue_op.msg_type
-  )) || (host_issue && cmd_r.op == CMD_ORDER_INSERT);
+  assign claim_req = p0_claim_req;
 
   alb_order_index #(
       .ORDERS(ORDERS),
@@ -575,14 +606,14 @@ module alb_lookup
   ) u_order_index (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_probe_valid (issue_any),
-      .i_key_a       ({issue_op.session, issue_op.cl_ord_id}),
-      .i_hash_a      (issue_op.cl_ord_id_hash),
-      .i_key_b       ({issue_op.session, issue_op.orig_cl_ord_id}),
-      .i_hash_b      (issue_op.orig_cl_ord_id_hash),
-      .i_tag         (tag_r),
+      .i_probe_valid (p0_valid),
+      .i_key_a       ({p0_op.session, p0_op.cl_ord_id}),
+      .i_hash_a      (p0_op.cl_ord_id_hash),
+      .i_key_b       ({p0_op.session, p0_op.orig_cl_ord_id}),
+      .i_hash_b      (p0_op.orig_cl_ord_id_hash),
+      .i_tag         (p0_tag),
       .i_claim_req   (claim_req),
-      .i_claim_from_b(!host_issue && issue_op.msg_type == MT_REPLACE),
+      .i_claim_from_b(!p0_host && p0_op.msg_type == MT_REPLACE),
       .i_claim_attr  (claim_attr),
       .o_probe_a     (probe_ord),
       .o_probe_b     (probe_orig),
