@@ -18,6 +18,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_duplicate_in_flight duplicate_in_flight;
   alb_test_malformed malformed;
   alb_test_table_full table_full;
+  alb_test_replace_race replace_race;
   case (name)
     "example_order": begin
       example_order = new(env);
@@ -86,6 +87,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "table_full": begin
       table_full = new(env);
       return table_full;
+    end
+    "replace_race": begin
+      replace_race = new(env);
+      return replace_race;
     end
     default: return null;
   endcase

@@ -407,3 +407,79 @@ class alb_test_throughput extends alb_test;
     return {"x", pad};
   endfunction
 endclass
+
+// A replace that meets a fill of its target still in the reverse pipeline, at offsets of
+// -12 to +12 cycles between the two messages' last beats. The open limit lets the replace pass
+// only when the fill is applied first, so the outcome shows the order the design chose.
+class alb_test_replace_race extends alb_test_random_base;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  task end_if_open(string id);
+    bit [31:0] data[16];
+    alb_order order = env.model.find_order(3, id);
+    string_words(id, 5, data, 0);
+    env.command_expect(CMD_ORDER_END, 3, data, 5, order != null ? CST_OK : CST_NOT_FOUND, {
+                       "order end ", id});
+    if (order != null) env.model.end_order(order);
+  endtask
+
+  virtual task run();
+    s192_t old_price = price("6012.25");
+    s192_t new_price = price("6012.50");
+    env.wait_init();
+    setup_example(3, 1);
+    env.account_write(3, env.model.notional(old_price, quantity("16"), 50) + env.model.notional(
+                      new_price, quantity("30"), 50), huge());
+    for (int offset = -12; offset <= 12; offset++) begin
+      string id = $sformatf("X%0d", offset + 12);
+      string new_id = $sformatf("Y%0d", offset + 12);
+      alb_fix_msg fill;
+      string replace_text;
+      string fill_text;
+      int replace_beats;
+      int fill_beats;
+
+      send_client(3, new_order(3, id, "ACC3", "ESZ6", "1", "20", "6012.25"));
+      env.drain(20);
+
+      fill = env.execution(3, id, "", "F", "1", "ESZ6", "1", 12);
+      fill.add("31", "6012.25");
+      fill.add("32", "8");
+      fill_text = fill.build();
+      replace_text = replace(3, new_id, id, "ACC3", "ESZ6", "1", "30", "6012.50").build();
+      replace_beats = (replace_text.len() + 7) / 8;
+      fill_beats = (fill_text.len() + 7) / 8;
+
+      // Start times chosen so the last beats are offset cycles apart
+      env.driver[0].push_segment(3, replace_text, 20 + fill_beats - replace_beats + offset);
+      env.driver[1].push_segment(3, fill_text, 20);
+      env.drain(20);
+      env.model.hit(env.model.find_order(3, new_id
+                    ) != null ? "replace after the fill" : "replace before the fill");
+
+      // With no reject credit wait, ops meet in completion order across directions
+      if (offset != 0)
+        alb_log::check((env.model.find_order(3, new_id) != null) == (offset > 0), $sformatf(
+                       "replace completing %0d cycles after the fill was decided %s it",
+                       offset,
+                       env.model.find_order(
+                           3, new_id
+                       ) != null ? "after" : "before"
+                       ));
+
+      // The exchange confirms an accepted replace
+      if (env.model.find_order(3, new_id) != null) begin
+        env.send_exchange(3, env.execution(3, new_id, id, "E", "E", "ESZ6", "1", 12));
+        env.send_exchange(3, env.execution(3, new_id, id, "5", "0", "ESZ6", "1", 22));
+        env.drain(20);
+      end
+      env.check_account(3);
+      env.check_position(17);
+      end_if_open(id);
+      end_if_open(new_id);
+      env.check_account(3);
+    end
+  endtask
+endclass
