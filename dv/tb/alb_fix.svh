@@ -128,6 +128,19 @@ function automatic string replace_field(string text, string tag, string value);
   return {text.substr(0, start - 1), value, text.substr(stop, text.len() - 1)};
 endfunction
 
+// Sets 9 and 10 to match the bytes of a well-framed message
+function automatic string frame_message(string text);
+  int nine_start = find_text(text, {string'(SOH), "9="}) + 3;
+  int nine_end = find_text(text, string'(SOH), nine_start);
+  int ten_start = find_text(text, {string'(SOH), "10="}) + 1;
+  string result = {
+    text.substr(0, nine_start - 1),
+    $sformatf("%0d", ten_start - nine_end - 1),
+    text.substr(nine_end, ten_start - 1)
+  };
+  return {result, $sformatf("10=%03d", checksum(result, result.len())), string'(SOH)};
+endfunction
+
 // Rewrites 34 to the outbound number and recomputes 9 and 10, as the editor does
 function automatic string renumber_message(string text, longint unsigned number);
   int nine_start = find_text(text, {string'(SOH), "9="}) + 3;

@@ -344,11 +344,32 @@ class alb_model;
     sb.expect_admin(m.dir, cause, m.session, m.text);
   endfunction
 
-  function void forward(alb_rx_msg m);
+  function void forward(alb_rx_msg m, string text = "");
     last_forwarded = 1;
     counters[dir_counter(CNT_FORWARDED, m.dir)]++;
-    sb.expect_out(m.dir == DIR_CLIENT ? OUT_EXCHANGE : OUT_CLIENT, m.session, SRC_FORWARD, m.text,
-                  1, m.cycle, $sformatf("forwarded message %0d", m.id));
+    sb.expect_out(m.dir == DIR_CLIENT ? OUT_EXCHANGE : OUT_CLIENT, m.session, SRC_FORWARD,
+                  text != "" ? text : m.text, 1, m.cycle, $sformatf("forwarded message %0d", m.id));
+  endfunction
+
+  // An exchange refusal names our outbound 34 in 45: the client sees its own number, and a
+  // refused D or G ends its entry as a 35=8 with 150=8 would
+  function string translate_refusal(alb_rx_msg m);
+    longint number;
+    alb_expected sent;
+    string original;
+    string sent_type;
+    if (!m.has(45)) return "";
+    number = m.value(45).atoi();
+    if (!sb.sent_by_number[m.session].exists(number)) return "";
+    sent = sb.sent_by_number[m.session][number];
+    original = field_value(sent.text, "34");
+    sent_type = field_value(sent.text, "35");
+    hit("refusal of a forwarded message");
+    if (sent_type == "D" || sent_type == "G") begin
+      alb_order order = find_order(m.session, field_value(sent.text, "11"));
+      if (order != null) end_order(order);
+    end
+    return frame_message(replace_field(m.text, "45", original));
   endfunction
 
   function void reject(alb_rx_msg m, string msg_type, int reason);
@@ -586,7 +607,7 @@ class alb_model;
       end
       forward(m);
     end else if (msg_type == "3" || msg_type == "j") begin
-      forward(m);
+      forward(m, translate_refusal(m));
       admin_copy(m, ADM_EXCH_REJECT);
     end else begin
       forward(m);

@@ -24,6 +24,7 @@ endclass
 
 class alb_expected;
   string text;
+  int session;
   bit renumber;
   longint in_cycle;
   string what;
@@ -49,6 +50,8 @@ class alb_scoreboard;
   alb_admin_expected admin_pending[2][$];
   int received[2];
   string last_text[2][64];
+  // Outbound 34 on exchange out to the forwarded message, for RefSeqNum translation
+  alb_expected sent_by_number[64][longint];
   longint last_exec_id;
   int trace_latency;
   int admin_received;
@@ -67,6 +70,7 @@ class alb_scoreboard;
 
   function void reset();
     foreach (pending[i]) pending[i].delete();
+    foreach (sent_by_number[s]) sent_by_number[s].delete();
     foreach (admin_pending[d]) admin_pending[d].delete();
     for (int o = 0; o < 2; o++) for (int s = 0; s < 64; s++) next_seq[o][s] = 1;
     last_exec_id = 0;
@@ -154,6 +158,8 @@ class alb_scoreboard;
             );
           first_byte_count++;
         end
+        if (out == OUT_EXCHANGE && source == SRC_FORWARD && item.renumber)
+          sent_by_number[session][next_seq[out][session]-1] = item;
         if (out == OUT_EXCHANGE && watch_exchange) void'(exchange_seen[session].try_put(text));
         return;
       end

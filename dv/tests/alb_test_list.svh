@@ -19,6 +19,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_malformed malformed;
   alb_test_table_full table_full;
   alb_test_replace_race replace_race;
+  alb_test_refseq_translation refseq_translation;
   case (name)
     "example_order": begin
       example_order = new(env);
@@ -91,6 +92,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "replace_race": begin
       replace_race = new(env);
       return replace_race;
+    end
+    "refseq_translation": begin
+      refseq_translation = new(env);
+      return refseq_translation;
     end
     default: return null;
   endcase

@@ -128,13 +128,14 @@ class alb_test_session_admin extends alb_test;
       check_out_seq(s, OUT_CLIENT);
     end
 
-    // Exchange session reject and business reject reach the host, the session keeps running
+    // Exchange session reject and business reject reach the host, the session keeps running.
+    // Their 45 names no number that the gate sent, so it passes unchanged.
     m = header(DIR_EXCHANGE, s, "3");
-    m.add("45", "2");
+    m.add("45", "9999");
     m.add("58", "bad field");
     env.send_exchange(s, m);
     m = header(DIR_EXCHANGE, s, "j");
-    m.add("45", "2");
+    m.add("45", "9999");
     m.add("380", "3");
     env.send_exchange(s, m);
     send_client(s, new_order(s, "N7", "ACC3", "ESZ6", "1", "5", "6010"));
@@ -162,7 +163,7 @@ class alb_test_session_admin extends alb_test;
     for (int n = 0; n < 6; n++) begin
       string pad = "";
       m = header(DIR_EXCHANGE, s, "j");
-      m.add("45", "2");
+      m.add("45", "9999");
       m.add("380", "3");
       m.add("58", "x");
       for (int i = 0; i < 1000 - m.build().len(); i++) pad = {pad, "z"};
@@ -550,5 +551,46 @@ class alb_test_registers extends alb_test;
     env.drain();
     alb_log::check(env.ctrl_vif.irq === 1'b0, "o_irq high with the queue empty");
     env.reg_write(REG_CONTROL, 0);
+  endtask
+endclass
+
+// Exchange refusals name the gate's outbound 34; the client sees its own number and the
+// refused order ends
+class alb_test_refseq_translation extends alb_test;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    bit [31:0] data[16];
+    alb_fix_msg m;
+    env.wait_init();
+    setup_example(3, 500);
+    data[0] = 0;
+    data[1] = 7000;
+    env.command_expect(CMD_OUT_SEQ_WRITE, 3, data, 2, CST_OK, "exchange-out number");
+    env.sb.next_seq[OUT_EXCHANGE][3] = 7000;
+    send_client(3, new_order(3, "Q1", "ACC3", "ESZ6", "1", "10", "6012.25"));
+    send_client(3, new_order(3, "Q2", "ACC3", "ESZ6", "2", "10", "6012.25"));
+    send_client(3, replace(3, "Q3", "Q2", "ACC3", "ESZ6", "2", "20", "6012.25"));
+    env.drain();
+    env.check_account(3);
+
+    // 35=3 for the D sent as 7000, 35=j for the G sent as 7002
+    m = header(DIR_EXCHANGE, 3, "3");
+    m.add("45", "7000");
+    m.add("373", "5");
+    env.send_exchange(3, m);
+    m = header(DIR_EXCHANGE, 3, "j");
+    m.add("45", "7002");
+    m.add("372", "G");
+    m.add("380", "3");
+    env.send_exchange(3, m);
+    env.drain();
+    alb_log::check(env.model.find_order(3, "Q1") == null && env.model.find_order(3, "Q3"
+                   ) == null && env.model.find_order(3, "Q2") != null,
+                   "model disagrees with the test's own view of the refused orders");
+    env.check_account(3);
+    env.check_position(17);
   endtask
 endclass
