@@ -155,8 +155,11 @@ module alb_hold_egress
   logic unused_pair;
 
   // Offer to the scheduler
-  logic [SLOTS-1:0] forward_now;
   logic [SLOTS-1:0] pending;
+  logic pair_blocked;
+  logic pair_fill_pending;
+  logic pair_offer;
+  logic [SLOT_W-1:0] offer_slot;
   logic [SLOTS-1:0] eligible;
   logic [SLOTS-1:0] offer_onehot;
   logic [SLOT_W-1:0] offer_index;
@@ -306,15 +309,14 @@ module alb_hold_egress
   // Offer: the oldest forwarded slot whose session has nothing open in the
   // scheduler and no older message still waiting
   always_comb begin
-    // A slot decided for forwarding in this cycle is offered at once
+    // Slots already decided for forwarding
     for (int i = 0; i < SLOTS; i++) begin
-      forward_now[i] = slot_valid_r[i] && (slot_state_r[i] == SLOT_FORWARD
-          || (pair_forward && pair_slot == SLOT_W'(i)));
-      pending[i] = forward_now[i] || (slot_valid_r[i] && slot_state_r[i] == SLOT_ADMIN
-          && slot_forward_r[i]);
+      pending[i] = slot_valid_r[i] && (slot_state_r[i] == SLOT_FORWARD
+          || (slot_state_r[i] == SLOT_ADMIN && slot_forward_r[i]));
     end
     for (int i = 0; i < SLOTS; i++) begin
-      eligible[i] = forward_now[i] && !i_busy[CTX_W'(slot_desc_r[i].session)]
+      eligible[i] = slot_valid_r[i] && (slot_state_r[i] == SLOT_FORWARD)
+          && !i_busy[CTX_W'(slot_desc_r[i].session)]
           && !(fill_pending_r && fill_slot_r == SLOT_W'(i));
       for (int j = 0; j < SLOTS; j++) begin
         if (j != i && pending[j] && older_r[j][i]
@@ -333,7 +335,22 @@ module alb_hold_egress
     for (int i = 0; i < SLOTS; i++) begin
       if (offer_onehot[i]) offer_index = SLOT_W'(i);
     end
+
+    // The slot decided in this cycle is younger than every decided slot, so
+    // it goes only when none of them can, and waits behind one of its session
+    pair_blocked = i_busy[CTX_W'(pair.session)] || pair_fill_pending;
+    for (int j = 0; j < SLOTS; j++) begin
+      if (pending[j] && slot_desc_r[j].session == pair.session) pair_blocked = 1'b1;
+    end
   end
+
+  assign pair_fill_pending = fill_pending_r && (fill_slot_r == pair_slot);
+  assign pair_offer = pair_forward && !pair_blocked && (eligible == '0);
+  assign o_new_valid = (eligible != '0) || pair_offer;
+  assign offer_slot = (eligible != '0) ? offer_index : pair_slot;
+  assign o_new_desc = slot_desc_r[offer_slot];
+  assign o_new_line = slot_line_r[offer_slot];
+  assign offer_taken = o_new_valid && i_new_ready;
 
   // Sessions with a message waiting, decided for forwarding or not decided
   // yet, whose open message the scheduler serves first
@@ -347,10 +364,6 @@ module alb_hold_egress
     end
   end
 
-  assign o_new_valid = (eligible != '0);
-  assign o_new_desc  = slot_desc_r[offer_index];
-  assign o_new_line  = slot_line_r[offer_index];
-  assign offer_taken = o_new_valid && i_new_ready;
 
   // Slot states
   always_ff @(posedge i_clk) begin
@@ -387,7 +400,7 @@ module alb_hold_egress
         slot_valid_r[admin_free_index] <= 1'b0;
       end
       if (offer_taken) begin
-        slot_valid_r[offer_index] <= 1'b0;
+        slot_valid_r[offer_slot] <= 1'b0;
       end
     end
   end

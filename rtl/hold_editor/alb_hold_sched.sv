@@ -89,6 +89,17 @@ module alb_hold_sched
   logic [MSG_PAGES_W-1:0] open_pages_r[SESSIONS];
 
   // Host message in progress
+  logic [SESSIONS-1:0] readable;
+  logic [SESSIONS-1:0] closing_r;
+  logic cons_valid_r;
+  logic cons_finish_r;
+  logic [CTX_W-1:0] cons_session_r;
+  logic pend_valid_r;
+  logic [CTX_W-1:0] pend_session_r;
+  logic [MSG_LEN_W-1:0] pend_remaining_r;
+  logic [PAGE_W-1:0] pend_first_r;
+  logic [PAGE_W-1:0] pend_last_r;
+  logic [MSG_PAGES_W-1:0] pend_pages_r;
   logic host_open_r;
   logic [CTX_W-1:0] host_session_r;
 
@@ -101,7 +112,7 @@ module alb_hold_sched
   logic [CTX_W-1:0] last_served_r;
   logic [AGE_W-1:0] open_count_r;
   logic [AGE_W-1:0] open_stamp_r[SESSIONS];
-  logic [AGE_W:0] age[SESSIONS];
+  logic [AGE_W:0] age_r[SESSIONS];
   logic oldest_valid;
   logic [CTX_W-1:0] oldest;
 
@@ -147,6 +158,7 @@ module alb_hold_sched
   always_comb begin
     busy = open_r;
     if (host_open_r) busy[host_session_r] = 1'b1;
+    if (pend_valid_r) busy[pend_session_r] = 1'b1;
   end
   assign o_busy = busy;
 
@@ -157,7 +169,7 @@ module alb_hold_sched
   // Candidates for the next quantum
   assign new_ok = i_new_valid && !busy[new_session]
       && (free_slot_ok || (i_new_desc.length > MSG_LEN_W'(LINE_BYTES)))
-      && (INTERLEAVE || (open_r == '0));
+      && (INTERLEAVE || ((open_r == '0) && !pend_valid_r));
   assign host_new_ok = INTERLEAVE && i_src_valid && i_src.first && !host_open_r
       && !busy[CTX_W'(i_src.desc.session)];
   assign host_ok = INTERLEAVE && host_open_r && !host_ending;
@@ -251,20 +263,20 @@ module alb_hold_sched
         open_pages_r[s]     <= '0;
       end
     end else begin
-      if (choosing && new_continues) begin
-        open_r[new_session]           <= 1'b1;
-        open_page_r[new_session]      <= i_new_desc.first_page;
-        open_line_bit_r[new_session]  <= 1'b1;
-        open_remaining_r[new_session] <= i_new_desc.length - MSG_LEN_W'(LINE_BYTES);
-        open_first_r[new_session]     <= i_new_desc.first_page;
-        open_last_r[new_session]      <= i_new_desc.last_page;
-        open_pages_r[new_session]     <= i_new_desc.pages;
+      if (pend_valid_r) begin
+        open_r[pend_session_r]           <= 1'b1;
+        open_page_r[pend_session_r]      <= pend_first_r;
+        open_line_bit_r[pend_session_r]  <= 1'b1;
+        open_remaining_r[pend_session_r] <= pend_remaining_r;
+        open_first_r[pend_session_r]     <= pend_first_r;
+        open_last_r[pend_session_r]      <= pend_last_r;
+        open_pages_r[pend_session_r]     <= pend_pages_r;
       end
-      if (choosing && pick == PICK_OPEN_LINE) begin
-        if (open_finishes) begin
-          open_r[buf_session] <= 1'b0;
+      if (cons_valid_r) begin
+        if (cons_finish_r) begin
+          open_r[cons_session_r] <= 1'b0;
         end else begin
-          open_remaining_r[buf_session] <= open_remaining_r[buf_session] - MSG_LEN_W'(LINE_BYTES);
+          open_remaining_r[cons_session_r] <= open_remaining_r[cons_session_r] - MSG_LEN_W'(LINE_BYTES);
         end
       end
       if (read_go) begin
@@ -274,6 +286,39 @@ module alb_hold_sched
         end
       end
     end
+  end
+
+  // A newly opened message enters its context a cycle after its pick, and a
+  // used line leaves it a cycle after its pick, which keeps the pick out of
+  // the context write decode. The new message counts as busy from its pick
+  // on.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cons_valid_r   <= 1'b0;
+      cons_finish_r  <= 1'b0;
+      cons_session_r <= '0;
+    end else begin
+      cons_valid_r   <= choosing && pick == PICK_OPEN_LINE;
+      cons_finish_r  <= open_finishes;
+      cons_session_r <= buf_session;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_valid_r   <= 1'b0;
+      pend_session_r <= '0;
+    end else begin
+      pend_valid_r   <= choosing && new_continues;
+      pend_session_r <= new_session;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pend_remaining_r <= i_new_desc.length - MSG_LEN_W'(LINE_BYTES);
+    pend_first_r     <= i_new_desc.first_page;
+    pend_last_r      <= i_new_desc.last_page;
+    pend_pages_r     <= i_new_desc.pages;
   end
 
   // Host message
@@ -292,36 +337,52 @@ module alb_hold_sched
     end
   end
 
+  // A message whose last line was just used is still in its context for a
+  // cycle, and is not read again
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      closing_r <= '0;
+    end else begin
+      for (int s = 0; s < SESSIONS; s++) begin
+        closing_r[s] <= choosing && open_finishes && (buf_session == CTX_W'(s));
+      end
+    end
+  end
+
+  assign readable = open_r & ~closing_r;
+
   // Which open message to read next: one with a message waiting behind it,
   // else the one of the session streaming in, else the oldest. The oldest is
-  // two cycles old, so the one served last, or the next open session after
+  // three cycles old, so the one served last, or the next open session after
   // it, stands in when it has closed.
   always_comb begin
     logic [SESSIONS-1:0] wanted_open;
     logic [SESSIONS-1:0] after_last;
-    wanted_open  = i_wanted & open_r;
+    wanted_open  = i_wanted & readable;
     after_last   = '0;
-    target_valid = (open_r != '0);
+    target_valid = (readable != '0);
     target       = last_served_r;
-    if (!open_r[last_served_r]) begin
+    if (!readable[last_served_r]) begin
       for (int s = 0; s < SESSIONS; s++) begin
-        after_last[s] = open_r[s] && (CTX_W'(s) > last_served_r);
+        after_last[s] = readable[s] && (CTX_W'(s) > last_served_r);
       end
       for (int s = SESSIONS - 1; s >= 0; s--) begin
-        if (open_r[s]) target = CTX_W'(s);
+        if (readable[s]) target = CTX_W'(s);
       end
       for (int s = SESSIONS - 1; s >= 0; s--) begin
         if (after_last[s]) target = CTX_W'(s);
       end
     end
-    if (oldest_valid && open_r[oldest]) target = oldest;
-    if (i_stream_valid && open_r[CTX_W'(i_stream_session)]) target = CTX_W'(i_stream_session);
+    if (oldest_valid && readable[oldest]) target = oldest;
+    if (i_stream_valid && int'(i_stream_session) < SESSIONS && readable[CTX_W'(i_stream_session)]) begin
+      target = CTX_W'(i_stream_session);
+    end
     for (int s = SESSIONS - 1; s >= 0; s--) begin
       if (wanted_open[s]) target = CTX_W'(s);
     end
   end
 
-  // Oldest open message, two cycles old. Ages count openings modulo
+  // Oldest open message, three cycles old. Ages count openings modulo
   // 2^AGE_W, which only blurs the order of a message left open that long.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -329,15 +390,21 @@ module alb_hold_sched
       for (int s = 0; s < SESSIONS; s++) begin
         open_stamp_r[s] <= '0;
       end
-    end else if (choosing && new_continues) begin
-      open_count_r              <= open_count_r + AGE_W'(1);
-      open_stamp_r[new_session] <= open_count_r;
+    end else if (pend_valid_r) begin
+      open_count_r                 <= open_count_r + AGE_W'(1);
+      open_stamp_r[pend_session_r] <= open_count_r;
     end
   end
 
-  always_comb begin
-    for (int s = 0; s < SESSIONS; s++) begin
-      age[s] = open_r[s] ? {1'b0, open_count_r - open_stamp_r[s]} + (AGE_W + 1)'(1) : '0;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < SESSIONS; s++) begin
+        age_r[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < SESSIONS; s++) begin
+        age_r[s] <= open_r[s] ? {1'b0, open_count_r - open_stamp_r[s]} + (AGE_W + 1)'(1) : '0;
+      end
     end
   end
 
@@ -347,7 +414,7 @@ module alb_hold_sched
   ) u_oldest (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_size (age),
+      .i_size (age_r),
       .o_valid(oldest_valid),
       .o_index(oldest)
   );

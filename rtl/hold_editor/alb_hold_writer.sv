@@ -120,6 +120,7 @@ module alb_hold_writer
   logic [SESSION_W-1:0] stream_session_r;
   logic [PAGE_W-1:0] spare_r[SPARES];
   logic [PAGE_W-1:0] spare_next[SPARES];
+  logic [PAGE_W-1:0] spare_shift[3][SPARES];
   logic [SPARE_COUNT_W-1:0] spare_count_r;
   logic [1:0] spare_taken;
   logic [1:0] refill_count;
@@ -277,21 +278,30 @@ module alb_hold_writer
   end
   assign o_alloc_count = refill_count;
 
+  // The three ways the spares can shift are prepared from registers, and
+  // the beat only picks one, because the pages taken arrive late
   always_comb begin
-    logic [SPARE_COUNT_W-1:0] kept;
     logic [PAGE_W-1:0] spare_pad[2*SPARES];
-    kept = spare_count_r - SPARE_COUNT_W'(spare_taken);
     for (int i = 0; i < 2 * SPARES; i++) begin
       spare_pad[i] = (i < SPARES) ? spare_r[i%SPARES] : '0;
     end
-    for (int i = 0; i < SPARES; i++) begin
-      if (SPARE_COUNT_W'(i) < kept) begin
-        spare_next[i] = spare_pad[i+int'(spare_taken)];
-      end else if (SPARE_COUNT_W'(i) == kept) begin
-        spare_next[i] = i_alloc_page[0];
-      end else begin
-        spare_next[i] = i_alloc_page[1];
+    for (int taken = 0; taken < 3; taken++) begin
+      for (int i = 0; i < SPARES; i++) begin
+        if (int'(spare_count_r) - taken > i) begin
+          spare_shift[taken][i] = spare_pad[i+taken];
+        end else if (int'(spare_count_r) - taken == i) begin
+          spare_shift[taken][i] = i_alloc_page[0];
+        end else begin
+          spare_shift[taken][i] = i_alloc_page[1];
+        end
       end
+    end
+    for (int i = 0; i < SPARES; i++) begin
+      case (spare_taken)
+        2'd0:    spare_next[i] = spare_shift[0][i];
+        2'd1:    spare_next[i] = spare_shift[1][i];
+        default: spare_next[i] = spare_shift[2][i];
+      endcase
     end
   end
 

@@ -7,8 +7,8 @@ module tb_hold;
   localparam int unsigned SMALL_SESSIONS = 8;
 
   // Decision to first beat on exchange out: the first-byte target of 28
-  // cycles less a decision at cycle 21 of its budget
-  localparam int unsigned LATENCY_BOUND = 7;
+  // cycles less a decision at cycle 20
+  localparam int unsigned LATENCY_BOUND = 8;
 
   logic clk;
   logic rst_n;

@@ -752,7 +752,7 @@ module tb_hold_env
             out_latency_worst = id;
           end
           if (int'(got_cycle) - int'(base) > out_excess_max) begin
-            out_excess_max = int'(got_cycle) - int'(base);
+            out_excess_max   = int'(got_cycle) - int'(base);
             out_excess_worst = id;
           end
           out_latency_count++;
