@@ -25,7 +25,7 @@ module alb_exposure_sva
     input logic        [ ACCOUNT_W-1:0] i_account,
     input logic        [   INSTR_W-1:0] i_instrument,
     input logic signed [     SUM_W-1:0] i_d_open,
-    input logic signed [     SUM_W-1:0] i_d_filled,
+    input logic signed [     SUM_W-1:0] i_d_gross,
     input logic                         i_clear_filled,
     input logic signed [    QSUM_W-1:0] i_d_net,
     input logic signed [    QSUM_W-1:0] i_d_open_buy,
@@ -39,7 +39,7 @@ module alb_exposure_sva
     input logic                         o_gross_ok,
     input logic                         o_position_ok,
     input logic        [EXPOSURE_W-1:0] o_open,
-    input logic        [EXPOSURE_W-1:0] o_filled,
+    input logic        [EXPOSURE_W-1:0] o_gross,
     input logic signed [QUANTITY_W-1:0] o_net,
     input logic        [QUANTITY_W-1:0] o_open_buy,
     input logic        [QUANTITY_W-1:0] o_open_sell,
@@ -58,7 +58,7 @@ module alb_exposure_sva
     logic [ACCOUNT_W-1:0] account;
     logic [INSTR_W-1:0] instrument;
     logic signed [SUM_W-1:0] d_open;
-    logic signed [SUM_W-1:0] d_filled;
+    logic signed [SUM_W-1:0] d_gross;
     logic clear_filled;
     logic signed [QSUM_W-1:0] d_net;
     logic signed [QSUM_W-1:0] d_open_buy;
@@ -81,7 +81,7 @@ module alb_exposure_sva
     op_in.account = i_account;
     op_in.instrument = i_instrument;
     op_in.d_open = i_d_open;
-    op_in.d_filled = i_d_filled;
+    op_in.d_gross = i_d_gross;
     op_in.clear_filled = i_clear_filled;
     op_in.d_net = i_d_net;
     op_in.d_open_buy = i_d_open_buy;
@@ -108,7 +108,7 @@ module alb_exposure_sva
   // An entry is known once the sweep has cleared it, and only known entries
   // are checked.
   logic [EXPOSURE_W-1:0] open_r[ACCOUNTS];
-  logic [EXPOSURE_W-1:0] filled_r[ACCOUNTS];
+  logic [EXPOSURE_W-1:0] gross_r[ACCOUNTS];
   logic [2*NOTIONAL_W-1:0] limit_r[ACCOUNTS];
   logic [ACCOUNTS-1:0] account_known_r;
   logic signed [QUANTITY_W-1:0] net_r[INSTRUMENTS];
@@ -117,7 +117,8 @@ module alb_exposure_sva
   logic [INSTRUMENTS-1:0] instrument_known_r;
 
   logic [EXPOSURE_W-1:0] model_open;
-  logic [EXPOSURE_W-1:0] model_filled;
+  logic [EXPOSURE_W-1:0] model_gross;
+  logic [EXPOSURE_W-1:0] next_open;
   logic [2*NOTIONAL_W-1:0] model_limit;
   logic signed [QUANTITY_W-1:0] model_net;
   logic [QUANTITY_W-1:0] model_open_buy;
@@ -127,7 +128,8 @@ module alb_exposure_sva
   logic commit;
 
   assign model_open = open_r[op2_r.account];
-  assign model_filled = filled_r[op2_r.account];
+  assign model_gross = gross_r[op2_r.account];
+  assign next_open = EXPOSURE_W'($signed(SUM_W'(model_open)) + op2_r.d_open);
   assign model_limit = limit_r[op2_r.account];
   assign model_net = net_r[op2_r.instrument];
   assign model_open_buy = open_buy_r[op2_r.instrument];
@@ -144,7 +146,7 @@ module alb_exposure_sva
       if (i_sweep_valid && 32'(i_sweep_index) < ACCOUNTS) begin
         account_known_r[ACCOUNT_W'(i_sweep_index)] <= 1'b1;
         open_r[ACCOUNT_W'(i_sweep_index)] <= '0;
-        filled_r[ACCOUNT_W'(i_sweep_index)] <= '0;
+        gross_r[ACCOUNT_W'(i_sweep_index)] <= '0;
         limit_r[ACCOUNT_W'(i_sweep_index)] <= '0;
       end
       if (i_sweep_valid) begin
@@ -157,10 +159,10 @@ module alb_exposure_sva
         limit_r[i_limit_account] <= i_limit_data;
       end
       if (commit) begin
-        open_r[op2_r.account] <= EXPOSURE_W'($signed(SUM_W'(model_open)) + op2_r.d_open);
-        filled_r[op2_r.account] <= op2_r.clear_filled ? '0 : EXPOSURE_W'($signed(
-            SUM_W'(model_filled)
-        ) + op2_r.d_filled);
+        open_r[op2_r.account] <= next_open;
+        gross_r[op2_r.account] <= op2_r.clear_filled ? next_open : EXPOSURE_W'($signed(
+            SUM_W'(model_gross)
+        ) + op2_r.d_gross);
         net_r[op2_r.instrument] <= QUANTITY_W'(QSUM_W'(model_net) + op2_r.d_net);
         open_buy_r[op2_r.instrument] <= QUANTITY_W'($signed(
             QSUM_W'(model_open_buy)
@@ -181,7 +183,7 @@ module alb_exposure_sva
   logic position_ok;
 
   assign open_sum = SUM_W'(model_open) + SUM_W'(op2_r.notional);
-  assign gross_sum = SUM_W'(model_open) + SUM_W'(model_filled) + SUM_W'(op2_r.notional);
+  assign gross_sum = SUM_W'(model_gross) + SUM_W'(op2_r.notional);
   assign position_sum = op2_r.buy ? QSUM_W'(model_net) + $signed(
       QSUM_W'(model_open_buy)
   ) + $signed(
@@ -198,7 +200,7 @@ module alb_exposure_sva
   // Every op sees every older committed op
   a_account_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    at_account |-> (o_open == model_open && o_filled == model_filled
+    at_account |-> (o_open == model_open && o_gross == model_gross
                     && {o_gross_limit, o_open_limit} == model_limit))
   else $error("alb_exposure: account %0d state differs from the sequential copy", op2_r.account);
   a_account_checks :
@@ -234,6 +236,11 @@ module alb_exposure_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (op1_r.valid && op1_r.clear_filled) |-> !i_valid)
   else $error("alb_exposure: op directly behind a gross clear");
+
+  a_clear_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_valid && i_clear_filled) |-> (i_d_open == '0))
+  else $error("alb_exposure: gross clear with an open notional change");
 
   // Forwarding exercised
   c_back_to_back :
