@@ -796,18 +796,9 @@ module alb_lookup
     {s3_out.entry, s3_out.tick_recip, s3_out.lot_recip} = entry_rdata;
   end
 
-  // Registered hand-off keeps the number record six cycles behind its op
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_issue_valid <= 1'b0;
-      o_issue <= '0;
-    end else begin
-      o_issue_valid <= s3_risk;
-      if (s3_valid) begin
-        o_issue <= s3_out;
-      end
-    end
-  end
+  // The op leaves with the instrument entry straight from the RAM register
+  assign o_issue_valid = s3_risk;
+  assign o_issue = s3_out;
 
   // Answers to lookup commands
   host_rsp_t rsp_nxt;

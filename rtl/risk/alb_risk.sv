@@ -50,7 +50,7 @@ module alb_risk
   localparam int unsigned TAGS = 2 ** PIPE_TAG_W;
   localparam int unsigned EXPOSURE_W = NOTIONAL_W + 2;
   localparam int unsigned QUANTITY_W = POSITION_W + 2;
-  localparam int unsigned KILL_DELAY = 5;
+  localparam int unsigned KILL_DELAY = 4;
   localparam int unsigned STAGES = 11;
   localparam int unsigned STAGE_ENTRY41 = 2;
   localparam int unsigned STAGE_MUL0 = 5;
@@ -62,7 +62,7 @@ module alb_risk
   localparam int unsigned SWEEP_LEN = (ORDERS > INSTRUMENTS) ? ORDERS : INSTRUMENTS;
   localparam int unsigned SWEEP_W = $clog2(SWEEP_LEN + 1);
   // Release follows every op issued up to its own cycle: issue to the
-  // decision stage is five lookup cycles plus ten here
+  // decision stage is four lookup cycles plus ten here
   localparam int unsigned RELEASE_DELAY = KILL_DELAY + STAGE_L2;
   localparam logic [31:0] ONE_TOKEN = 32'h0001_0000;
 

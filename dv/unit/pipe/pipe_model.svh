@@ -46,7 +46,7 @@ class pipe_model;
   // Pipeline timing that the model needs: an op's token refill is stamped
   // REFILL_OFFSET cycles after issue, a host token write REFILL_OFFSET + 2,
   // and an op stays in flight for IN_FLIGHT cycles after issue.
-  int refill_offset = 13;
+  int refill_offset = 12;
   int in_flight = 14;
 
   // Sessions
