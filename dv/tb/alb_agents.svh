@@ -112,6 +112,8 @@ class alb_output_monitor;
   longint first_cycle[64];
   int last_session;
   bit open_segment;
+  int segment_beats;
+  bit check_quanta;
   longint beats;
   bit interleave_allowed;
 
@@ -122,12 +124,14 @@ class alb_output_monitor;
     this.sb = sb;
     this.sessions = sessions;
     interleave_allowed = out == OUT_EXCHANGE;
+    check_quanta = out == OUT_EXCHANGE && $test$plusargs("CHECK_QUANTA");
     reset();
   endfunction
 
   function void reset();
     foreach (buffer[s]) buffer[s] = "";
-    open_segment = 0;
+    open_segment  = 0;
+    segment_beats = 0;
   endfunction
 
   task run();
@@ -163,9 +167,19 @@ class alb_output_monitor;
           "%s: session %0d interleaved into a message of session %0d", name, s, last_session));
     last_session = s;
     open_segment = !vif.tlast;
+    segment_beats++;
     if (buffer[s].len() == 0) first_cycle[s] = g_cycle;
     for (int b = 0; b < n; b++) buffer[s] = {buffer[s], string'(vif.tdata[8*b+:8])};
     split(s, vif.tlast);
+
+    // A segment cut inside a message is a whole number of four-beat quanta
+    if (vif.tlast) begin
+      if (check_quanta && buffer[s].len() > 0)
+        alb_log::check(
+            segment_beats % 4 == 0, $sformatf(
+            "%s session %0d: segment of %0d beats ends inside a message", name, s, segment_beats));
+      segment_beats = 0;
+    end
   endfunction
 
   function void split(int s, bit last);

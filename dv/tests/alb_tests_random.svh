@@ -353,6 +353,7 @@ class alb_test_throughput extends alb_test;
       env.segment_max[d] = 256;
       env.paced[d] = 1;
     end
+    env.exchange_out.check_quanta = 1;
     foreach (length[s]) length[s] = $urandom_range(400, 100);
     for (int n = 0; n < per_session; n++) begin
       for (int s = 0; s < sessions; s++) begin
