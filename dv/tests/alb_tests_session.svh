@@ -182,6 +182,18 @@ class alb_test_session_admin extends alb_test;
     env.drain();
     check_stopped();
 
+    // Exchange side: a PossDup below the expected number is dropped, a gap stops the session
+    m = header(DIR_EXCHANGE, s, "0");
+    m.set("34", "1");
+    m.add("43", "Y");
+    env.next_seq[DIR_EXCHANGE][s]--;
+    env.send_exchange(s, m);
+    env.release_session(s);
+    env.next_seq[DIR_EXCHANGE][s] += 3;
+    env.send_exchange(s, header(DIR_EXCHANGE, s, "0"));
+    env.drain();
+    check_stopped();
+
     // Flush drops a partial message
     env.release_session(s);
     m = new_order(s, "N9", "ACC3", "ESZ6", "1", "5", "6010");
