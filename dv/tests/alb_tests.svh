@@ -492,6 +492,17 @@ class alb_test_bad_checksum extends alb_test;
       if (sessions < 64) env.driver[0].push_beat(64'h0101010101010101, 8'hff, 1, sessions);
       send_client(3, new_order(3, "C16", "ACC3", "ESZ6", "1", "1", "6012.25"));
     end
+    // Exchange in: a report with a bad checksum, garbage and a bad beat, then a good report
+    if (chosen("exchange_side")) begin
+      alb_fix_msg report = env.execution(3, "C1", "", "0", "0", "ESZ6", "1", 1);
+      report.checksum_delta = 3;
+      env.next_seq[DIR_EXCHANGE][3]--;
+      env.send(DIR_EXCHANGE, 3, report.build());
+      env.send(DIR_EXCHANGE, 3, {"junk=1", string'(SOH)});
+      env.emit(DIR_EXCHANGE);
+      env.driver[1].push_beat(64'h0101010101010101, 8'h03, 0, 3);
+      env.send_exchange(3, env.execution(3, "C1", "", "0", "0", "ESZ6", "1", 1));
+    end
     env.drain();
     env.check_account(3);
     env.check_position(17);
