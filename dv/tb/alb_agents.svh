@@ -37,7 +37,7 @@ class alb_stream_driver;
     return beats.size() == 0 && current == null;
   endfunction
 
-  // Cut bytes into beats of one segment; only the tlast beat may be partial
+  // Cut bytes into the beats of one segment, only the tlast beat partial
   function void push_segment(int session, string bytes, int idle_before, bit last = 1);
     for (int i = 0; i < bytes.len(); i += 8) begin
       alb_beat beat = new();

@@ -194,7 +194,7 @@ class alb_env;
     end
   endtask
 
-  // Synchronous reset of the whole design; streams stop and every expectation is dropped
+  // Synchronous reset of the whole design. Streams stop and every expectation is dropped.
   task reset_dut(int cycles);
     @(negedge ctrl_vif.clk);
     in_reset = 1;

@@ -60,7 +60,7 @@ class alb_fix_msg;
     return other;
   endfunction
 
-  // Fields go out in order; 8, 9 and 10 are added here
+  // Fields go out in order, with 8, 9 and 10 added here
   function string build();
     string body = "";
     string head;

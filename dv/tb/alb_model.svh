@@ -418,7 +418,7 @@ class alb_model;
                   "reject %s of message %0d", reason_text(reason), m.id));
   endfunction
 
-  // One op, in completion order
+  // One op, in decision order
   function void process(alb_rx_msg m, longint issue_cycle);
     int d = m.dir;
     int s = m.session;
@@ -436,7 +436,7 @@ class alb_model;
     hit($sformatf("%s 35=%s", d == DIR_CLIENT ? "client" : "exchange", msg_type));
     seq_number = number(m, 34, NUM_INT);
 
-    // Sequence reset is not seq_number-checked
+    // Sequence reset is not sequence-checked
     if (msg_type == "4") begin
       num_t new_seq = number(m, 36, NUM_INT);
       if (new_seq.present && !new_seq.bad && m.count(36) == 1) expected_in[d][s] = new_seq.value;
@@ -502,7 +502,7 @@ class alb_model;
     end
   endfunction
 
-  // Checks of D and G; inserts the entry when every check passes
+  // Checks of D and G, inserting the entry when every check passes
   function int check_order(alb_rx_msg m, string msg_type, longint issue_cycle);
     int s = m.session;
     bit is_replace = msg_type == "G";

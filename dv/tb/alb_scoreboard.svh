@@ -5,7 +5,7 @@ class alb_log;
   static int failed;
   static int quiet_after = 200;
 
-  // Counts a failure only; for protocol answers that every access gets
+  // Counts only failures, for protocol answers that every access gets
   static function void require(bit ok, string what);
     if (!ok) check(0, what);
   endfunction
