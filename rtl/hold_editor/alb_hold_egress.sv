@@ -1,10 +1,9 @@
-// Hold egress: pairs stored messages with decisions, in order. Descriptors
-// move into a small pool of slots where the first line of each message is
-// read ahead of its decision. Garbled messages leave without a decision,
-// discarded and overflowed ones free their pages, and admin ones are copied
-// to the admin port behind a header beat. A forwarded message waits in its
-// slot until the scheduler has no open message of its session, and the
-// oldest such message is offered first, so one busy session holds up no other.
+// Hold egress: pairs stored messages with decisions, in order, in a small
+// pool of slots where the first line of each message is read ahead of its
+// decision. Garbled, discarded and overflowed messages free their pages, and
+// admin ones are copied to the admin port behind a header beat. A forwarded
+// message is offered to the scheduler once its session has nothing open, the
+// oldest first, so one busy session holds up no other.
 module alb_hold_egress
   import alb_ptr_pkg::*;
   import alb_hold_pkg::*;

@@ -1,13 +1,9 @@
 // Egress scheduler: emits decided messages, and host messages when
 // INTERLEAVE is set, in quanta of one 32-byte line (four beats). A newly
-// decided message takes the next quantum, and the rest of it stays open in a
-// context of its session. Between new messages we serve the host message, then
-// an open message whose session has a decided message waiting behind it, then
-// the one whose session is streaming in now and may soon have one, then the
-// oldest, so that each is gone before the next message of its session is
-// decided. The next
-// line is read while the current quantum drains. Without INTERLEAVE messages
-// leave whole, one after another.
+// decided message takes the next quantum and the rest of it stays open in a
+// context of its session. Open messages are served with the host message
+// first, then those with a message of their session waiting, then the one
+// streaming in, then the oldest. Without INTERLEAVE messages leave whole.
 module alb_hold_sched
   import alb_ptr_pkg::*;
   import alb_hold_pkg::*;
