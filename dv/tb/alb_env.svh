@@ -352,11 +352,19 @@ class alb_env;
     model.stopped[session] = 0;
   endtask
 
+  task read_back(int address, bit [31:0] want, string what);
+    bit [31:0] value;
+    reg_read(address, value);
+    alb_log::check(value == want, $sformatf(
+                   "%s at 0x%04x reads %08x, written %08x", what, address, value, want));
+  endtask
+
   task set_session_kill(int session, bit value);
     bit [31:0] word;
     model.session_kill[session] = value;
     for (int s = 0; s < 32; s++) word[s] = model.session_kill[32*(session/32)+s];
     reg_write(REG_SESSION_KILL + 4 * (session / 32), word);
+    read_back(REG_SESSION_KILL + 4 * (session / 32), word, "SESSION_KILL");
   endtask
 
   task set_account_kill(int account, bit value);
@@ -364,6 +372,7 @@ class alb_env;
     model.account_kill[account] = value;
     for (int a = 0; a < 32; a++) word[a] = model.account_kill[32*(account/32)+a];
     reg_write(REG_ACCOUNT_KILL + 4 * (account / 32), word);
+    read_back(REG_ACCOUNT_KILL + 4 * (account / 32), word, "ACCOUNT_KILL");
   endtask
 
   task order_insert(int session, string cl_ord_id, int account, int instrument_index, byte side,
