@@ -20,6 +20,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_table_full table_full;
   alb_test_replace_race replace_race;
   alb_test_refseq_translation refseq_translation;
+  alb_test_exchange_quanta exchange_quanta;
   case (name)
     "example_order": begin
       example_order = new(env);
@@ -96,6 +97,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "refseq_translation": begin
       refseq_translation = new(env);
       return refseq_translation;
+    end
+    "exchange_quanta": begin
+      exchange_quanta = new(env);
+      return exchange_quanta;
     end
     default: return null;
   endcase

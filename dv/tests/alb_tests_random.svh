@@ -484,3 +484,15 @@ class alb_test_replace_race extends alb_test_random_base;
     end
   endtask
 endclass
+
+// Random orders with the four-beat quanta of exchange out checked
+class alb_test_exchange_quanta extends alb_test_random_orders;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    env.exchange_out.check_quanta = 1;
+    super.run();
+  endtask
+endclass
