@@ -139,8 +139,10 @@ parsed as if it had never arrived, which normally garbles the message.
 
 Outputs emit whole messages per session, in order. A segment on an output
 ends at the end of a message or where the output switches to another session.
-On exchange out, messages of different sessions interleave in quanta of four
-beats. On client out, messages are never interleaved.
+On exchange out, messages of different sessions interleave in quanta of 32
+stored bytes (four beats before editing). Renumbering can lengthen a quantum,
+so a segment that ends inside a message holds four or five beats. On client
+out, messages are never interleaved.
 
 Flow control
 ~~~~~~~~~~~~
@@ -953,13 +955,15 @@ waits for it.
 Capacity and rates
 ------------------
 
-Each direction holds messages in a 32 KiB buffer of 64-byte pages. An input
-stays ready while the unfinished messages of all sessions, plus the decided
-messages not yet sent, leave more than the in-flight margin free. With 64
-sessions that is about 400 bytes of unfinished message per session. When the
-buffer is held entirely by unfinished messages, the gate drops the unfinished
-message that holds the most pages, counts it as overflowed, and goes on, so
-traffic always progresses.
+Each direction holds messages in a 32 KiB buffer of 512 pages of 64 bytes,
+and every message starts on a page of its own. An input stays ready while at
+least 32 pages are free and at most 24 stored messages wait for their turn at
+the egress. With 64 sessions that leaves room for about 350 bytes of
+unfinished message per session. When fewer than 32 pages are free and every
+used page belongs to an unfinished message, the gate drops the unfinished
+message with the most bytes, counts it as overflowed, and repeats until 32
+pages are free again, so traffic always progresses. A message over 1,024
+bytes is dropped the same way.
 
 A reject report is longer than the order that it answers (about 150 bytes
 against 100). When exchange in runs at the target load, client out can carry
