@@ -962,8 +962,7 @@ the egress. With 64 sessions that leaves room for about 350 bytes of
 unfinished message per session. When fewer than 32 pages are free and every
 used page belongs to an unfinished message, the gate drops the unfinished
 message with the most bytes, counts it as overflowed, and repeats until 32
-pages are free again, so traffic always progresses. A message over 1,024
-bytes is dropped the same way.
+pages are free again, so traffic always progresses.
 
 A reject report is longer than the order that it answers (about 150 bytes
 against 100). When exchange in runs at the target load, client out can carry
