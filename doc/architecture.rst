@@ -182,10 +182,20 @@ Hold buffer, egress and editors
 -------------------------------
 
 The hold writer packs each session's message bytes into 32-byte lines of a
-single-port SRAM, in 64-byte pages linked per session. At every message end it
-queues a descriptor (start, length, edit marks, garbled, overflow). The egress
-pairs descriptors with decisions in order, discarding garbled and overflowed
-messages without one.
+single-port SRAM, in 64-byte pages linked per message. Every message starts
+on a page of its own, so freeing a message returns exactly its pages with one
+link write, at the cost of about 32 bytes of slack per message. The open line
+of every session waits in a 64-line register file until it fills or its
+message ends. At every message end the writer queues a descriptor (start,
+length, edit marks, garbled, overflow). The egress pairs descriptors with
+decisions in order, discarding garbled messages without one, and reads the
+first line of each message ahead of its decision.
+
+On exchange out the scheduler keeps one open message per session and sends
+quanta of one stored line (four beats before editing). It serves a newly
+decided message's first quantum first, then host messages, then an open
+message whose session has another message waiting behind it, then the
+session currently streaming in, and otherwise the oldest open message.
 
 An editor takes ``edit_beat_t`` streams. The descriptor on the first beat of
 a message gives the session, whether to renumber, and the edit marks. When it
