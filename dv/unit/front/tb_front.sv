@@ -771,14 +771,17 @@ module tb_front #(
       fix_gen::put(junk, "garbage|58=loose|=x|8=FIX.4.2|9=5|");
       foreach (junk[i]) if (junk[i] == "|") junk[i] = SOH;
       for (int m = 0; m < 24; m++) begin
-        for (int r = 0; r < 1 + $urandom % 3; r++) stream = {stream, junk};
+        int repeats;
+        repeats = 1 + $urandom % 3;
+        for (int r = 0; r < repeats; r++) stream = {stream, junk};
         stream = {stream, gens[d].message(DMG_NONE)};
       end
       while (stream.size() > 0) begin
+        bytes_t segment;
         int count;
         count = 8 + $urandom % 89;
-        add_segment(d, 3, stream[0:((count<stream.size())?count : stream.size())-1]);
-        stream = stream[((count<stream.size())?count : stream.size()):$];
+        for (int k = 0; k < count && stream.size() > 0; k++) segment.push_back(stream.pop_front());
+        add_segment(d, 3, segment);
       end
     end
     run_both();
