@@ -8,6 +8,7 @@ import sys
 from collections import defaultdict
 
 REQUIRED_PERCENT = 90.0
+DECISION_ARMS = ("case", "if", "else", "elsif")
 
 
 def parse_points(path):
@@ -48,8 +49,12 @@ class Exclusion:
         self.matched = 0
         self.regex = None
         self.lines = None
+        self.function = None
+        self.spans = {}
         if selector.startswith("re:"):
             self.regex = re.compile(selector[3:])
+        elif selector.startswith("function:"):
+            self.function = selector[len("function:"):]
         elif selector != "*":
             match = re.match(r"^(\d+)(?:-(\d+))?$", selector)
             if not match:
@@ -61,9 +66,29 @@ class Exclusion:
             return False
         if self.regex is not None:
             return bool(self.regex.search(source.get((path, line), "")))
+        if self.function is not None:
+            if path not in self.spans:
+                self.spans[path] = function_spans(path, self.function, source)
+            return any(first <= line <= last for first, last in self.spans[path])
         if self.lines is not None:
             return self.lines[0] <= line <= self.lines[1]
         return True
+
+
+def function_spans(path, name, source):
+    """Lines from the header of each function NAME in PATH to its endfunction."""
+    spans = []
+    header = re.compile(r"\bfunction\b.*\b" + re.escape(name) + r"\s*\(")
+    number = 1
+    while (path, number) in source:
+        if header.search(source[(path, number)]):
+            last = number
+            while (path, last) in source and not re.search(r"\bendfunction\b", source[(path, last)]):
+                last += 1
+            spans.append((number, last))
+            number = last
+        number += 1
+    return spans
 
 
 def read_exclusions(path):
@@ -150,7 +175,8 @@ def main():
             first, last = entry["span"]
             for number in range(first, last + 1):
                 line_points[(path, number)].append(hit)
-        if kind == "branch":
+        # Case arms and the arms of some if chains come as line points
+        if kind == "branch" or (kind == "line" and comment in DECISION_ARMS):
             branches[path][1] += 1
             branches[path][0] += hit
             if not hit:
@@ -189,8 +215,10 @@ def main():
                 unit_branches = [a + b for a, b in zip(unit_branches, branches[path])]
         total_lines = [a + b for a, b in zip(total_lines, unit_lines)]
         total_branches = [a + b for a, b in zip(total_branches, unit_branches)]
+        low = min(percent(*unit_lines), percent(*unit_branches)) < REQUIRED_PERCENT
         print(f"{unit:16} {percent(*unit_lines):6.1f}% {unit_lines[0]:5}/{unit_lines[1]:<5} "
-              f"{percent(*unit_branches):6.1f}% {unit_branches[0]:5}/{unit_branches[1]:<5}")
+              f"{percent(*unit_branches):6.1f}% {unit_branches[0]:5}/{unit_branches[1]:<5}"
+              f"{'  below ' + str(int(REQUIRED_PERCENT)) + '%' if low else ''}")
     line_percent = percent(*total_lines)
     branch_percent = percent(*total_branches)
     print(f"{'overall':16} {line_percent:6.1f}% {total_lines[0]:5}/{total_lines[1]:<5} "

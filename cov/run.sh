@@ -41,7 +41,7 @@ while read -r kind name seed rest; do
     echo "$key $list $top$params" >> "$out/builds.txt"
   fi
   index=$((index + 1))
-  echo "$(printf '%03d' "$index") $kind $name $seed $key$plusargs" >> "$out/runs.txt"
+  echo "$(printf '%03d' "$index") $kind $name $seed $key $plusargs" >> "$out/runs.txt"
 done < "$runs_list"
 
 # Each build: key, file list, top, -G options
