@@ -288,6 +288,8 @@ package alb_ptr_pkg;
     logic [KEEP_W-1:0] store;
     logic msg_start;
     logic [2:0] start_byte;
+    // New message begins with the "8=" stored by the ending one
+    logic start_tag8;
     logic msg_end;
     logic [2:0] end_byte;
     logic msg_garbled;
