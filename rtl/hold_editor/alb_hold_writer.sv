@@ -66,6 +66,7 @@ module alb_hold_writer
   localparam int unsigned WQ_PTR_W = $clog2(WQ_DEPTH);
   localparam int unsigned SPARES = 4;
   localparam int unsigned SPARE_COUNT_W = 3;
+  localparam logic [15:0] TAG8_TEXT = 16'h3D38;
 
   typedef struct packed {
     logic [LINE_W-1:0] line;
@@ -256,7 +257,7 @@ module alb_hold_writer
   assign too_long = storing && ((st_nbytes + MSG_LEN_W'(n_cont)) > MSG_LEN_W'(MAX_MSG_BYTES));
   assign need_page_a = storing && !too_long && (n_cont != '0)
       && ((st_nbytes[5:0] == '0) || (st_nbytes[5] && ({1'b0, offset} + 6'(n_cont) > 6'(LINE_BYTES))));
-  assign need_page_b = beat_valid_r && beat_r.msg_start && (n_new != '0);
+  assign need_page_b = beat_valid_r && beat_r.msg_start && ((n_new != '0) || beat_r.start_tag8);
   assign grant_a = need_page_a && (spare_count_r != '0);
   assign grant_b = need_page_b && (spare_count_r > (grant_a ? SPARE_COUNT_W'(1) : '0));
   assign page_a = spare_r[0];
@@ -382,6 +383,13 @@ module alb_hold_writer
       nx_nbytes = grant_b ? MSG_LEN_W'(n_new) : '0;
       nx_pages  = MSG_PAGES_W'(grant_b);
       next_line = LINE_BITS'(beat_r.data >> (8 * beat_r.start_byte));
+
+      // A message restarted at a tag-8 field inside another also holds the
+      // "8=" that the ending message stored in this or an earlier beat
+      if (beat_r.start_tag8) begin
+        nx_nbytes = grant_b ? MSG_LEN_W'(n_new) + MSG_LEN_W'(2) : '0;
+        next_line = LINE_BITS'({beat_r.data >> (8 * beat_r.start_byte), TAG8_TEXT});
+      end
     end
   end
 
