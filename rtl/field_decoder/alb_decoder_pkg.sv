@@ -55,6 +55,7 @@ package alb_decoder_pkg;
     logic c_tag_ok;
     logic c_is_eight;
     logic a_start_text;
+    logic a_start_shifted;
     logic c_start_text;
     logic [KEEP_W-1:0][START_LEN-1:0] start_match;
     logic [7:0] sum_first;

@@ -26,6 +26,7 @@ module alb_decoder_scan
   logic c_tag_ok;
   logic [KEEP_W-1:0][START_LEN-1:0] start_match;
   logic a_start_text;
+  logic a_start_shifted;
   logic c_start_text;
   logic [KEEP_W-1:0][7:0] prefix_sum;
 
@@ -130,12 +131,15 @@ module alb_decoder_scan
     end
   end
 
-  // Whole beat, or the C piece, is a prefix of the start text
+  // Whole beat, or the C piece, is a prefix of the start text. The shifted
+  // match is the beat that follows an '8' ending the previous beat.
   always_comb begin
     a_start_text = (soh_count == 2'd0);
+    a_start_shifted = (soh_count == 2'd0);
     c_start_text = (mask_c != '0);
     for (int i = 0; i < KEEP_W; i++) begin
       if (i_beat.keep[i] && !start_match[i][i]) a_start_text = 1'b0;
+      if (i_beat.keep[i] && !start_match[i][i+1]) a_start_shifted = 1'b0;
       for (int k = 0; k < KEEP_W; k++) begin
         if (mask_c[i] && (32'(i) == 32'(piece_c.first) + k) && !start_match[i][k]) begin
           c_start_text = 1'b0;
@@ -181,6 +185,7 @@ module alb_decoder_scan
     o_scan.c_is_eight   = c_tag_ok && piece_c.equals && (piece_c.tag_count == COUNT_W'(1)) &&
         (piece_c.tag_bcd[3:0] == 4'd8);
     o_scan.a_start_text = a_start_text;
+    o_scan.a_start_shifted = a_start_shifted;
     o_scan.c_start_text = c_start_text;
     o_scan.start_match = start_match;
     o_scan.sum_first = prefix_sum[soh_first];

@@ -1,8 +1,9 @@
 // One beat of field decoding against the session's context.
 // The message in progress can end in the beat (its tag-10 SOH, a tag-8 field,
 // the 1,024-byte limit, or a failed start text) and a new candidate message
-// can start at the last field that begins in the beat. Up to two fields end
-// per beat (pieces A and B), and their checks are applied in byte order.
+// can start at the last field that begins in the beat, or at a tag-8 field
+// that piece A ends inside a message. Up to two fields end per beat (pieces A
+// and B), and their checks are applied in byte order.
 module alb_decoder_step
   import alb_ptr_pkg::*;
   import alb_decoder_pkg::*;
@@ -15,6 +16,7 @@ module alb_decoder_step
     output logic             o_op_valid,
     output context_t         o_msg,
     output logic             o_abort,
+    output logic             o_carry_lost,
     output logic       [3:0] o_prior,
     output logic             o_garbled
 );
@@ -297,6 +299,9 @@ module alb_decoder_step
   logic              limit_hit;
   logic [BYTE_W-1:0] limit_pos;
   logic              real_after_a;
+  logic              eight_inside;
+  logic              eight_restart;
+  logic              eight_split;
   end_e              end_kind;
   logic [BYTE_W-1:0] end_pos;
   logic              end_on_a;
@@ -353,8 +358,6 @@ module alb_decoder_step
       end_pos  = abort_pos;
     end else begin
       if (real_at_start && a_is_eight) begin
-        // The '8' is in an earlier beat or at byte 0, so the new message
-        // can't be started there and the decoder resynchronizes later.
         end_kind = END_EIGHT;
         end_pos  = i_scan.a.equals_pos;
       end else if (real_at_start && (i_scan.soh_count != 2'd0) && a_has_value &&
@@ -380,9 +383,19 @@ module alb_decoder_step
       end_on_a = 1'b0;
     end
 
+    // Tag-8 field in piece A. Its '8' is byte 0 or the last byte of an
+    // earlier beat and already belongs to the ending message, so the ending
+    // message keeps the "8=" and the new candidate starts after the '=' with
+    // those two bytes carried in. A beat with an SOH can't hold the rest of a
+    // start text, and neither can one whose bytes fail it.
+    eight_inside = real_at_start && a_is_eight && (end_kind == END_EIGHT);
+    eight_restart = eight_inside && (i_scan.soh_count == 2'd0) &&
+        (i_scan.a_start_text || i_scan.a_start_shifted);
+    eight_split = (i_scan.a.equals_pos == '0);
+
     // New candidate at the last field that starts in the beat
     new_start = 1'b0;
-    new_pos   = '0;
+    new_pos = '0;
     if (!crowded) begin
       if (i_scan.has_c && i_scan.c_start_text &&
           (!i_ctx.in_msg || ((end_kind != END_NONE) && (end_pos < i_scan.c.first)))) begin
@@ -391,6 +404,9 @@ module alb_decoder_step
       end else if ((i_scan.soh_count == 2'd0) && fresh && !i_ctx.in_msg && i_scan.a_start_text) begin
         new_start = 1'b1;
         new_pos   = '0;
+      end else if (eight_restart) begin
+        new_start = 1'b1;
+        new_pos   = i_scan.a.equals_pos + 1'b1;
       end
     end
 
@@ -494,6 +510,13 @@ module alb_decoder_step
       o_ctx.candidate_count = COUNT_W'(i_scan.last - new_pos) + 1'b1;
       o_ctx.pos = MSG_LEN_W'(i_scan.last - new_pos) + 1'b1;
       o_ctx.sum = i_scan.sum_tail;
+
+      // Every byte of the beat, and an '8' that ended the previous one
+      if (eight_restart) begin
+        o_ctx.candidate_count = COUNT_W'(i_scan.last) + 1'b1 + COUNT_W'(eight_split);
+        o_ctx.pos = MSG_LEN_W'(i_scan.last) + 1'b1 + MSG_LEN_W'(eight_split);
+        o_ctx.sum = i_scan.sum_all + (eight_split ? 8'h38 : 8'h00);
+      end
     end else if (message_continues) begin
       o_ctx.pos = i_ctx.pos + MSG_LEN_W'(i_scan.last) + 1'b1;
       o_ctx.sum = i_ctx.sum + i_scan.sum_all;
@@ -540,6 +563,7 @@ module alb_decoder_step
     o_hold.store                    = old_mask | new_mask;
     o_hold.msg_start                = new_start;
     o_hold.start_byte               = new_pos;
+    o_hold.start_tag8               = eight_restart;
     o_hold.msg_end                  = (end_kind != END_NONE);
     o_hold.end_byte                 = end_pos;
     o_hold.msg_garbled              = end_garbled;
@@ -603,14 +627,17 @@ module alb_decoder_step
 
   // Captured fields of a message that ends well formed; the op is built from
   // them after the output register
-  assign o_op_valid = normal_end && !end_garbled;
-  assign o_msg      = ctx_c;
+  assign o_op_valid   = normal_end && !end_garbled;
+  assign o_msg        = ctx_c;
 
   // Failed start texts and garbled messages. The discarded bytes are counted
   // after the output register; a failed start text also discards the bytes
-  // of the candidate in earlier beats.
-  assign o_abort    = (end_kind == END_ABORT);
-  assign o_prior    = 4'(i_ctx.pos);
-  assign o_garbled  = (end_kind != END_NONE) && (end_kind != END_ABORT) && end_garbled;
+  // of the candidate in earlier beats. The "8=" that a tag-8 field inside a
+  // message leaves with the ending one counts too when its start text fails
+  // in the same beat, as it does when the failure comes in a later beat.
+  assign o_abort      = (end_kind == END_ABORT);
+  assign o_carry_lost = eight_inside && !eight_restart;
+  assign o_prior      = 4'(i_ctx.pos);
+  assign o_garbled    = (end_kind != END_NONE) && (end_kind != END_ABORT) && end_garbled;
 
 endmodule

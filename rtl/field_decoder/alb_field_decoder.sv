@@ -152,20 +152,22 @@ module alb_field_decoder
   logic             op_valid_next;
   context_t         msg_next;
   logic             abort_next;
+  logic             carry_lost_next;
   logic       [3:0] abort_prior_next;
   logic             garbled_next;
 
   alb_decoder_step u_step (
-      .i_scan    (s1_scan_r),
-      .i_ctx     (ctx_in),
-      .o_ctx     (ctx_next),
-      .o_hold    (hold_next),
-      .o_num     (num_next),
-      .o_op_valid(op_valid_next),
-      .o_msg     (msg_next),
-      .o_abort   (abort_next),
-      .o_prior   (abort_prior_next),
-      .o_garbled (garbled_next)
+      .i_scan      (s1_scan_r),
+      .i_ctx       (ctx_in),
+      .o_ctx       (ctx_next),
+      .o_hold      (hold_next),
+      .o_num       (num_next),
+      .o_op_valid  (op_valid_next),
+      .o_msg       (msg_next),
+      .o_abort     (abort_next),
+      .o_carry_lost(carry_lost_next),
+      .o_prior     (abort_prior_next),
+      .o_garbled   (garbled_next)
   );
 
   // Output registers
@@ -173,6 +175,7 @@ module alb_field_decoder
   logic     [SESSION_W-1:0] msg_session_r;
   logic     [   KEEP_W-1:0] keep_r;
   logic                     abort_r;
+  logic                     carry_lost_r;
   logic     [          3:0] abort_prior_r;
   logic     [          4:0] discard_count;
   logic                     garbled_r;
@@ -186,12 +189,14 @@ module alb_field_decoder
       o_num_valid  <= 1'b0;
       o_op_valid   <= 1'b0;
       abort_r      <= 1'b0;
+      carry_lost_r <= 1'b0;
       garbled_r    <= 1'b0;
     end else begin
       o_hold_valid <= s1_valid_r;
       o_num_valid  <= s1_valid_r;
       o_op_valid   <= s1_valid_r && op_valid_next;
       abort_r      <= s1_valid_r && abort_next;
+      carry_lost_r <= s1_valid_r && carry_lost_next;
       garbled_r    <= s1_valid_r && garbled_next;
     end
   end
@@ -216,6 +221,7 @@ module alb_field_decoder
         if (keep_r[i] && !o_hold.store[i]) discard_count = discard_count + 1'b1;
       end
       if (abort_r) discard_count = discard_count + 5'(abort_prior_r) + 5'(o_hold.end_byte) + 1'b1;
+      if (carry_lost_r) discard_count = discard_count + 5'd2;
     end
   end
 

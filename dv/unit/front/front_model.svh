@@ -142,7 +142,7 @@ class front_model;
   int clean_count;
   // Events seen, for the coverage summary
   int restarts;
-  int restart_losses;
+  int edge_restarts;
   int crowded_ends;
   int limit_ends;
   int spanning_aborts;
@@ -161,7 +161,7 @@ class front_model;
     discard_count = 0;
     clean_count = 0;
     restarts = 0;
-    restart_losses = 0;
+    edge_restarts = 0;
     crowded_ends = 0;
     limit_ends = 0;
     spanning_aborts = 0;
@@ -281,19 +281,15 @@ class front_model;
         end
       end else if (c == "=") begin
         if (in_msg[s] && !candidate[s] && tag_text[s].size() == 1 && tag_text[s][0] == "8") begin
+          // The new message starts at the '8' already counted in the old one,
+          // wherever that '8' was
           garbled_count++;
           if (field_first >= 1) restarts++;
-          else restart_losses++;
-          if (field_first >= 1) begin
-            // The new message starts at the '8' already counted in the old one
-            msg[s].delete();
-            msg[s].push_back("8");
-            msg[s].push_back("=");
-            candidate[s] = 1;
-          end else begin
-            in_msg[s] = 0;
-            msg[s].delete();
-          end
+          else edge_restarts++;
+          msg[s].delete();
+          msg[s].push_back("8");
+          msg[s].push_back("=");
+          candidate[s] = 1;
         end
       end
       step_framer(s, c);

@@ -132,6 +132,8 @@ module tb_front #(
   int cover_two_ends;
   int cover_two_lanes;
   int cover_end_and_start;
+  int cover_eight_split;
+  int cover_eight_first;
   int ops_seen[DIRS];
 
   // Message reassembly from the hold stream
@@ -406,6 +408,8 @@ module tb_front #(
     end
     if (n.lane[1].start || n.lane[1].finish || n.lane[1].bytes != 0) cover_two_lanes++;
     if (h.msg_end && h.msg_start) cover_end_and_start++;
+    check(!h.start_tag8 || (h.msg_start && h.msg_end), $sformatf(
+          "dir %0d session %0d: carried 8= without a message end and start", d, s));
 
     // Bytes of the message in progress, then of a new one
     for (int i = 0; i < 8; i++) begin
@@ -418,6 +422,18 @@ module tb_front #(
             "dir %0d session %0d: store bit %0d is %0d", d, s, i, h.store[i]));
       if (old_byte) cur[d][s].push_back(h.data[8*i+:8]);
       if (new_byte) fresh.push_back(h.data[8*i+:8]);
+    end
+    // A restart at a tag-8 field inside a message takes the "8=" that the
+    // ending message stored
+    if (h.msg_start && h.start_tag8) begin
+      int size;
+      size = cur[d][s].size();
+      check(size >= 2 && cur[d][s][size-2] == "8" && cur[d][s][size-1] == "=", $sformatf(
+            "dir %0d session %0d: carried 8= not at the end of the ending message", d, s));
+      fresh.push_front("=");
+      fresh.push_front("8");
+      if (h.start_byte == 3'd1) cover_eight_split++;
+      if (h.start_byte == 3'd2) cover_eight_first++;
     end
     if (h.msg_end) begin
       check(open[d][s], $sformatf("dir %0d session %0d: end without a message", d, s));
@@ -567,7 +583,7 @@ module tb_front #(
       old = models[d];
       models[d] = new(d);
       models[d].restarts = old.restarts;
-      models[d].restart_losses = old.restart_losses;
+      models[d].edge_restarts = old.edge_restarts;
       models[d].crowded_ends = old.crowded_ends;
       models[d].limit_ends = old.limit_ends;
       models[d].spanning_aborts = old.spanning_aborts;
@@ -758,6 +774,78 @@ module tb_front #(
     check_totals("restart");
   endtask
 
+  // A message cut before a tag-8 field whose '8' opens a beat or closes the
+  // segment before the '=', on four sessions at once, so that segments of
+  // other sessions come between the '8' and the '='. Some of the new fields
+  // fail the start text, in the beat of the '=' or in a later one.
+  task automatic phase_inner_eight();
+    int lengths[MAX_SESSIONS_TB][$];
+    for (int d = 0; d < DIRS; d++) begin
+      int live[$];
+      for (int s = 0; s < 4; s++) begin
+        for (int k = 0; k < 24; k++) begin
+          bytes_t msg;
+          bytes_t next;
+          int ends[$];
+          int stop;
+          int head_left;
+          int tail_left;
+          msg = gens[d].message(DMG_NONE);
+          ends.delete();
+          foreach (msg[i]) if (msg[i] == SOH && i > 20) ends.push_back(i);
+          stop = ends[$urandom%(ends.size()-1)];
+          case ($urandom % 6)
+            0: put_text(next, "8=FIX.4.2");
+            1: put_text(next, "8=FIX");
+            2: put_text(next, "8=X");
+            default: next = gens[d].message(DMG_NONE);
+          endcase
+          if (next[next.size()-1] != SOH) begin
+            next.push_back(SOH);
+            next = {next, gens[d].message(DMG_NONE)};
+          end
+
+          // Head of the cut message in a few segments, the last of which
+          // ends at the field boundary or just after the new '8'
+          head_left = stop + 1 + (k % 2);
+          while (head_left > 0) begin
+            int n;
+            n = 1 + $urandom % 40;
+            if (n > head_left) n = head_left;
+            lengths[s].push_back(n);
+            head_left -= n;
+          end
+          for (int i = 0; i <= stop; i++) streams[d][s].push_back(msg[i]);
+          tail_left = next.size() - (k % 2);
+          while (tail_left > 0) begin
+            int n;
+            n = k_split(d);
+            if (n > tail_left) n = tail_left;
+            lengths[s].push_back(n);
+            tail_left -= n;
+          end
+          foreach (next[i]) streams[d][s].push_back(next[i]);
+        end
+      end
+
+      // Interleave the sessions' segments
+      forever begin
+        int s;
+        live.delete();
+        for (int k = 0; k < 4; k++) if (lengths[k].size() > 0) live.push_back(k);
+        if (live.size() == 0) break;
+        s = live[$urandom%live.size()];
+        add_segment(d, s, take(d, s, lengths[s].pop_front()));
+      end
+    end
+    run_both();
+    check_totals("tag 8 inside a message");
+  endtask
+
+  function automatic void put_text(ref bytes_t q, input string text);
+    for (int i = 0; i < text.len(); i++) q.push_back(text[i]);
+  endfunction
+
   function automatic int k_split(int d);
     return ($urandom % 2) ? 1 + $urandom % 12 : 64 + $urandom % 64;
   endfunction
@@ -870,6 +958,7 @@ module tb_front #(
     phase_garbage();
     phase_backlog();
     phase_restart();
+    phase_inner_eight();
     phase_reset();
     space_random = 1;
     phase_random(40, 24);
@@ -879,16 +968,19 @@ module tb_front #(
     $display(
         "covered: SOH at byte 0 %0d, two field ends %0d, two numeric lanes %0d, end and start %0d",
         cover_soh_first, cover_two_ends, cover_two_lanes, cover_end_and_start);
+    $display("covered: carried 8= with the '8' in an earlier beat %0d, at byte 0 %0d",
+             cover_eight_split, cover_eight_first);
     check(
-        cover_soh_first > 0 && cover_two_ends > 0 && cover_two_lanes > 0 && cover_end_and_start > 0,
+        cover_soh_first > 0 && cover_two_ends > 0 && cover_two_lanes > 0 &&
+          cover_end_and_start > 0 && cover_eight_split > 0 && cover_eight_first > 0,
         "a beat-level corner case was never exercised");
     for (int d = 0; d < DIRS; d++) begin
       $display(
-          "dir %0d model events: restarts %0d, restarts lost %0d, crowded %0d, limit %0d, spanning aborts %0d",
-          d, models[d].restarts, models[d].restart_losses, models[d].crowded_ends,
+          "dir %0d model events: restarts %0d, restarts at a beat edge %0d, crowded %0d, limit %0d, spanning aborts %0d",
+          d, models[d].restarts, models[d].edge_restarts, models[d].crowded_ends,
           models[d].limit_ends, models[d].spanning_aborts);
       check(
-          models[d].restarts > 0 && models[d].restart_losses > 0 && models[d].limit_ends > 0 &&
+          models[d].restarts > 0 && models[d].edge_restarts > 0 && models[d].limit_ends > 0 &&
             models[d].crowded_ends > 0 && models[d].spanning_aborts > 0,
           $sformatf("dir %0d: a message-level corner case was never exercised", d));
     end
