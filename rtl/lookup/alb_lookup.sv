@@ -1,11 +1,8 @@
-// Issue stage and lookups of the decision pipeline. Ops wait in one queue per
-// direction and host commands in a one-entry slot; each cycle at most one of
-// them issues, round robin, skipping a source whose head has to wait. The
-// index RAMs are 1R1W and the ClOrdID index is kept in two copies, one per
-// probe, so an issued op never competes for a RAM port and no reservation
-// table is needed; the few hazards left (same order, same token bucket) are
-// interlocks at issue. Symbol, Account and ClOrdID are found one cycle after
-// issue, the instrument entry two cycles later, and the op goes to alb_risk.
+// Issue stage and lookups of the decision pipeline. Ops wait in a queue per
+// direction and host commands in a one-entry slot, and each cycle at most one
+// issues, round robin, skipping a source whose head has to wait. The index
+// RAMs are 1R1W and the ClOrdID index has one copy per probe (11 and 41), so
+// no op ever waits for a RAM port; the remaining hazards are interlocks here.
 module alb_lookup
   import alb_ptr_pkg::*;
 #(

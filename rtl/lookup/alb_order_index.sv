@@ -1,11 +1,8 @@
-// ClOrdID index: session and ClOrdID to order index, in a two-way cuckoo
-// table of two-slot buckets with an eight-entry stash. Every op probes two
-// keys (11 and 41), one per copy of the table, and the answer comes one cycle
-// after issue. Index writes are decided late in the pipeline, so we keep the
-// undecided inserts of ops in flight as claims (by tag) and the decided writes
-// in a window that overrides the RAM until they have landed. A mover takes
-// stash entries back into the table, directly or by first moving an occupant
-// of one of their buckets to its other way.
+// ClOrdID index: a two-way cuckoo table of two-slot buckets with an
+// eight-entry stash, probed for two keys per op. Inserts are decided late, so
+// undecided inserts are kept as claims and decided writes in a window that
+// overrides the RAM until they land. A mover takes stash entries back into
+// the table, moving one occupant to its other way when it has to.
 module alb_order_index
   import alb_ptr_pkg::*;
 #(

@@ -1,10 +1,8 @@
-// Risk engine: runs every issued op through a fixed pipeline of twelve
-// stages, with no stall after issue. The number record joins the op, the
-// tick, lot, collar and notional units run side by side, and an execution
-// report's new exposure is worked out from the order table. Exposure and
-// session state are read just before the decision and forwarded between ops
-// in flight, so every op sees every older decision; the decision then goes to
-// the egress, rejects to the host unit and index changes back to the lookup.
+// Risk engine: every issued op runs through a fixed pipeline with no stall.
+// The number record joins the op, the tick, lot, collar and notional units run
+// side by side, and a report's new exposure is worked out from the order table.
+// Exposure and session state are read just before the decision and forwarded
+// between ops in flight, so every op sees every older decision.
 module alb_risk
   import alb_ptr_pkg::*;
 #(
