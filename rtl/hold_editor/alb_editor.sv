@@ -173,6 +173,7 @@ module alb_editor
     compact.session = i_beat.desc.session;
     compact.count = slot[KEEP_W-1] + LANE_COUNT_W'(kept[KEEP_W-1]);
     compact.flush = i_beat.seg_end || i_beat.last;
+    compact.next_removed = !i_beat.last && (next_classes.removed == '1);
     compact.checksum = checksum_base + beat_sum;
     for (int index = 0; index < KEEP_W; index++) begin
       for (int lane = 0; lane < KEEP_W; lane++) begin

@@ -31,7 +31,13 @@ module alb_editor_packer
   logic beat_valid_r;
   compact_beat_t beat_r;
   logic [LANE_COUNT_W-1:0] pass_start_r;
-  logic [EDIT_FIELDS-1:0] fields_done_r;
+  logic [EDIT_FIELDS-1:0] current_r;
+  logic [EDIT_FIELDS-1:0] following_r;
+  logic [EDIT_FIELDS-1:0] pending_r;
+  logic [LANE_COUNT_W-1:0] pass_end_r;
+  logic [LANE_COUNT_W-1:0] lead_r;
+  logic [LANE_COUNT_W-1:0] span_r;
+  logic next_removed_r;
 
   // Packer buffer
   logic [BUFFER_BYTES-1:0][7:0] buffer_r;
@@ -48,12 +54,15 @@ module alb_editor_packer
 
   logic take;
   logic pass_final;
-  logic [EDIT_FIELDS-1:0] remaining;
-  logic [EDIT_FIELDS-1:0] current;
-  logic [EDIT_FIELDS-1:0] following;
-  logic has_following;
-  logic [LANE_COUNT_W-1:0] pass_end;
-  logic [LANE_COUNT_W-1:0] insert_at;
+  logic load;
+  logic [EDIT_FIELDS-1:0] first_current;
+  logic [EDIT_FIELDS-1:0] first_following;
+  logic [LANE_COUNT_W-1:0] first_insert_at;
+  logic [LANE_COUNT_W-1:0] first_pass_end;
+  logic [EDIT_FIELDS-1:0] next_pending;
+  logic [EDIT_FIELDS-1:0] next_following;
+  logic [LANE_COUNT_W-1:0] next_insert_at;
+  logic [LANE_COUNT_W-1:0] next_pass_end;
   logic [SEQ_LEN_W-1:0] insert_len;
   logic [SEQ_DIGITS-1:0][7:0] digit_bytes;
   logic [CHECKSUM_DIGITS*BCD_W-1:0] checksum_bcd;
@@ -66,40 +75,60 @@ module alb_editor_packer
   logic out_free;
   logic emit;
   logic emit_last;
+  logic next_removed;
   logic [LANE_COUNT_W-1:0] emit_count;
 
   assign o_session = beat_r.session;
 
-  // Pass bounds. Rewritten fields come in message order, so the lowest one
-  // left is the next in the beat.
-  always_comb begin
-    remaining = beat_r.anchor & ~fields_done_r;
-    current = remaining & (~remaining + 1'b1);
-    following = remaining & ~current;
-    following = following & (~following + 1'b1);
-    has_following = (following != '0);
+  // The anchors of the held beat live on in the pass registers
+  logic unused_anchor;
+  assign unused_anchor = ^beat_r.anchor;
 
-    pass_end = beat_r.count;
-    insert_at = beat_r.count;
-    insert_len = '0;
+  // Pass bounds. Rewritten fields come in message order, so the lowest
+  // anchor left is the next in the beat. The bounds of a beat's first pass
+  // are worked out as it loads, and those of each following pass as the one
+  // before it is taken, so no pass decodes them on the buffer path.
+  always_comb begin
+    first_current   = i_beat.anchor & (~i_beat.anchor + 1'b1);
+    first_following = i_beat.anchor & ~first_current;
+    first_following = first_following & (~first_following + 1'b1);
+    first_insert_at = i_beat.count;
+    first_pass_end  = i_beat.count;
     for (int field = 0; field < EDIT_FIELDS; field++) begin
-      if (following[field]) begin
-        pass_end = LANE_COUNT_W'(beat_r.anchor_index[field]);
+      if (first_current[field]) begin
+        first_insert_at = LANE_COUNT_W'(i_beat.anchor_index[field]);
       end
-      if (current[field]) begin
-        insert_at = LANE_COUNT_W'(beat_r.anchor_index[field]);
+      if (first_following[field]) begin
+        first_pass_end = LANE_COUNT_W'(i_beat.anchor_index[field]);
       end
     end
 
-    if (current[EDIT_BODY_LENGTH]) begin
+    next_pending   = pending_r & ~following_r;
+    next_following = next_pending & (~next_pending + 1'b1);
+    next_insert_at = beat_r.count;
+    next_pass_end  = beat_r.count;
+    for (int field = 0; field < EDIT_FIELDS; field++) begin
+      if (following_r[field]) begin
+        next_insert_at = LANE_COUNT_W'(beat_r.anchor_index[field]);
+      end
+      if (next_following[field]) begin
+        next_pass_end = LANE_COUNT_W'(beat_r.anchor_index[field]);
+      end
+    end
+  end
+
+  always_comb begin
+    insert_len = '0;
+    if (current_r[EDIT_BODY_LENGTH]) begin
       insert_len = SEQ_LEN_W'(i_body_len);
-    end else if (current[EDIT_SEQ]) begin
+    end else if (current_r[EDIT_SEQ]) begin
       insert_len = i_seq_len;
-    end else if (current[EDIT_CHECKSUM]) begin
+    end else if (current_r[EDIT_CHECKSUM]) begin
       insert_len = SEQ_LEN_W'(CHECKSUM_DIGITS);
     end
-    pass_final = !has_following;
   end
+
+  assign pass_final   = (following_r == '0);
 
   // New digits of the current field, most significant first
   assign checksum_bcd = checksum_to_bcd(beat_r.checksum);
@@ -107,10 +136,10 @@ module alb_editor_packer
   always_comb begin
     for (int digit = 0; digit < SEQ_DIGITS; digit++) begin
       digit_bytes[digit] = ASCII_ZERO | 8'(i_seq_digits[SEQ_BCD_W-1-digit*BCD_W-:BCD_W]);
-      if (current[EDIT_BODY_LENGTH] && (digit < BODY_DIGITS)) begin
+      if (current_r[EDIT_BODY_LENGTH] && (digit < BODY_DIGITS)) begin
         digit_bytes[digit] = ASCII_ZERO | 8'(i_body_digits[BODY_BCD_W-1-digit*BCD_W-:BCD_W]);
       end
-      if (current[EDIT_CHECKSUM] && (digit < CHECKSUM_DIGITS)) begin
+      if (current_r[EDIT_CHECKSUM] && (digit < CHECKSUM_DIGITS)) begin
         digit_bytes[digit] =
             ASCII_ZERO | 8'(checksum_bcd[CHECKSUM_DIGITS*BCD_W-1-digit*BCD_W-:BCD_W]);
       end
@@ -121,7 +150,7 @@ module alb_editor_packer
   always_comb begin
     int lead;
     int tail_start;
-    lead = int'(insert_at) - int'(pass_start_r);
+    lead = int'(lead_r);
     tail_start = lead + int'(insert_len);
     for (int index = 0; index < CHUNK_BYTES; index++) begin
       chunk[index] = '0;
@@ -139,7 +168,7 @@ module alb_editor_packer
         end
       end
     end
-    chunk_count = CHUNK_COUNT_W'(pass_end - pass_start_r) + CHUNK_COUNT_W'(insert_len);
+    chunk_count = CHUNK_COUNT_W'(span_r) + CHUNK_COUNT_W'(insert_len);
   end
 
   // A pass is taken only when the buffer has room for the largest chunk and
@@ -164,10 +193,12 @@ module alb_editor_packer
     combined_session = take ? beat_r.session : buffer_session_r;
   end
 
-  // Emission. A flush with nothing left to send still ends the segment, with
-  // an empty tlast beat. That happens only when a segment's last input beat
-  // carries nothing but old digits and the beat before it filled the output.
+  // Emission. A full buffer waits when the session's next beat holds only
+  // old digits, because that beat may end the segment and a beat with no
+  // bytes cannot carry tlast. A flush that finds the buffer empty follows a
+  // beat that already ended the segment, so it sends nothing.
   assign out_free = !out_valid_r || m_tready;
+  assign next_removed = take ? (pass_final && beat_r.next_removed) : next_removed_r;
 
   always_comb begin
     emit = 1'b0;
@@ -178,30 +209,55 @@ module alb_editor_packer
         emit = 1'b1;
         emit_count = LANE_COUNT_W'(KEEP_W);
       end else if (combined_count == BUFFER_COUNT_W'(KEEP_W)) begin
-        emit = 1'b1;
+        emit = combined_flush || !next_removed;
         emit_last = combined_flush;
-        emit_count = LANE_COUNT_W'(KEEP_W);
+        emit_count = emit ? LANE_COUNT_W'(KEEP_W) : '0;
       end else if (combined_flush) begin
-        emit = 1'b1;
+        emit = (combined_count != '0);
         emit_last = 1'b1;
         emit_count = LANE_COUNT_W'(combined_count);
       end
     end
   end
 
-  // Held beat
+  // Held beat and the bounds of its next pass
+  assign load = o_ready && i_valid;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      beat_valid_r  <= 1'b0;
-      pass_start_r  <= '0;
-      fields_done_r <= '0;
+      beat_valid_r <= 1'b0;
+      pass_start_r <= '0;
+      current_r <= '0;
+      following_r <= '0;
+      pending_r <= '0;
+      pass_end_r <= '0;
+      lead_r <= '0;
+      span_r <= '0;
     end else if (o_ready) begin
-      beat_valid_r  <= i_valid;
-      pass_start_r  <= '0;
-      fields_done_r <= '0;
+      beat_valid_r <= i_valid;
+      pass_start_r <= '0;
+      current_r <= load ? first_current : '0;
+      following_r <= load ? first_following : '0;
+      pending_r <= load ? (i_beat.anchor & ~first_current) : '0;
+      pass_end_r <= load ? first_pass_end : '0;
+      lead_r <= load ? first_insert_at : '0;
+      span_r <= load ? first_pass_end : '0;
     end else if (take) begin
-      pass_start_r  <= pass_end;
-      fields_done_r <= fields_done_r | current;
+      pass_start_r <= pass_end_r;
+      current_r <= following_r;
+      following_r <= next_following;
+      pending_r <= next_pending;
+      pass_end_r <= next_pass_end;
+      lead_r <= next_insert_at - pass_end_r;
+      span_r <= next_pass_end - pass_end_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_removed_r <= 1'b0;
+    end else if (take) begin
+      next_removed_r <= pass_final && beat_r.next_removed;
     end
   end
 
@@ -271,6 +327,10 @@ module alb_editor_packer
   ))
   else $error("alb_editor_packer: output changed lead tready");
 
+  a_keep_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) m_tvalid |-> (m_tkeep != '0))
+  else $error("alb_editor_packer: beat with no bytes");
+
   a_partial_only_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) m_tvalid && !m_tlast |-> (m_tkeep == '1))
   else $error("alb_editor_packer: partial beat without tlast");
@@ -288,7 +348,7 @@ module alb_editor_packer
 
   a_chunk_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take |-> (chunk_count <= CHUNK_COUNT_W'(CHUNK_BYTES)) && (pass_end >= pass_start_r))
+      take |-> (chunk_count <= CHUNK_COUNT_W'(CHUNK_BYTES)) && (pass_end_r >= pass_start_r))
   else $error("alb_editor_packer: pass bounds out of order");
 
   a_one_session :
@@ -305,6 +365,22 @@ module alb_editor_packer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       flush_r && (count_r == '0) |-> out_valid_r)
   else $error("alb_editor_packer: empty flush pending with a free output");
+
+  // A flush is dropped only behind a beat that carried tlast
+  logic ended_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ended_r <= 1'b1;
+    end else if (out_free && emit) begin
+      ended_r <= emit_last;
+    end
+  end
+
+  a_drop_after_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_free && combined_flush && (combined_count == '0) |-> ended_r)
+  else $error("alb_editor_packer: segment end lost with the buffer empty");
 `endif
 
 endmodule

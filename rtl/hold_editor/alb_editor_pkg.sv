@@ -58,6 +58,8 @@ package alb_editor_pkg;
   // One input beat with the old digits squeezed out. The new digits of a
   // field go in where its first old digit was (anchor_index counts the bytes
   // kept before it), so an output never waits for bytes that follow.
+  // next_removed marks a beat whose successor in the message is all old
+  // digits.
   typedef struct packed {
     logic [SESSION_W-1:0] session;
     logic [KEEP_W-1:0][7:0] bytes;
@@ -66,6 +68,7 @@ package alb_editor_pkg;
     logic [EDIT_FIELDS-1:0][LANE_W-1:0] anchor_index;
     logic [7:0] checksum;
     logic flush;
+    logic next_removed;
   } compact_beat_t;
 
   // Positions of a message from its marks

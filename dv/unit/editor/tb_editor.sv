@@ -445,7 +445,11 @@ module tb_editor #(
         if ((count == quantum - 1) || (session_beats[session].size() == 0)) begin
           item.seg_end = 1'b1;
         end
-        if (item.seg_end || item.last) expected_bounds[session].push_back(bound);
+        // A segment left with no bytes after editing ends nothing
+        if ((item.seg_end || item.last) && ((expected_bounds[session].size() == 0) ||
+                                            (bound != expected_bounds[session][$]))) begin
+          expected_bounds[session].push_back(bound);
+        end
         schedule.push_back(item);
         if (session_beats[session].size() == 0) break;
         if ((quantum_max == 0) && item.last) break;
@@ -481,8 +485,18 @@ module tb_editor #(
   // Output monitor
   int split_passes = 0;
 
+  int removed_ends = 0;
+
   always @(posedge clk) begin
     if (rst_n && u_exchange.u_packer.take && !u_exchange.u_packer.pass_final) split_passes++;
+  end
+
+  // A segment's last beat that holds nothing but old digits
+  always @(posedge clk) begin
+    if (rst_n && u_exchange.u_packer.take && u_exchange.u_packer.pass_final &&
+        u_exchange.u_packer.beat_r.flush && (u_exchange.u_packer.chunk_count == 0)) begin
+      removed_ends++;
+    end
   end
 
   logic [5:0] previous_user;
@@ -512,6 +526,7 @@ module tb_editor #(
       if (out_valid && out_ready) begin
         if (first_output_cycle < 0) first_output_cycle = cycle;
         if (int'(out_user) >= SESSIONS) fail($sformatf("output session %0d", out_user));
+        if (out_keep == 8'd0) fail("beat with no bytes");
         if (!out_last && out_keep != 8'hFF) begin
           fail($sformatf("partial beat %b without tlast", out_keep));
         end
@@ -838,6 +853,37 @@ module tb_editor #(
     finish_test("seq_before_checksum", errors_before);
   endtask
 
+  // Long received 34 values (nine to sixteen digits, leading zeros included)
+  // at every alignment, cut into short segments, so that many segments end
+  // on a beat of old digits alone, with and without bytes buffered before it
+  task automatic test_removed_tail();
+    int errors_before = errors;
+    int ends_before;
+    ends_before = removed_ends;
+    for (int round = 0; round < 2; round++) begin
+      ready_percent = (round == 0) ? 100 : 40;
+      for (int digits = 9; digits <= 16; digits++) begin
+        for (int body = 100; body < 116; body++) begin
+          string seq_text;
+          int session;
+          seq_text = "";
+          for (int digit = 0; digit < digits - 2; digit++) seq_text = {seq_text, "0"};
+          seq_text = {seq_text, random_digits(2)};
+          session  = (digits * 16 + body) % SESSIONS;
+          add_message(session, build_message(body, seq_text), 1'b1);
+        end
+      end
+      run_schedule(1 + round * 3, 0);
+    end
+    if (removed_ends - ends_before < 20) begin
+      fail($sformatf("only %0d segments ended on old digits alone", removed_ends - ends_before));
+    end else begin
+      $display("removed_tail: %0d segments ended on old digits alone", removed_ends - ends_before);
+    end
+    ready_percent = 100;
+    finish_test("removed_tail", errors_before);
+  endtask
+
   // A counter write while a message of the session is being edited applies
   // to the next message only
   task automatic test_write_mid_message();
@@ -1025,6 +1071,7 @@ module tb_editor #(
     test_digit_edges();
     test_write_mid_message();
     test_seq_before_checksum();
+    test_removed_tail();
     test_random("random_whole_messages", 150, 0, 100, 5);
     test_random("random_beat_interleave", 150, 1, 70, 10);
     test_random("random_quanta", 300, 4, 50, 5);
