@@ -86,7 +86,7 @@ module alb_hold_sched
 
   // Host message in progress
   logic [SESSIONS-1:0] readable;
-  logic [SESSIONS-1:0] closing_r;
+  logic [SESSIONS-1:0] closing;
   logic cons_valid_r;
   logic cons_finish_r;
   logic [CTX_W-1:0] cons_session_r;
@@ -117,6 +117,8 @@ module alb_hold_sched
   quantum_t q_r;
   logic out_valid_r;
   edit_beat_t out_r;
+  logic free_new_r;
+  logic free_pending;
   logic free_valid_r;
   page_chain_t free_r;
 
@@ -159,11 +161,14 @@ module alb_hold_sched
   assign o_busy = busy;
 
   assign can_load = !out_valid_r || i_ready;
-  assign free_slot_ok = !free_valid_r || i_free_ready;
+  assign free_pending = free_new_r || (cons_valid_r && cons_finish_r);
+  assign free_slot_ok = !free_pending && (!free_valid_r || i_free_ready);
   assign host_ending = q_active_r && q_r.host && i_src_valid && i_src.last && can_load;
 
   // Candidates for the next quantum
-  assign new_ok = i_new_valid && !busy[new_session]
+  // The egress offers only messages of sessions that are not busy, so that
+  // lookup stays off the pick path
+  assign new_ok = i_new_valid
       && (free_slot_ok || (i_new_desc.length > MSG_LEN_W'(LINE_BYTES)))
       && (INTERLEAVE || ((open_r == '0) && !pend_valid_r));
   assign host_new_ok = INTERLEAVE && i_src_valid && i_src.first && !host_open_r
@@ -335,17 +340,12 @@ module alb_hold_sched
 
   // A message whose last line was just used is still in its context for a
   // cycle, and is not read again
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      closing_r <= '0;
-    end else begin
-      for (int s = 0; s < SESSIONS; s++) begin
-        closing_r[s] <= choosing && open_finishes && (buf_session == CTX_W'(s));
-      end
-    end
+  always_comb begin
+    closing = '0;
+    if (cons_valid_r && cons_finish_r) closing[cons_session_r] = 1'b1;
   end
 
-  assign readable = open_r & ~closing_r;
+  assign readable = open_r & ~closing;
 
   // Which open message to read next: one with a message waiting behind it,
   // else the one of the session streaming in, else the oldest. The oldest is
@@ -507,7 +507,17 @@ module alb_hold_sched
   assign o_valid = out_valid_r;
   assign o_beat  = out_r;
 
-  // Pages of a message whose last quantum has been taken
+  // Pages of a message whose last quantum has been taken. They leave a cycle
+  // after the pick, from the copy of the offer and the closing context, which
+  // keeps the pick off the free register's inputs.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_new_r <= 1'b0;
+    end else begin
+      free_new_r <= choosing && pick == PICK_NEW_LINE && !new_continues;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_valid_r <= 1'b0;
@@ -516,16 +526,16 @@ module alb_hold_sched
       if (free_valid_r && i_free_ready) begin
         free_valid_r <= 1'b0;
       end
-      if (choosing && pick == PICK_NEW_LINE && !new_continues) begin
+      if (free_new_r) begin
         free_valid_r      <= 1'b1;
-        free_r.first_page <= i_new_desc.first_page;
-        free_r.last_page  <= i_new_desc.last_page;
-        free_r.pages      <= i_new_desc.pages;
-      end else if (choosing && open_finishes) begin
+        free_r.first_page <= pend_first_r;
+        free_r.last_page  <= pend_last_r;
+        free_r.pages      <= pend_pages_r;
+      end else if (cons_valid_r && cons_finish_r) begin
         free_valid_r      <= 1'b1;
-        free_r.first_page <= open_first_r[buf_session];
-        free_r.last_page  <= open_last_r[buf_session];
-        free_r.pages      <= open_pages_r[buf_session];
+        free_r.first_page <= open_first_r[cons_session_r];
+        free_r.last_page  <= open_last_r[cons_session_r];
+        free_r.pages      <= open_pages_r[cons_session_r];
       end
     end
   end
@@ -547,6 +557,13 @@ module alb_hold_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (buf_state_r != BUF_EMPTY) |-> open_r[buf_session_r])
   else $error("alb_hold_sched: buffered line of session %0d with nothing open", buf_session_r);
+  a_new_not_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_new_valid |-> !busy[new_session])
+  else $error("alb_hold_sched: message offered for busy session %0d", new_session);
+  a_free_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (free_new_r || (cons_valid_r && cons_finish_r)) |-> (!free_valid_r || i_free_ready))
+  else $error("alb_hold_sched: freed chain with the free register full");
   a_host_session :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (emit && cur.host) |-> (i_src.desc.session == cur.session))
