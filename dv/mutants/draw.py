@@ -73,10 +73,16 @@ def shuffled(rows, seed_name):
     return [rows[int(i)] for i in out]
 
 
+NONBLOCKING = re.compile(r"^\s*[\w.]+(\s*\[[^\]]*\])*\s*<=")
+
+
 def mutate(code):
+    # The <= of a nonblocking assignment is not an operator to mutate
+    skip = NONBLOCKING.match(code).end() if NONBLOCKING.match(code) else 0
     for old, new in OPERATORS:
-        if old in code:
-            return code.replace(old, new, 1), old, new
+        at = code.find(old, skip)
+        if at >= 0:
+            return code[:at] + new + code[at + len(old):], old, new
     return None
 
 
