@@ -305,6 +305,12 @@ module alb_field_decoder
     o_hold_valid && o_hold.msg_start && o_hold.msg_end |-> (o_hold.end_byte < o_hold.start_byte))
   else $error("alb_field_decoder: message starts before the previous one ends");
 
+  a_carried_eight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hold_valid && o_hold.start_tag8 |->
+    o_hold.msg_start && o_hold.msg_end && o_hold.msg_garbled &&
+    (o_hold.start_byte == o_hold.end_byte + 1'b1))
+  else $error("alb_field_decoder: carried 8= without a garbled end just before the start");
   a_clean_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_op_valid |-> (o_hold.marks.msg_len <= MSG_LEN_W'(MAX_MSG_BYTES)))
