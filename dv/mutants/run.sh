@@ -33,12 +33,20 @@ open(path, "w").write("\n".join(lines))
 PY
   log="$copy/run.log"
   (cd "$copy" && timeout 900 $SIM_RUN -f "dv/unit/$test/files.f" $SIM_TOP_OPT "tb_$test" $SIM_SEED_OPT 1) > "$log" 2>&1
-  if grep -qE '^[0-9]+ passed, [1-9][0-9]* failed|watchdog|ERROR: .*Time:|Error: .*Time:' "$log"; then
+  rc=$?
+  # A kill needs the testbench to have run: a failed check, the watchdog, or
+  # an assertion or $error reported with its simulation time
+  if [ $rc -ne 0 ] && [ $rc -ne 124 ] &&
+     grep -qE '^[0-9]+ passed, [1-9][0-9]* failed|watchdog|^[[:space:]]+Time: [0-9]+' "$log"; then
     echo "KILLED   $id ($unit, $test)"
     killed=$((killed + 1))
-  elif grep -qE '^[0-9]+ passed, 0 failed' "$log"; then
-    echo "SURVIVED $id ($unit, $file:$line)"
-    survived=$((survived + 1))
+  elif [ $rc -eq 0 ] && grep -qE '^[0-9]+ passed, 0 failed' "$log"; then
+    if grep -qE "^$id[[:space:]]" dv/mutants/waived.list; then
+      echo "WAIVED   $id ($unit, $file:$line): $(grep -E "^$id[[:space:]]" dv/mutants/waived.list | cut -f2-)"
+    else
+      echo "SURVIVED $id ($unit, $file:$line)"
+      survived=$((survived + 1))
+    fi
   else
     echo "UNBUILT  $id ($unit): no test result, see $log"
     unbuilt=$((unbuilt + 1))
