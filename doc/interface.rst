@@ -580,7 +580,8 @@ editor:
 reset), ``<time>`` is the ``SENDING_TIME`` register, ``<n>`` counts 35=8
 rejects from 1 after reset, and ``<code>`` is ``REJECT_CODE`` of the reason in
 decimal without leading zeros. A string field that the rejected message did
-not carry is sent empty.
+not carry is sent empty, and so is a character field (54) that did not hold
+exactly one character.
 
 Admin queue
 -----------

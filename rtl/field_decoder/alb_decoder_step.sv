@@ -90,6 +90,7 @@ module alb_decoder_step
     logic [2:0] index;
     logic [BODY_LENGTH_W:0] number;
     logic first;
+    logic [7:0] char;
     next   = ctx;
     index  = (ctx.field_count == 3'd4) ? 3'd4 : ctx.field_count + 1'b1;
     number = head_number(f.head, f.value_len);
@@ -127,17 +128,20 @@ module alb_decoder_step
         if (is_captured(f.code) && !first) next.malformed = 1'b1;
       end
     endcase
+    // A character field of any other length than one is kept as zero, so a
+    // reject report never echoes part of it as a valid value
     if (is_char_field(f.code)) begin
       if (f.value_len != VALUE_LEN_W'(1)) next.malformed = 1'b1;
       if (first) begin
+        char = (f.value_len == VALUE_LEN_W'(1)) ? f.head[0] : 8'h00;
         case (f.code)
-          FLD_SIDE:       next.side = f.head[0];
-          FLD_ORD_TYPE:   next.ord_type = f.head[0];
-          FLD_EXEC_TYPE:  next.exec_type = f.head[0];
-          FLD_ORD_STATUS: next.ord_status = f.head[0];
-          FLD_CXL_REJ_TO: next.cxl_rej_to = f.head[0];
-          FLD_POSS_DUP:   next.poss_dup = f.head[0];
-          default:        next.gap_fill = f.head[0];
+          FLD_SIDE:       next.side = char;
+          FLD_ORD_TYPE:   next.ord_type = char;
+          FLD_EXEC_TYPE:  next.exec_type = char;
+          FLD_ORD_STATUS: next.ord_status = char;
+          FLD_CXL_REJ_TO: next.cxl_rej_to = char;
+          FLD_POSS_DUP:   next.poss_dup = char;
+          default:        next.gap_fill = char;
         endcase
       end
     end

@@ -417,7 +417,7 @@ class front_model;
       end
       if (is_char_tag(number)) begin
         if (v.size() != 1) malformed = 1;
-        if (!seen.exists(number)) first_char[number] = (v.size() > 0) ? v[0] : 0;
+        if (!seen.exists(number)) first_char[number] = (v.size() == 1) ? v[0] : 0;
       end
       if (string_limit(number) > 0) begin
         if (v.size() > string_limit(number)) malformed = 1;
