@@ -135,7 +135,11 @@ a new one.
 ``hold_beat_t.store`` marks the bytes of this beat that belong to a message.
 ``msg_start`` and ``start_byte`` give the first byte of a message in the beat,
 ``msg_end`` and ``end_byte`` its last byte, and a beat can end one message and
-start the next (``end_byte`` below ``start_byte``). With ``msg_end`` come
+start the next (``end_byte`` below ``start_byte``). When a tag-8 field inside
+a message has its ``8`` at byte 0 or in an earlier beat, the ending message
+has already stored the ``8=``. The decoder then sets ``start_tag8`` with
+``msg_start``, and the new message is those two bytes followed by the bytes
+from ``start_byte``. With ``msg_end`` come
 ``msg_garbled`` and the edit marks. Offsets in ``edit_marks_t`` count bytes
 from the message's first byte: the first digit of the value of 9 and its
 length, the first digit of the value of 34 and its length, the ``1`` of the
