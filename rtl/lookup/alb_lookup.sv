@@ -237,6 +237,7 @@ module alb_lookup
   logic [TAGS-1:0] flight_report_r;
   logic [TAGS-1:0] flight_order_r;
   logic [TAGS-1:0] flight_orig_r;
+  logic [TAGS-1:0] flight_join_r;
   logic [HASH_W-1:0] flight_hash_r[TAGS];
   logic [HASH_W-1:0] flight_orig_hash_r[TAGS];
   logic [INFLIGHT_W-1:0] flight_count_r;
@@ -282,6 +283,24 @@ module alb_lookup
     return hit;
   endfunction
 
+  // A client order whose own ClOrdID may already be claimed in flight can join
+  // that claim in the index. A replace waits while its OrigClOrdID may name
+  // such a chain, because the target's account, instrument and side are read
+  // before it is known which op of the chain inserts.
+  function automatic logic join_match(input logic [SESSION_W-1:0] session,
+                                      input logic [HASH_W-1:0] hash,
+                                      input logic [TAGS-1:0] against);
+    logic hit;
+    hit = 1'b0;
+    for (int tag = 0; tag < TAGS; tag++) begin
+      if (flight_valid_r[tag] && against[tag] && flight_session_r[tag] == session &&
+          flight_hash_r[tag] == hash) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
   function automatic logic [COUNTERS-1:0] counter_bit(input counter_e counter);
     return COUNTERS'(1) << counter;
   endfunction
@@ -300,6 +319,7 @@ module alb_lookup
   logic [WINDOW_W:0] window_count;
   op_t client_op;
   op_t exchange_op;
+  logic client_join;
 
   assign client_op = queue_head[DIR_CLIENT];
   assign exchange_op = queue_head[DIR_EXCHANGE];
@@ -328,6 +348,12 @@ module alb_lookup
         client_hazard = 1'b1;
       end
     end
+    if (client_op.msg_type == MT_REPLACE && join_match(
+            client_op.session, client_op.orig_cl_ord_id_hash[0], flight_join_r
+        )) begin
+      client_hazard = 1'b1;
+    end
+    client_join = join_match(client_op.session, client_op.cl_ord_id_hash[0], flight_order_r);
     exchange_report = is_report_op(exchange_op.dir, exchange_op.msg_type);
     exchange_hazard = report_prev_r || !window_ok || mover_want || order_conflict(
       exchange_op.session,
@@ -392,6 +418,7 @@ module alb_lookup
       flight_report_r <= '0;
       flight_order_r <= '0;
       flight_orig_r <= '0;
+      flight_join_r <= '0;
       flight_count_r <= '0;
       flight_order_count_r <= '0;
       host_block_r <= 1'b0;
@@ -422,6 +449,9 @@ module alb_lookup
         flight_report_r[tag_r] <= issue_report;
         flight_order_r[tag_r] <= issue_report || issue_order;
         flight_orig_r[tag_r] <= issue_report || (issue_op.msg_type == MT_REPLACE);
+        flight_join_r[tag_r] <= queue_pop[DIR_CLIENT] && client_join && is_order_op(
+            client_op.dir, client_op.msg_type
+        );
         if (host_issue) begin
           host_block_r <= 1'b1;
           host_tag_r   <= tag_r;

@@ -82,6 +82,7 @@ module alb_order_index
 
   // Claims of ops in flight, by tag
   logic [TAGS-1:0] claim_valid_r;
+  logic [TAGS-1:0] claim_head_r;
   logic [ORDER_KEY_W-1:0] claim_key_r[TAGS];
   order_loc_t claim_loc_r[TAGS];
   order_attr_t claim_attr_r[TAGS];
@@ -270,8 +271,10 @@ module alb_order_index
       claim_hit_a[tag] = (claim_key_r[tag] == s1_key_a);
       claim_hit_b[tag] = (claim_key_r[tag] == s1_key_b);
     end
-    o_probe_a = probe(s1_key_a, state[0], s1_bucket_a, stash_valid_r, claim_valid_r, claim_hit_a);
-    o_probe_b = probe(s1_key_b, state[1], s1_bucket_b, stash_valid_r, claim_valid_r, claim_hit_b);
+    o_probe_a = probe(s1_key_a, state[0], s1_bucket_a, stash_valid_r, claim_valid_r & claim_head_r,
+                      claim_hit_a);
+    o_probe_b = probe(s1_key_b, state[1], s1_bucket_b, stash_valid_r, claim_valid_r & claim_head_r,
+                      claim_hit_b);
   end
 
   // Place for an insert of key a: a free slot of either bucket, else the stash
@@ -319,10 +322,18 @@ module alb_order_index
     end
   end
 
+  // An insert whose key is still claimed by an undecided op joins that claim:
+  // it takes the same place and becomes the head that later probes see. At
+  // most one op of the chain commits, since the risk unit rejects every later
+  // one as a duplicate once an earlier one has committed.
   logic claim_now;
+  logic claim_join;
+  order_loc_t claim_place;
   order_attr_t claim_attr;
 
-  assign claim_now = s1_claim_req && !o_probe_a.found && !o_probe_a.tentative && place_found;
+  assign claim_join = s1_claim_req && !o_probe_a.found && o_probe_a.tentative;
+  assign claim_now = s1_claim_req && !o_probe_a.found && (o_probe_a.tentative || place_found);
+  assign claim_place = o_probe_a.tentative ? o_probe_a.loc : place;
   assign o_claim = claim_now;
   assign o_no_slot = s1_claim_req && !o_probe_a.found && !o_probe_a.tentative && !place_found;
   assign claim_attr = s1_claim_from_b ? o_probe_b.attr : i_claim_attr;
@@ -368,13 +379,18 @@ module alb_order_index
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       claim_valid_r <= '0;
+      claim_head_r  <= '0;
       stash_valid_r <= '0;
     end else begin
       if (fb_claim) begin
         claim_valid_r[i_feedback.tag] <= 1'b0;
       end
+      if (claim_join) begin
+        claim_head_r <= claim_head_r & ~(claim_valid_r & claim_hit_a);
+      end
       if (claim_now) begin
         claim_valid_r[s1_tag] <= 1'b1;
+        claim_head_r[s1_tag]  <= 1'b1;
       end
       if (fb_commit && fb_claim_loc.in_stash) begin
         stash_valid_r[fb_claim_loc.stash_index] <= 1'b1;
@@ -393,7 +409,7 @@ module alb_order_index
   always_ff @(posedge i_clk) begin
     if (claim_now) begin
       claim_key_r[s1_tag]  <= s1_key_a;
-      claim_loc_r[s1_tag]  <= place;
+      claim_loc_r[s1_tag]  <= claim_place;
       claim_attr_r[s1_tag] <= claim_attr;
       claim_home_r[s1_tag] <= s1_bucket_a;
     end

@@ -650,8 +650,12 @@ module alb_risk
       .i_push_index (free_push_index)
   );
 
-  // Decisions of recent ops, for a replace whose target was still in flight
+  // Whether the key claimed by each recent op is inserted once that op has
+  // decided, by the op itself or by an earlier op whose claim it joined. A
+  // duplicate or a replace whose target was still in flight reads it here.
   logic [TAGS-1:0] accepted_r;
+  logic ord_pending;
+  logic inserted;
 
 
   function automatic logic is_session_msg(input msg_type_e msg_type);
@@ -688,6 +692,7 @@ module alb_risk
     dg = !l2.host && l2.dir == DIR_CLIENT && l2.msg_type inside {MT_NEW_ORDER, MT_REPLACE};
     replace = l2.msg_type == MT_REPLACE;
     target_exists = l2.orig.found || (l2.orig.tentative && accepted_r[l2.orig.owner_tag]);
+    ord_pending = l2.ord.tentative && accepted_r[l2.ord.owner_tag];
 
     if (l2.valid && !l2.host) begin
       // Sequence check first
@@ -741,7 +746,7 @@ module alb_risk
           else if (l2.ord_type != "2") reason = RSN_ORD_TYPE;
           else if (!replace && !l2.instr_found) reason = RSN_UNKNOWN_SYMBOL;
           else if (!replace && !l2.account_found) reason = RSN_UNKNOWN_ACCOUNT;
-          else if (l2.ord.found || l2.ord.tentative) reason = RSN_DUP_CL_ORD_ID;
+          else if (l2.ord.found || ord_pending) reason = RSN_DUP_CL_ORD_ID;
           else if (replace && !target_exists) reason = RSN_UNKNOWN_TARGET;
           else if (l2.num.price_status.off_scale || !l2.tick_ok) reason = RSN_OFF_TICK;
           else if (l2.num.qty_status.off_scale || !l2.lot_ok) reason = RSN_OFF_LOT;
@@ -883,11 +888,13 @@ module alb_risk
     out_nxt.apply = commit && l2.touch;
   end
 
+  assign inserted = out_nxt.commit_insert || (l2.claim && ord_pending);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       accepted_r <= '0;
     end else if (l2.valid) begin
-      accepted_r[l2.tag] <= out_nxt.commit_insert;
+      accepted_r[l2.tag] <= inserted;
     end
   end
 

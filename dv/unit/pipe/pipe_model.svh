@@ -74,6 +74,7 @@ class pipe_model;
   bit stash_live[8];
   longint stash_busy_until[8];
   longint claim_cycle[order_key_t];
+  int claim_place[order_key_t][5];
 
   longint unsigned counters[COUNTERS];
 
@@ -114,6 +115,7 @@ class pipe_model;
     open_sell.delete();
     book.delete();
     claim_cycle.delete();
+    claim_place.delete();
     for (int way = 0; way < 2; way++) begin
       for (int b = 0; b < buckets; b++) begin
         for (int slot = 0; slot < 2; slot++) begin
@@ -371,6 +373,7 @@ class pipe_model;
     bit buy;
     bit malformed;
     bit dup;
+    bit joined;
     model_instr_t entry;
     bit [127:0] n;
     bit signed [131:0] position;
@@ -406,7 +409,11 @@ class pipe_model;
     malformed = op.malformed || !num.status[NUM_ORDER_QTY].present ||
         num.status[NUM_ORDER_QTY].bad ||
         (op.ord_type == "2" && (!num.status[NUM_PRICE].present || num.status[NUM_PRICE].bad));
-    dup = book.exists(key) || (claim_cycle.exists(key) && cyc - claim_cycle[key] <= in_flight);
+    // A key claimed by an op still in flight is a duplicate only if that op
+    // was accepted (it is in the book then); otherwise this op takes over the
+    // place the claim holds
+    dup = book.exists(key);
+    joined = claim_cycle.exists(key) && cyc - claim_cycle[key] <= in_flight;
     n = notional(num.price, num.order_qty, entry.mult);
     magnitude = num.price < 0 ? -num.price : num.price;
     if (buy) begin
@@ -419,7 +426,16 @@ class pipe_model;
     stamp = cyc + refill_offset;
     bucket_tokens = refilled(s, stamp);
     place_ok = 0;
-    if (!dup) place_ok = find_place(key, cyc, in_stash, way, bucket, slot, stash_index);
+    if (!dup && joined) begin
+      place_ok = 1;
+      in_stash = 1'(claim_place[key][0]);
+      way = claim_place[key][1];
+      bucket = claim_place[key][2];
+      slot = claim_place[key][3];
+      stash_index = claim_place[key][4];
+    end else if (!dup) begin
+      place_ok = find_place(key, cyc, in_stash, way, bucket, slot, stash_index);
+    end
 
     reason = RSN_NONE;
     if (stopped[s]) reason = RSN_SESSION_STOPPED;
@@ -445,7 +461,10 @@ class pipe_model;
     else if (depth[s] != 0 && bucket_tokens < 65536) reason = RSN_THROTTLE;
 
     // A claim holds its place while the op is in flight, accepted or not
-    if (!dup && place_ok) claim_cycle[key] = cyc;
+    if (!dup && place_ok) begin
+      claim_cycle[key] = cyc;
+      claim_place[key] = '{int'(in_stash), way, bucket, slot, stash_index};
+    end
     if (reason != RSN_NONE) begin
       if (!dup && place_ok)
         hold_place(in_stash, way, bucket, slot, stash_index, 0, cyc + in_flight);
@@ -470,6 +489,7 @@ class pipe_model;
     order.slot = slot;
     order.stash_index = stash_index;
     add_order(key, order);
+    claim_cycle.delete(key);
     reserve(order, 1);
     return RSN_NONE;
   endfunction

@@ -176,6 +176,8 @@ endtask
 // Two orders of one account from two sessions, issued back to back
 task automatic test_back_to_back();
   bit [127:0] n;
+  string twins[$];
+  string target;
   gap[DIR_CLIENT] = 1;
   n = 128'(ES_PRICE) * 128'(LOT) * 50;
   for (int step = 0; step < 4; step++) begin
@@ -195,13 +197,44 @@ task automatic test_back_to_back();
     send(order(4, id, "ACC4", "FREE", 1, LOT, PRICE_ONE));
     send(order(4, id, "ACC4", "FREE", 1, LOT, PRICE_ONE));
     send(order(5, id, "ACC4", "FREE", 1, LOT, PRICE_ONE));
-    // A rejected order still counts as in flight for its duplicate
+    // A rejected order in flight inserts nothing, so its twin is judged alone
     id = next_id("DUP");
     send(order(4, id, "ACC4", "NOPE", 1, LOT, PRICE_ONE));
     send(order(5, next_id("DUP"), "ACC4", "FREE", 1, LOT, PRICE_ONE));
     send(order(4, id, "ACC4", "FREE", 1, LOT, PRICE_ONE));
+    // Off tick, then the same 11 on tick right behind it
+    id = next_id("TWIN");
+    twins.push_back(id);
+    send(order(3, id, "ACC1", "ESZ6", 1, LOT, ES_PRICE + ES_TICK / 5));
+    send(order(3, id, "ACC1", "ESZ6", 1, LOT, ES_PRICE));
+    // Rejected, accepted, then a duplicate of the accepted one
+    id = next_id("TWIN");
+    twins.push_back(id);
+    send(order(4, id, "ACC4", "NOPE", 1, LOT, PRICE_ONE));
+    send(order(4, id, "ACC4", "FREE", 1, LOT, PRICE_ONE));
+    send(order(4, id, "ACC4", "FREE", 0, 2 * LOT, PRICE_ONE));
+    // A replace whose own 11 was just rejected is judged on its 41
+    target = next_id("TWIN");
+    id = next_id("TWIN");
+    twins.push_back(id);
+    send(order(3, target, "ACC1", "ESZ6", 1, LOT, ES_PRICE));
+    send(order(3, id, "ACC1", "ESZ6", 1, LOT, ES_PRICE + 1));
+    send(replace(3, id, target, 1, 2 * LOT, ES_PRICE));
+    // A replace of a key claimed twice in flight, with different sides
+    id = next_id("TWIN");
+    send(order(4, id, "ACC4", "FREE", 1, LOT, PRICE_ONE + 1));
+    send(order(4, id, "ACC4", "FREE", 0, LOT, PRICE_ONE));
+    send(replace(4, next_id("TWIN"), id, 1, 2 * LOT, PRICE_ONE));
+    id = next_id("TWIN");
+    send(order(4, id, "ACC4", "NOPE", 1, LOT, PRICE_ONE));
+    send(order(4, id, "ACC4", "FREE", 0, LOT, PRICE_ONE));
+    send(replace(4, next_id("TWIN"), id, 1, 2 * LOT, PRICE_ONE));
   end
   wait_idle();
+  foreach (twins[i]) begin
+    check(model.book.exists({SESSION_W'(i == 1 ? 4 : 3), text20(twins[i])}),
+          $sformatf("%s was not accepted after its rejected twin", twins[i]));
+  end
   gap[DIR_CLIENT] = OP_GAP;
 endtask
 
