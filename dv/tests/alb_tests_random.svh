@@ -235,6 +235,8 @@ class alb_test_random_orders extends alb_test_random_base;
     env.driver[0].gap_percent = 5;
     env.exchange_out.ready_percent = 70;
     env.client_out.ready_percent = 70;
+    void'($value$plusargs("READY=%d", env.client_out.ready_percent));
+    void'($value$plusargs("READY=%d", env.exchange_out.ready_percent));
     env.sb.watch_exchange = 1;
     env.exchange_auto = !$test$plusargs("NO_EXCHANGE");
     traffic(messages);
