@@ -1,15 +1,24 @@
 # Exposure forwarding against a sequential model, at the full value widths
-# with 256 instruments (the smallest build) and one followed account and
-# instrument. Bounded: BMC from reset to depth 5, so two ops back to back.
+# with 256 instruments (the smallest build), following one account and one
+# instrument that the solver picks.
+# instrument: unbounded, by k-induction at depth 4.
+# account: bounded, BMC from reset to depth 5, so two ops back to back.
+[tasks]
+instrument
+account
+
 [options]
-mode bmc
-depth 5
+instrument: mode prove
+instrument: depth 4
+account: mode bmc
+account: depth 5
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -G INSTRUMENTS=256 --top exposure_formal alb_ptr_pkg.sv alb_ram_1r1w.sv alb_exposure.sv exposure_formal.sv
+instrument: read_slang -D SYNTHESIS -G INSTRUMENTS=256 -G CHECK_ACCOUNT=0 --top exposure_formal alb_ptr_pkg.sv alb_ram_1r1w.sv alb_exposure.sv exposure_formal.sv
+account: read_slang -D SYNTHESIS -G INSTRUMENTS=256 -G CHECK_INSTRUMENT=0 --top exposure_formal alb_ptr_pkg.sv alb_ram_1r1w.sv alb_exposure.sv exposure_formal.sv
 prep -top exposure_formal
 
 [files]

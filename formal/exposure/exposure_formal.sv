@@ -7,6 +7,8 @@ module exposure_formal
   import alb_ptr_pkg::*;
 #(
     parameter int unsigned INSTRUMENTS = 256,
+    parameter bit CHECK_ACCOUNT = 1'b1,
+    parameter bit CHECK_INSTRUMENT = 1'b1,
     localparam int unsigned INSTR_W = $clog2(INSTRUMENTS),
     localparam int unsigned EXPOSURE_W = NOTIONAL_W + 2,
     localparam int unsigned SUM_W = NOTIONAL_W + 5,
@@ -262,6 +264,35 @@ module exposure_formal
   m_clear_only :
   assume property (@(posedge i_clk) !(i_valid && i_clear_filled) || i_d_open == '0);
 
+  // Associativity of the wide sums
+  // The module adds the change of the op ahead to ours one stage early, so it
+  // computes base + (ahead + ours) where the model has (base + ahead) + ours.
+  // The solver cannot reorder 133-bit sums in reasonable time, so we state the
+  // identity for the five sums that differ. Each holds for all values.
+  logic signed [SUM_W-1:0] base_open;
+  logic signed [SUM_W-1:0] base_filled;
+  logic signed [SUM_W-1:0] base_gross;
+
+  assign base_open   = SUM_W'(u_dut.base_account.open);
+  assign base_filled = SUM_W'(u_dut.base_account.filled);
+  assign base_gross  = SUM_W'(u_dut.base_account.gross);
+
+  m_assoc_open :
+  assume property (@(posedge i_clk) base_open + (op2_r.d_open + op1_r.d_open)
+                   == (base_open + op2_r.d_open) + op1_r.d_open);
+  m_assoc_open_sum :
+  assume property (@(posedge i_clk) base_open + (op2_r.d_open + SUM_W'(op1_r.notional))
+                   == (base_open + op2_r.d_open) + SUM_W'(op1_r.notional));
+  m_assoc_filled :
+  assume property (@(posedge i_clk) base_filled + (op2_r.d_filled + op1_r.d_filled)
+                   == (base_filled + op2_r.d_filled) + op1_r.d_filled);
+  m_assoc_gross :
+  assume property (@(posedge i_clk) base_gross + (op2_r.d_gross + op1_r.d_gross)
+                   == (base_gross + op2_r.d_gross) + op1_r.d_gross);
+  m_assoc_gross_sum :
+  assume property (@(posedge i_clk) base_gross + (op2_r.d_gross + SUM_W'(op1_r.notional))
+                   == (base_gross + op2_r.d_gross) + SUM_W'(op1_r.notional));
+
   // Committed state stays in range, as the decision logic ensures
   m_open_range :
   assume property (@(posedge i_clk) !commit_account || (next_open >= 0 && next_open < $signed(
@@ -313,35 +344,7 @@ module exposure_formal
   assign at_account = op2_r.valid && op2_r.account == account_id_r;
   assign at_instrument = op2_r.valid && op2_r.instrument == instrument_id_r;
 
-  // What every op sees
-  a_open :
-  assert property (@(posedge i_clk) !i_rst_n || !at_account || open == model_open_r);
-  a_gross :
-  assert property (@(posedge i_clk) !i_rst_n || !at_account || gross == model_gross_r);
-  a_limits :
-  assert property (@(posedge i_clk) !i_rst_n || !at_account
-                   || {gross_limit, open_limit} == model_limit_r);
-  a_open_ok :
-  assert property (@(posedge i_clk) !i_rst_n || !at_account
-                   || open_ok == (open_sum <= SUM_W'(model_limit_r[NOTIONAL_W-1:0])));
-  a_gross_ok :
-  assert property (@(posedge i_clk) !i_rst_n || !at_account
-                   || gross_ok == (gross_sum <= SUM_W'(model_limit_r[2*NOTIONAL_W-1:NOTIONAL_W])));
-  a_net :
-  assert property (@(posedge i_clk) !i_rst_n || !at_instrument || net == model_net_r);
-  a_open_buy :
-  assert property (@(posedge i_clk) !i_rst_n || !at_instrument || open_buy == model_open_buy_r);
-  a_open_sell :
-  assert property (@(posedge i_clk) !i_rst_n || !at_instrument || open_sell == model_open_sell_r);
-  a_position_ok :
-  assert property (@(posedge i_clk) !i_rst_n || !at_instrument
-                   || position_ok == (position_sum <= $signed(
-      QSUM_W'(op2_r.position_limit)
-  )));
-
-  // What the RAMs hold
-  // The write stage holds the model's state whenever it writes a followed
-  // entry, and the RAM word holds it whenever the write stage does not.
+  // Write stage
   logic write_account;
   logic write_account_1;
   logic write_instrument;
@@ -355,24 +358,6 @@ module exposure_formal
   assign write_instrument_1 = u_dut.w1_r.valid && u_dut.w1_r.touch
       && u_dut.w1_r.instrument == instrument_id_r;
 
-  a_ram_account :
-  assert property (@(posedge i_clk) !started || write_account
-                   || ram_account == {model_open_r, model_filled_r, model_gross_r});
-  a_write_account :
-  assert property (@(posedge i_clk) !started || !write_account
-                   || u_dut.w_r.account_state == {model_open_r, model_filled_r, model_gross_r});
-  a_write_account_1 :
-  assert property (@(posedge i_clk) !started || !write_account_1 || write_account
-                   || u_dut.w1_r.account_state == {model_open_r, model_filled_r, model_gross_r});
-  a_ram_instrument :
-  assert property (@(posedge i_clk) !started || write_instrument
-                   || ram_instrument == {model_net_r, model_open_buy_r, model_open_sell_r});
-  a_write_instrument :
-  assert property (@(posedge i_clk) !started || !write_instrument
-                   || u_dut.w_r.instr_state == {model_net_r, model_open_buy_r, model_open_sell_r});
-  a_write_instrument_1 :
-  assert property (@(posedge i_clk) !started || !write_instrument_1 || write_instrument
-                   || u_dut.w1_r.instr_state == {model_net_r, model_open_buy_r, model_open_sell_r});
   // The model's stages match the module's
   a_stage_1 :
   assert property (@(posedge i_clk) !started || op1_r == u_dut.l1_op);
@@ -381,7 +366,58 @@ module exposure_formal
   a_stage_write :
   assert property (@(posedge i_clk) !started || write_r == u_dut.w_r.valid);
 
-  a_ram_limit :
-  assert property (@(posedge i_clk) !started || ram_limit == model_limit_r);
+  // Account: what every op sees, and what the RAMs hold
+  // The write stage holds the model's state whenever it writes a followed
+  // entry, and the RAM word holds it whenever the write stage does not.
+  if (CHECK_ACCOUNT) begin : g_account
+    a_open :
+    assert property (@(posedge i_clk) !i_rst_n || !at_account || open == model_open_r);
+    a_gross :
+    assert property (@(posedge i_clk) !i_rst_n || !at_account || gross == model_gross_r);
+    a_limits :
+    assert property (@(posedge i_clk) !i_rst_n || !at_account
+                     || {gross_limit, open_limit} == model_limit_r);
+    a_open_ok :
+    assert property (@(posedge i_clk) !i_rst_n || !at_account
+                     || open_ok == (open_sum <= SUM_W'(model_limit_r[NOTIONAL_W-1:0])));
+    a_gross_ok :
+    assert property (@(posedge i_clk) !i_rst_n || !at_account
+                     || gross_ok == (gross_sum <= SUM_W'(model_limit_r[2*NOTIONAL_W-1:NOTIONAL_W])));
+    a_ram_account :
+    assert property (@(posedge i_clk) !started || write_account
+                     || ram_account == {model_open_r, model_filled_r, model_gross_r});
+    a_write_account :
+    assert property (@(posedge i_clk) !started || !write_account
+                     || u_dut.w_r.account_state == {model_open_r, model_filled_r, model_gross_r});
+    a_write_account_1 :
+    assert property (@(posedge i_clk) !started || !write_account_1 || write_account
+                     || u_dut.w1_r.account_state == {model_open_r, model_filled_r, model_gross_r});
+    a_ram_limit :
+    assert property (@(posedge i_clk) !started || ram_limit == model_limit_r);
+  end
+
+  // Instrument: what every op sees, and what the RAM holds
+  if (CHECK_INSTRUMENT) begin : g_instrument
+    a_net :
+    assert property (@(posedge i_clk) !i_rst_n || !at_instrument || net == model_net_r);
+    a_open_buy :
+    assert property (@(posedge i_clk) !i_rst_n || !at_instrument || open_buy == model_open_buy_r);
+    a_open_sell :
+    assert property (@(posedge i_clk) !i_rst_n || !at_instrument || open_sell == model_open_sell_r);
+    a_position_ok :
+    assert property (@(posedge i_clk) !i_rst_n || !at_instrument
+                     || position_ok == (position_sum <= $signed(
+        QSUM_W'(op2_r.position_limit)
+    )));
+    a_ram_instrument :
+    assert property (@(posedge i_clk) !started || write_instrument
+                     || ram_instrument == {model_net_r, model_open_buy_r, model_open_sell_r});
+    a_write_instrument :
+    assert property (@(posedge i_clk) !started || !write_instrument
+                     || u_dut.w_r.instr_state == {model_net_r, model_open_buy_r, model_open_sell_r});
+    a_write_instrument_1 :
+    assert property (@(posedge i_clk) !started || !write_instrument_1 || write_instrument
+                     || u_dut.w1_r.instr_state == {model_net_r, model_open_buy_r, model_open_sell_r});
+  end
 
 endmodule
