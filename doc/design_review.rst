@@ -1,0 +1,139 @@
+Design review
+=============
+
+The plan was reviewed before design work began, by reviewers who had only the
+requirements and the plan, and again by a second reading of the plan. Each
+row below is a case that broke the plan, the fix that the design took, and
+the test or run that covers it. Tests named plainly are top-level tests
+(``make test TEST=name``); unit tests are named with their testbench.
+
+Review of the plan
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Every session sends the first 512 bytes of a 1,000-byte order. All
+       pages are held by unfinished messages, no op exists and nothing frees
+       a page, so the input deadlocks.
+     - high
+     - 64-byte pages; when the pool is held by unfinished messages the writer
+       drops the one with the most bytes, flags its op as overflowed and
+       counts it. The specification states the capacity.
+     - hold unit test, ``exhaust`` phase (64 unfinished 1,000-byte
+       messages); no top-level test yet
+   * - A value split A, B, A with a one-beat B segment: the context
+       write-back of A lands after its next read, so the converter checks a
+       different number than the editor forwards.
+     - high
+     - Every unit with per-session context forwards the newest in-flight
+       write-back over the RAM.
+     - ``split_fields``; front unit test, ``split`` phase; converter unit
+       test, window tests; hold unit test, ``random``
+   * - Two D with one ClOrdID 13 beats apart both pass the duplicate check,
+       and two keys in flight claim one free slot.
+     - high
+     - A window of pending index writes is checked by slot and by key; a key
+       that an op in flight inserts counts as present.
+     - ``duplicate_in_flight``; pipeline unit test, ``test_back_to_back`` and
+       ``test_buckets``
+   * - A replace is refused with 434=2 after a fill ended its target, so the
+       lookup by 41 finds nothing and the replacement's reservation stays
+       forever.
+     - high
+     - Reports probe 11 and 41 and act on 11 first; 150=5 makes 11 live and
+       ends 41; 434=2 ends the pending entry of 11.
+     - ``replace_race``; pipeline unit test, ``test_replace_races``
+   * - A client Logon stops the session, but the host cannot reach either
+       output or set the sequence counters.
+     - high
+     - Host transmit queue with a renumber bit, sequence counters readable and
+       writable per session and direction, sessions stopped after reset.
+     - ``session_admin``
+   * - Buy 100 lots to the position limit, get filled, buy 100 again: the net
+       position grows without bound.
+     - high
+     - The position check counts the net position with the open quantity of
+       the order's side.
+     - pipeline unit test, ``test_position``; ``exposure``
+   * - 200-byte orders from two sessions: the second waits for the first's
+       whole emission, first byte at 35 cycles against 28.
+     - high
+     - Exchange-out scheduler with one open message per session, quanta of
+       one stored line, newly decided messages first.
+     - ``throughput`` (the maximum still misses 28, see the known issues)
+   * - Client out saturates at about 18% rejects and reject credits stall
+       client ops without bound.
+     - high
+     - The specification states the rate; a client queue without credit is
+       skipped at issue, so exchange ops never wait behind it.
+     - ``reject_flood``
+   * - The converter's value x 10^n plus chunk loop cannot close in 2.56 ns
+       with a carry-propagate add.
+     - high
+     - The running value stays in carry-save form across beats and is
+       resolved by one add after the field ends.
+     - ``make synth-decimal``; converter unit test, 18-digit values across
+       three beats
+   * - Single-slot buckets at full order count sit at the cuckoo threshold,
+       so the stash fills while entries are free.
+     - medium
+     - Two-slot buckets in both ways, an eight-entry stash and a two-level
+       mover.
+     - ``table_full`` (1,024 orders); pipeline unit test, ``test_table_full``
+       (1,024 orders); the 8,192 build is not filled by any test yet
+
+Second reading of the plan
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A Pending Replace reports the old LeavesQty against the new ClOrdID,
+       so the pending entry's reservation shrinks and a later order passes a
+       limit that the replace will break.
+     - high
+     - 150=E applies LeavesQty to the entry of 41 only; the pending entry
+       keeps its full reservation.
+     - pipeline unit test, ``test_replace_races``; ``replace_race``
+   * - The mover relocates a key after a final fill recorded its slot, and
+       the fill's late delete erases another live key.
+     - high
+     - The mover runs only while no order op is in flight, so no recorded
+       slot can be moved under an op.
+     - pipeline unit test, ``test_buckets``
+   * - The exchange refuses an order with 35=3 and 45 set to the gate's
+       outbound number, which the client and the host cannot map back to the
+       order, so its exposure is never released.
+     - high
+     - Specified (RefSeqNum translation) but not built.
+     - ``refseq_translation``, a listed known issue
+   * - A gap fill with a live order behind it in the same segment: the order
+       reaches the pipeline before the host can write the new expected
+       number, and the session cycles through stops while it trades.
+     - high
+     - A SequenceReset sets the expected inbound number from 36 in the
+       pipeline, goes to the admin queue and stops the session, so later
+       orders are rejected as stopped.
+     - pipeline unit test, ``test_sequence``; ``session_admin``
+   * - A client loses client-out messages and asks for a resend, but the host
+       never received the gate's own reports and rejects.
+     - medium
+     - Specified (client-out copy) but not built.
+     - none yet, a listed known issue
+   * - 64 sessions send 400-byte orders in phase: with four open messages the
+       backlog grows and a new order waits hundreds of cycles for a place.
+     - high
+     - One open message per session, the newest decided message served
+       first.
+     - hold unit test, ``in_phase``; ``throughput``
