@@ -172,11 +172,12 @@ class alb_output_monitor;
     for (int b = 0; b < n; b++) buffer[s] = {buffer[s], string'(vif.tdata[8*b+:8])};
     split(s, vif.tlast);
 
-    // A segment cut inside a message is a whole number of four-beat quanta
+    // A segment cut inside a message is whole quanta of four beats, one of them lengthened to
+    // five when renumbering adds bytes
     if (vif.tlast) begin
       if (check_quanta && buffer[s].len() > 0)
         alb_log::check(
-            segment_beats % 4 == 0, $sformatf(
+            segment_beats >= 4 && segment_beats % 4 <= 1, $sformatf(
             "%s session %0d: segment of %0d beats ends inside a message", name, s, segment_beats));
       segment_beats = 0;
     end

@@ -391,7 +391,8 @@ class alb_model;
       report.add("150", "8");
       report.add("39", "8");
       report.add("55", m.value(55));
-      report.add("54", m.value(54));
+      // A Side that is not exactly one character is sent empty
+      report.add("54", m.value(54).len() == 1 ? m.value(54) : "");
       report.add("151", "0");
       report.add("14", "0");
       report.add("6", "0");
