@@ -161,12 +161,18 @@ module alb_exposure
   end
 
   // What each candidate adds to the state: our change, and for the second
-  // candidate that of the op ahead
+  // candidate that of the op ahead. The op ahead at L1 is the one at L1 now,
+  // so the sums and every address match are formed a stage early and
+  // registered, which leaves one add after the RAM read.
+  addend_t [1:0] addend_nxt;
   addend_t [1:0] l1_addend;
+  logic ahead_instr_r;
+  logic [1:0] forward_account_r;  // w, w1
+  logic [1:0] forward_instr_r;
 
   always_comb begin
     logic ahead_account;
-    ahead_account = l2_op.valid && l2_op.touch && l2_op.account == l1_op.account;
+    ahead_account = l1_op.valid && l1_op.touch && l1_op.account == l0_op.account;
     for (int ahead = 0; ahead < 2; ahead++) begin
       logic signed [SUM_W-1:0] open;
       logic signed [SUM_W-1:0] filled;
@@ -175,18 +181,34 @@ module alb_exposure
       filled = '0;
       gross  = '0;
       if (ahead == 1 && ahead_account) begin
-        open   = l2_op.d_open;
-        filled = l2_op.d_filled;
-        gross  = l2_op.d_gross;
+        open   = l1_op.d_open;
+        filled = l1_op.d_filled;
+        gross  = l1_op.d_gross;
       end
-      l1_addend[ahead].open = open;
-      l1_addend[ahead].filled = filled;
-      l1_addend[ahead].gross = gross;
-      l1_addend[ahead].open_sum = open + SUM_W'(l1_op.notional);
-      l1_addend[ahead].gross_sum = gross + SUM_W'(l1_op.notional);
-      l1_addend[ahead].new_open = open + l1_op.d_open;
-      l1_addend[ahead].new_filled = filled + l1_op.d_filled;
-      l1_addend[ahead].new_gross = gross + l1_op.d_gross;
+      addend_nxt[ahead].open = open;
+      addend_nxt[ahead].filled = filled;
+      addend_nxt[ahead].gross = gross;
+      addend_nxt[ahead].open_sum = open + SUM_W'(l0_op.notional);
+      addend_nxt[ahead].gross_sum = gross + SUM_W'(l0_op.notional);
+      addend_nxt[ahead].new_open = open + l0_op.d_open;
+      addend_nxt[ahead].new_filled = filled + l0_op.d_filled;
+      addend_nxt[ahead].new_gross = gross + l0_op.d_gross;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      l1_addend <= '0;
+      ahead_instr_r <= 1'b0;
+      forward_account_r <= '0;
+      forward_instr_r <= '0;
+    end else begin
+      l1_addend <= addend_nxt;
+      ahead_instr_r <= l1_op.valid && l1_op.touch && l1_op.instrument == l0_op.instrument;
+      forward_account_r[0] <= l2_op.valid && l2_op.touch && l2_op.account == l0_op.account;
+      forward_account_r[1] <= w_r.valid && w_r.touch && w_r.account == l0_op.account;
+      forward_instr_r[0] <= l2_op.valid && l2_op.touch && l2_op.instrument == l0_op.instrument;
+      forward_instr_r[1] <= w_r.valid && w_r.touch && w_r.instrument == l0_op.instrument;
     end
   end
 
@@ -240,23 +262,21 @@ module alb_exposure
   always_comb begin
     base_account = account_state_t'(account_q);
     base_instr   = instr_state_t'(instr_q);
-    if (w1_r.valid && w1_r.touch && w1_r.account == l1_op.account) begin
+    if (forward_account_r[1]) begin
       base_account = w1_r.account_state;
     end
-    if (w_r.valid && w_r.touch && w_r.account == l1_op.account) begin
+    if (forward_account_r[0]) begin
       base_account = w_r.account_state;
     end
-    if (w1_r.valid && w1_r.touch && w1_r.instrument == l1_op.instrument) begin
+    if (forward_instr_r[1]) begin
       base_instr = w1_r.instr_state;
     end
-    if (w_r.valid && w_r.touch && w_r.instrument == l1_op.instrument) begin
+    if (forward_instr_r[0]) begin
       base_instr = w_r.instr_state;
     end
   end
 
   always_comb begin
-    logic ahead_instr;
-    ahead_instr = l2_op.valid && l2_op.touch && l2_op.instrument == l1_op.instrument;
     for (int ahead = 0; ahead < 2; ahead++) begin
       logic signed [ SUM_W-1:0] open;
       logic signed [QSUM_W-1:0] net;
@@ -265,7 +285,7 @@ module alb_exposure
       net = QSUM_W'(base_instr.net);
       open_buy = QSUM_W'(base_instr.open_buy);
       open_sell = QSUM_W'(base_instr.open_sell);
-      if (ahead == 1 && ahead_instr) begin
+      if (ahead == 1 && ahead_instr_r) begin
         net = net + l2_op.d_net;
         open_buy = open_buy + l2_op.d_open_buy;
         open_sell = open_sell + l2_op.d_open_sell;
@@ -353,11 +373,12 @@ module alb_exposure
     end
   end
 
-  // The check operands are used one stage earlier
+  // The check operands and the op ahead's account change are used a stage earlier
   logic unused_operands;
 
-  assign unused_operands = ^{l2_op.notional, l2_op.qty, l2_op.buy,
-                             l2_op.d_net, l2_op.d_open_buy, l2_op.d_open_sell, l2_op.clear_filled};
+  assign unused_operands = ^{l2_op.notional, l2_op.qty, l2_op.buy, l2_op.d_open, l2_op.d_filled,
+                             l2_op.d_gross, l2_op.clear_filled, w1_r.valid, w1_r.touch,
+                             w1_r.account, w1_r.instrument};
 
 `ifndef SYNTHESIS
   // Exposure never goes below zero

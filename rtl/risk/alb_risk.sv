@@ -378,13 +378,25 @@ module alb_risk
   risk_op_t  r1;
   risk_num_t host_num;
 
+  // The host number record is worked out a cycle after the command is latched,
+  // well before the command issues, so the negate stays off the R1 path
+  risk_num_t host_num_nxt;
+
   always_comb begin
     logic signed [PRICE_W-1:0] price;
     price = cmd_r.data[256+:PRICE_W];
-    host_num = '0;
-    host_num.price = price;
-    host_num.price_abs = price[PRICE_W-1] ? PRICE_W'(-price) : PRICE_W'(price);
-    host_num.qty = cmd_r.data[320+:QTY_W];
+    host_num_nxt = '0;
+    host_num_nxt.price = price;
+    host_num_nxt.price_abs = price[PRICE_W-1] ? PRICE_W'(-price) : PRICE_W'(price);
+    host_num_nxt.qty = cmd_r.data[320+:QTY_W];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_num <= '0;
+    end else begin
+      host_num <= host_num_nxt;
+    end
   end
 
   always_comb begin
@@ -1019,6 +1031,12 @@ module alb_risk
     (tick_valid == l1.valid) && (lot_valid == l1.valid) && (mul0_valid == r5.valid) &&
     (collar_valid == r5.valid) && (mul1_valid == stage_r[STAGE_DELTA-1].valid))
   else $error("alb_risk: arithmetic result out of step with its op");
+  a_host_num_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (stage_r[0].valid && stage_r[0].host) |-> !$past(
+      i_cmd_valid
+  ))
+  else $error("alb_risk: host command issued before its number record settled");
   a_insert_has_claim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (out_r.valid && out_r.commit_insert) |-> w.claim)
