@@ -102,6 +102,9 @@ module alb_order_index
   logic [WINDOW_W-1:0] tail_r;
   logic [WINDOW_W:0] count_r;
   logic [WINDOW_W:0] unwritten_r;
+  // Per window place: holds an entry, and no younger entry is for its slot
+  logic [WINDOW-1:0] window_live_r;
+  logic [WINDOW-1:0] window_newest_r;
 
   slot_t [1:0][1:0][1:0] ram_q;  // copy, way, slot
 
@@ -208,15 +211,15 @@ module alb_order_index
           logic [BUCKET_W-1:0] bucket;
           bucket = (copy == 0) ? s1_bucket_a[way] : s1_bucket_b[way];
           state[copy][way][slot] = ram_q[copy][way][slot];
-          // Youngest matching write wins
-          for (int rank = 0; rank < WINDOW; rank++) begin
-            logic [WINDOW_W-1:0] index;
-            index = head_r + WINDOW_W'(rank);
-            if ((WINDOW_W + 1)'(rank) < count_r && window_r[index].way == 1'(way) &&
-                window_r[index].slot == 1'(slot) && window_r[index].bucket == bucket) begin
-              state[copy][way][slot].valid = window_r[index].insert;
-              state[copy][way][slot].key   = window_r[index].key;
-              state[copy][way][slot].attr  = window_r[index].attr;
+          // At most one live entry is the newest for a slot, so the places
+          // are scanned in any order and no age compare is needed
+          for (int position = 0; position < WINDOW; position++) begin
+            if (window_live_r[position] && window_newest_r[position] &&
+                window_r[position].way == 1'(way) && window_r[position].slot == 1'(slot) &&
+                window_r[position].bucket == bucket) begin
+              state[copy][way][slot].valid = window_r[position].insert;
+              state[copy][way][slot].key   = window_r[position].key;
+              state[copy][way][slot].attr  = window_r[position].attr;
             end
           end
         end
@@ -621,6 +624,65 @@ module alb_order_index
     end
   end
 
+  // Live and newest flags. A push makes every older entry for its slot stale,
+  // including one pushed earlier in the same cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_live_r   <= '0;
+      window_newest_r <= '0;
+    end else begin
+      logic [WINDOW-1:0] live;
+      logic [WINDOW-1:0] newest;
+      logic [WINDOW_W-1:0] slot_index;
+      logic [4:0][WINDOW_W-1:0] push_place;
+      live   = window_live_r;
+      newest = window_newest_r;
+      if (retire) begin
+        live[head_r] = 1'b0;
+      end
+      slot_index = tail_r;
+      for (int push = 0; push < 5; push++) begin
+        push_place[push] = slot_index;
+        if (push_valid[push]) begin
+          slot_index = slot_index + 1'b1;
+        end
+      end
+      for (int push = 0; push < 5; push++) begin
+        if (push_valid[push]) begin
+          for (int position = 0; position < WINDOW; position++) begin
+            if (window_r[position].way == push_entry[push].way &&
+                window_r[position].slot == push_entry[push].slot &&
+                window_r[position].bucket == push_entry[push].bucket) begin
+              newest[position] = 1'b0;
+            end
+          end
+        end
+      end
+      for (int push = 0; push < 5; push++) begin
+        if (push_valid[push]) begin
+          live[push_place[push]] = 1'b1;
+        end
+      end
+      for (int push = 0; push < 5; push++) begin
+        if (push_valid[push]) begin
+          newest[push_place[push]] = 1'b1;
+        end
+      end
+      for (int push = 0; push < 5; push++) begin
+        for (int later = push + 1; later < 5; later++) begin
+          if (push_valid[push] && push_valid[later] &&
+              push_entry[later].way == push_entry[push].way &&
+              push_entry[later].slot == push_entry[push].slot &&
+              push_entry[later].bucket == push_entry[push].bucket) begin
+            newest[push_place[push]] = 1'b0;
+          end
+        end
+      end
+      window_live_r   <= live;
+      window_newest_r <= newest;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     logic [WINDOW_W-1:0] slot_index;
     slot_index = tail_r;
@@ -640,6 +702,37 @@ module alb_order_index
   assign unused_feedback = i_feedback.credit_return;
 
 `ifndef SYNTHESIS
+  // The newest flags give the same slot states as a scan from the oldest entry
+  slot_t [1:0][1:0][1:0] scan_state;
+
+  always_comb begin
+    for (int copy = 0; copy < 2; copy++) begin
+      for (int way = 0; way < 2; way++) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          logic [BUCKET_W-1:0] bucket;
+          bucket = (copy == 0) ? s1_bucket_a[way] : s1_bucket_b[way];
+          scan_state[copy][way][slot] = ram_q[copy][way][slot];
+          for (int rank = 0; rank < WINDOW; rank++) begin
+            logic [WINDOW_W-1:0] index;
+            index = head_r + WINDOW_W'(rank);
+            if ((WINDOW_W + 1)'(rank) < count_r && window_r[index].way == 1'(way) &&
+                window_r[index].slot == 1'(slot) && window_r[index].bucket == bucket) begin
+              scan_state[copy][way][slot].valid = window_r[index].insert;
+              scan_state[copy][way][slot].key   = window_r[index].key;
+              scan_state[copy][way][slot].attr  = window_r[index].attr;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  a_window_newest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_sweep_valid) !$isunknown(
+      ram_q
+  ) |-> (state == scan_state))
+  else $error("alb_order_index: window newest flags disagree with the window scan");
+
   // Window and claims
   a_window_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
