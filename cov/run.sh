@@ -49,7 +49,9 @@ build_one() {
   local key=$1 list=$2 top=$3
   shift 3
   local log="$out/logs/build.$key.log" compile_jobs=2
-  if [ -n "${REUSE:-}" ] && [ -x "$out/$key/V$key" ]; then
+  # A build is reused only when no source or testbench file is newer
+  if [ -n "${REUSE:-}" ] && [ -x "$out/$key/V$key" ] &&
+     [ -z "$(find rtl dv -newer "$out/$key/V$key" -type f -print -quit)" ]; then
     echo "PASS build $key, reused" > "$out/$key.result"
     return
   fi
@@ -58,8 +60,8 @@ build_one() {
       -Wno-fatal -Wno-lint -Wno-style --build-jobs "$compile_jobs" \
       --top-module "$top" -f "$list" "$@" --Mdir "$out/$key" -o "V$key" > "$log" 2>&1; then
     echo "PASS build $key" > "$out/$key.result"
-  # The C++ compile is run once more when it fails, because gcc under memory
-  # pressure has been seen to reject its own precompiled header
+  # The C++ compile is run once more after a broken precompiled header, which
+  # is what a compile killed for lack of memory leaves behind
   elif [ -f "$out/$key/V$key.mk" ] && grep -q 'PCH files were found, but they were invalid' "$log" &&
        make -C "$out/$key" -f "V$key.mk" -j 2 "V$key" >> "$log" 2>&1; then
     echo "PASS build $key, compiled at the second attempt" > "$out/$key.result"
