@@ -3,6 +3,7 @@
 
 import argparse
 import fnmatch
+import os
 import re
 import sys
 from collections import defaultdict
@@ -130,6 +131,7 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--prefix", default="rtl/")
     parser.add_argument("--uncovered", help="file for the full list of uncovered ranges")
+    parser.add_argument("--since", help="file whose time is the start of the run")
     parser.add_argument("--top", type=int, default=5, help="uncovered ranges shown per unit")
     args = parser.parse_args()
 
@@ -149,6 +151,12 @@ def main():
         except OSError:
             print(f"coverage: cannot read {path}")
             return 1
+
+    changed = sorted(path for path in {p["f"] for p in points}
+                     if os.path.getmtime(path) > os.path.getmtime(args.since or args.coverage))
+    if changed:
+        print(f"coverage: {len(changed)} sources changed after the run, so the text shown may not match: "
+              + " ".join(changed))
 
     # Union over instances and builds, by source position
     merged = {}

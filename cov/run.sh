@@ -14,6 +14,7 @@ verilator=${VERILATOR:-verilator}
 start=$(date +%s)
 
 mkdir -p "$out/dat" "$out/logs"
+touch "$out/started"
 rm -f "$out"/dat/*.dat "$out"/logs/*.log "$out"/*.result "$out/builds.txt" "$out/runs.txt"
 
 # Build and run lists
@@ -41,7 +42,9 @@ while read -r kind name seed rest; do
     echo "$key $list $top$params" >> "$out/builds.txt"
   fi
   index=$((index + 1))
-  echo "$(printf '%03d' "$index") $kind $name $seed $key $plusargs" >> "$out/runs.txt"
+  # Unquoted so that no blank is left at the end, which xargs -L reads as a continuation
+  # shellcheck disable=SC2086
+  echo $(printf '%03d' "$index") $kind $name $seed $key $plusargs >> "$out/runs.txt"
 done < "$runs_list"
 
 # Each build: key, file list, top, -G options
@@ -131,7 +134,7 @@ verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat
   > "$out/logs/annotate.log" 2>&1 || echo "coverage: annotation failed, see $out/logs/annotate.log"
 
 python3 cov/report.py "$out/merged.dat" --exclusions cov/exclusions.txt \
-  --uncovered "$out/uncovered.txt" || status=1
+  --uncovered "$out/uncovered.txt" --since "$out/started" || status=1
 python3 cov/cover_points.py --plan cov/cover_points.txt --results "$out/results.txt" \
   > "$out/cover_points.txt" || status=1
 grep -E '^MISS|met$|^cover points' "$out/cover_points.txt"
