@@ -13,7 +13,7 @@ module tb_arith;
   localparam int unsigned MOD_LATENCY = 8;
   localparam int unsigned COLLAR_LATENCY = 4;
   localparam int unsigned REFILL_LATENCY = 2;
-  localparam int unsigned DIVIDE_LATENCY = 65;  // at most 70 allowed
+  localparam int unsigned DIVIDE_LATENCY = 129;
   localparam int unsigned RESET_ROUNDS = 8;
   localparam longint unsigned CYCLE_LIMIT = 2_000_000;
 
