@@ -87,17 +87,12 @@ module alb_editor
   logic [BODY_LEN_W-1:0] prep2_body_len_r;
   logic [7:0] prep2_digit_sum;
 
-  logic [SESSION_INDEX_W-1:0] packer_index;
-  logic digits_forward;
-  logic [SEQ_BCD_W-1:0] packer_seq_digits;
-  logic [SEQ_LEN_W-1:0] packer_seq_len;
-  logic [BODY_BCD_W-1:0] packer_body_digits;
-  logic [BODY_LEN_W-1:0] packer_body_len;
-
-  // The high session bits are zero when SESSIONS is below 64
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [SESSION_W-1:0] packer_session;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SEQ_BCD_W-1:0] prep2_seq_next;
+  logic [BODY_BCD_W-1:0] prep2_body_next;
+  logic [SEQ_BCD_W-1:0] packer_seq_digits_r;
+  logic [SEQ_LEN_W-1:0] packer_seq_len_r;
+  logic [BODY_BCD_W-1:0] packer_body_digits_r;
+  logic [BODY_LEN_W-1:0] packer_body_len_r;
 
   assign o_ready = packer_ready;
   assign accept = i_valid && o_ready;
@@ -284,12 +279,15 @@ module alb_editor
     end
   end
 
+  assign prep2_seq_next  = prep1_seq_r << (BCD_W * (SEQ_DIGITS - int'(prep1_seq_len_r)));
+  assign prep2_body_next = prep1_body_bcd << (BCD_W * (BODY_DIGITS - int'(prep1_body_len)));
+
   always_ff @(posedge i_clk) begin
     if (prep1_valid_r) begin
       prep2_session_r <= prep1_session_r;
-      prep2_seq_r <= prep1_seq_r << (BCD_W * (SEQ_DIGITS - int'(prep1_seq_len_r)));
+      prep2_seq_r <= prep2_seq_next;
       prep2_seq_len_r <= prep1_seq_len_r;
-      prep2_body_r <= prep1_body_bcd << (BCD_W * (BODY_DIGITS - int'(prep1_body_len)));
+      prep2_body_r <= prep2_body_next;
       prep2_body_len_r <= prep1_body_len;
     end
   end
@@ -318,14 +316,30 @@ module alb_editor
     end
   end
 
-  // The second beat of a message can reach the packer while its digits are
-  // still in the preparation register, so they are forwarded from there
-  assign packer_index = packer_session[SESSION_INDEX_W-1:0];
-  assign digits_forward = prep2_valid_r && (prep2_session_r == packer_index);
-  assign packer_seq_digits = digits_forward ? prep2_seq_r : seq_digits_r[packer_index];
-  assign packer_seq_len = digits_forward ? prep2_seq_len_r : seq_len_r[packer_index];
-  assign packer_body_digits = digits_forward ? prep2_body_r : body_digits_r[packer_index];
-  assign packer_body_len = digits_forward ? prep2_body_len_r : body_len_r[packer_index];
+  // Digits of the beat's session go into the packer with the beat, so the
+  // session lookup stays off the packer's buffer path. The second beat of a
+  // message can be taken while its digits are still being prepared, so they
+  // are forwarded from either preparation cycle.
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      if (prep1_valid_r && (prep1_session_r == session)) begin
+        packer_seq_digits_r <= prep2_seq_next;
+        packer_seq_len_r <= prep1_seq_len_r;
+        packer_body_digits_r <= prep2_body_next;
+        packer_body_len_r <= prep1_body_len;
+      end else if (prep2_valid_r && (prep2_session_r == session)) begin
+        packer_seq_digits_r <= prep2_seq_r;
+        packer_seq_len_r <= prep2_seq_len_r;
+        packer_body_digits_r <= prep2_body_r;
+        packer_body_len_r <= prep2_body_len_r;
+      end else begin
+        packer_seq_digits_r <= seq_digits_r[session];
+        packer_seq_len_r <= seq_len_r[session];
+        packer_body_digits_r <= body_digits_r[session];
+        packer_body_len_r <= body_len_r[session];
+      end
+    end
+  end
 
   // Digit insertion and packing
   alb_editor_packer u_packer (
@@ -334,11 +348,10 @@ module alb_editor
       .i_valid      (i_valid),
       .o_ready      (packer_ready),
       .i_beat       (compact),
-      .o_session    (packer_session),
-      .i_seq_digits (packer_seq_digits),
-      .i_seq_len    (packer_seq_len),
-      .i_body_digits(packer_body_digits),
-      .i_body_len   (packer_body_len),
+      .i_seq_digits (packer_seq_digits_r),
+      .i_seq_len    (packer_seq_len_r),
+      .i_body_digits(packer_body_digits_r),
+      .i_body_len   (packer_body_len_r),
       .m_tvalid     (m_tvalid),
       .m_tready     (m_tready),
       .m_tdata      (m_tdata),

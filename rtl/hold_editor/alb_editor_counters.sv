@@ -35,6 +35,10 @@ module alb_editor_counters
 
   logic [SEQ_BCD_W-1:0] counter_r[SESSIONS];
   logic [SEQ_BCD_W-1:0] advanced;
+  logic advance_r;
+  logic [SESSION_INDEX_W-1:0] advance_index_r;
+  logic [SEQ_BCD_W-1:0] advance_value_r;
+  logic advance_write;
 
   state_e state_r;
   logic [STEP_W-1:0] steps_r;
@@ -58,15 +62,15 @@ module alb_editor_counters
     logic carry;
     carry = 1'b1;
     for (int digit = 0; digit < SEQ_DIGITS; digit++) begin
-      if (carry && (o_read_value[digit*BCD_W+:BCD_W] == BCD_W'(9))) begin
+      if (carry && (advance_value_r[digit*BCD_W+:BCD_W] == BCD_W'(9))) begin
         advanced[digit*BCD_W+:BCD_W] = '0;
       end else begin
-        advanced[digit*BCD_W+:BCD_W] = o_read_value[digit*BCD_W+:BCD_W] + BCD_W'(carry);
+        advanced[digit*BCD_W+:BCD_W] = advance_value_r[digit*BCD_W+:BCD_W] + BCD_W'(carry);
         carry = 1'b0;
       end
     end
     // The counter is 32 bits wide, so it wraps to 0 after 4294967295
-    if (o_read_value == BCD_SEQ_MAX) begin
+    if (advance_value_r == BCD_SEQ_MAX) begin
       advanced = '0;
     end
   end
@@ -137,16 +141,37 @@ module alb_editor_counters
     end
   end
 
-  // Counter store. A host write wins over an advance of the same session in
-  // the same cycle, because that message started before the write was answered.
+  // The counter moves on a cycle after it is read, which keeps the increment
+  // off the input beat's path. A session's next message starts at least four
+  // beats later, so no read sees the old value. A host write in either cycle
+  // wins over the advance, because that message started before the write was
+  // answered.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      advance_r <= 1'b0;
+    end else begin
+      advance_r <= i_advance && !(host_write && (session_r == read_index));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_advance) begin
+      advance_index_r <= read_index;
+      advance_value_r <= o_read_value;
+    end
+  end
+
+  assign advance_write = advance_r && !(host_write && (session_r == advance_index_r));
+
+  // Counter store
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int session = 0; session < SESSIONS; session++) begin
         counter_r[session] <= BCD_ONE;
       end
     end else begin
-      if (i_advance) begin
-        counter_r[read_index] <= advanced;
+      if (advance_write) begin
+        counter_r[advance_index_r] <= advanced;
       end
       if (host_write) begin
         counter_r[session_r] <= bcd_r;
@@ -176,6 +201,11 @@ module alb_editor_counters
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_advance |-> (int'(i_read_session) < SESSIONS))
   else $error("alb_editor_counters: session %0d out of range", i_read_session);
+
+  a_advance_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_advance && advance_r |-> (read_index != advance_index_r))
+  else $error("alb_editor_counters: session %0d read before its advance", read_index);
 
   a_answer_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid |=> !o_rsp_valid)

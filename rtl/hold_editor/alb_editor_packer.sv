@@ -12,7 +12,6 @@ module alb_editor_packer
     input  logic                           i_valid,
     output logic                           o_ready,
     input  compact_beat_t                  i_beat,
-    output logic          [ SESSION_W-1:0] o_session,
     input  logic          [ SEQ_BCD_W-1:0] i_seq_digits,
     input  logic          [ SEQ_LEN_W-1:0] i_seq_len,
     input  logic          [BODY_BCD_W-1:0] i_body_digits,
@@ -77,8 +76,6 @@ module alb_editor_packer
   logic emit_last;
   logic next_removed;
   logic [LANE_COUNT_W-1:0] emit_count;
-
-  assign o_session = beat_r.session;
 
   // The anchors of the held beat live on in the pass registers
   logic unused_anchor;
