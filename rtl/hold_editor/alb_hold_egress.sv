@@ -87,6 +87,7 @@ module alb_hold_egress
   hold_desc_t slot_desc_r[SLOTS];
   logic [LINE_BITS-1:0] slot_line_r[SLOTS];
   logic [SLOTS-1:0] older_r[SLOTS];
+  logic [SLOTS-1:0] same_session_r[SLOTS];
   logic fill_pending_r;
   logic [SLOT_W-1:0] fill_slot_r;
   logic pair_empty;
@@ -318,8 +319,7 @@ module alb_hold_egress
           && !i_busy[CTX_W'(slot_desc_r[i].session)]
           && !(fill_pending_r && fill_slot_r == SLOT_W'(i));
       for (int j = 0; j < SLOTS; j++) begin
-        if (j != i && pending[j] && older_r[j][i]
-            && slot_desc_r[j].session == slot_desc_r[i].session) begin
+        if (j != i && pending[j] && older_r[j][i] && same_session_r[i][j]) begin
           eligible[i] = 1'b0;
         end
       end
@@ -363,6 +363,22 @@ module alb_hold_egress
     end
   end
 
+
+  // Which slots hold the same session, noted as each slot fills so that the
+  // offer compares no sessions
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < SLOTS; i++) begin
+        same_session_r[i] <= '0;
+      end
+    end else if (fill) begin
+      for (int j = 0; j < SLOTS; j++) begin
+        same_session_r[slot_free_index][j] <= (slot_desc_r[j].session == i_desc.session);
+        same_session_r[j][slot_free_index] <= (slot_desc_r[j].session == i_desc.session);
+      end
+      same_session_r[slot_free_index][slot_free_index] <= 1'b1;
+    end
+  end
 
   // Slot states
   always_ff @(posedge i_clk) begin
@@ -550,6 +566,17 @@ module alb_hold_egress
       o_admin_data
   )))
   else $error("alb_hold_egress: admin beat changed while stalled");
+  for (genvar i = 0; i < SLOTS; i++) begin : g_same_session_checks
+    for (genvar j = 0; j < SLOTS; j++) begin : g_pair
+      if (i != j) begin : g_other
+        a_same_session :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (slot_valid_r[i] && slot_valid_r[j]) |->
+            (same_session_r[i][j] == (slot_desc_r[i].session == slot_desc_r[j].session)))
+        else $error("alb_hold_egress: same-session flags of slots %0d and %0d disagree", i, j);
+      end
+    end
+  end
   a_offer_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_new_valid |-> !i_busy[CTX_W'(o_new_desc.session)])

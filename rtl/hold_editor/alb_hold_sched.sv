@@ -86,7 +86,7 @@ module alb_hold_sched
 
   // Host message in progress
   logic [SESSIONS-1:0] readable;
-  logic [SESSIONS-1:0] closing;
+  logic [SESSIONS-1:0] closing_r;
   logic cons_valid_r;
   logic cons_finish_r;
   logic [CTX_W-1:0] cons_session_r;
@@ -339,13 +339,21 @@ module alb_hold_sched
   end
 
   // A message whose last line was just used is still in its context for a
-  // cycle, and is not read again
-  always_comb begin
-    closing = '0;
-    if (cons_valid_r && cons_finish_r) closing[cons_session_r] = 1'b1;
+  // cycle, and is not read again. It is enough to mark each session whose
+  // last line sat in the buffer a cycle ago, because no read starts while
+  // the buffer is full.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      closing_r <= '0;
+    end else begin
+      for (int s = 0; s < SESSIONS; s++) begin
+        closing_r[s] <= (buf_state_r == BUF_FULL) && (buf_session_r == CTX_W'(s))
+            && (open_remaining_r[buf_session_r] <= MSG_LEN_W'(LINE_BYTES));
+      end
+    end
   end
 
-  assign readable = open_r & ~closing;
+  assign readable = open_r & ~closing_r;
 
   // Which open message to read next: one with a message waiting behind it,
   // else the one of the session streaming in, else the oldest. The oldest is
