@@ -21,7 +21,22 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_replace_race replace_race;
   alb_test_refseq_translation refseq_translation;
   alb_test_exchange_quanta exchange_quanta;
+  alb_test_throughput_xonly throughput_xonly;
+  alb_test_throughput_same throughput_same;
+  alb_test_throughput_host throughput_host;
   case (name)
+    "throughput_xonly": begin
+      throughput_xonly = new(env);
+      return throughput_xonly;
+    end
+    "throughput_same": begin
+      throughput_same = new(env);
+      return throughput_same;
+    end
+    "throughput_host": begin
+      throughput_host = new(env);
+      return throughput_host;
+    end
     "example_order": begin
       example_order = new(env);
       return example_order;

@@ -498,3 +498,244 @@ class alb_test_exchange_quanta extends alb_test_random_orders;
     super.run();
   endtask
 endclass
+
+// Target load variants: uniform lengths, exchange only, host polling
+class alb_test_throughput_same extends alb_test;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    int per_session = 12;
+    int length[64];
+    void'($value$plusargs("MESSAGES=%d", per_session));
+    env.wait_init();
+    env.instrument_write(9, price("0.01"), quantity("1"), 1, 0, price("50"), quantity("1000000"),
+                         quantity("100000000"));
+    env.key_add(HT_SYMBOL, "LOAD", 9);
+    env.key_add(HT_ACCOUNT, "LOADACC", 7);
+    env.account_write(7, huge(), huge());
+    env.open_sessions(sessions);
+    for (int d = 0; d < 2; d++) begin
+      env.segment_min[d] = 256;
+      env.segment_max[d] = 256;
+      env.paced[d] = 1;
+    end
+    env.exchange_out.check_quanta = 1;
+    foreach (length[s]) length[s] = 100;
+    for (int n = 0; n < per_session; n++) begin
+      for (int s = 0; s < sessions; s++) begin
+        alb_fix_msg order = new_order(
+            s, $sformatf("L%0d_%0d", s, n), "LOADACC", "LOAD", "1", "1", "50.25"
+        );
+        alb_fix_msg report = header(DIR_EXCHANGE, s, "8");
+        int target;
+        if (length[s] < 100) length[s] = 100;
+        if (length[s] > 400) length[s] = 400;
+        target = length[s];
+        order.add("58", "x");
+        order.set("58", pad_to(order, target));
+        env.send(DIR_CLIENT, s, order.build());
+        report.add("37", "X");
+        report.add("11", $sformatf("U%0d_%0d", s, n));
+        report.add("17", "E");
+        report.add("150", "0");
+        report.add("39", "0");
+        report.add("151", "1");
+        report.add("58", "x");
+        report.set("58", pad_to(report, target));
+        env.send(DIR_EXCHANGE, s, report.build());
+      end
+    end
+    @(negedge env.ctrl_vif.clk);
+    env.driver[0].count_stalls = 1;
+    env.driver[1].count_stalls = 1;
+    env.emit(DIR_CLIENT);
+    env.emit(DIR_EXCHANGE);
+    env.drain();
+    $display("input stall cycles: client %0d, exchange %0d", env.driver[0].stalled,
+             env.driver[1].stalled);
+    alb_log::check(env.driver[0].stalled == 0 && env.driver[1].stalled == 0,
+                   "an input dropped tready under the target load");
+    alb_log::check(
+        env.decision_max[0] <= 24 && env.decision_max[1] <= 24, $sformatf(
+        "decision latency %0d / %0d cycles exceeds 24", env.decision_max[0], env.decision_max[1]));
+    alb_log::check(env.sb.first_byte_max <= 28, $sformatf(
+                   "first-byte latency %0d cycles exceeds 28", env.sb.first_byte_max));
+    alb_log::check(
+        env.decisions[0] == sessions * per_session && env.decisions[1] == sessions * per_session,
+        "decision count under load");
+  endtask
+
+  function string pad_to(alb_fix_msg m, int target);
+    string pad = "";
+    int length = m.build().len();
+    for (int i = 1; i < target - length + 1; i++) pad = {pad, "p"};
+    return {"x", pad};
+  endfunction
+endclass
+
+class alb_test_throughput_xonly extends alb_test;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    int per_session = 12;
+    int length[64];
+    void'($value$plusargs("MESSAGES=%d", per_session));
+    env.wait_init();
+    env.instrument_write(9, price("0.01"), quantity("1"), 1, 0, price("50"), quantity("1000000"),
+                         quantity("100000000"));
+    env.key_add(HT_SYMBOL, "LOAD", 9);
+    env.key_add(HT_ACCOUNT, "LOADACC", 7);
+    env.account_write(7, huge(), huge());
+    env.open_sessions(sessions);
+    for (int d = 0; d < 2; d++) begin
+      env.segment_min[d] = 256;
+      env.segment_max[d] = 256;
+      env.paced[d] = 1;
+    end
+    env.exchange_out.check_quanta = 1;
+    foreach (length[s]) length[s] = 100;
+    for (int n = 0; n < per_session; n++) begin
+      for (int s = 0; s < sessions; s++) begin
+        alb_fix_msg order = new_order(
+            s, $sformatf("L%0d_%0d", s, n), "LOADACC", "LOAD", "1", "1", "50.25"
+        );
+        alb_fix_msg report = header(DIR_EXCHANGE, s, "8");
+        int target;
+        if (length[s] < 100) length[s] = 100;
+        if (length[s] > 400) length[s] = 400;
+        target = length[s];
+        order.add("58", "x");
+        order.set("58", pad_to(order, target));
+        
+        report.add("37", "X");
+        report.add("11", $sformatf("U%0d_%0d", s, n));
+        report.add("17", "E");
+        report.add("150", "0");
+        report.add("39", "0");
+        report.add("151", "1");
+        report.add("58", "x");
+        report.set("58", pad_to(report, target));
+        env.send(DIR_EXCHANGE, s, report.build());
+      end
+    end
+    @(negedge env.ctrl_vif.clk);
+    env.driver[0].count_stalls = 1;
+    env.driver[1].count_stalls = 1;
+    env.emit(DIR_CLIENT);
+    env.emit(DIR_EXCHANGE);
+    env.drain();
+    $display("input stall cycles: client %0d, exchange %0d", env.driver[0].stalled,
+             env.driver[1].stalled);
+    alb_log::check(env.driver[0].stalled == 0 && env.driver[1].stalled == 0,
+                   "an input dropped tready under the target load");
+    alb_log::check(
+        env.decision_max[0] <= 24 && env.decision_max[1] <= 24, $sformatf(
+        "decision latency %0d / %0d cycles exceeds 24", env.decision_max[0], env.decision_max[1]));
+    alb_log::check(env.sb.first_byte_max <= 28, $sformatf(
+                   "first-byte latency %0d cycles exceeds 28", env.sb.first_byte_max));
+    alb_log::check(
+         env.decisions[1] == sessions * per_session,
+        "decision count under load");
+  endtask
+
+  function string pad_to(alb_fix_msg m, int target);
+    string pad = "";
+    int length = m.build().len();
+    for (int i = 1; i < target - length + 1; i++) pad = {pad, "p"};
+    return {"x", pad};
+  endfunction
+endclass
+
+class alb_test_throughput_host extends alb_test;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    int per_session = 12;
+    int length[64];
+    void'($value$plusargs("MESSAGES=%d", per_session));
+    env.wait_init();
+    env.instrument_write(9, price("0.01"), quantity("1"), 1, 0, price("50"), quantity("1000000"),
+                         quantity("100000000"));
+    env.key_add(HT_SYMBOL, "LOAD", 9);
+    env.key_add(HT_ACCOUNT, "LOADACC", 7);
+    env.account_write(7, huge(), huge());
+    env.open_sessions(sessions);
+    for (int d = 0; d < 2; d++) begin
+      env.segment_min[d] = 256;
+      env.segment_max[d] = 256;
+      env.paced[d] = 1;
+    end
+    env.exchange_out.check_quanta = 1;
+    foreach (length[s]) length[s] = $urandom_range(400, 100);
+    for (int n = 0; n < per_session; n++) begin
+      for (int s = 0; s < sessions; s++) begin
+        alb_fix_msg order = new_order(
+            s, $sformatf("L%0d_%0d", s, n), "LOADACC", "LOAD", "1", "1", "50.25"
+        );
+        alb_fix_msg report = header(DIR_EXCHANGE, s, "8");
+        int target;
+        // Neighbouring lengths stay within 48 bytes
+        length[s] += $urandom_range(96) - 48;
+        if (length[s] < 100) length[s] = 100;
+        if (length[s] > 400) length[s] = 400;
+        target = length[s];
+        order.add("58", "x");
+        order.set("58", pad_to(order, target));
+        env.send(DIR_CLIENT, s, order.build());
+        report.add("37", "X");
+        report.add("11", $sformatf("U%0d_%0d", s, n));
+        report.add("17", "E");
+        report.add("150", "0");
+        report.add("39", "0");
+        report.add("151", "1");
+        report.add("58", "x");
+        report.set("58", pad_to(report, target));
+        env.send(DIR_EXCHANGE, s, report.build());
+      end
+    end
+    @(negedge env.ctrl_vif.clk);
+    env.driver[0].count_stalls = 1;
+    env.driver[1].count_stalls = 1;
+    env.emit(DIR_CLIENT);
+    env.emit(DIR_EXCHANGE);
+    begin
+      int status; bit [31:0] data[16]; bit [31:0] answer[16];
+      longint t0, worst; int n;
+      worst = 0; n = 0;
+      repeat (200) @(posedge env.ctrl_vif.clk);
+      while (!(env.driver[0].idle() && env.driver[1].idle())) begin
+        t0 = g_cycle;
+        env.command(CMD_POSITION_READ, 9, data, 0, status, answer, 1);
+        if (g_cycle - t0 > worst) worst = g_cycle - t0;
+        n++;
+      end
+      $display("position reads during load: %0d, slowest %0d cycles", n, worst);
+    end
+    env.drain();
+    $display("input stall cycles: client %0d, exchange %0d", env.driver[0].stalled,
+             env.driver[1].stalled);
+    alb_log::check(env.driver[0].stalled == 0 && env.driver[1].stalled == 0,
+                   "an input dropped tready under the target load");
+    alb_log::check(
+        env.decision_max[0] <= 24 && env.decision_max[1] <= 24, $sformatf(
+        "decision latency %0d / %0d cycles exceeds 24", env.decision_max[0], env.decision_max[1]));
+    alb_log::check(env.sb.first_byte_max <= 28, $sformatf(
+                   "first-byte latency %0d cycles exceeds 28", env.sb.first_byte_max));
+    alb_log::check(
+        env.decisions[0] == sessions * per_session && env.decisions[1] == sessions * per_session,
+        "decision count under load");
+  endtask
+
+  function string pad_to(alb_fix_msg m, int target);
+    string pad = "";
+    int length = m.build().len();
+    for (int i = 1; i < target - length + 1; i++) pad = {pad, "p"};
+    return {"x", pad};
+  endfunction
+endclass
