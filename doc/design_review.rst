@@ -137,3 +137,54 @@ Second reading of the plan
      - One open message per session, the newest decided message served
        first.
      - hold unit test, ``in_phase``; ``throughput``
+
+Review of later changes
+-----------------------
+
+The design departed from the plan in six places: garbled messages make no op,
+hold-buffer messages start on their own pages, the pipeline uses two-port
+RAMs instead of a reservation table, the scheduler keeps one open message
+per session, a SequenceReset acts in the pipeline, and a carried ``8=``
+starts a message. These changes were reviewed the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 64 sessions each hold a 700-byte fill unfinished, the pool fills and
+       the writer abandons five of them. Those fills never reach exposure,
+       and five later client orders are neither forwarded nor rejected.
+     - high
+     - None yet. The op and its numbers are complete when only the stored
+       bytes were lost, so reports can still update exposure and orders can
+       be rejected; this needs a reject reason and a specification change.
+     - none yet, a listed known issue
+   * - The host polls POSITION_READ during the target load. Each pipeline
+       command holds issue for about 15 cycles and decisions reach 36 and 46
+       cycles.
+     - medium
+     - None yet. Pipeline commands should issue as ordinary ops with
+       forwarding.
+     - ``throughput_host``, a listed known issue
+   * - Equal 100-byte orders at the target load: a follower waits for its
+       predecessor's whole emission, so the first byte reaches 42 cycles
+       with no length difference at all.
+     - medium
+     - None yet.
+     - ``throughput_same``, a listed known issue
+   * - A resent gap fill (35=4, 34=120, 43=Y, 123=Y, 36=125) while 150 is
+       expected moves the expected number back to 125, and the duplicates
+       behind it are rejected instead of dropped.
+     - medium
+     - None yet. In gap-fill mode 34 should be checked like any other
+       message, and a reset should never lower the expected number.
+     - none yet, a listed known issue
+   * - The 1,024-byte limit falls on the ``8`` of a following tag-8 field, so
+       the valid message after it is discarded.
+     - low
+     - None yet.
+     - none yet, a listed known issue
