@@ -20,7 +20,7 @@ PARAMS_large   := -GSESSIONS=64 -GORDERS=8192 -GINSTRUMENTS=4096 -GPRICE_SCALE=9
 
 export SIM_RUN SIM_SEED_OPT SIM_TOP_OPT
 
-.PHONY: all lint lint-verilator lint-slang test elab synth mutants clean
+.PHONY: all lint lint-verilator lint-slang test elab synth mutants coverage formal clean
 
 all: lint test elab
 
@@ -55,6 +55,14 @@ synth:
 	  echo "synth $$b: netlist as written: $$(tr '\n' ' ' < $(BUILD)/synth/$$b/slack.rpt)"; \
 	  echo "synth $$b: estimate with layout buffering: $$(grep -h 'FLOW-040' $(BUILD)/synth/$$b.log | cut -d' ' -f3-)"; \
 	done
+
+# Line and branch coverage of the RTL with Verilator, and the cover points
+coverage:
+	@bash cov/run.sh $(BUILD)/cov
+
+# Proofs at small sizes
+formal:
+	@bash formal/run.sh $(BUILD)/formal
 
 # Deliberate test bugs, each run on a copy against its unit test
 mutants:
