@@ -41,7 +41,7 @@ module alb_order_index
     input logic [BUCKET_W-1:0] i_sweep_bucket,
 
     // Mover: it asks for a pipeline without order ops, then holds issue
-    // for four cycles while it reads the RAMs
+    // for five cycles while it reads the RAMs
     output logic o_mover_want,
     input  logic i_mover_go,
     output logic o_mover_busy,
@@ -113,6 +113,7 @@ module alb_order_index
     MOVE_IDLE,
     MOVE_READ,
     MOVE_FIRST,
+    MOVE_HASH,
     MOVE_ALT,
     MOVE_SECOND
   } move_state_e;
@@ -508,7 +509,7 @@ module alb_order_index
     end else begin
       for (int way = 0; way < 2; way++) begin
         for (int slot = 0; slot < 2; slot++) begin
-          mover_addr[slot][1-way] = move_alt[way][slot];
+          mover_addr[slot][1-way] = move_alt_r[way][slot];
         end
       end
     end
@@ -579,11 +580,16 @@ module alb_order_index
         end
         MOVE_FIRST: begin
           move_occupant_r <= state[0];
-          move_state_r <= first_free ? MOVE_IDLE : MOVE_ALT;
+          move_state_r <= first_free ? MOVE_IDLE : MOVE_HASH;
           if (first_free) interval_r <= INTERVAL_W'(MOVE_INTERVAL - 1);
         end
-        MOVE_ALT: begin
+        // The occupants' other buckets are hashed from a register, and the
+        // result is registered before it addresses the RAMs
+        MOVE_HASH: begin
           move_alt_r   <= move_alt;
+          move_state_r <= MOVE_ALT;
+        end
+        MOVE_ALT: begin
           move_state_r <= MOVE_SECOND;
         end
         default: begin
