@@ -99,8 +99,15 @@ export -f build_one run_one
 export out verilator run_timeout top_compile_jobs
 
 echo "coverage: $(wc -l < "$out/builds.txt") builds, $(wc -l < "$out/runs.txt") runs"
+# Top-level builds go one at a time before the unit builds, because the
+# Verilator front end alone needs about 4 GB and was killed for lack of memory
+# when it ran beside them
+grep -E '^tb($|[_ ])' "$out/builds.txt" > "$out/builds.top.txt"
+grep -vE '^tb($|[_ ])' "$out/builds.txt" > "$out/builds.unit.txt"
 # shellcheck disable=SC2016
-xargs -P "$build_jobs" -L 1 bash -c 'build_one "$@"' _ < "$out/builds.txt"
+xargs -P 1 -L 1 bash -c 'build_one "$@"' _ < "$out/builds.top.txt"
+# shellcheck disable=SC2016
+xargs -P "$build_jobs" -L 1 bash -c 'build_one "$@"' _ < "$out/builds.unit.txt"
 failed=0
 while read -r key _rest; do
   cat "$out/$key.result"
