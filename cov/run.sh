@@ -102,8 +102,8 @@ echo "coverage: $(wc -l < "$out/builds.txt") builds, $(wc -l < "$out/runs.txt") 
 # Top-level builds go one at a time before the unit builds, because the
 # Verilator front end alone needs about 4 GB and was killed for lack of memory
 # when it ran beside them
-grep -E '^tb($|[_ ])' "$out/builds.txt" > "$out/builds.top.txt"
-grep -vE '^tb($|[_ ])' "$out/builds.txt" > "$out/builds.unit.txt"
+grep -E '^tb( |_-G)' "$out/builds.txt" > "$out/builds.top.txt"
+grep -vE '^tb( |_-G)' "$out/builds.txt" > "$out/builds.unit.txt"
 # shellcheck disable=SC2016
 xargs -P 1 -L 1 bash -c 'build_one "$@"' _ < "$out/builds.top.txt"
 # shellcheck disable=SC2016
