@@ -1,8 +1,7 @@
 # Exposure forwarding against a sequential model, at the full value widths
 # with 256 instruments (the smallest build), following one account and one
 # instrument that the solver picks.
-# instrument: unbounded, by k-induction at depth 4.
-# account: bounded, BMC from reset to depth 5, so two ops back to back.
+# Both tasks are unbounded proofs by k-induction at depth 4.
 [tasks]
 instrument
 account
@@ -10,8 +9,8 @@ account
 [options]
 instrument: mode prove
 instrument: depth 4
-account: mode bmc
-account: depth 5
+account: mode prove
+account: depth 4
 
 [engines]
 smtbmc bitwuzla
