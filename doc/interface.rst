@@ -561,7 +561,11 @@ Reject reports
 ~~~~~~~~~~~~~~
 
 Reject reports leave on client out, on the session of the rejected message,
-between whole messages. With ``<...>`` for values and 34 numbered by the
+between whole messages. While a report waits at the client-out merger, each
+other source (forwarded reports, host messages) starts at most one message
+ahead of it, so with client out always ready it starts within the longest
+forwarded report plus the longest host message, in beats, after it reaches
+the head of the reject queue. With ``<...>`` for values and 34 numbered by the
 editor:
 
 .. list-table::
