@@ -20,9 +20,15 @@ while IFS=$'\t' read -r id unit file line kind old new test; do
   cp -r rtl dv "$copy"/
   current=$(sed -n "${line}p" "$copy/$file")
   if [[ "$current" != *"$old"* ]]; then
-    echo "GONE     $id $file:$line no longer holds the old text"
-    unbuilt=$((unbuilt + 1))
-    continue
+    # A line that moved is followed when its text stands exactly once in the file
+    moved=$(grep -nF -- "$old" "$copy/$file" | cut -d: -f1)
+    if [ -n "$moved" ] && [ "$(echo "$moved" | wc -l)" -eq 1 ]; then
+      line=$moved
+    else
+      echo "GONE     $id $file:$line no longer holds the old text"
+      unbuilt=$((unbuilt + 1))
+      continue
+    fi
   fi
   python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
 import sys
