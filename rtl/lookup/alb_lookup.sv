@@ -242,6 +242,9 @@ module alb_lookup
   logic [HASH_W-1:0] flight_orig_hash_r[TAGS];
   logic [INFLIGHT_W-1:0] flight_count_r;
   logic [INFLIGHT_W-1:0] flight_order_count_r;
+  // The order count takes an issue a cycle late, so the issue decision does
+  // not feed its own counter; the late op is added back where it is read
+  logic order_issued_r;
   logic [PIPE_TAG_W-1:0] tag_r;
   logic host_block_r;
   logic [PIPE_TAG_W-1:0] host_tag_r;
@@ -324,7 +327,7 @@ module alb_lookup
   assign client_op = queue_head[DIR_CLIENT];
   assign exchange_op = queue_head[DIR_EXCHANGE];
   assign window_ok = ((INFLIGHT_W + 2)'(window_count) + {flight_order_count_r, 1'b0} +
-                      (INFLIGHT_W + 2)'(2)) <= (INFLIGHT_W + 2)'(WINDOW);
+                      (INFLIGHT_W + 2)'({order_issued_r, 1'b0}) + (INFLIGHT_W + 2)'(2)) <= (INFLIGHT_W + 2)'(WINDOW);
 
   always_comb begin
     logic client_order;
@@ -375,7 +378,7 @@ module alb_lookup
   end
 
   // The mover starts once no op that touches the index is in flight
-  assign mover_go = mover_want && (flight_order_count_r == '0);
+  assign mover_go = mover_want && (flight_order_count_r == '0) && !order_issued_r;
 
   always_comb begin
     chosen = SRC_CLIENT;
@@ -421,6 +424,7 @@ module alb_lookup
       flight_join_r <= '0;
       flight_count_r <= '0;
       flight_order_count_r <= '0;
+      order_issued_r <= 1'b0;
       host_block_r <= 1'b0;
       host_tag_r <= '0;
       report_prev_r <= 1'b0;
@@ -458,7 +462,8 @@ module alb_lookup
         end
       end
       flight_count_r <= flight_count_r + INFLIGHT_W'(issue_to_risk) - INFLIGHT_W'(i_feedback.valid);
-      flight_order_count_r <= flight_order_count_r + INFLIGHT_W'(issue_order || issue_report) -
+      order_issued_r <= issue_order || issue_report;
+      flight_order_count_r <= flight_order_count_r + INFLIGHT_W'(order_issued_r) -
           INFLIGHT_W'(i_feedback.valid && flight_order_r[i_feedback.tag]);
       credits_r <= credits_r - CREDIT_W'(issue_credit) +
           CREDIT_W'(i_feedback.valid && i_feedback.credit_return) + CREDIT_W'(i_rej_credit_return);
