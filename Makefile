@@ -27,16 +27,12 @@ all: lint test elab
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	@for b in $(BUILDS); do \
-	  echo "verilator lint, build $$b"; \
-	  verilator --lint-only -Wall --top-module $(TOP) lint/waivers.vlt -f $(RTL_LIST) $(PARAMS_$$b) || exit 1; \
-	done
+	@$(foreach b,$(BUILDS),echo "verilator lint, build $(b)" && \
+	  verilator --lint-only -Wall --top-module $(TOP) lint/waivers.vlt -f $(RTL_LIST) $(PARAMS_$(b)) && ) true
 
 lint-slang:
-	@for b in $(BUILDS); do \
-	  echo "slang lint, build $$b"; \
-	  slang --quiet --top $(TOP) -f $(RTL_LIST) $(PARAMS_$$b) || exit 1; \
-	done
+	@$(foreach b,$(BUILDS),echo "slang lint, build $(b)" && \
+	  slang --quiet --top $(TOP) -f $(RTL_LIST) $(PARAMS_$(b)) && ) true
 
 test:
 	@bash dv/regress.sh "$(TEST)" "$(SEED)" "$(BUILD)/test"
@@ -49,12 +45,11 @@ elab:
 # Full-size and smallest builds, timed at the slow corner before placement
 synth:
 	@mkdir -p $(BUILD)/synth
-	@for b in default small; do \
-	  $(SYNTH_SCRIPT) $(TOP) $(RTL_LIST) syn/alb_ptr.sdc $(BUILD)/synth/$$b $(subst -G,,$(PARAMS_$$b)) \
-	    > $(BUILD)/synth/$$b.log 2>&1 || { tail -20 $(BUILD)/synth/$$b.log; exit 1; }; \
-	  echo "synth $$b: netlist as written: $$(tr '\n' ' ' < $(BUILD)/synth/$$b/slack.rpt)"; \
-	  echo "synth $$b: estimate with layout buffering: $$(grep -h 'FLOW-040' $(BUILD)/synth/$$b.log | cut -d' ' -f3-)"; \
-	done
+	@$(foreach b,default small,\
+	  { $(SYNTH_SCRIPT) $(TOP) $(RTL_LIST) syn/alb_ptr.sdc $(BUILD)/synth/$(b) $(subst -G,,$(PARAMS_$(b))) \
+	    > $(BUILD)/synth/$(b).log 2>&1 || { tail -20 $(BUILD)/synth/$(b).log; exit 1; }; } && \
+	  echo "synth $(b): netlist as written: $$(tr '\n' ' ' < $(BUILD)/synth/$(b)/slack.rpt)" && \
+	  echo "synth $(b): estimate with layout buffering: $$(grep -h 'FLOW-040' $(BUILD)/synth/$(b).log | cut -d' ' -f3-)" && ) true
 
 # Line and branch coverage of the RTL with Verilator, and the cover points
 coverage:
