@@ -3,3 +3,4 @@
 -f rtl/lookup/lookup.f
 +incdir+dv/unit/pipe
 dv/unit/pipe/tb_pipe.sv
+-f formal/sva/risk_sva.f
