@@ -395,6 +395,12 @@ module alb_exposure
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_limit_we |-> !(l1_op.valid || l2_op.valid))
   else $error("alb_exposure: limit write while ops are in flight");
+  // Forwarding carries an op's own change, never a clear, so nothing may
+  // follow a gross clear directly
+  a_clear_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (l1_op.valid && l1_op.clear_filled) |-> !i_valid)
+  else $error("alb_exposure: op directly behind a gross clear");
 `endif
 
 endmodule
