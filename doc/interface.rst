@@ -938,7 +938,9 @@ Requests that meet
      - handled in completion order by the rules of `Exposure`_; each order
        of arrival has one defined result
    * - two D with one ClOrdID in flight together
-     - the first inserts the key, the second is rejected as duplicate
+     - when the first is accepted it inserts the key and the second is
+       rejected as duplicate; when the first is rejected the second is
+       checked on its own
    * - ORDER_INSERT and a D with the same ClOrdID
      - in issue order: the later one is refused or rejected as duplicate
    * - outbound counter write, and a message being edited
