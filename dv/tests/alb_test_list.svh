@@ -12,6 +12,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_reject_flood reject_flood;
   alb_test_reset_traffic reset_traffic;
   alb_test_throughput throughput;
+  alb_test_line_rate_burst line_rate_burst;
   alb_test_registers registers;
   alb_test_tb_selftest tb_selftest;
   alb_test_notional_values notional_values;
@@ -25,6 +26,10 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_throughput_same throughput_same;
   alb_test_throughput_host throughput_host;
   case (name)
+    "line_rate_burst": begin
+      line_rate_burst = new(env);
+      return line_rate_burst;
+    end
     "throughput_xonly": begin
       throughput_xonly = new(env);
       return throughput_xonly;

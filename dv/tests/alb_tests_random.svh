@@ -335,12 +335,16 @@ endclass
 
 // The target load on both inputs, with latency maxima against 24 and 28 cycles
 class alb_test_throughput extends alb_test;
+  // Link pacing and the latency checks of the target load
+  bit paced = 1;
+  bit check_latency = 1;
+  int per_session = 12;
+
   function new(alb_env env);
     super.new(env);
   endfunction
 
   virtual task run();
-    int per_session = 12;
     int length[64];
     void'($value$plusargs("MESSAGES=%d", per_session));
     env.wait_init();
@@ -353,7 +357,7 @@ class alb_test_throughput extends alb_test;
     for (int d = 0; d < 2; d++) begin
       env.segment_min[d] = 256;
       env.segment_max[d] = 256;
-      env.paced[d] = 1;
+      env.paced[d] = paced;
     end
     env.exchange_out.check_quanta = 1;
     foreach (length[s]) length[s] = $urandom_range(400, 100);
@@ -393,11 +397,13 @@ class alb_test_throughput extends alb_test;
              env.driver[1].stalled);
     alb_log::check(env.driver[0].stalled == 0 && env.driver[1].stalled == 0,
                    "an input dropped tready under the target load");
-    alb_log::check(
-        env.decision_max[0] <= 24 && env.decision_max[1] <= 24, $sformatf(
-        "decision latency %0d / %0d cycles exceeds 24", env.decision_max[0], env.decision_max[1]));
-    alb_log::check(env.sb.first_byte_max <= 28, $sformatf(
-                   "first-byte latency %0d cycles exceeds 28", env.sb.first_byte_max));
+    if (check_latency) begin
+      alb_log::check(
+          env.decision_max[0] <= 24 && env.decision_max[1] <= 24, $sformatf(
+          "decision latency %0d / %0d cycles exceeds 24", env.decision_max[0], env.decision_max[1]));
+      alb_log::check(env.sb.first_byte_max <= 28, $sformatf(
+                     "first-byte latency %0d cycles exceeds 28", env.sb.first_byte_max));
+    end
     alb_log::check(
         env.decisions[0] == sessions * per_session && env.decisions[1] == sessions * per_session,
         "decision count under load");
@@ -408,6 +414,17 @@ class alb_test_throughput extends alb_test;
     int length = m.build().len();
     for (int i = 1; i < target - length + 1; i++) pad = {pad, "p"};
     return {"x", pad};
+  endfunction
+endclass
+
+// Both inputs carry a beat every cycle for a burst of 64 sessions x 8
+// segments; no input may drop tready
+class alb_test_line_rate_burst extends alb_test_throughput;
+  function new(alb_env env);
+    super.new(env);
+    paced = 0;
+    check_latency = 0;
+    per_session = 8;
   endfunction
 endclass
 
