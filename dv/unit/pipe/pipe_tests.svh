@@ -54,6 +54,11 @@ task automatic test_init();
   command(CMD_SESSION_READ, SESSIONS, '0, rsp);
   command(CMD_ACCOUNT_READ, 7, '0, rsp);
   command(CMD_POSITION_READ, 7, '0, rsp);
+  // One past the last account and instrument
+  command(CMD_ACCOUNT_READ, ACCOUNTS, '0, rsp);
+  command(CMD_ACCOUNT_WRITE, ACCOUNTS, '1, rsp);
+  command(CMD_GROSS_CLEAR, ACCOUNTS, '0, rsp);
+  command(CMD_POSITION_READ, INSTRUMENTS, '0, rsp);
 endtask
 
 // Each reason, hit and missed by one tick or one unit
