@@ -1,23 +1,24 @@
 #!/usr/bin/env bash
 # Applies each mutant of the enabled units to a copy of the tree and runs its
-# test. A mutant is killed when the testbench runs and reports a failure; a
-# build error or a time-out is not a kill.
+# test, several at a time. A mutant is killed when the testbench runs and
+# reports a failure; a build error or a time-out is not a kill.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 2
 : "${SIM_RUN:?SIM_RUN is not set; run through make}"
 work=${1:-build/mutants}
+jobs=${JOBS:-$(nproc)}
 mkdir -p "$work"
-killed=0
-survived=0
-unbuilt=0
-while IFS=$'\t' read -r id unit file line kind old new test; do
-  case "$id" in ''|'#'*) continue ;; esac
-  grep -qxF "$unit" dv/mutants/enabled.list || continue
-  copy="$work/$id"
+work=$(cd "$work" && pwd)
+rm -f "$work"/*.result
+
+# One mutant: id, unit, file, line, old text, new text, test
+run_mutant() {
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  local copy="$work/$id" current moved log rc
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r rtl dv "$copy"/
+  cp -r rtl dv formal "$copy"/
   current=$(sed -n "${line}p" "$copy/$file")
   if [[ "$current" != *"$old"* ]]; then
     # A line that moved is followed when its text stands exactly once in the file
@@ -25,9 +26,8 @@ while IFS=$'\t' read -r id unit file line kind old new test; do
     if [ -n "$moved" ] && [ "$(echo "$moved" | wc -l)" -eq 1 ]; then
       line=$moved
     else
-      echo "GONE     $id $file:$line no longer holds the old text"
-      unbuilt=$((unbuilt + 1))
-      continue
+      echo "GONE     $id $file:$line no longer holds the old text" > "$work/$id.result"
+      return
     fi
   fi
   python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
@@ -44,19 +44,39 @@ PY
   # an assertion or $error reported with its simulation time
   if [ $rc -ne 0 ] && [ $rc -ne 124 ] &&
      grep -qE '^[0-9]+ passed, [1-9][0-9]* failed|watchdog|^[[:space:]]+Time: [0-9]+' "$log"; then
-    echo "KILLED   $id ($unit, $test)"
-    killed=$((killed + 1))
+    echo "KILLED   $id ($unit, $test)" > "$work/$id.result"
   elif [ $rc -eq 0 ] && grep -qE '^[0-9]+ passed, 0 failed' "$log"; then
     if grep -qE "^$id[[:space:]]" dv/mutants/waived.list; then
-      echo "WAIVED   $id ($unit, $file:$line): $(grep -E "^$id[[:space:]]" dv/mutants/waived.list | cut -f2-)"
+      echo "WAIVED   $id ($unit, $file:$line): $(grep -E "^$id[[:space:]]" dv/mutants/waived.list | cut -f2-)" > "$work/$id.result"
     else
-      echo "SURVIVED $id ($unit, $file:$line)"
-      survived=$((survived + 1))
+      echo "SURVIVED $id ($unit, $file:$line)" > "$work/$id.result"
     fi
   else
-    echo "UNBUILT  $id ($unit): no test result, see $log"
-    unbuilt=$((unbuilt + 1))
+    echo "UNBUILT  $id ($unit): no test result, see $log" > "$work/$id.result"
   fi
-done < dv/mutants/mutants.tsv
+}
+export -f run_mutant
+export work SIM_RUN SIM_TOP_OPT SIM_SEED_OPT
+
+# Rows of the enabled units, tab separated, one job each
+grep -v '^#' dv/mutants/mutants.tsv | while IFS=$'\t' read -r id unit file line kind old new test; do
+  [ -n "$id" ] || continue
+  grep -qxF "$unit" dv/mutants/enabled.list || continue
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
+done | xargs -0 -n 7 -P "$jobs" bash -c 'run_mutant "$@"' _
+
+killed=0
+survived=0
+unbuilt=0
+for result in "$work"/*.result; do
+  [ -e "$result" ] || continue
+  cat "$result"
+  case "$(cut -c1-8 "$result")" in
+    KILLED*) killed=$((killed + 1)) ;;
+    SURVIVED) survived=$((survived + 1)) ;;
+    WAIVED*) ;;
+    *) unbuilt=$((unbuilt + 1)) ;;
+  esac
+done
 echo "mutants: $killed killed, $survived survived, $unbuilt not run"
-[ "$survived" -eq 0 ] && [ "$unbuilt" -eq 0 ]
+[ "$killed" -gt 0 ] && [ "$survived" -eq 0 ] && [ "$unbuilt" -eq 0 ]
