@@ -20,7 +20,7 @@ PARAMS_large   := -GSESSIONS=64 -GORDERS=8192 -GINSTRUMENTS=4096 -GPRICE_SCALE=9
 
 export SIM_RUN SIM_SEED_OPT SIM_TOP_OPT
 
-.PHONY: all lint lint-verilator lint-slang test elab synth mutants coverage formal clean
+.PHONY: all lint lint-verilator lint-slang test elab synth mutants coverage formal exposure-long clean
 
 all: lint test elab
 
@@ -58,6 +58,11 @@ coverage:
 # Proofs at small sizes
 formal:
 	@bash formal/run.sh $(BUILD)/formal
+
+# Exposure against the model at every drained point of 2 million random
+# messages; hours of simulation, outside CI
+exposure-long:
+	@bash dv/regress.sh random_orders $(SEED) $(BUILD)/exposure-long "+MESSAGES=2000000 +DRAIN_EVERY=10000"
 
 # Deliberate test bugs, each run on a copy against its unit test
 mutants:

@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
 # Runs unit and top-level tests in parallel; prints one line per test and a summary.
-# Usage: regress.sh [TEST] [SEED] [BUILD_DIR]
+# Usage: regress.sh [TEST] [SEED] [BUILD_DIR] [EXTRA_ARGS]
 set -u
 test_filter=${1:-}
 seed=${2:-1}
 build=${3:-build/test}
+extra=${4:-}
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root" || exit 2
 mkdir -p "$build"
@@ -49,7 +50,7 @@ while read -r name test_seed rest; do
   [ -n "$test_filter" ] && [ "$test_filter" != "$name" ] && continue
   [ -n "$test_filter" ] && test_seed=$seed
   index=$((index + 1))
-  echo "$index $name dv/tb/tb.f tb $test_seed +TEST=$name $rest" >> "$joblist"
+  echo "$index $name dv/tb/tb.f tb $test_seed +TEST=$name $rest $extra" >> "$joblist"
 done < dv/tests/regress.list
 
 if [ "$index" -eq 0 ]; then
