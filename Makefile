@@ -62,7 +62,7 @@ formal:
 # Exposure against the model at every drained point of 2 million random
 # messages; hours of simulation, outside CI
 exposure-long:
-	@bash dv/regress.sh random_orders $(SEED) $(BUILD)/exposure-long "+MESSAGES=2000000 +DRAIN_EVERY=10000"
+	@TEST_TIMEOUT=0 bash dv/regress.sh random_orders $(SEED) $(BUILD)/exposure-long "+MESSAGES=2000000 +DRAIN_EVERY=10000"
 
 # Deliberate test bugs, each run on a copy against its unit test
 mutants:

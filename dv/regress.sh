@@ -21,7 +21,7 @@ run_one() {
   local tag log rc status
   tag=$(printf '%03d' "$index")
   log="$build/$tag.$name.s$run_seed.log"
-  timeout 1200 $SIM_RUN -f "$list" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$run_seed" "$@" > "$log" 2>&1
+  timeout "${TEST_TIMEOUT:-1200}" $SIM_RUN -f "$list" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$run_seed" "$@" > "$log" 2>&1
   rc=$?
   # A pass needs exit 0 and the testbench's closing line with no failure
   if [ $rc -eq 0 ] && grep -qE '^[0-9]+ passed, 0 failed' "$log"; then
@@ -32,7 +32,7 @@ run_one() {
   echo "$status $name $run_seed $rc $log $*" > "$build/$tag.result"
 }
 export -f run_one
-export build SIM_RUN SIM_TOP_OPT SIM_SEED_OPT
+export build SIM_RUN SIM_TOP_OPT SIM_SEED_OPT TEST_TIMEOUT
 
 # Job list
 index=0
