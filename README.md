@@ -93,6 +93,7 @@ requirements' figures.
 | first forwarded byte, maximum under the target load | 28 cycles | 40 (34 at 8 sessions) | `make test TEST=throughput` |
 | input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 316 cycles | `make test TEST=line_rate_burst` |
 | synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -487 ps; with the layout buffering that synthesis estimates, met by 14 ps | `make synth` |
+| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -485 ps; estimate missed by 93 ps (tick check) | `make synth` |
 | cells and area, default build | | 951,389 cells, 184,280 registers, 725,938 um2 with macros | `make synth` |
 | proofs | all pass | all pass (forwarding, tick check, merger), unbounded | `make formal` |
 | mutants | all killed or proved equal, at most two waived | 28 of 30 killed, 2 waived | `make mutants` |
@@ -126,9 +127,10 @@ Each failing test named here runs in every regression and is listed in
 8. When the 1,024-byte limit falls on the `8` of a following tag-8 field, the
    valid message after it is discarded.
 9. Synthesis slack as written is negative on high-fanout nets (the init-sweep
-   data into the order-table macros, -487 ps) and in the risk multipliers;
-   layout has not been run (`make pnr` does not exist yet), nor equivalence
-   checking of a netlist.
+   data into the order-table macros, -487 ps) and in the risk multipliers,
+   and the smallest build misses the clock by 93 ps in the tick check even
+   with estimated layout buffering. Layout has not been run (there is no
+   `make pnr` yet), nor equivalence checking of a netlist.
 10. Coverage is not in CI: the Verilator build of the top-level testbench
     takes about 20 minutes, and the front-end unit testbench runs out of
     memory when built with coverage. Six cover points of the test plan were
