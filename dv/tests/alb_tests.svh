@@ -29,6 +29,14 @@ class alb_test;
     return s192_t'(1) << 120;
   endfunction
 
+  // Value of a padding field that brings a message to the target length
+  function string pad_to(alb_fix_msg m, int target);
+    string pad = "";
+    int length = m.build().len();
+    for (int i = 1; i < target - length + 1; i++) pad = {pad, "p"};
+    return {"x", pad};
+  endfunction
+
   // Message builders; 34 comes from the session's next inbound number
   function alb_fix_msg header(int dir, int session, string msg_type);
     alb_fix_msg m = new();

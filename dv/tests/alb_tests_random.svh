@@ -409,12 +409,6 @@ class alb_test_throughput extends alb_test;
         "decision count under load");
   endtask
 
-  function string pad_to(alb_fix_msg m, int target);
-    string pad = "";
-    int length = m.build().len();
-    for (int i = 1; i < target - length + 1; i++) pad = {pad, "p"};
-    return {"x", pad};
-  endfunction
 endclass
 
 // Both inputs carry a beat every cycle for a burst of 64 sessions x 8
@@ -584,12 +578,6 @@ class alb_test_throughput_same extends alb_test;
         "decision count under load");
   endtask
 
-  function string pad_to(alb_fix_msg m, int target);
-    string pad = "";
-    int length = m.build().len();
-    for (int i = 1; i < target - length + 1; i++) pad = {pad, "p"};
-    return {"x", pad};
-  endfunction
 endclass
 
 class alb_test_throughput_xonly extends alb_test;
@@ -659,12 +647,6 @@ class alb_test_throughput_xonly extends alb_test;
         "decision count under load");
   endtask
 
-  function string pad_to(alb_fix_msg m, int target);
-    string pad = "";
-    int length = m.build().len();
-    for (int i = 1; i < target - length + 1; i++) pad = {pad, "p"};
-    return {"x", pad};
-  endfunction
 endclass
 
 class alb_test_throughput_host extends alb_test;
@@ -749,10 +731,4 @@ class alb_test_throughput_host extends alb_test;
         "decision count under load");
   endtask
 
-  function string pad_to(alb_fix_msg m, int target);
-    string pad = "";
-    int length = m.build().len();
-    for (int i = 1; i < target - length + 1; i++) pad = {pad, "p"};
-    return {"x", pad};
-  endfunction
 endclass
