@@ -408,7 +408,6 @@ class alb_test_throughput extends alb_test;
         env.decisions[0] == sessions * per_session && env.decisions[1] == sessions * per_session,
         "decision count under load");
   endtask
-
 endclass
 
 // Both inputs carry a beat every cycle for a burst of 64 sessions x 8
@@ -577,7 +576,6 @@ class alb_test_throughput_same extends alb_test;
         env.decisions[0] == sessions * per_session && env.decisions[1] == sessions * per_session,
         "decision count under load");
   endtask
-
 endclass
 
 class alb_test_throughput_xonly extends alb_test;
@@ -646,7 +644,6 @@ class alb_test_throughput_xonly extends alb_test;
          env.decisions[1] == sessions * per_session,
         "decision count under load");
   endtask
-
 endclass
 
 class alb_test_throughput_host extends alb_test;
@@ -730,5 +727,4 @@ class alb_test_throughput_host extends alb_test;
         env.decisions[0] == sessions * per_session && env.decisions[1] == sessions * per_session,
         "decision count under load");
   endtask
-
 endclass
