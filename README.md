@@ -71,13 +71,14 @@ make lint        # Verilator -Wall and slang, at the default build and both para
 make test        # every unit and top-level test on its fixed seed
 make test TEST=split_fields SEED=19
 make elab        # synthesis reads the design: no latch, loop, undriven or multiply driven net
-make coverage    # line and branch coverage of the RTL, and the test plan's cover points
+make coverage    # line and branch coverage and cover points; outside CI, see the known issues
 make formal      # proofs at small sizes
 make mutants     # deliberate test bugs, each run on a copy against its test
 make synth       # synthesis of the default and smallest builds at the slow ASAP7 corner
+make exposure-long  # exposure at every drained point of 2 million messages (hours)
 ```
 
-`bash .ci/run` runs what CI runs. The simulator and synthesis commands are
+`bash .ci/run` runs what CI runs: lint, test, elab, formal and mutants. The simulator and synthesis commands are
 defined in `tools/tools.mk`. The top-level testbench is described in
 `dv/tb/README.rst`, with its test plan.
 
