@@ -34,23 +34,30 @@ run_one() {
 export -f run_one
 export build SIM_RUN SIM_TOP_OPT SIM_SEED_OPT TEST_TIMEOUT
 
-# Job list
+# Job list; a job that a seed override makes identical to an earlier one runs once
 index=0
 joblist="$build/jobs.txt"
 : > "$joblist"
+declare -A queued
+add_job() {
+  local job
+  job=$(echo "$1" | tr -s ' ' | sed 's/ $//')
+  [ -n "${queued[$job]:-}" ] && return
+  queued[$job]=1
+  index=$((index + 1))
+  echo "$index $job" >> "$joblist"
+}
 while read -r unit unit_seed rest; do
   case "$unit" in ''|'#'*) continue ;; esac
   [ -n "$test_filter" ] && [ "$test_filter" != "$unit" ] && continue
   [ -n "$test_filter" ] && unit_seed=$seed
-  index=$((index + 1))
-  echo "$index $unit dv/unit/$unit/files.f tb_$unit $unit_seed $rest" >> "$joblist"
+  add_job "$unit dv/unit/$unit/files.f tb_$unit $unit_seed $rest"
 done < dv/unit.list
 while read -r name test_seed rest; do
   case "$name" in ''|'#'*) continue ;; esac
   [ -n "$test_filter" ] && [ "$test_filter" != "$name" ] && continue
   [ -n "$test_filter" ] && test_seed=$seed
-  index=$((index + 1))
-  echo "$index $name dv/tb/tb.f tb $test_seed +TEST=$name $rest $extra" >> "$joblist"
+  add_job "$name dv/tb/tb.f tb $test_seed +TEST=$name $rest $extra"
 done < dv/tests/regress.list
 
 if [ "$index" -eq 0 ]; then
