@@ -474,6 +474,11 @@ unsupported MsgType always as unsupported.
      - client MsgType outside the table above
      - 0
      - UNSUPPORTED MSGTYPE
+   * - 20
+     - overflow
+     - the hold buffer abandoned the message (see `Capacity and rates`_)
+     - 99
+     - BUFFER OVERFLOW
 
 N is the order's notional, \|price\| x quantity x multiplier. A tick or lot of
 zero disables that check. The position check uses signed arithmetic wide
@@ -600,7 +605,7 @@ the message as received, with ``tlast`` on its last beat.
      - Field
    * - 7:0
      - cause: 1 session message (A, 2, 4, 5), 2 sequence gap, 3 exchange
-       reject (3 or j)
+       reject (3 or j), 4 abandoned message (record only)
    * - 8
      - direction: 0 client in, 1 exchange in
    * - 21:16

@@ -29,7 +29,7 @@
 #define ALB_SENDING_TIME_WORDS  6u
 #define ALB_SENDING_TIME_CHARS  21u
 #define ALB_COUNTERS            64u
-#define ALB_REASONS             20u
+#define ALB_REASONS             21u
 
 /* ID */
 #define ALB_ID_VALUE            0x414C4231u
@@ -137,6 +137,7 @@
 #define ALB_RSN_TABLE_FULL       17u
 #define ALB_RSN_THROTTLE         18u
 #define ALB_RSN_UNSUPPORTED_MSG  19u
+#define ALB_RSN_OVERFLOW         20u
 
 /* Counter indices */
 #define ALB_CNT_C_MESSAGES       0u
@@ -181,6 +182,7 @@
 #define ALB_ADMIN_SESSION_MSG    1u
 #define ALB_ADMIN_SEQ_GAP        2u
 #define ALB_ADMIN_EXCH_REJECT    3u
+#define ALB_ADMIN_ABANDONED      4u
 
 /* Host transmit queue header beat (64 bits) */
 #define ALB_HOST_TX_EXCHANGE     0x0000000000000001ull

@@ -127,9 +127,10 @@ package alb_ptr_pkg;
     RSN_GROSS_NOTIONAL   = 5'd16,
     RSN_TABLE_FULL       = 5'd17,
     RSN_THROTTLE         = 5'd18,
-    RSN_UNSUPPORTED_MSG  = 5'd19
+    RSN_UNSUPPORTED_MSG  = 5'd19,
+    RSN_OVERFLOW         = 5'd20
   } reason_e;
-  localparam int unsigned REASONS = 20;
+  localparam int unsigned REASONS = 21;
 
   // Reject report kinds
   typedef enum logic [1:0] {
@@ -150,7 +151,8 @@ package alb_ptr_pkg;
   typedef enum logic [7:0] {
     ADM_SESSION_MSG = 8'd1,  // A, 2, 4, 5
     ADM_SEQ_GAP     = 8'd2,  // MsgSeqNum mismatch
-    ADM_EXCH_REJECT = 8'd3   // exchange 3 or j, forwarded as well
+    ADM_EXCH_REJECT = 8'd3,  // exchange 3 or j, forwarded as well
+    ADM_ABANDONED   = 8'd4   // message abandoned by the hold writer, record only
   } admin_cause_e;
 
   // Host mailbox commands
@@ -327,6 +329,9 @@ package alb_ptr_pkg;
     logic [SESSION_W-1:0] session;
     action_e action;
     admin_cause_e cause;
+    // Inbound 34 and MsgType, for the admin record of an abandoned message
+    logic [SEQ_W-1:0] seq;
+    logic [15:0] msg_type_str;
   } decision_t;
 
   // Risk to reject generator
@@ -436,6 +441,7 @@ package alb_ptr_pkg;
       RSN_COLLAR:          default_rej_code = 8'd99;
       RSN_TABLE_FULL:      default_rej_code = 8'd99;
       RSN_THROTTLE:        default_rej_code = 8'd99;
+      RSN_OVERFLOW:        default_rej_code = 8'd99;
       default:             default_rej_code = 8'd0;
     endcase
   endfunction

@@ -97,6 +97,7 @@ package alb_host_pkg;
       RSN_TABLE_FULL:      reason_text = text_of("TABLE FULL", 10);
       RSN_THROTTLE:        reason_text = text_of("THROTTLED", 9);
       RSN_UNSUPPORTED_MSG: reason_text = text_of("UNSUPPORTED MSGTYPE", 19);
+      RSN_OVERFLOW:        reason_text = text_of("BUFFER OVERFLOW", 15);
       default:             reason_text = '0;
     endcase
   endfunction

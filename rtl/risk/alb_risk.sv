@@ -978,6 +978,8 @@ module alb_risk
     if (out_r.valid && out_r.dec_valid) begin
       o_dec_valid[out_r.dir] = 1'b1;
       o_dec[out_r.dir] = out_r.dec;
+      o_dec[out_r.dir].seq = out_r.ref_seq;
+      o_dec[out_r.dir].msg_type_str = reject_info_q.msg_type_str;
     end
   end
 

@@ -477,14 +477,15 @@ module tb_host;
         "GROSS NOTIONAL LIMIT",
         "TABLE FULL",
         "THROTTLED",
-        "UNSUPPORTED MSGTYPE"
+        "UNSUPPORTED MSGTYPE",
+        "BUFFER OVERFLOW"
     };
     return texts[reason];
   endfunction
 
   function automatic int reset_code(input int reason);
     int codes[REASONS];
-    codes = '{0, 2, 2, 2, 0, 11, 1, 15, 6, 5, 99, 99, 3, 99, 3, 3, 3, 99, 99, 0};
+    codes = '{0, 2, 2, 2, 0, 11, 1, 15, 6, 5, 99, 99, 3, 99, 3, 3, 3, 99, 99, 0, 99};
     return codes[reason];
   endfunction
 
@@ -1090,7 +1091,7 @@ module tb_host;
     // Unmapped reads are zero, writes to read-only and unmapped are ignored
     for (int i = 0; i < 6; i++) begin
       logic [15:0] addr;
-      addr = (i == 0) ? 16'h001C : (i == 1) ? 16'h00C0 : (i == 2) ? 16'h0250 : (i == 3) ? 16'h0318 :
+      addr = (i == 0) ? 16'h001C : (i == 1) ? 16'h00C0 : (i == 2) ? 16'h0260 : (i == 3) ? 16'h0318 :
           (i == 4) ? 16'h0600 : 16'hFFFC;
       axi_write(addr, 32'hFFFF_FFFF, 4'hF, i % 3, resp);
       check(resp == OKAY, "unmapped write not answered OKAY");

@@ -360,6 +360,8 @@ class pipe_model;
     result.dec.session = op.session;
     result.dec.action  = action;
     result.dec.cause   = cause;
+    result.dec.seq     = num.seq;
+    result.dec.msg_type_str = op.msg_type_str;
     return result;
   endfunction
 
