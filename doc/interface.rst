@@ -972,9 +972,37 @@ and every message starts on a page of its own. An input stays ready while at
 least 32 pages are free and at most 24 stored messages wait for their turn at
 the egress. With 64 sessions that leaves room for about 350 bytes of
 unfinished message per session. When fewer than 32 pages are free and every
-used page belongs to an unfinished message, the gate drops the unfinished
-message with the most bytes, counts it as overflowed, and repeats until 32
-pages are free again, so traffic always progresses.
+used page belongs to an unfinished message, the gate abandons the unfinished
+message with the most bytes and repeats until 32 pages are free again, so
+traffic always progresses. The rest of an abandoned message is parsed but not
+stored.
+
+An abandoned message still completes as an op with all its captured fields,
+and it has exactly one outcome, decided from those fields. Every abandoned
+message is counted as overflowed (counters 8 and 18).
+
+- The sequence check comes first, as for a stored message. A lower 34 with
+  43=Y is dropped and counted as PossDup. Any other mismatch stops the
+  session and leaves the expected number as it is.
+- With the expected 34, a client application message (every MsgType except
+  0, 1, 2, 3, 4, 5 and A) is rejected with reason 20 (overflow): a D with a
+  35=8 report, a G or F with a 35=9 report (434=2 for G, 1 for F), and any
+  other MsgType with a 35=j report. The number is consumed as for any
+  rejected message. No risk check runs and no exposure changes.
+- Every other abandoned message, every abandoned exchange message among
+  them, has no effect. The expected 34 is not advanced, the session stops,
+  and the admin queue gets a record instead of the message.
+
+So an exchange message never changes exposure without reaching the client,
+and a SequenceReset that was abandoned does not move the expected number. The
+host asks for a resend, and the replay arrives with the expected number and
+is handled once.
+
+The admin record of an abandoned message is a header beat with cause 4, the
+direction, the session and a length of 8, followed by one beat with the
+message's 34 in bits 31:0 (0 when it did not convert) and the two characters
+of its 35 in bits 47:32, character 0 in bits 39:32. A gap or a PossDup drop
+of an abandoned message makes no other admin copy.
 
 A reject report is longer than the order that it answers (about 150 bytes
 against 100). When exchange in runs at the target load, client out can carry
