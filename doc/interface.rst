@@ -982,8 +982,9 @@ and it has exactly one outcome, decided from those fields. Every abandoned
 message is counted as overflowed (counters 8 and 18).
 
 - The sequence check comes first, as for a stored message. A lower 34 with
-  43=Y is dropped and counted as PossDup. Any other mismatch stops the
-  session and leaves the expected number as it is.
+  43=Y is dropped and counted as PossDup. Any other mismatch is counted as a
+  sequence gap, stops the session, leaves the expected number as it is, and
+  puts a record (below) on the admin queue instead of the message.
 - With the expected 34, a client application message (every MsgType except
   0, 1, 2, 3, 4, 5 and A) is rejected with reason 20 (overflow): a D with a
   35=8 report, a G or F with a 35=9 report (434=2 for G, 1 for F), and any
@@ -1001,8 +1002,9 @@ is handled once.
 The admin record of an abandoned message is a header beat with cause 4, the
 direction, the session and a length of 8, followed by one beat with the
 message's 34 in bits 31:0 (0 when it did not convert) and the two characters
-of its 35 in bits 47:32, character 0 in bits 39:32. A gap or a PossDup drop
-of an abandoned message makes no other admin copy.
+of its 35 in bits 47:32, character 0 in bits 39:32. It counts as an admin
+copy (counters 9 and 19), and it is dropped and counted like any admin
+message when the queue has no room for it.
 
 A reject report is longer than the order that it answers (about 150 bytes
 against 100). When exchange in runs at the target load, client out can carry
