@@ -5,6 +5,8 @@ SIM          ?= poppy
 SIM_RUN       = $(SIM) sim
 SIM_SEED_OPT  = --seed
 SIM_TOP_OPT   = --top
+# Lines that the simulator prints for $error, $fatal and a failed assertion
+SIM_FAIL_LINE = ^(ERROR|FATAL):
 SIM_RANDOM_STATE_OPT = --two-state=random:$(SEED) --two-state-module alb_ptr
 
 # Elaboration check: no latch, no combinational loop, no undriven or multiply driven net
