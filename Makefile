@@ -18,7 +18,7 @@ PARAMS_default :=
 PARAMS_small   := -GSESSIONS=8 -GORDERS=1024 -GINSTRUMENTS=256 -GPRICE_SCALE=4
 PARAMS_large   := -GSESSIONS=64 -GORDERS=8192 -GINSTRUMENTS=4096 -GPRICE_SCALE=9
 
-export SIM_RUN SIM_SEED_OPT SIM_TOP_OPT
+export SIM_RUN SIM_SEED_OPT SIM_TOP_OPT SIM_FAIL_LINE
 
 .PHONY: all lint lint-verilator lint-slang test elab synth mutants coverage formal exposure-long clean
 

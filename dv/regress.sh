@@ -12,6 +12,9 @@ mkdir -p "$build"
 rm -f "$build"/*.result
 
 : "${SIM_RUN:?SIM_RUN is not set; run through make}"
+: "${SIM_FAIL_LINE:?SIM_FAIL_LINE is not set; run through make}"
+known_list=dv/known_issues.list
+bash dv/triage.sh --check "$known_list" || exit 1
 jobs=${JOBS:-$(nproc)}
 
 # One job: name, file list, top, seed, extra arguments
@@ -71,22 +74,50 @@ xargs -d '\n' -n 1 -P "$jobs" bash -c 'run_one $1' _ < "$joblist"
 passed=0
 failed=0
 known=0
+declare -A ran_name passed_name known_name
+rm -f "$build"/*.failures
 for result in "$build"/*.result; do
   read -r status name run_seed rc log extra < "$result"
+  ran_name[$name]=1
   listed=no
-  grep -qE "^$name([[:space:]]|$)" dv/known_issues.list && listed=yes
+  [ -n "$(bash dv/triage.sh --entries "$known_list" "$name")" ] && listed=yes
   if [ "$status" = PASS ]; then
     passed=$((passed + 1))
-    [ $listed = yes ] && note=", listed as a known issue" || note=""
-    echo "PASS  $name (seed $run_seed${extra:+, $extra})$note"
-  elif [ $listed = yes ]; then
+    [ $listed = yes ] && passed_name[$name]=1
+    echo "PASS  $name (seed $run_seed${extra:+, $extra})"
+    continue
+  fi
+  verdict=$(bash dv/triage.sh "$known_list" "$name" "$log" "$rc" "$SIM_FAIL_LINE")
+  if [ "${verdict%% *}" = KNOWN ]; then
     known=$((known + 1))
-    echo "KNOWN $name (seed $run_seed${extra:+, $extra}) fails, a listed known issue ($log)"
+    [ "${known_name[$name]:-}" = 0 ] || known_name[$name]=1
+    grep -E -- "$SIM_FAIL_LINE" "$log" >> "$build/$name.failures"
+    echo "KNOWN $name (seed $run_seed${extra:+, $extra}) fails as listed, ${verdict#KNOWN } ($log)"
   else
     failed=$((failed + 1))
-    echo "FAIL  $name (seed $run_seed${extra:+, $extra}) rc=$rc ($log)"
+    known_name[$name]=0
+    [ $listed = yes ] && note=", although listed" || note=""
+    echo "FAIL  $name (seed $run_seed${extra:+, $extra}) rc=$rc$note, ${verdict#FAIL } ($log)"
   fi
 done
+
+# Entries that can leave the list
+for name in "${!passed_name[@]}"; do
+  [ -z "${known_name[$name]:-}" ] &&
+    echo "known issues: every run of $name passed, so its entries can leave $known_list"
+done
+for name in "${!known_name[@]}"; do
+  [ "${known_name[$name]}" = 1 ] || continue
+  while read -r ere; do
+    grep -qE -- "$ere" "$build/$name.failures" ||
+      echo "known issues: '$name | $ere' matched no failure line, so it can leave $known_list"
+  done < <(bash dv/triage.sh --entries "$known_list" "$name")
+done
+if [ -z "$test_filter" ]; then
+  while read -r name; do
+    [ -n "${ran_name[$name]:-}" ] || echo "known issues: $name is listed but no run has that name"
+  done < <(bash dv/triage.sh --names "$known_list")
+fi
 echo "known issues failing: $known"
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ]
