@@ -60,9 +60,11 @@ formal:
 	@bash formal/run.sh $(BUILD)/formal
 
 # Exposure against the model at every drained point of 2 million random
-# messages; hours of simulation, outside CI
+# messages, split over parallel seeds; hours of simulation, outside CI
+EXPOSURE_MESSAGES ?= 2000000
+EXPOSURE_SEEDS    ?= 8
 exposure-long:
-	@TEST_TIMEOUT=0 bash dv/regress.sh random_orders $(SEED) $(BUILD)/exposure-long "+MESSAGES=2000000 +DRAIN_EVERY=10000"
+	@bash dv/exposure_long.sh $(BUILD)/exposure-long $(EXPOSURE_MESSAGES) $(EXPOSURE_SEEDS) $(SEED)
 
 # Deliberate test bugs, each run on a copy against its unit test
 mutants:

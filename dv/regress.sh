@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Runs unit and top-level tests in parallel; prints one line per test and a summary.
 # Usage: regress.sh [TEST] [SEED] [BUILD_DIR] [EXTRA_ARGS]
+# UNIT_LIST and TEST_LIST name other lists of unit and top-level runs.
 set -u
 test_filter=${1:-}
 seed=${2:-1}
@@ -16,6 +17,8 @@ rm -f "$build"/*.result
 known_list=dv/known_issues.list
 bash dv/triage.sh --check "$known_list" || exit 1
 jobs=${JOBS:-$(nproc)}
+UNIT_LIST=${UNIT_LIST:-}
+TEST_LIST=${TEST_LIST:-}
 
 # One job: name, file list, top, seed, extra arguments
 run_one() {
@@ -55,13 +58,13 @@ while read -r unit unit_seed rest; do
   [ -n "$test_filter" ] && [ "$test_filter" != "$unit" ] && continue
   [ -n "$test_filter" ] && unit_seed=$seed
   add_job "$unit dv/unit/$unit/files.f tb_$unit $unit_seed $rest"
-done < dv/unit.list
+done < "${UNIT_LIST:-dv/unit.list}"
 while read -r name test_seed rest; do
   case "$name" in ''|'#'*) continue ;; esac
   [ -n "$test_filter" ] && [ "$test_filter" != "$name" ] && continue
   [ -n "$test_filter" ] && test_seed=$seed
   add_job "$name dv/tb/tb.f tb $test_seed +TEST=$name $rest $extra"
-done < dv/tests/regress.list
+done < "${TEST_LIST:-dv/tests/regress.list}"
 
 if [ "$index" -eq 0 ]; then
   echo "no test matched '${test_filter}'"
@@ -113,7 +116,7 @@ for name in "${!known_name[@]}"; do
       echo "known issues: '$name | $ere' matched no failure line, so it can leave $known_list"
   done < <(bash dv/triage.sh --entries "$known_list" "$name")
 done
-if [ -z "$test_filter" ]; then
+if [ -z "$test_filter$UNIT_LIST$TEST_LIST" ]; then
   while read -r name; do
     [ -n "${ran_name[$name]:-}" ] || echo "known issues: $name is listed but no run has that name"
   done < <(bash dv/triage.sh --names "$known_list")
