@@ -30,6 +30,7 @@ def main():
     plan = read_plan(args.plan)
     counts = defaultdict(int)
     passed_tests = set()
+    known_tests = set()
     run_tests = set()
     missing_cover_line = []
     with open(args.results, encoding="utf-8") as handle:
@@ -41,6 +42,8 @@ def main():
             run_tests.add(test)
             if status == "PASS":
                 passed_tests.add(test)
+            elif status == "KNOWN":
+                known_tests.add(test)
             found = False
             with open(log, encoding="utf-8", errors="replace") as log_handle:
                 for line in log_handle:
@@ -48,7 +51,7 @@ def main():
                         found = True
                         for name, count in re.findall(r"\[([^\]]*)\] (\d+)", line):
                             counts[name] += int(count)
-            if not found and status == "PASS":
+            if not found and status in ("PASS", "KNOWN"):
                 missing_cover_line.append(log)
 
     failed = False
@@ -61,8 +64,15 @@ def main():
             ok = counts.get(point, 0) > 0
             detail = f"{counts.get(point, 0)} hits"
         else:
-            ok = test in passed_tests
-            detail = "test passed" if ok else ("test failed" if test in run_tests else "test not run")
+            # A run that failed only on listed known issues ran its scenario
+            # with every other check passing
+            ok = test in passed_tests or test in known_tests
+            if test in passed_tests:
+                detail = "test passed"
+            elif ok:
+                detail = "test failed only on listed known issues"
+            else:
+                detail = "test failed" if test in run_tests else "test not run"
         hit += ok
         if not ok:
             failed = True

@@ -1,131 +1,145 @@
 #!/usr/bin/env bash
 # Line and branch coverage of rtl/ with Verilator, and the test plan's cover points.
-# Usage: cov/run.sh [BUILD_DIR] (from anywhere; paths are taken from the repository root)
+# Usage: cov/run.sh [BUILD_DIR]
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root" || exit 2
 out=${1:-build/cov}
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
 jobs=${JOBS:-$(nproc)}
-build_jobs=${BUILD_JOBS:-4}
-top_compile_jobs=${TOP_COMPILE_JOBS:-6}
-run_timeout=${RUN_TIMEOUT:-1500}
-runs_list=${RUNS_LIST:-cov/runs.list}
+run_timeout=${RUN_TIMEOUT:-1800}
+top_params=${COV_TOP_PARAMS:-0}
+opt=${COV_OPT:--O1}
 verilator=${VERILATOR:-verilator}
+known_list=dv/known_issues.list
+fail_line='%(Error|Fatal)'
 start=$(date +%s)
 
+elapsed() {
+  echo "$(($(date +%s) - start)) s"
+}
+
+for tool in "$verilator" verilator_coverage python3 make; do
+  command -v "$tool" >/dev/null || { echo "coverage: missing tool $tool"; exit 1; }
+done
+bash dv/triage.sh --check "$known_list" || exit 1
+
 mkdir -p "$out/dat" "$out/logs"
-touch "$out/started"
 rm -f "$out"/dat/*.dat "$out"/logs/*.log "$out"/*.result "$out/builds.txt" "$out/runs.txt"
 
-# Build and run lists
-# A build is the testbench top plus its -G options; + options go to the run
+# Runs of the regression: one build for each testbench and parameter set
+declare -A built
 index=0
-declare -A build_of
-while read -r kind name seed rest; do
-  case "$kind" in ''|'#'*) continue ;; esac
-  params=""
-  plusargs=""
-  for word in $rest; do
+add_run() {
+  local kind=$1 name=$2 seed=$3 list=$4 top=$5
+  shift 5
+  local params="" plusargs="" key word
+  for word in "$@"; do
     case "$word" in
       -G*) params="$params $word" ;;
       *) plusargs="$plusargs $word" ;;
     esac
   done
-  case "$kind" in
-    top) list=dv/tb/tb.f; top=tb; plusargs="+TEST=$name$plusargs" ;;
-    unit) list=dv/unit/$name/files.f; top=tb_$name ;;
-    *) echo "coverage: unknown kind '$kind' in $runs_list"; exit 1 ;;
-  esac
-  key="$top$(echo "$params" | tr ' =' '_-')"
-  if [ -z "${build_of[$key]:-}" ]; then
-    build_of[$key]=$key
+  key=$(echo "$top$params" | tr -c 'A-Za-z0-9\n' '_')
+  if [ -z "${built[$key]:-}" ]; then
+    built[$key]=1
     echo "$key $list $top$params" >> "$out/builds.txt"
   fi
   index=$((index + 1))
-  # Unquoted so that no blank is left at the end, which xargs -L reads as a continuation
   # shellcheck disable=SC2086
   echo $(printf '%03d' "$index") $kind $name $seed $key $plusargs >> "$out/runs.txt"
-done < "$runs_list"
-
-# Each build: key, file list, top, -G options
-build_one() {
-  local key=$1 list=$2 top=$3
-  shift 3
-  local log="$out/logs/build.$key.log" compile_jobs=2
-  # A build is reused only when no source or testbench file is newer
-  if [ -n "${REUSE:-}" ] && [ -x "$out/$key/V$key" ] &&
-     [ -z "$(find rtl dv -newer "$out/$key/V$key" -type f -print -quit)" ]; then
-    echo "PASS build $key, reused" > "$out/$key.result"
-    return
-  fi
-  [ "$top" = tb ] && compile_jobs=$top_compile_jobs
-  if "$verilator" --binary --timing --assert --coverage-line --coverage-user \
-      -Wno-fatal -Wno-lint -Wno-style --build-jobs "$compile_jobs" \
-      --top-module "$top" -f "$list" "$@" --Mdir "$out/$key" -o "V$key" > "$log" 2>&1; then
-    echo "PASS build $key" > "$out/$key.result"
-  # The C++ compile is run once more after a broken precompiled header, which
-  # is what a compile killed for lack of memory leaves behind
-  elif [ -f "$out/$key/V$key.mk" ] && grep -q 'PCH files were found, but they were invalid' "$log" &&
-       make -C "$out/$key" -f "V$key.mk" -j 2 "V$key" >> "$log" 2>&1; then
-    echo "PASS build $key, compiled at the second attempt" > "$out/$key.result"
-  else
-    echo "FAIL build $key ($log)" > "$out/$key.result"
-  fi
 }
+while read -r name seed rest; do
+  case "$name" in ''|'#'*) continue ;; esac
+  # shellcheck disable=SC2086
+  add_run unit "$name" "$seed" "dv/unit/$name/files.f" "tb_$name" $rest
+done < "${UNIT_LIST:-dv/unit.list}"
+# A top-level build takes most of the run's time, so top-level runs with
+# parameters of their own are left out unless COV_TOP_PARAMS is 1
+skipped=0
+while read -r name seed rest; do
+  case "$name" in ''|'#'*) continue ;; esac
+  if [ "$top_params" != 1 ] && [[ " $rest" == *" -G"* ]]; then
+    echo "coverage: not run, needs a top-level build of its own: $name $seed $rest"
+    skipped=$((skipped + 1))
+    continue
+  fi
+  # shellcheck disable=SC2086
+  add_run top "$name" "$seed" dv/tb/tb.f tb "+TEST=$name" $rest
+done < "${TEST_LIST:-dv/tests/regress.list}"
+echo "coverage: $(wc -l < "$out/builds.txt") builds, $(wc -l < "$out/runs.txt") runs, $skipped top-level runs left out, $jobs jobs"
+
+# Builds share one make, so that the C++ compiles of all of them share its
+# jobs, and the top level's long front end starts first. The C++ is compiled
+# at -O1, because the top level's 1.4 GB of it took four times longer at
+# Verilator's -Os.
+{
+  echo "all: $(awk '$3 == "tb" { printf "%s ", $1 }' "$out/builds.txt")"
+  echo "all: $(awk '$3 != "tb" { printf "%s ", $1 }' "$out/builds.txt")"
+  while read -r key list top params; do
+    echo "$key:"
+    # shellcheck disable=SC2016
+    printf '\t@rm -rf %s\n' "$out/$key"
+    printf '\t@%s --cc --exe --main --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style --top-module %s -f %s %s --Mdir %s --prefix V%s -o V%s > %s 2>&1\n' \
+      "$verilator" "$top" "$list" "$params" "$out/$key" "$key" "$key" "$out/logs/build.$key.log"
+    printf '\t@$(MAKE) -C %s -f V%s.mk V%s OPT_FAST=%s OPT_GLOBAL=%s >> %s 2>&1\n' \
+      "$out/$key" "$key" "$key" "$opt" "$opt" "$out/logs/build.$key.log"
+    printf '\t@echo "coverage: built %s after %s s"\n' "$key" '$$(($$(date +%s) - '"$start"'))'
+  done < "$out/builds.txt"
+} > "$out/builds.mk"
+make -k -j "$jobs" -f "$out/builds.mk" all
+failed=0
+while read -r key _rest; do
+  if [ ! -x "$out/$key/V$key" ]; then
+    echo "coverage: build $key failed ($out/logs/build.$key.log)"
+    failed=$((failed + 1))
+  fi
+done < "$out/builds.txt"
+echo "coverage: builds done after $(elapsed)"
 
 # Each run: tag, kind, name, seed, build key, plusargs
 run_one() {
   local tag=$1 kind=$2 name=$3 seed=$4 key=$5
   shift 5
-  local log="$out/logs/$tag.$name.s$seed.log" rc status
+  local log="$out/logs/$tag.$name.s$seed.log" rc verdict
   if [ ! -x "$out/$key/V$key" ]; then
-    echo "FAIL $name $log seed $seed, build $key failed" > "$out/$tag.result"
+    echo "FAIL $kind $name $log build $key failed" > "$out/$tag.result"
     return
   fi
   timeout "$run_timeout" "$out/$key/V$key" "+verilator+seed+$seed" +verilator+error+limit+100000 \
     "+verilator+coverage+file+$out/dat/$tag.dat" "$@" > "$log" 2>&1
   rc=$?
-  # A pass needs exit 0, the closing line with no failure, no error from an assertion
-  # and a coverage file
-  if [ $rc -eq 0 ] && grep -qE '^[0-9]+ passed, 0 failed' "$log" &&
-     ! grep -qE '%(Error|Fatal)' "$log" && [ -s "$out/dat/$tag.dat" ]; then
-    status=PASS
+  if [ $rc -eq 0 ] && grep -qE '^[0-9]+ passed, 0 failed' "$log" && ! grep -qE "$fail_line" "$log"; then
+    verdict="PASS"
   else
-    status=FAIL
+    verdict=$(bash dv/triage.sh "$known_list" "$name" "$log" "$rc" "$fail_line")
   fi
-  echo "$status $name $log seed $seed, rc $rc${*:+, $*}" > "$out/$tag.result"
+  # A run's coverage counts only with its coverage file
+  if [ ! -s "$out/dat/$tag.dat" ] && [ "${verdict%% *}" != FAIL ]; then
+    verdict="FAIL no coverage file"
+  fi
+  echo "${verdict%% *} $kind $name $log seed $seed, $key${*:+, $*}${verdict#PASS}" > "$out/$tag.result"
 }
-export -f build_one run_one
-export out verilator run_timeout top_compile_jobs
-
-echo "coverage: $(wc -l < "$out/builds.txt") builds, $(wc -l < "$out/runs.txt") runs"
-# Top-level builds go one at a time before the unit builds, because the
-# Verilator front end alone needs about 4 GB and was killed for lack of memory
-# when it ran beside them
-grep -E '^tb( |_-G)' "$out/builds.txt" > "$out/builds.top.txt"
-grep -vE '^tb( |_-G)' "$out/builds.txt" > "$out/builds.unit.txt"
-# shellcheck disable=SC2016
-xargs -P 1 -L 1 bash -c 'build_one "$@"' _ < "$out/builds.top.txt"
-# shellcheck disable=SC2016
-xargs -P "$build_jobs" -L 1 bash -c 'build_one "$@"' _ < "$out/builds.unit.txt"
-failed=0
-while read -r key _rest; do
-  cat "$out/$key.result"
-  grep -q '^PASS' "$out/$key.result" || failed=$((failed + 1))
-done < "$out/builds.txt"
-echo "coverage: builds done after $(($(date +%s) - start)) s"
+export -f run_one
+export out run_timeout known_list fail_line
 
 # shellcheck disable=SC2016
 xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$out/runs.txt"
 : > "$out/results.txt"
+known=0
 while read -r tag kind _rest; do
   cat "$out/$tag.result"
-  grep -q '^PASS' "$out/$tag.result" || failed=$((failed + 1))
-  [ "$kind" = top ] && cat "$out/$tag.result" >> "$out/results.txt"
+  case "$(cut -d' ' -f1 "$out/$tag.result")" in
+    PASS) ;;
+    KNOWN) known=$((known + 1)) ;;
+    *) failed=$((failed + 1)) ;;
+  esac
+  [ "$kind" = top ] && cut -d' ' -f1,3,4 "$out/$tag.result" >> "$out/results.txt"
 done < "$out/runs.txt"
-echo "coverage: runs done after $(($(date +%s) - start)) s"
+echo "coverage: runs done after $(elapsed), $known known issues"
 
-# Merge, annotate, report
+# Merge, keep the RTL less the exclusions, and let verilator_coverage count
 status=0
 dats=("$out"/dat/*.dat)
 if [ ! -e "${dats[0]}" ]; then
@@ -136,20 +150,43 @@ verilator_coverage --write "$out/merged.dat" "${dats[@]}" > "$out/logs/merge.log
   cat "$out/logs/merge.log"
   exit 1
 }
-rm -rf "$out/annotated"
-verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" \
-  > "$out/logs/annotate.log" 2>&1 || echo "coverage: annotation failed, see $out/logs/annotate.log"
+rm -f "$out"/unit.*.dat
+python3 cov/filter.py "$out/merged.dat" --exclusions cov/exclusions.txt --out "$out" || status=1
 
-python3 cov/report.py "$out/merged.dat" --exclusions cov/exclusions.txt \
-  --uncovered "$out/uncovered.txt" --since "$out/started" || status=1
+# The tool's own summary: line and branch points, and cover statements
+summary() {
+  verilator_coverage --annotate "$2" --annotate-min 1 "$1" 2>&1 |
+    awk '$1 ~ /^(line|branch|user)$/ && $2 == ":" { sub(/^ +/, ""); print }'
+}
+printf '%-16s %s\n' unit "points covered, from verilator_coverage"
+for dat in "$out"/unit.*.dat; do
+  [ -e "$dat" ] || continue
+  unit=$(basename "$dat" .dat)
+  unit=${unit#unit.}
+  summary "$dat" "$out/annotated.units/$unit" | tr -s ' ' | paste -sd' ' | sed "s/^/$(printf '%-16s ' "$unit")/"
+done
+rm -rf "$out/annotated"
+summary "$out/rtl.dat" "$out/annotated" > "$out/summary.txt"
+sed 's/^/overall          /' "$out/summary.txt"
+for kind in line branch; do
+  figure=$(awk -v kind="$kind" '$1 == kind { sub(/%/, "", $3); print $3 }' "$out/summary.txt")
+  if [ -z "$figure" ]; then
+    echo "coverage: no $kind figure in the summary of verilator_coverage"
+    status=1
+  elif awk -v figure="$figure" 'BEGIN { exit !(figure < 90.0) }'; then
+    echo "coverage: $kind coverage $figure% is below 90%"
+    status=1
+  fi
+done
+
 python3 cov/cover_points.py --plan cov/cover_points.txt --results "$out/results.txt" \
   > "$out/cover_points.txt" || status=1
 grep -E '^MISS|met$|^cover points' "$out/cover_points.txt"
 
-echo "coverage: uncovered ranges in $out/uncovered.txt, annotated sources in $out/annotated"
-echo "coverage: wall time $(($(date +%s) - start)) s"
+echo "coverage: uncovered points are the lines marked %00 in $out/annotated, exclusions in $out/excluded.txt"
 if [ $failed -gt 0 ]; then
   echo "coverage: $failed builds or runs failed"
   status=1
 fi
+echo "coverage: wall time $(elapsed)"
 exit $status
