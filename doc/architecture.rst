@@ -216,6 +216,11 @@ reject queue and report generator, the client-out merger, the admin queue and
 the host transmit queue, which finds 9, 34 and 10 in each host message to
 build its descriptor.
 
+Client out leaves the client-out editor through ``alb_host_copy``, which
+shows each beat on ``m_client`` and ``m_copy`` together. Two flags record
+which port has taken the beat, and the editor gets its ready only when both
+have, so the copy needs no buffer and client out waits for the host.
+
 Counters
 --------
 

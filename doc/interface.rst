@@ -106,6 +106,9 @@ Ports
    * - ``m_client_*``
      - AXI4-Stream out
      - client out, same fields
+   * - ``m_copy_*``
+     - AXI4-Stream out
+     - copy of client out to the host, same fields
    * - ``m_admin_*``
      - AXI4-Stream out
      - admin queue: ``tdata`` 64, ``tkeep`` 8, ``tlast``
@@ -143,6 +146,22 @@ On exchange out, messages of different sessions interleave in quanta of 32
 stored bytes (four beats before editing). Renumbering can lengthen a quantum,
 so a segment that ends inside a message holds four or five beats. On client
 out, messages are never interleaved.
+
+Client-out copy
+~~~~~~~~~~~~~~~
+
+Every beat that leaves on client out also leaves on ``m_copy``, with the same
+``tdata``, ``tkeep``, ``tlast`` and ``tuser``, so the host sees every message
+sent to the client with its final 34, 9 and 10. This is how the host answers a
+client's ResendRequest with the gate's own reports and rejects.
+
+The two ports show one beat at a time and each takes it under its own
+handshake. When both ``tready`` are high the beat leaves on both in the same
+cycle. Otherwise the port that has taken it holds ``tvalid`` low until the
+other has taken it too, and only then does the next beat appear on both.
+Nothing is buffered between them, so neither port is ever more than one beat
+ahead of the other and no copy is dropped. Note that a host that does not read
+``m_copy`` stalls client out after one beat.
 
 Flow control
 ~~~~~~~~~~~~
@@ -1040,7 +1059,3 @@ implement them yet. The project's known-issues list carries each one.
   and when it refers to a D or G, the refused order's entry is ended and its
   exposure released, as a 35=8 with 150=8 would. A number that has left the
   map passes unchanged and is counted.
-- Client-out copy. Every message emitted on client out is also copied, with
-  its final 34, 9 and 10, to a lossless host stream, so that the host can
-  answer a client's ResendRequest with the gate's own reports and rejects.
-  Client out waits for that stream rather than drop a copy.

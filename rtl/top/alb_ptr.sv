@@ -47,6 +47,14 @@ module alb_ptr
     output logic                 m_client_tlast,
     output logic [SESSION_W-1:0] m_client_tuser,
 
+    // Copy of client out to the host
+    output logic                 m_copy_tvalid,
+    input  logic                 m_copy_tready,
+    output logic [   DATA_W-1:0] m_copy_tdata,
+    output logic [   KEEP_W-1:0] m_copy_tkeep,
+    output logic                 m_copy_tlast,
+    output logic [SESSION_W-1:0] m_copy_tuser,
+
     // Admin queue to the host
     output logic              m_admin_tvalid,
     input  logic              m_admin_tready,
@@ -158,6 +166,14 @@ module alb_ptr
   logic merged_valid;
   logic merged_ready;
   edit_beat_t merged_beat;
+
+  // Client out before the copy fork
+  logic client_out_valid;
+  logic client_out_ready;
+  logic [DATA_W-1:0] client_out_data;
+  logic [KEEP_W-1:0] client_out_keep;
+  logic client_out_last;
+  logic [SESSION_W-1:0] client_out_user;
 
   // Counters
   logic [DIRS-1:0][COUNTERS-1:0] cnt_framer;
@@ -355,12 +371,12 @@ module alb_ptr
       .o_egress_valid   (egress_valid),
       .i_egress_ready   (egress_ready),
       .o_egress         (egress_beat),
-      .m_tvalid         (m_client_tvalid),
-      .m_tready         (m_client_tready),
-      .m_tdata          (m_client_tdata),
-      .m_tkeep          (m_client_tkeep),
-      .m_tlast          (m_client_tlast),
-      .m_tuser          (m_client_tuser),
+      .m_tvalid         (client_out_valid),
+      .m_tready         (client_out_ready),
+      .m_tdata          (client_out_data),
+      .m_tkeep          (client_out_keep),
+      .m_tlast          (client_out_last),
+      .m_tuser          (client_out_user),
       .o_admin_valid    (admin_valid[DIR_EXCHANGE]),
       .i_admin_ready    (admin_ready[DIR_EXCHANGE]),
       .o_admin_data     (admin_data[DIR_EXCHANGE]),
@@ -373,6 +389,30 @@ module alb_ptr
       .o_rsp_valid      (rsp_valid_hold[DIR_EXCHANGE]),
       .o_rsp            (rsp_hold[DIR_EXCHANGE]),
       .o_cnt_inc        (cnt_hold[DIR_EXCHANGE])
+  );
+
+  // Client out and its copy leave together
+  alb_host_copy u_copy (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .s_tvalid       (client_out_valid),
+      .s_tready       (client_out_ready),
+      .s_tdata        (client_out_data),
+      .s_tkeep        (client_out_keep),
+      .s_tlast        (client_out_last),
+      .s_tuser        (client_out_user),
+      .m_client_tvalid(m_client_tvalid),
+      .m_client_tready(m_client_tready),
+      .m_client_tdata (m_client_tdata),
+      .m_client_tkeep (m_client_tkeep),
+      .m_client_tlast (m_client_tlast),
+      .m_client_tuser (m_client_tuser),
+      .m_copy_tvalid  (m_copy_tvalid),
+      .m_copy_tready  (m_copy_tready),
+      .m_copy_tdata   (m_copy_tdata),
+      .m_copy_tkeep   (m_copy_tkeep),
+      .m_copy_tlast   (m_copy_tlast),
+      .m_copy_tuser   (m_copy_tuser)
   );
 
   // Host port, registers, reject generator and client-out merger

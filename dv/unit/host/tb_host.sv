@@ -1903,6 +1903,206 @@ module tb_host;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Client-out copy fork
+
+  typedef struct packed {
+    logic [DATA_W-1:0]    data;
+    logic [KEEP_W-1:0]    keep;
+    logic                 last;
+    logic [SESSION_W-1:0] user;
+  } copy_beat_t;
+
+  logic copy_src_valid;
+  logic copy_src_ready;
+  copy_beat_t copy_src;
+  logic fork_client_valid;
+  logic fork_client_ready;
+  copy_beat_t fork_client;
+  logic fork_copy_valid;
+  logic fork_copy_ready;
+  copy_beat_t fork_copy;
+  int copy_client_ready_percent;
+  int copy_copy_ready_percent;
+  copy_beat_t copy_sent[$];
+  copy_beat_t copy_seen_client[$];
+  copy_beat_t copy_seen_copy[$];
+  int copy_client_ready_percent_list[4] = '{100, 50, 20, 90};
+  int copy_copy_ready_percent_list[4] = '{50, 100, 70, 15};
+
+  alb_host_copy u_copy (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .s_tvalid       (copy_src_valid),
+      .s_tready       (copy_src_ready),
+      .s_tdata        (copy_src.data),
+      .s_tkeep        (copy_src.keep),
+      .s_tlast        (copy_src.last),
+      .s_tuser        (copy_src.user),
+      .m_client_tvalid(fork_client_valid),
+      .m_client_tready(fork_client_ready),
+      .m_client_tdata (fork_client.data),
+      .m_client_tkeep (fork_client.keep),
+      .m_client_tlast (fork_client.last),
+      .m_client_tuser (fork_client.user),
+      .m_copy_tvalid  (fork_copy_valid),
+      .m_copy_tready  (fork_copy_ready),
+      .m_copy_tdata   (fork_copy.data),
+      .m_copy_tkeep   (fork_copy.keep),
+      .m_copy_tlast   (fork_copy.last),
+      .m_copy_tuser   (fork_copy.user)
+  );
+
+  // The fork's outputs are combinational, so its stimulus changes on the
+  // falling edge and its handshakes are sampled before the rising edge, to
+  // avoid a race with the fork's own registers.
+  localparam realtime COPY_SAMPLE = 0.6ns;
+
+  // Sinks with their own random ready
+  initial begin
+    fork_client_ready = 1'b0;
+    fork_copy_ready = 1'b0;
+    copy_client_ready_percent = 100;
+    copy_copy_ready_percent = 100;
+    forever begin
+      @(negedge clk);
+      fork_client_ready = $urandom_range(99) < copy_client_ready_percent;
+      fork_copy_ready = $urandom_range(99) < copy_copy_ready_percent;
+    end
+  end
+
+  // Each port is a plain AXI4-Stream master: a beat is taken on valid and ready
+  copy_beat_t fork_client_held;
+  copy_beat_t fork_copy_held;
+  bit fork_client_waiting;
+  bit fork_copy_waiting;
+  initial begin
+    fork_client_waiting = 1'b0;
+    fork_copy_waiting = 1'b0;
+    forever begin
+      @(negedge clk);
+      #(COPY_SAMPLE);
+      if (rst_n) begin
+        if (fork_client_waiting)
+          watch(fork_client_valid && fork_client == fork_client_held,
+                "copy fork: client-out beat dropped or changed before it was taken");
+        if (fork_copy_waiting)
+          watch(fork_copy_valid && fork_copy == fork_copy_held,
+                "copy fork: copy beat dropped or changed before it was taken");
+        if (fork_client_valid && fork_client_ready) copy_seen_client.push_back(fork_client);
+        if (fork_copy_valid && fork_copy_ready) copy_seen_copy.push_back(fork_copy);
+        watch(copy_seen_client.size() <= copy_seen_copy.size() + 1,
+              "copy fork: client out ran more than one beat ahead of the copy");
+        watch(copy_seen_copy.size() <= copy_seen_client.size() + 1,
+              "copy fork: copy ran more than one beat ahead of client out");
+        fork_client_waiting = fork_client_valid && !fork_client_ready;
+        fork_client_held = fork_client;
+        fork_copy_waiting = fork_copy_valid && !fork_copy_ready;
+        fork_copy_held = fork_copy;
+      end
+    end
+  end
+
+  // Source that holds every beat until it is taken
+  task automatic send_copy_beats(input int count, input int gap_percent);
+    for (int i = 0; i < count; i++) begin
+      copy_beat_t beat;
+      int length;
+      bit taken;
+      @(negedge clk);
+      while ($urandom_range(99) < gap_percent) begin
+        copy_src_valid = 1'b0;
+        @(negedge clk);
+      end
+      beat.data = {$urandom, $urandom};
+      beat.last = ($urandom_range(3) == 0);
+      length = beat.last ? $urandom_range(1, KEEP_W) : KEEP_W;
+      beat.keep = KEEP_W'((1 << length) - 1);
+      beat.user = SESSION_W'($urandom_range(SESSIONS - 1));
+      copy_src_valid = 1'b1;
+      copy_src = beat;
+      copy_sent.push_back(beat);
+      #(COPY_SAMPLE);
+      taken = copy_src_ready;
+      while (!taken) begin
+        @(negedge clk);
+        #(COPY_SAMPLE);
+        taken = copy_src_ready;
+      end
+    end
+    @(negedge clk);
+    copy_src_valid = 1'b0;
+  endtask
+
+  task automatic copy_wait_drained(input string what);
+    int guard;
+    guard = 0;
+    while ((copy_seen_client.size() < copy_sent.size() || copy_seen_copy.size() < copy_sent.size())
+           && guard < 20000) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(copy_seen_client.size() == copy_sent.size(), $sformatf(
+          "copy fork %s: client out took %0d of %0d beats", what, copy_seen_client.size(),
+          copy_sent.size()));
+    check(copy_seen_copy.size() == copy_sent.size(), $sformatf(
+          "copy fork %s: copy took %0d of %0d beats", what, copy_seen_copy.size(), copy_sent.size()));
+    for (int i = 0; i < copy_sent.size() && i < copy_seen_client.size(); i++)
+      watch(copy_seen_client[i] == copy_sent[i], $sformatf(
+            "copy fork %s: client-out beat %0d differs", what, i));
+    for (int i = 0; i < copy_sent.size() && i < copy_seen_copy.size(); i++)
+      watch(copy_seen_copy[i] == copy_sent[i], $sformatf(
+            "copy fork %s: copy beat %0d differs", what, i));
+    copy_sent.delete();
+    copy_seen_client.delete();
+    copy_seen_copy.delete();
+  endtask
+
+  task automatic test_copy_fork();
+    // Both ready: every beat leaves on both ports in the cycle it is offered
+    copy_client_ready_percent = 100;
+    copy_copy_ready_percent = 100;
+    wait_cycles(2);
+    for (int i = 0; i < 40; i++) begin
+      copy_beat_t beat;
+      beat = '{data: {$urandom, $urandom}, keep: 8'hFF, last: (i % 5 == 4), user: 6'(i % 7)};
+      @(negedge clk);
+      copy_src_valid = 1'b1;
+      copy_src = beat;
+      copy_sent.push_back(beat);
+      #(COPY_SAMPLE);
+      check(copy_src_ready && fork_client_valid && fork_copy_valid, $sformatf(
+            "copy fork: beat %0d not taken by both ports in one cycle with both ready", i));
+    end
+    @(negedge clk);
+    copy_src_valid = 1'b0;
+    copy_wait_drained("with both ready");
+
+    // Independent random readies on the two ports
+    foreach (copy_client_ready_percent_list[k]) begin
+      copy_client_ready_percent = copy_client_ready_percent_list[k];
+      copy_copy_ready_percent = copy_copy_ready_percent_list[k];
+      send_copy_beats(300, 30);
+      copy_wait_drained($sformatf("with ready %0d%% and %0d%%", copy_client_ready_percent,
+                                  copy_copy_ready_percent));
+    end
+
+    // A host that never reads the copy stalls client out after one beat
+    copy_client_ready_percent = 100;
+    copy_copy_ready_percent = 0;
+    wait_cycles(2);
+    fork
+      send_copy_beats(5, 0);
+    join_none
+    wait_cycles(100);
+    check(copy_seen_client.size() == 1 && copy_seen_copy.size() == 0, $sformatf(
+          "copy fork: copy never read, client out took %0d beats, copy %0d",
+          copy_seen_client.size(), copy_seen_copy.size()));
+    copy_copy_ready_percent = 100;
+    wait fork;
+    copy_wait_drained("after a stalled copy");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
 
   initial begin
@@ -1926,6 +2126,8 @@ module tb_host;
     s_host_tdata = '0;
     s_host_tkeep = '0;
     s_host_tlast = 1'b0;
+    copy_src_valid = 1'b0;
+    copy_src = '0;
 
     note("test_first_cycle()");
     test_first_cycle();
@@ -1961,6 +2163,8 @@ module tb_host;
     test_reset_in_traffic();
     note("test_rejects(20, 30)");
     test_rejects(20, 30);
+    note("test_copy_fork()");
+    test_copy_fork();
     note("counters at the end");
     check_counters("at the end");
 
