@@ -195,6 +195,49 @@ length, edit marks, garbled, overflow). The egress pairs descriptors with
 decisions in order, discarding garbled messages without one, and reads the
 first line of each message ahead of its decision.
 
+Abandoned messages
+~~~~~~~~~~~~~~~~~~
+
+The writer abandons a message only when fewer than 32 pages are free, no
+ended message still holds pages at the egress, and no beat or flush is in its
+stage that cycle. ``alb_hold_largest`` names the session with the most
+unfinished bytes (its answer is two cycles old, so the writer checks again
+that the message is still open and not yet dropped). The writer hands that
+message's whole chain to the free list in one go, zeroes its byte and page
+counts and sets its drop bit, so the rest of the message is not stored.
+
+Nothing flows back from the writer to the decoder or the converter, so the
+rest of an abandoned message is parsed as usual and its op and number record
+complete with every captured field. At its end the writer queues a descriptor
+with ``overflow`` set, length 0 and no pages, and raises the overflow flag
+that ``alb_risk`` reads with the op. A message that finds no spare page is
+dropped the same way but keeps the pages it already has, which the egress
+frees at pairing. The in-flight margin makes that case unreachable, and an
+assertion in the writer checks it.
+
+The egress pairs every descriptor that is not garbled with exactly one
+decision, overflowed ones included, in message-end order. ``alb_risk`` sends
+one decision per op and each op carries its message's overflow flag, so the
+two queues stay in step, and an assertion checks that the paired decision has
+the descriptor's session. No line is read ahead for an overflowed descriptor.
+
+For an overflowed descriptor the egress looks only at the action. With
+``ACT_ADMIN`` it writes the admin record through the same admin path that
+copies whole messages, so a record waits for an admin copy in progress, and
+pairing waits with it. The header beat carries cause 4 (``ADM_ABANDONED``),
+the direction, the session and a length of 8. The one data beat carries the
+decision's ``seq`` in bits 31:0 and its ``msg_type_str`` in bits 47:32, with
+``tlast``. Every other action (the PossDup drop and the overflow reject, both
+``ACT_DISCARD``) only frees the descriptor's pages, if it has any. The host
+unit's admin queue drops a record that does not fit and counts it, as it does
+for a copied message, and ``alb_risk`` counts the copy and the overflow when
+it decides.
+
+For example, session 5's D with 34=812 is abandoned, and the pipeline finds a
+gap because 34=810 is expected. The admin queue receives the header
+``0x0000_0008_0005_0004`` and then ``0x0000_0044_0000_032C``, where 0x44 is
+``D`` and 0x32C is 812.
+
 On exchange out the scheduler keeps one open message per session and sends
 quanta of one stored line (four beats before editing). It serves a newly
 decided message's first quantum first, then host messages, then an open
