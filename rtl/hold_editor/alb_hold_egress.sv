@@ -1,9 +1,10 @@
 // Hold egress: pairs stored messages with decisions, in order, in a small
 // pool of slots where the first line of each message is read ahead of its
 // decision. Garbled, discarded and overflowed messages free their pages, and
-// admin ones are copied to the admin port behind a header beat. A forwarded
-// message is offered to the scheduler once its session has nothing open, the
-// oldest first, so one busy session holds up no other.
+// admin ones are copied to the admin port behind a header beat, or leave a
+// short record there when they were abandoned. A forwarded message is offered
+// to the scheduler once its session has nothing open, the oldest first, so
+// one busy session holds up no other.
 module alb_hold_egress
   import alb_ptr_pkg::*;
   import alb_hold_pkg::*;
@@ -60,6 +61,14 @@ module alb_hold_egress
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned DEC_COUNT_W = $clog2(DEC_DEPTH + 1);
   localparam int unsigned CTX_W = $clog2(SESSIONS);
+  localparam int unsigned RECORD_BYTES = 8;
+
+  // Data beat of an abandoned message's admin record
+  typedef struct packed {
+    logic [DATA_W-SEQ_W-16-1:0] zero;
+    logic [15:0] msg_type;
+    logic [SEQ_W-1:0] seq;
+  } record_beat_t;
 
   typedef enum logic [2:0] {
     SLOT_DECIDE,
@@ -140,6 +149,8 @@ module alb_hold_egress
 
   // Pairing
   hold_desc_t pair;
+  logic pair_record;
+  record_beat_t record_beat;
   logic pair_line_ok;
   logic pair_has_dec;
   action_e action;
@@ -261,7 +272,17 @@ module alb_hold_egress
   // Pairing of the oldest undecided slot
   assign pair = slot_desc_r[pair_slot];
   assign pair_line_ok = !(fill_pending_r && fill_slot_r == pair_slot);
-  assign action = pair.overflow ? ACT_DISCARD : dec_head.action;
+
+  // An abandoned message is never forwarded. Its admin decision writes the
+  // record, and any other decision only frees what it holds.
+  assign pair_record = pair.overflow && (dec_head.action == ACT_ADMIN);
+  assign action = (pair.overflow && !pair_record) ? ACT_DISCARD : dec_head.action;
+
+  always_comb begin
+    record_beat          = '0;
+    record_beat.seq      = dec_head.seq;
+    record_beat.msg_type = dec_head.msg_type_str;
+  end
   assign free_slot_ok = (!free_valid_r || i_free_ready) && !admin_free_any;
 
   always_comb begin
@@ -410,6 +431,9 @@ module alb_hold_egress
       end
       if (admin_finish) begin
         slot_state_r[adm_slot_r] <= slot_forward_r[adm_slot_r] ? SLOT_FORWARD : SLOT_ADMIN_FREE;
+        if (!slot_forward_r[adm_slot_r] && slot_desc_r[adm_slot_r].pages == '0) begin
+          slot_valid_r[adm_slot_r] <= 1'b0;
+        end
       end
       if (admin_free_go) begin
         slot_valid_r[admin_free_index] <= 1'b0;
@@ -472,11 +496,11 @@ module alb_hold_egress
             adm_state_r     <= ADM_HEADER;
             adm_slot_r      <= pair_slot;
             adm_session_r   <= pair.session;
-            adm_length_r    <= pair.length;
-            adm_cause_r     <= dec_head.cause;
+            adm_length_r    <= pair_record ? MSG_LEN_W'(RECORD_BYTES) : pair.length;
+            adm_cause_r     <= pair_record ? ADM_ABANDONED : dec_head.cause;
             adm_buf_r       <= BUF_FULL;
             adm_index_r     <= '0;
-            adm_remaining_r <= pair.length;
+            adm_remaining_r <= pair_record ? MSG_LEN_W'(RECORD_BYTES) : pair.length;
             adm_page_r      <= pair.first_page;
             adm_line_bit_r  <= 1'b1;
           end
@@ -512,7 +536,7 @@ module alb_hold_egress
 
   always_ff @(posedge i_clk) begin
     if (admin_start) begin
-      adm_line_r <= slot_line_r[pair_slot];
+      adm_line_r <= pair_record ? LINE_BITS'(record_beat) : slot_line_r[pair_slot];
     end else if (adm_buf_r == BUF_PENDING) begin
       adm_line_r <= i_rd_data;
     end
@@ -559,6 +583,16 @@ module alb_hold_egress
         "alb_hold_egress: decision for session %0d paired with a message of session %0d",
         dec_head.session,
         pair.session
+    );
+  a_abandoned_not_forwarded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!pair_empty && !pair.garbled && pair.overflow && pair_has_dec)
+      |-> (dec_head.action inside {ACT_DISCARD, ACT_ADMIN}))
+  else
+    $error(
+        "alb_hold_egress: abandoned message of session %0d decided %s",
+        pair.session,
+        dec_head.action.name()
     );
   a_admin_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

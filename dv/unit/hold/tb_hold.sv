@@ -179,6 +179,8 @@ module tb_hold;
              u_client.exhaust_drops, u_exchange.exhaust_drops);
     $display("admin copies: client %0d, exchange %0d", u_client.admin_copies,
              u_exchange.admin_copies);
+    $display("abandoned-message records: client %0d, exchange %0d", u_client.records_seen,
+             u_exchange.records_seen);
     $display("in-phase orders: first beat into the editor at most %0d cycles after the decision",
              u_client.in_phase_editor_max);
     $display("in-phase orders: first beat on exchange out at most %0d cycles after the decision",

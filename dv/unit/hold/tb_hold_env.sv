@@ -367,10 +367,21 @@ module tb_hold_env
         if (flag_overflow) overflowed++;
         dec_id.push_back(id);
         dec_due.push_back(msgs[id].end_cycle + decision_delay + $urandom_range(0, 3));
-        dec_action.push_back(flag_overflow ? ACT_DISCARD : pick_action());
+        dec_action.push_back(flag_overflow ? abandoned_action() : pick_action());
       end
     end
   end
+
+  // Abandoned messages: every other one gets an admin decision, which must
+  // leave the record of its 34 and MsgType instead of a copy
+  logic [DATA_W-1:0] record_word[int];
+  int unsigned abandoned_decisions;
+  int unsigned records_seen;
+
+  function automatic action_e abandoned_action();
+    abandoned_decisions++;
+    return abandoned_decisions[0] ? ACT_ADMIN : ACT_DISCARD;
+  endfunction
 
   function automatic action_e pick_action();
     int roll;
@@ -399,7 +410,18 @@ module tb_hold_env
       if (action == ACT_FORWARD || action == ACT_FORWARD_ADMIN) begin
         exp_fwd[msgs[id].session].push_back(id);
       end
-      if (action == ACT_ADMIN || action == ACT_FORWARD_ADMIN) begin
+      if (msgs[id].overflow) begin
+        // The record's cause is 4 whatever the decision's cause says
+        dec.seq = $urandom;
+        dec.msg_type_str = ($urandom_range(0, 1) == 0) ? 16'($urandom_range(8'h30, 8'h7A))
+            : 16'({8'($urandom_range(8'h41, 8'h5A)), 8'($urandom_range(8'h41, 8'h5A))});
+        dec.cause = ($urandom_range(0, 3) == 0) ? ADM_SEQ_GAP : ADM_ABANDONED;
+        if (action == ACT_ADMIN) begin
+          record_word[id] = {16'h0000, dec.msg_type_str, dec.seq};
+          exp_admin.push_back(id);
+          exp_cause.push_back(ADM_ABANDONED);
+        end
+      end else if (action == ACT_ADMIN || action == ACT_FORWARD_ADMIN) begin
         exp_admin.push_back(id);
         exp_cause.push_back(dec.cause);
       end
@@ -594,11 +616,19 @@ module tb_hold_env
           header[7:0] = exp_cause.pop_front();
           header[8] = DIR;
           header[21:16] = SESSION_W'(msgs[adm_id].session);
-          header[42:32] = MSG_LEN_W'(msgs[adm_id].bytes.size());
+          header[42:32] = record_word.exists(adm_id) ? MSG_LEN_W'(8) :
+              MSG_LEN_W'(msgs[adm_id].bytes.size());
           check(admin_data == header && admin_keep == '1 && !admin_last, $sformatf(
                 "admin header %h, expected %h", admin_data, header));
           adm_index = 0;
         end
+      end else if (record_word.exists(adm_id)) begin
+        check(admin_data == record_word[adm_id] && admin_keep == '1 && admin_last, $sformatf(
+              "admin record of message %0d: %h keep %h last %0d, expected %h", adm_id,
+              admin_data, admin_keep, admin_last, record_word[adm_id]));
+        record_word.delete(adm_id);
+        records_seen++;
+        adm_id = -1;
       end else begin
         bit ok;
         ok = 1'b1;
@@ -849,6 +879,8 @@ module tb_hold_env
     wait_drained(400000, "pool exhaustion");
     exhaust_drops = overflowed;
     check(overflowed >= 1, $sformatf("pool exhaustion dropped %0d messages", overflowed));
+    check(records_seen >= 1 && record_word.size() == 0, $sformatf(
+          "abandoned-message records: %0d seen, %0d missing", records_seen, record_word.size()));
   endtask
 
   // Outputs held off until the pool fills with ended messages: the input
@@ -909,6 +941,7 @@ module tb_hold_env
     exp_host.delete();
     exp_admin.delete();
     exp_cause.delete();
+    record_word.delete();
     exp_out_host.delete();
     dec_id.delete();
     dec_due.delete();
