@@ -145,6 +145,13 @@ from the message's first byte: the first digit of the value of 9 and its
 length, the first digit of the value of 34 and its length, the ``1`` of the
 final ``10=`` field, and the message length through its last SOH.
 
+A message that has 1,024 bytes and whose next byte is an ``8`` opening a
+field is not cut at that byte when it is the last of its beat, because the
+field may be a tag-8 field that ends the message before it. The decoder
+waits for the next beat of the session. A ``=`` there makes it a tag-8 field
+as above, and anything else ends the message with none of that beat's bytes
+(``msg_end`` set and ``store`` clear at ``end_byte``).
+
 ``num_beat_t`` carries up to two numeric value pieces, in byte order (lane 0
 first). ``start`` says that the field's value starts in this beat and
 ``finish`` that its SOH is in this beat. ``bytes`` marks the value bytes in

@@ -198,6 +198,11 @@ A message is garbled when any of these holds:
 - a tag-8 field appears inside it (the message ends, garbled, before that
   field, and a new message starts there).
 
+The tag-8 rule comes first. When the ``8`` of a tag-8 field is the 1,025th
+byte, the message ends, garbled, at its 1,024th byte and the new message is
+parsed normally. A field that only begins with ``8`` (``80=``) there is cut
+by the limit like any other byte.
+
 A garbled message is dropped and counted, and consumes no sequence number in
 either direction.
 

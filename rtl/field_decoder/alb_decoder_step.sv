@@ -301,7 +301,10 @@ module alb_decoder_step
   logic              abort;
   logic [BYTE_W-1:0] abort_pos;
   logic              limit_hit;
+  logic              limit_passed;
+  logic              limit_eight;
   logic [BYTE_W-1:0] limit_pos;
+  logic              a_eight_end;
   logic              real_after_a;
   logic              eight_inside;
   logic              eight_restart;
@@ -319,6 +322,7 @@ module alb_decoder_step
     real_at_start      = i_ctx.in_msg && !i_ctx.candidate;
     candidate_at_start = i_ctx.in_msg && i_ctx.candidate;
     crowded            = (i_scan.soh_count == 2'd3);
+    a_eight_end        = real_at_start && a_is_eight && !crowded;
 
     // Start text of a candidate that began in an earlier beat
     confirm            = 1'b0;
@@ -344,14 +348,23 @@ module alb_decoder_step
       end
     end
 
-    // Byte that makes a message longer than the limit
-    limit_hit    = real_at_start && (i_ctx.pos + MSG_LEN_W'(i_scan.last) >= MSG_LIMIT);
-    limit_pos    = BYTE_W'(MSG_LIMIT - i_ctx.pos);
+    // Byte that makes a message longer than the limit. An '8' there that
+    // begins a field may be a tag-8 field, which ends the message before it,
+    // so when it is the last byte of the beat the cut waits for the next beat.
+    // It then ends the message with none of that beat's bytes, or yields to
+    // the tag-8 field.
+    limit_passed = real_at_start && (i_ctx.pos > MSG_LIMIT);
+    limit_pos = limit_passed ? '0 : BYTE_W'(MSG_LIMIT - i_ctx.pos);
+    limit_eight  = (limit_pos == i_scan.last) && (i_scan.data[8*i_scan.last+:8] == "8") &&
+        ((i_scan.has_c && (i_scan.c.first == i_scan.last)) ||
+         ((i_scan.soh_count == 2'd0) && fresh && (i_scan.last == '0)));
+    limit_hit    = real_at_start && (i_ctx.pos + MSG_LEN_W'(i_scan.last) >= MSG_LIMIT) &&
+        !(limit_eight && !limit_passed);
 
     real_after_a = real_at_start || confirm;
-    end_kind     = END_NONE;
-    end_pos      = i_scan.last;
-    end_on_a     = 1'b0;
+    end_kind = END_NONE;
+    end_pos = i_scan.last;
+    end_on_a = 1'b0;
     if (crowded) begin
       if (i_ctx.in_msg) begin
         end_kind = candidate_at_start ? END_ABORT : END_CROWDED;
@@ -361,7 +374,7 @@ module alb_decoder_step
       end_kind = END_ABORT;
       end_pos  = abort_pos;
     end else begin
-      if (real_at_start && a_is_eight) begin
+      if (a_eight_end) begin
         end_kind = END_EIGHT;
         end_pos  = i_scan.a.equals_pos;
       end else if (real_at_start && (i_scan.soh_count != 2'd0) && a_has_value &&
@@ -381,7 +394,8 @@ module alb_decoder_step
         end_pos  = i_scan.soh_last;
       end
     end
-    if (limit_hit && ((end_kind == END_NONE) || (limit_pos <= end_pos))) begin
+    // A tag-8 field in piece A has its '8' at or before the limit byte
+    if (limit_hit && !a_eight_end && ((end_kind == END_NONE) || (limit_pos <= end_pos))) begin
       end_kind = END_LIMIT;
       end_pos  = limit_pos;
       end_on_a = 1'b0;
@@ -417,7 +431,8 @@ module alb_decoder_step
     // Bytes of the old and the new message
     for (int i = 0; i < KEEP_W; i++) begin
       old_mask[i] = i_ctx.in_msg && i_scan.keep[i] &&
-          ((end_kind == END_NONE) || (BYTE_W'(i) <= end_pos));
+          ((end_kind == END_NONE) || (BYTE_W'(i) <= end_pos)) &&
+          !((end_kind == END_LIMIT) && limit_passed);
       new_mask[i] = new_start && i_scan.keep[i] && (BYTE_W'(i) >= new_pos);
     end
   end

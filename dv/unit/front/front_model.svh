@@ -145,6 +145,8 @@ class front_model;
   int edge_restarts;
   int crowded_ends;
   int limit_ends;
+  int limit_eights;
+  int limit_waits;
   int spanning_aborts;
   // Per-session parse state
   bit in_value[MAX_SESSIONS_TB];
@@ -152,6 +154,9 @@ class front_model;
   byte unsigned tag_text[MAX_SESSIONS_TB][$];
   bit in_msg[MAX_SESSIONS_TB];
   bit candidate[MAX_SESSIONS_TB];
+  bit limit_wait[MAX_SESSIONS_TB];
+  // The last beat ended a message with none of its own bytes
+  bit cut_before;
   byte unsigned msg[MAX_SESSIONS_TB][$];
   expected_msg clean[MAX_SESSIONS_TB][$];
 
@@ -164,6 +169,8 @@ class front_model;
     edge_restarts = 0;
     crowded_ends = 0;
     limit_ends = 0;
+    limit_eights = 0;
+    limit_waits = 0;
     spanning_aborts = 0;
     for (int s = 0; s < MAX_SESSIONS_TB; s++) flush(s);
   endfunction
@@ -173,6 +180,7 @@ class front_model;
     tag_text[s].delete();
     in_msg[s] = 0;
     candidate[s] = 0;
+    limit_wait[s] = 0;
     msg[s].delete();
   endfunction
 
@@ -210,6 +218,7 @@ class front_model;
 
     // Three SOH bytes in one beat end whatever is in progress at the last byte
     candidate_before = in_msg[s] && candidate[s];
+    cut_before = in_msg[s] && limit_wait[s];
     if (sohs >= 3) begin
       if (in_msg[s]) crowded_ends++;
       if (in_msg[s] && candidate[s]) begin
@@ -225,6 +234,7 @@ class front_model;
       end
       in_msg[s] = 0;
       candidate[s] = 0;
+      limit_wait[s] = 0;
       msg[s].delete();
       foreach (b[i]) step_framer(s, b[i]);
       return;
@@ -262,11 +272,35 @@ class front_model;
         end else if (k == 9) begin
           candidate[s] = 0;
         end
+      end else if (in_msg[s] && limit_wait[s]) begin
+        // The byte past the limit was an '8' opening a field. Followed by
+        // '=' it is a tag-8 field, which ends the message before it and
+        // starts the next. Otherwise the message ended at that '8'.
+        limit_wait[s] = 0;
+        if (c == "=") begin
+          limit_eights++;
+          cut_before = 0;
+        end else begin
+          void'(msg[s].pop_back());
+          discard_count++;
+          limit_ends++;
+          garbled_count++;
+          in_msg[s] = 0;
+          msg[s].delete();
+        end
       end else if (in_msg[s] && msg[s].size() == 1025) begin
-        limit_ends++;
-        garbled_count++;
-        in_msg[s] = 0;
-        msg[s].delete();
+        if (c == "8" && at_field_start) begin
+          limit_wait[s] = 1;
+          limit_waits++;
+        end else if (c == "=" && !in_value[s] && tag_text[s].size() == 1 && tag_text[s][0] == "8") begin
+          // A tag-8 field whose '8' was the last byte within the limit
+          limit_eights++;
+        end else begin
+          limit_ends++;
+          garbled_count++;
+          in_msg[s] = 0;
+          msg[s].delete();
+        end
       end
 
       // Field boundaries of a message

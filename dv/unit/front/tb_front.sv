@@ -116,6 +116,7 @@ module tb_front #(
   framed_exp_s framed_exp[DIRS][$];
   longint framed_cycles[DIRS][$];
   logic [7:0] framed_keeps[DIRS][$];
+  bit cut_before[DIRS][$];
   bit tb_in_value[DIRS][MAX_SESSIONS_TB];
   bit tb_seg_first[DIRS];
   int bad_sent[DIRS];
@@ -196,6 +197,7 @@ module tb_front #(
     framed_exp[d].push_back(e);
     for (int i = 0; i < 8; i++) if (b.keep[i]) bytes.push_back(b.data[8*i+:8]);
     models[d].process_beat(b.session, bytes);
+    cut_before[d].push_back(models[d].cut_before);
   endfunction
 
   // Schedule building
@@ -378,6 +380,7 @@ module tb_front #(
     hold_beat_t h;
     num_beat_t n;
     logic [7:0] keep;
+    bit cut;
     longint framed_cycle;
     int s;
     byte unsigned fresh[$];
@@ -390,6 +393,7 @@ module tb_front #(
       return;
     end
     keep = framed_keeps[d].pop_front();
+    cut = cut_before[d].pop_front();
     framed_cycle = framed_cycles[d].pop_front();
     latency = int'(cycle - framed_cycle);
     if (latency < decoder_latency_min) decoder_latency_min = latency;
@@ -416,7 +420,7 @@ module tb_front #(
       bit old_byte;
       bit new_byte;
       if (!keep[i]) continue;
-      old_byte = open[d][s] && (!h.msg_end || i <= h.end_byte);
+      old_byte = open[d][s] && !cut && (!h.msg_end || i <= h.end_byte);
       new_byte = h.msg_start && i >= h.start_byte;
       check(h.store[i] == (old_byte || new_byte), $sformatf(
             "dir %0d session %0d: store bit %0d is %0d", d, s, i, h.store[i]));
@@ -586,9 +590,12 @@ module tb_front #(
       models[d].edge_restarts = old.edge_restarts;
       models[d].crowded_ends = old.crowded_ends;
       models[d].limit_ends = old.limit_ends;
+      models[d].limit_eights = old.limit_eights;
+      models[d].limit_waits = old.limit_waits;
       models[d].spanning_aborts = old.spanning_aborts;
       framed_exp[d].delete();
       framed_keeps[d].delete();
+      cut_before[d].delete();
       framed_cycles[d].delete();
       tb_seg_first[d] = 1;
       bad_sent[d] = 0;
@@ -842,6 +849,55 @@ module tb_front #(
     check_totals("tag 8 inside a message");
   endtask
 
+  // An unfinished message of 1,024 bytes followed by a new field, so that
+  // the field's '8' is the byte past the limit, at every alignment in its
+  // beat. The field is a tag-8 field that starts a message or fails the start
+  // text, or only begins with an '8'. Every other message is one byte shorter,
+  // which makes the '=' of the tag-8 field the byte past the limit instead.
+  // Segments end anywhere, or just after the '8'.
+  task automatic phase_limit_eight();
+    for (int d = 0; d < DIRS; d++) begin
+      for (int k = 0; k < 96; k++) begin
+        bytes_t open;
+        bytes_t next;
+        bytes_t q;
+        int eight_at;
+        open = sized_message(d, 1031 - (k / 48));
+        open = open[0:open.size()-8];
+        case (k % 4)
+          2: put_text(next, "8=FIX.4.2|");
+          3: put_text(next, "80=1|");
+          default: ;
+        endcase
+        foreach (next[i]) if (next[i] == "|") next[i] = SOH;
+        next = {next, gens[d].message(DMG_NONE)};
+        for (int i = 0; i < k % 8; i++) q.push_back("x");
+        q.push_back(SOH);
+        q = {q, open};
+        eight_at = q.size();
+        q = {q, next};
+        case ((k / 8) % 3)
+          0: add_segment(d, 6, q);
+          1: begin
+            streams[d][6] = q;
+            while (streams[d][6].size() > 0) add_segment(d, 6, take(d, 6, k_split(d)));
+          end
+          default: begin
+            add_segment(d, 6, q[0:eight_at]);
+            add_segment(d, 6, q[eight_at+1:$]);
+          end
+        endcase
+      end
+    end
+    run_both();
+    check_totals("tag-8 field at the size limit");
+    for (int d = 0; d < DIRS; d++) begin
+      check(models[d].limit_eights > 0 && models[d].limit_waits > 0, $sformatf(
+            "dir %0d: no tag-8 field met the size limit (%0d waits, %0d tag-8 fields)", d,
+            models[d].limit_waits, models[d].limit_eights));
+    end
+  endtask
+
   function automatic void put_text(ref bytes_t q, input string text);
     for (int i = 0; i < text.len(); i++) q.push_back(text[i]);
   endfunction
@@ -959,6 +1015,7 @@ module tb_front #(
     phase_backlog();
     phase_restart();
     phase_inner_eight();
+    phase_limit_eight();
     phase_reset();
     space_random = 1;
     phase_random(40, 24);
