@@ -1,10 +1,11 @@
 // Hold egress: pairs stored messages with decisions, in order, in a small
 // pool of slots where the first line of each message is read ahead of its
-// decision. Garbled, discarded and overflowed messages free their pages, and
-// admin ones are copied to the admin port behind a header beat, or leave a
-// short record there when they were abandoned. A forwarded message is offered
-// to the scheduler once its session has nothing open, the oldest first, so
-// one busy session holds up no other.
+// decision. Garbled, discarded and overflowed messages free their pages.
+// Admin ones wait in their slots, and are copied to the admin port behind a
+// header beat, oldest first, or leave a short record there when they were
+// abandoned, so pairing never waits for the admin port. A forwarded message
+// is offered to the scheduler once its session has nothing open, the oldest
+// first, so one busy session holds up no other.
 module alb_hold_egress
   import alb_ptr_pkg::*;
   import alb_hold_pkg::*;
@@ -93,6 +94,8 @@ module alb_hold_egress
   logic [SLOTS-1:0] slot_valid_r;
   slot_state_e slot_state_r[SLOTS];
   logic [SLOTS-1:0] slot_forward_r;
+  logic [SLOTS-1:0] slot_record_r;
+  admin_cause_e slot_cause_r[SLOTS];
   hold_desc_t slot_desc_r[SLOTS];
   logic [LINE_BITS-1:0] slot_line_r[SLOTS];
   logic [SLOTS-1:0] older_r[SLOTS];
@@ -151,14 +154,18 @@ module alb_hold_egress
   hold_desc_t pair;
   logic pair_record;
   record_beat_t record_beat;
-  logic pair_line_ok;
   logic pair_has_dec;
   action_e action;
   logic free_slot_ok;
   logic pair_done;
   logic pair_free;
   logic pair_forward;
+  logic pair_admin;
+  logic [SLOTS-1:0] admin_waiting;
+  logic admin_pick_any;
+  logic [SLOT_W-1:0] admin_pick;
   logic admin_start;
+  logic [MSG_LEN_W-1:0] admin_length;
   logic admin_finish;
   logic admin_free_any;
   logic [SLOT_W-1:0] admin_free_index;
@@ -229,6 +236,12 @@ module alb_hold_egress
     if (fill_pending_r) begin
       slot_line_r[fill_slot_r] <= i_rd_data;
     end
+
+    // An abandoned message has no line, so its slot keeps the record beat
+    if (pair_done && pair_admin) begin
+      slot_cause_r[pair_slot] <= pair_record ? ADM_ABANDONED : dec_head.cause;
+      if (pair_record) slot_line_r[pair_slot] <= LINE_BITS'(record_beat);
+    end
   end
 
   // Slots meet decisions in fill order
@@ -271,7 +284,6 @@ module alb_hold_egress
 
   // Pairing of the oldest undecided slot
   assign pair = slot_desc_r[pair_slot];
-  assign pair_line_ok = !(fill_pending_r && fill_slot_r == pair_slot);
 
   // An abandoned message is never forwarded. Its admin decision writes the
   // record, and any other decision only frees what it holds.
@@ -289,7 +301,7 @@ module alb_hold_egress
     pair_done    = 1'b0;
     pair_free    = 1'b0;
     pair_forward = 1'b0;
-    admin_start  = 1'b0;
+    pair_admin   = 1'b0;
     if (!pair_empty && pair.garbled) begin
       pair_free = (pair.pages != '0);
       pair_done = free_slot_ok || !pair_free;
@@ -300,8 +312,8 @@ module alb_hold_egress
           pair_done    = 1'b1;
         end
         ACT_ADMIN, ACT_FORWARD_ADMIN: begin
-          admin_start = (adm_state_r == ADM_IDLE) && pair_line_ok;
-          pair_done   = admin_start;
+          pair_admin = 1'b1;
+          pair_done  = 1'b1;
         end
         default: begin
           pair_free = (pair.pages != '0);
@@ -312,7 +324,32 @@ module alb_hold_egress
   end
 
   assign dec_pop = pair_done && !pair.garbled;
-  assign unused_pair = ^{pair.marks, pair.wmark};
+
+  // The oldest slot that waits for its admin copy starts once its line is in
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      admin_waiting[i] = slot_valid_r[i] && (slot_state_r[i] == SLOT_ADMIN);
+    end
+    admin_pick_any = 1'b0;
+    admin_pick = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      logic oldest;
+      oldest = admin_waiting[i];
+      for (int j = 0; j < SLOTS; j++) begin
+        if (j != i && admin_waiting[j] && older_r[j][i]) oldest = 1'b0;
+      end
+      if (oldest) begin
+        admin_pick_any = 1'b1;
+        admin_pick = SLOT_W'(i);
+      end
+    end
+  end
+
+  assign admin_start = (adm_state_r == ADM_IDLE) && admin_pick_any
+      && !(fill_pending_r && fill_slot_r == admin_pick);
+  assign admin_length = slot_record_r[admin_pick] ? MSG_LEN_W'(RECORD_BYTES)
+      : slot_desc_r[admin_pick].length;
+  assign unused_pair = ^{pair.marks, pair.wmark, pair.length};
 
   // A slot whose admin copy is done and that is not forwarded frees its pages
   always_comb begin
@@ -406,6 +443,7 @@ module alb_hold_egress
     if (!i_rst_n) begin
       slot_valid_r   <= '0;
       slot_forward_r <= '0;
+      slot_record_r  <= '0;
       for (int i = 0; i < SLOTS; i++) begin
         slot_state_r[i] <= SLOT_DECIDE;
         older_r[i]      <= '0;
@@ -422,9 +460,10 @@ module alb_hold_egress
       if (pair_done) begin
         if (pair_forward) begin
           slot_state_r[pair_slot] <= SLOT_FORWARD;
-        end else if (admin_start) begin
+        end else if (pair_admin) begin
           slot_state_r[pair_slot]   <= SLOT_ADMIN;
           slot_forward_r[pair_slot] <= (action == ACT_FORWARD_ADMIN);
+          slot_record_r[pair_slot]  <= pair_record;
         end else begin
           slot_valid_r[pair_slot] <= 1'b0;
         end
@@ -494,14 +533,14 @@ module alb_hold_egress
         ADM_IDLE: begin
           if (admin_start) begin
             adm_state_r     <= ADM_HEADER;
-            adm_slot_r      <= pair_slot;
-            adm_session_r   <= pair.session;
-            adm_length_r    <= pair_record ? MSG_LEN_W'(RECORD_BYTES) : pair.length;
-            adm_cause_r     <= pair_record ? ADM_ABANDONED : dec_head.cause;
+            adm_slot_r      <= admin_pick;
+            adm_session_r   <= slot_desc_r[admin_pick].session;
+            adm_length_r    <= admin_length;
+            adm_cause_r     <= slot_cause_r[admin_pick];
             adm_buf_r       <= BUF_FULL;
             adm_index_r     <= '0;
-            adm_remaining_r <= pair_record ? MSG_LEN_W'(RECORD_BYTES) : pair.length;
-            adm_page_r      <= pair.first_page;
+            adm_remaining_r <= admin_length;
+            adm_page_r      <= slot_desc_r[admin_pick].first_page;
             adm_line_bit_r  <= 1'b1;
           end
         end
@@ -536,7 +575,7 @@ module alb_hold_egress
 
   always_ff @(posedge i_clk) begin
     if (admin_start) begin
-      adm_line_r <= pair_record ? LINE_BITS'(record_beat) : slot_line_r[pair_slot];
+      adm_line_r <= slot_line_r[admin_pick];
     end else if (adm_buf_r == BUF_PENDING) begin
       adm_line_r <= i_rd_data;
     end

@@ -104,6 +104,9 @@ module alb_hold_writer
   logic [CTX_W-1:0] cand_r;
   logic [MSG_PAGES_W-1:0] held_add_r;
   logic [PAGE_COUNT_W-1:0] held_done_r;
+  logic [1:0] recent_valid_r;
+  logic [1:0][CTX_W-1:0] recent_session_r;
+  logic cand_recent;
 
   // Write queue and descriptor queue
   line_write_t wq_r[WQ_DEPTH];
@@ -416,10 +419,26 @@ module alb_hold_writer
   assign fl_cur = cur_page_r[flush2_session_r];
   assign fl_pages = pages_r[flush2_session_r];
 
+  // The candidate is two cycles old, so it is skipped when a beat of its
+  // session came since. That beat may have ended its message and started a
+  // small one, which must not be taken for the largest.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recent_valid_r   <= '0;
+      recent_session_r <= '0;
+    end else begin
+      recent_valid_r   <= {recent_valid_r[0], beat_valid_r};
+      recent_session_r <= {recent_session_r[0], sess};
+    end
+  end
+
+  assign cand_recent = (recent_valid_r[0] && recent_session_r[0] == cand_r)
+      || (recent_valid_r[1] && recent_session_r[1] == cand_r);
+
   // Abandon only in a cycle without a beat or a flush
   assign abandon = !beat_valid_r && !flush_valid_r && !flush2_valid_r && cand_valid_r
-      && (i_free_count < PAGE_COUNT_W'(MARGIN_PAGES)) && (held_done_r == '0) && (held_add_r == '0)
-      && active_r[cand_r] && !drop_r[cand_r] && (pages_r[cand_r] != '0);
+      && !cand_recent && (i_free_count < PAGE_COUNT_W'(MARGIN_PAGES)) && (held_done_r == '0)
+      && (held_add_r == '0) && active_r[cand_r] && !drop_r[cand_r] && (pages_r[cand_r] != '0);
 
   always_comb begin
     free_valid = 1'b0;
@@ -644,6 +663,26 @@ module alb_hold_writer
   a_desc_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_push |-> !desc_full)
   else $error("alb_hold_writer: descriptor queue overflow");
+  // Sizes seen by the candidate tree are two cycles old, and in two cycles
+  // the unfinished messages grow by two beats at most
+  logic victim_near_largest;
+  always_comb begin
+    victim_near_largest = 1'b1;
+    for (int s = 0; s < SESSIONS; s++) begin
+      if (unfinished_size[s] > unfinished_size[cand_r] + MSG_LEN_W'(2 * KEEP_W)) begin
+        victim_near_largest = 1'b0;
+      end
+    end
+  end
+  a_victim_largest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abandon |-> victim_near_largest)
+  else
+    $error(
+        "alb_hold_writer: session %0d abandoned while a larger message is unfinished",
+        $sampled(
+            cand_r
+        )
+    );
   a_pages_for_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(need_page_a && !grant_a) && !(need_page_b && !grant_b))

@@ -81,6 +81,7 @@ module tb_hold;
       "flush":    ENV.phase_flush(300); \
       "exhaust":  if (ENV.SESSIONS >= 32) ENV.phase_exhaust(); \
       "stall":    ENV.phase_stall(); \
+      "admin_hold": ENV.phase_admin_hold(); \
       "in_phase": ENV.phase_in_phase(3); \
       "load":     ENV.phase_load(12); \
       default:    ; \
@@ -169,6 +170,7 @@ module tb_hold;
     run_phase("flush");
     run_phase("exhaust");
     run_phase("stall");
+    run_phase("admin_hold");
     run_phase("in_phase");
     run_phase("load");
 
@@ -181,6 +183,8 @@ module tb_hold;
              u_exchange.admin_copies);
     $display("abandoned-message records: client %0d, exchange %0d", u_client.records_seen,
              u_exchange.records_seen);
+    $display("abandoned messages that were garbled: client %0d, exchange %0d",
+             u_client.garbled_abandoned, u_exchange.garbled_abandoned);
     $display("in-phase orders: first beat into the editor at most %0d cycles after the decision",
              u_client.in_phase_editor_max);
     $display("in-phase orders: first beat on exchange out at most %0d cycles after the decision",

@@ -383,8 +383,12 @@ module tb_hold_env
     return abandoned_decisions[0] ? ACT_ADMIN : ACT_DISCARD;
   endfunction
 
+  // Actions that a phase sets for the next messages, ahead of the mix
+  action_e forced_action[$];
+
   function automatic action_e pick_action();
     int roll;
+    if (forced_action.size() != 0) return forced_action.pop_front();
     roll = $urandom_range(0, 99);
     if (roll < forward_pct) return ACT_FORWARD;
     if (roll < forward_pct + discard_pct) return ACT_DISCARD;
@@ -868,19 +872,30 @@ module tb_hold_env
     wait_drained(200000, "flush");
   endtask
 
+  // Abandoned messages that also turn out garbled, seen at the writer
+  int unsigned garbled_abandoned;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_writer.desc_push && u_dut.u_writer.desc.garbled
+        && u_dut.u_writer.desc.overflow) begin
+      garbled_abandoned++;
+    end
+  end
+
   task automatic phase_exhaust();
-    set_mix(100, 0, 0, 0);
+    set_mix(100, 0, 0, 25);
     round_robin = 1'b1;
     seg_beats_max = 8;
     ready_pct = 100;
     overflowed = 0;
     for (int s = 0; s < SESSIONS; s++) queue_message(s, 1000, 0);
+    set_mix(100, 0, 0, 0);
     for (int s = 0; s < SESSIONS; s++) queue_message(s, 120, 0);
     wait_drained(400000, "pool exhaustion");
     exhaust_drops = overflowed;
     check(overflowed >= 1, $sformatf("pool exhaustion dropped %0d messages", overflowed));
     check(records_seen >= 1 && record_word.size() == 0, $sformatf(
           "abandoned-message records: %0d seen, %0d missing", records_seen, record_word.size()));
+    check(garbled_abandoned >= 1, "no abandoned message turned out garbled");
   endtask
 
   // Outputs held off until the pool fills with ended messages: the input
@@ -907,6 +922,46 @@ module tb_hold_env
     ready_pct = 80;
     wait_drained(200000, "output stall");
     check(overflowed == 0, $sformatf("%0d messages dropped while the outputs stalled", overflowed));
+  endtask
+
+  // A long admin copy and a short one wait at a stopped admin port, while
+  // messages of other sessions decided after them are still forwarded
+  task automatic phase_admin_hold();
+    int unsigned copies_before;
+    int unsigned start;
+    bit busy;
+    set_mix(100, 0, 0, 0);
+    round_robin = 1'b0;
+    seg_beats_min = 1;
+    seg_beats_max = 8;
+    decision_delay = 18;
+    ready_pct = 100;
+    admin_ready_pct = 0;
+    repeat (40) @(posedge clk);
+    copies_before = admin_copies;
+    forced_action = '{ACT_ADMIN, ACT_ADMIN};
+    queue_message(0, 1000, 0);
+    queue_message(1, MSG_MIN, 0);
+    while (pending(0) || pending(1)) @(posedge clk);
+    for (int k = 0; k < 40; k++) begin
+      queue_message(2 + k % (SESSIONS - 2), $urandom_range(MSG_MIN, 200), 0);
+    end
+    start = cycle;
+    do begin
+      @(posedge clk);
+      busy = (dec_id.size() != 0) || (exp_flag.size() != 0);
+      for (int s = 2; s < SESSIONS; s++) begin
+        busy |= pending(s) || (exp_fwd[s].size() != 0) || (out_exp[s].size() != 0);
+      end
+    end while (busy && cycle - start < 20000);
+    check(!busy, "forwarded messages held up behind a stopped admin port");
+    check(admin_copies == copies_before && exp_admin.size() == 2, $sformatf(
+          "admin port stopped, yet %0d copies left and %0d wait", admin_copies - copies_before,
+          exp_admin.size()));
+    admin_ready_pct = 100;
+    wait_drained(20000, "admin hold");
+    check(admin_copies == copies_before + 2, $sformatf(
+          "%0d admin copies after the port resumed, expected 2", admin_copies - copies_before));
   endtask
 
   // Reset in mid-traffic: the model forgets everything in flight
@@ -942,6 +997,7 @@ module tb_hold_env
     exp_admin.delete();
     exp_cause.delete();
     record_word.delete();
+    forced_action.delete();
     exp_out_host.delete();
     dec_id.delete();
     dec_due.delete();
