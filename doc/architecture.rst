@@ -206,32 +206,44 @@ Abandoned messages
 ~~~~~~~~~~~~~~~~~~
 
 The writer abandons a message only when fewer than 32 pages are free, no
-ended message still holds pages at the egress, and no beat or flush is in its
-stage that cycle. ``alb_hold_largest`` names the session with the most
-unfinished bytes (its answer is two cycles old, so the writer checks again
-that the message is still open and not yet dropped). The writer hands that
-message's whole chain to the free list in one go, zeroes its byte and page
-counts and sets its drop bit, so the rest of the message is not stored.
+ended message holds pages (counted from the descriptor push until the egress
+frees them), and no beat or flush is in its stage that cycle.
+``alb_hold_largest`` names the session with the most unfinished bytes, ties
+going to the lowest session. Its answer is two cycles old, so the writer
+skips it when a beat of that session came in those two cycles, because that
+beat may have ended the measured message and started a small one. It also
+checks that the message is still open and not yet dropped. The writer hands
+that message's whole chain to the free list in one go, zeroes its byte and
+page counts and sets its drop bit, so the rest of the message is not stored.
 
 Nothing flows back from the writer to the decoder or the converter, so the
 rest of an abandoned message is parsed as usual and its op and number record
 complete with every captured field. At its end the writer queues a descriptor
 with ``overflow`` set, length 0 and no pages, and raises the overflow flag
-that ``alb_risk`` reads with the op. A message that finds no spare page is
-dropped the same way but keeps the pages it already has, which the egress
-frees at pairing. The in-flight margin makes that case unreachable, and an
-assertion in the writer checks it.
+that ``alb_risk`` reads with the op. When the message also turns out garbled,
+the descriptor carries ``garbled`` as well, makes no op and no flag, and the
+egress discards it without a decision like any garbled message. A new message
+that starts at a tag-8 field inside an abandoned one gets the constant ``8=``
+from the writer, not bytes of the dropped message. A message that finds no
+spare page is dropped the same way but keeps the pages it already has, which
+the egress frees at pairing. The in-flight margin makes that case
+unreachable, and an assertion in the writer checks it.
 
 The egress pairs every descriptor that is not garbled with exactly one
 decision, overflowed ones included, in message-end order. ``alb_risk`` sends
 one decision per op and each op carries its message's overflow flag, so the
 two queues stay in step, and an assertion checks that the paired decision has
 the descriptor's session. No line is read ahead for an overflowed descriptor.
+The decision queue holds 64, more than the 32 descriptors of the writer's
+queue and the 8 slots that can wait for decisions.
 
 For an overflowed descriptor the egress looks only at the action. With
-``ACT_ADMIN`` it writes the admin record through the same admin path that
-copies whole messages, so a record waits for an admin copy in progress, and
-pairing waits with it. The header beat carries cause 4 (``ADM_ABANDONED``),
+``ACT_ADMIN`` the slot keeps the record in place of the message's first line
+and waits for the admin port like any admin copy. Pairing never waits for the
+admin port. A slot decided for an admin copy or a record is marked and
+pairing goes on, and the admin engine takes the oldest marked slot whenever
+it is idle. Only when all 8 slots wait does the egress stop taking
+descriptors. The record's header beat carries cause 4 (``ADM_ABANDONED``),
 the direction, the session and a length of 8. The one data beat carries the
 decision's ``seq`` in bits 31:0 and its ``msg_type_str`` in bits 47:32, with
 ``tlast``. Every other action (the PossDup drop and the overflow reject, both

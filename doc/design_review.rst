@@ -186,5 +186,85 @@ starts a message. These changes were reviewed the same way.
    * - The 1,024-byte limit falls on the ``8`` of a following tag-8 field, so
        the valid message after it is discarded.
      - low
-     - None yet.
-     - none yet, a listed known issue
+     - A tag-8 field in the first piece of a beat ends the message before the
+       limit does. An ``8`` opening a field as the last byte of a beat at the
+       limit waits for the next beat, which either makes it a tag-8 field or
+       ends the message with none of its bytes.
+     - front unit test, ``limit_eight`` phase (every alignment, segments cut
+       after the ``8``, near-miss tags)
+
+Review of the abandoned-message records and the client-out copy
+---------------------------------------------------------------
+
+The rules for abandoned messages, the egress design that writes their admin
+records and the client-out copy port were reviewed together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Session 9's 1,000-byte gap message is copied to the admin queue (126
+       beats), and the next descriptor is an abandoned message with an admin
+       decision. Pairing waits for the copy, so orders of other sessions
+       decided meanwhile miss their first-byte budget.
+     - high
+     - A slot decided for an admin copy or a record is marked and pairing goes
+       on. The admin engine takes the oldest marked slot when it is idle. The
+       decision queue (64) is deeper than the descriptors that can wait for
+       decisions (40).
+     - hold unit test, ``admin_hold`` phase (admin port stopped behind a
+       1,000-byte copy and a short one, 40 later messages forwarded)
+   * - A 900-byte message is abandoned at byte 600 and then fails its
+       checksum. It has no op, so it cannot be counted as overflowed, and a
+       descriptor without ``garbled`` would wait for a decision that never
+       comes.
+     - medium
+     - The writer sets both flags, the egress discards it as garbled, and the
+       specification counts only abandoned messages that are not garbled as
+       overflowed.
+     - hold unit test, ``exhaust`` and ``random`` phases (garbled and
+       overflowed descriptors, page check at every drain)
+   * - The candidate tree names session 3 two cycles late. Session 3's
+       abandoned message ends and a small M2 starts, its descriptor holds no
+       pages, and M2 is abandoned instead of the largest message.
+     - medium
+     - The writer skips a candidate whose session had a beat in the last two
+       cycles. An assertion checks that every victim is within two beats of
+       the largest unfinished message.
+     - writer assertion ``a_victim_largest`` in every hold unit run; the
+       exact window is not driven by a directed test
+   * - A testbench cannot predict which message is abandoned, because it
+       depends on when the outputs free pages, and ties are not broken by any
+       stated rule.
+     - medium
+     - The specification states the tie-break (lowest session) and that a
+       testbench finds the victims from counters 8 and 18, the records and
+       the overflow rejects, then checks each outcome.
+     - specification only; the top-level test belongs to the testbench
+   * - A host writes a long resend to ``s_host`` bound for client out and
+       reads ``m_copy`` only afterwards, so both wait for each other. An
+       integrator without a copy reader stalls client out.
+     - medium
+     - The specification says that the host must read ``m_copy``
+       independently of ``s_host`` and that an unread copy stalls client out,
+       and the reject bound now needs ``m_copy`` ready. No enable bit was
+       added.
+     - host unit test, ``test_copy_fork`` (a copy never read stalls client out
+       after one beat)
+   * - The record carries 0 for a 34 that does not convert, but the sequence
+       check of such a message is not stated.
+     - low
+     - The specification states that a 34 that does not convert is a
+       sequence gap, which is what the decision pipeline does.
+     - specification only
+   * - A message starts at a tag-8 field inside an abandoned message, whose
+       ``8=`` was never stored.
+     - low
+     - The writer always writes the constant ``8=`` for a carried start, and
+       the architecture says so.
+     - hold unit test, ``exhaust`` phase; front unit test,
+       ``inner_eight``

@@ -161,7 +161,9 @@ cycle. Otherwise the port that has taken it holds ``tvalid`` low until the
 other has taken it too, and only then does the next beat appear on both.
 Nothing is buffered between them, so neither port is ever more than one beat
 ahead of the other and no copy is dropped. Note that a host that does not read
-``m_copy`` stalls client out after one beat.
+``m_copy`` stalls client out after one beat. The host must read ``m_copy``
+independently of its writes to ``s_host``, because a host message bound for
+client out waits for ``m_copy`` too.
 
 Flow control
 ~~~~~~~~~~~~
@@ -315,6 +317,9 @@ of its direction before anything else:
 - otherwise: the message is copied to the admin queue (cause sequence gap),
   not forwarded, the session is stopped and the expected number is left as
   it is.
+
+A 34 that does not convert is neither equal nor lower, so its message is a
+sequence gap.
 
 A SequenceReset (35=4) in either direction is not checked. When its 36
 converts cleanly it sets the expected inbound number of its direction to 36,
@@ -592,9 +597,9 @@ Reject reports
 Reject reports leave on client out, on the session of the rejected message,
 between whole messages. While a report waits at the client-out merger, each
 other source (forwarded reports, host messages) starts at most one message
-ahead of it, so with client out always ready it starts within the longest
-forwarded report plus the longest host message, in beats, after it reaches
-the head of the reject queue. With ``<...>`` for values and 34 numbered by the
+ahead of it, so with client out and ``m_copy`` always ready it starts within
+the longest forwarded report plus the longest host message, in beats, after
+it reaches the head of the reject queue. With ``<...>`` for values and 34 numbered by the
 editor:
 
 .. list-table::
@@ -1001,9 +1006,17 @@ message with the most bytes and repeats until 32 pages are free again, so
 traffic always progresses. The rest of an abandoned message is parsed but not
 stored.
 
+Sizes are compared a few cycles late, ties go to the lowest session, and
+whether every used page belongs to an unfinished message depends on when the
+outputs free pages. So a testbench cannot tell in advance which message is
+abandoned. It finds the abandoned messages from counters 8 and 18, the admin
+records and the overflow rejects, and checks the outcome of each by the
+rules below.
+
 An abandoned message still completes as an op with all its captured fields,
 and it has exactly one outcome, decided from those fields. Every abandoned
-message is counted as overflowed (counters 8 and 18).
+message that is not garbled is counted as overflowed (counters 8 and 18). One
+that turns out garbled makes no op and is counted as garbled only.
 
 - The sequence check comes first, as for a stored message. A lower 34 with
   43=Y is dropped and counted as PossDup. Any other mismatch is counted as a
