@@ -177,6 +177,12 @@ after the field ends. The lane state and the partly built number record of
 every session are kept in a context RAM, with a window of write-backs in
 flight.
 
+A flush sets a mark for its session after the beat of its own cycle, so it
+never waits for an idle input. The session's next beat clears the mark and
+starts from an empty field and record instead of the RAMs or the write-backs
+in flight. Older beats write their context back before any newer beat of the
+session does, so nothing in flight needs to be cancelled.
+
 Decision pipeline
 -----------------
 

@@ -4,7 +4,8 @@
 // range checks and record merge (S3). Each session keeps its open field and
 // its partly built record in two context RAMs, read when a segment starts and
 // written when it ends, and a starting segment takes the newest write-back
-// still in flight over the RAM.
+// still in flight over the RAM. A flush marks its session, and the next beat
+// of that session starts from an empty field and record.
 module alb_decimal
   import alb_ptr_pkg::*;
   import alb_decimal_pkg::*;
@@ -29,10 +30,9 @@ module alb_decimal
   localparam int unsigned LANE_STATE_W = $bits(lane_state_t);
   localparam int unsigned NUMBERS_W = $bits(numbers_t);
 
-  // Flush waiting for a free slot
-  logic flush_pending_r;
-  logic [SESSION_W-1:0] flush_pending_session_r;
-  logic flush_issue;
+  // Sessions flushed since their last beat
+  logic [SESSIONS-1:0] flushed_r;
+  logic in_flushed;
 
   // S0
   piece_t [LANES-1:0] piece;
@@ -43,7 +43,7 @@ module alb_decimal
 
   // S1
   logic s1_valid_r;
-  logic s1_flush_r;
+  logic s1_fresh_r;
   logic [SESSION_W-1:0] s1_session_r;
   logic s1_seg_first_r;
   logic s1_seg_last_r;
@@ -76,7 +76,7 @@ module alb_decimal
 
   // S2
   logic s2_valid_r;
-  logic s2_flush_r;
+  logic s2_fresh_r;
   logic [SESSION_W-1:0] s2_session_r;
   logic s2_seg_first_r;
   logic s2_seg_last_r;
@@ -89,7 +89,7 @@ module alb_decimal
 
   // S3
   logic s3_valid_r;
-  logic s3_flush_r;
+  logic s3_fresh_r;
   logic [SESSION_W-1:0] s3_session_r;
   logic s3_seg_first_r;
   logic s3_seg_last_r;
@@ -105,7 +105,6 @@ module alb_decimal
   numbers_t record_merged;
   numbers_t record_nxt;
   numbers_t record_r;
-  logic [SESSION_W-1:0] record_session_r;
 
   // Record write-backs in flight, newest first
   logic record_wb1_valid_r;
@@ -119,23 +118,21 @@ module alb_decimal
   logic record_valid_r;
   num_record_t record_out_r;
 
-  // A flush takes the first cycle without a beat, so it never meets a beat's
-  // write-back on the RAM write ports
-  assign flush_issue = flush_pending_r && !i_beat_valid;
+  // A flush applies after the beat of its own cycle. The session's next beat
+  // carries the mark down the stages and ignores every older context, so
+  // write-backs still in flight for the session need no cancelling.
+  assign in_flushed = flushed_r[SESSION_ADDR_W'(i_beat.session)];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      flush_pending_r <= 1'b0;
-    end else if (i_flush_valid) begin
-      flush_pending_r <= 1'b1;
-    end else if (flush_issue) begin
-      flush_pending_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_flush_valid) begin
-      flush_pending_session_r <= i_flush_session;
+      flushed_r <= '0;
+    end else begin
+      if (i_beat_valid) begin
+        flushed_r[SESSION_ADDR_W'(i_beat.session)] <= 1'b0;
+      end
+      if (i_flush_valid && (32'(i_flush_session) < SESSIONS)) begin
+        flushed_r[SESSION_ADDR_W'(i_flush_session)] <= 1'b1;
+      end
     end
   end
 
@@ -185,23 +182,21 @@ module alb_decimal
 
   // S0: match against the write-backs that will be in flight next cycle, so
   // the fold loop only sees a registered select
-  assign lane_hit1 = ((s1_valid_r && s1_seg_last_r) || s1_flush_r) &&
-      (s1_session_r == i_beat.session);
+  assign lane_hit1 = s1_valid_r && s1_seg_last_r && (s1_session_r == i_beat.session);
   assign lane_hit2 = lane_wb1_valid_r && (lane_wb1_session_r == i_beat.session);
 
   // S0 to S1
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
-      s1_flush_r <= 1'b0;
     end else begin
       s1_valid_r <= i_beat_valid;
-      s1_flush_r <= flush_issue;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s1_session_r   <= i_beat_valid ? i_beat.session : flush_pending_session_r;
+    s1_session_r   <= i_beat.session;
+    s1_fresh_r     <= in_flushed;
     s1_seg_first_r <= i_beat.seg_first;
     s1_seg_last_r  <= i_beat.seg_last;
     s1_msg_start_r <= i_beat.msg_start;
@@ -216,7 +211,9 @@ module alb_decimal
 
   // S1: open field, from the newest write-back in flight, the RAM, or the segment
   always_comb begin
-    if (s1_lane_hit1_r) begin
+    if (s1_fresh_r) begin
+      lane_context = '0;
+    end else if (s1_lane_hit1_r) begin
       lane_context = lane_wb1_state_r;
     end else if (s1_lane_hit2_r) begin
       lane_context = lane_wb2_state_r;
@@ -227,7 +224,9 @@ module alb_decimal
     end
   end
 
-  assign carried = s1_seg_first_r ? lane_context : lane_r;
+  // A flushed session takes its empty context through the segment-start
+  // select, so the fold loop keeps a single two-way mux
+  assign carried = (s1_seg_first_r || s1_fresh_r) ? lane_context : lane_r;
 
   // S1: fold. A continuing field is always the first piece of a beat, so lane
   // 1 only ever starts a field.
@@ -261,8 +260,6 @@ module alb_decimal
       lane_r <= lane_nxt;
       lane_session_r <= s1_session_r;
       segment_open_r <= !s1_seg_last_r;
-    end else if (s1_flush_r && (lane_session_r == s1_session_r)) begin
-      lane_r <= '0;
     end
   end
 
@@ -271,13 +268,13 @@ module alb_decimal
     if (!i_rst_n) begin
       lane_wb1_valid_r <= 1'b0;
     end else begin
-      lane_wb1_valid_r <= (s1_valid_r && s1_seg_last_r) || s1_flush_r;
+      lane_wb1_valid_r <= s1_valid_r && s1_seg_last_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     lane_wb1_session_r <= s1_session_r;
-    lane_wb1_state_r   <= s1_flush_r ? '0 : lane_nxt;
+    lane_wb1_state_r   <= lane_nxt;
     lane_wb2_state_r   <= lane_wb1_state_r;
   end
 
@@ -285,15 +282,14 @@ module alb_decimal
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s2_valid_r <= 1'b0;
-      s2_flush_r <= 1'b0;
     end else begin
       s2_valid_r <= s1_valid_r;
-      s2_flush_r <= s1_flush_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     s2_session_r   <= s1_session_r;
+    s2_fresh_r     <= s1_fresh_r;
     s2_seg_first_r <= s1_seg_first_r;
     s2_seg_last_r  <= s1_seg_last_r;
     s2_msg_start_r <= s1_msg_start_r;
@@ -332,22 +328,21 @@ module alb_decimal
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s3_valid_r <= 1'b0;
-      s3_flush_r <= 1'b0;
     end else begin
       s3_valid_r <= s2_valid_r;
-      s3_flush_r <= s2_flush_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s3_session_r   <= s2_session_r;
-    s3_seg_first_r <= s2_seg_first_r;
-    s3_seg_last_r  <= s2_seg_last_r;
-    s3_msg_start_r <= s2_msg_start_r;
-    s3_msg_end_r   <= s2_msg_end_r;
-    s3_msg_drop_r  <= s2_msg_drop_r;
-    s3_scaled_r    <= scaled;
-    s3_record_init_r  <= record_init_r[SESSION_ADDR_W'(s2_session_r)];
+    s3_session_r     <= s2_session_r;
+    s3_fresh_r       <= s2_fresh_r;
+    s3_seg_first_r   <= s2_seg_first_r;
+    s3_seg_last_r    <= s2_seg_last_r;
+    s3_msg_start_r   <= s2_msg_start_r;
+    s3_msg_end_r     <= s2_msg_end_r;
+    s3_msg_drop_r    <= s2_msg_drop_r;
+    s3_scaled_r      <= scaled;
+    s3_record_init_r <= record_init_r[SESSION_ADDR_W'(s2_session_r)];
   end
 
   // S3: final add and range checks
@@ -360,7 +355,9 @@ module alb_decimal
 
   // S3: record, from the newest write-back in flight, the RAM, or the segment
   always_comb begin
-    if (record_wb1_valid_r && (record_wb1_session_r == s3_session_r)) begin
+    if (s3_fresh_r) begin
+      record_context = '0;
+    end else if (record_wb1_valid_r && (record_wb1_session_r == s3_session_r)) begin
       record_context = record_wb1_numbers_r;
     end else if (record_wb2_valid_r && (record_wb2_session_r == s3_session_r)) begin
       record_context = record_wb2_numbers_r;
@@ -372,19 +369,15 @@ module alb_decimal
   end
 
   // Lane 1 is later in the message, so it wins over lane 0
-  assign record_base = s3_seg_first_r ? record_context : record_r;
+  assign record_base = (s3_seg_first_r || s3_fresh_r) ? record_context : record_r;
   assign record_merged = apply_result(apply_result(record_base, result[0]), result[1]);
   assign record_nxt = s3_msg_start_r ? '0 : record_merged;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       record_r <= '0;
-      record_session_r <= '0;
     end else if (s3_valid_r) begin
       record_r <= record_nxt;
-      record_session_r <= s3_session_r;
-    end else if (s3_flush_r && (record_session_r == s3_session_r)) begin
-      record_r <= '0;
     end
   end
 
@@ -394,14 +387,14 @@ module alb_decimal
       record_wb1_valid_r <= 1'b0;
       record_wb2_valid_r <= 1'b0;
     end else begin
-      record_wb1_valid_r <= (s3_valid_r && s3_seg_last_r) || s3_flush_r;
+      record_wb1_valid_r <= s3_valid_r && s3_seg_last_r;
       record_wb2_valid_r <= record_wb1_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     record_wb1_session_r <= s3_session_r;
-    record_wb1_numbers_r <= s3_flush_r ? '0 : record_nxt;
+    record_wb1_numbers_r <= record_nxt;
     record_wb2_session_r <= record_wb1_session_r;
     record_wb2_numbers_r <= record_wb1_numbers_r;
   end
@@ -454,11 +447,14 @@ module alb_decimal
       (s1_valid_r && !s1_seg_first_r) |-> (segment_open_r && (s1_session_r == lane_session_r)))
   else $error("alb_decimal: beat of session %0d outside its segment", s1_session_r);
 
-  // One flush at a time
-  a_flush_overflow :
+  // A beat after a flush of its session starts empty
+  a_flush_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_flush_valid && flush_pending_r) |-> flush_issue)
-  else $error("alb_decimal: flush lost");
+      (i_flush_valid && (32'(i_flush_session) < SESSIONS)) ##1
+      (i_beat_valid && (i_beat.session == $past(
+      i_flush_session
+  ))) |=> s1_fresh_r)
+  else $error("alb_decimal: beat after a flush kept its old context");
 
   // The room left for fraction digits never passes the scale
   a_room_in_scale :

@@ -802,6 +802,57 @@ module tb_decimal;
     drain();
   endtask
 
+  // A flush raised while a beat arrives in every cycle applies at once. It
+  // goes with the last beat of session 13's cut message, or with a beat of
+  // session 14. Session 13's next message follows with no idle cycle and its
+  // price is split over two segments with idle cycles between them, where a
+  // flush that waited for an idle input would clear the open field.
+  task automatic test_flush_busy();
+    int unsigned lost;
+    int unsigned msg_id;
+    int unsigned other;
+    for (int unsigned variant = 0; variant < 8; variant++) begin
+      lost = begin_message(13, 1'b0);
+      add_number(13, lost, NUM_SEQ, "77");
+      push_text(13, "44=");
+      push_value(13, NUM_PRICE, "12", 1'b1, 1'b0, occurrences);
+      occurrences++;
+      other = begin_message(14, 1'b0);
+      add_number(14, other, NUM_ORDER_QTY, "25");
+      end_message(14, other);
+      if (variant % 2 == 0) begin
+        send_segment(13, stream[13].size() - 2, 0);
+        flush_next = 1'b1;
+        flush_next_session = 13;
+        send_segment(13, 1000, 0);
+        send_segment(14, 8 * (variant / 2), 0);
+      end else begin
+        send_segment(13, 1000, 0);
+        send_segment(14, 8 * (variant / 2), 0);
+        flush_next = 1'b1;
+        flush_next_session = 13;
+        send_segment(14, 8, 0);
+      end
+
+      msg_id = begin_message(13, 1'b0);
+      add_number(13, msg_id, NUM_SEQ, "78");
+      push_text(13, "44=");
+      push_value(13, NUM_PRICE, "1234", 1'b1, 1'b0, occurrences);
+      send_segment(13, 1000, 0);
+      send_segment(14, 8, 0);
+      repeat (1 + variant % 3) idle_cycle(1'b0, 0);
+      push_value(13, NUM_PRICE, "56.5", 1'b0, 1'b1, occurrences);
+      occurrences++;
+      message_record[msg_id] = record_put(message_record[msg_id], NUM_PRICE,
+                                          convert("123456.5", NUM_PRICE, PRICE_SCALE));
+      add_number(13, msg_id, NUM_ORDER_QTY, "5");
+      end_message(13, msg_id);
+      send_segment(13, 1000, 0);
+      send_segment(14, 1000, 0);
+    end
+    drain();
+  endtask
+
   // A field left open when the next message starts is dropped there
   task automatic test_open_at_start();
     int unsigned msg_id;
@@ -893,6 +944,7 @@ module tb_decimal;
     $display("random done, %0d passed, %0d failed", passed, failed);
     test_flush();
     test_flush_in_segment();
+    test_flush_busy();
     test_open_at_start();
     $display("flush done, %0d passed, %0d failed", passed, failed);
     test_reset();
