@@ -107,6 +107,7 @@ module alb_hold_writer
   logic [1:0] recent_valid_r;
   logic [1:0][CTX_W-1:0] recent_session_r;
   logic cand_recent;
+  logic [PAGE_COUNT_W-1:0] free_total;
 
   // Write queue and descriptor queue
   line_write_t wq_r[WQ_DEPTH];
@@ -419,6 +420,9 @@ module alb_hold_writer
   assign fl_cur = cur_page_r[flush2_session_r];
   assign fl_pages = pages_r[flush2_session_r];
 
+  // The spares are free pages that the writer holds ahead of need
+  assign free_total = i_free_count + PAGE_COUNT_W'(spare_count_r);
+
   // The candidate is two cycles old, so it is skipped when a beat of its
   // session came since. That beat may have ended its message and started a
   // small one, which must not be taken for the largest.
@@ -437,7 +441,7 @@ module alb_hold_writer
 
   // Abandon only in a cycle without a beat or a flush
   assign abandon = !beat_valid_r && !flush_valid_r && !flush2_valid_r && cand_valid_r
-      && !cand_recent && (i_free_count < PAGE_COUNT_W'(MARGIN_PAGES)) && (held_done_r == '0)
+      && !cand_recent && (free_total < PAGE_COUNT_W'(MARGIN_PAGES)) && (held_done_r == '0)
       && (held_add_r == '0) && active_r[cand_r] && !drop_r[cand_r] && (pages_r[cand_r] != '0);
 
   always_comb begin
@@ -605,7 +609,7 @@ module alb_hold_writer
       flag_valid_r    <= 1'b0;
       flag_overflow_r <= 1'b0;
     end else begin
-      space_ok_r <= (i_free_count >= PAGE_COUNT_W'(MARGIN_PAGES))
+      space_ok_r <= (free_total >= PAGE_COUNT_W'(MARGIN_PAGES))
           && (desc_count <= DESC_COUNT_W'(DESC_DEPTH - DESC_MARGIN));
       flag_valid_r <= desc_push && !beat_r.msg_garbled;
       flag_overflow_r <= desc.overflow;
