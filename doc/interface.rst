@@ -200,10 +200,10 @@ A message is garbled when any of these holds:
 - a tag-8 field appears inside it (the message ends, garbled, before that
   field, and a new message starts there).
 
-The tag-8 rule comes first. When the ``8`` of a tag-8 field is the 1,025th
-byte, the message ends, garbled, at its 1,024th byte and the new message is
-parsed normally. A field that only begins with ``8`` (``80=``) there is cut
-by the limit like any other byte.
+The tag-8 rule comes first. When the ``8`` or the ``=`` of a tag-8 field is
+the 1,025th byte, the message ends, garbled, before the ``8``, and the new
+message is parsed normally. A field that only begins with ``8`` (``80=``)
+there is cut by the limit like any other byte.
 
 A garbled message is dropped and counted, and consumes no sequence number in
 either direction.
@@ -599,8 +599,8 @@ between whole messages. While a report waits at the client-out merger, each
 other source (forwarded reports, host messages) starts at most one message
 ahead of it, so with client out and ``m_copy`` always ready it starts within
 the longest forwarded report plus the longest host message, in beats, after
-it reaches the head of the reject queue. With ``<...>`` for values and 34 numbered by the
-editor:
+it reaches the head of the reject queue. With ``<...>`` for values and 34
+numbered by the editor:
 
 .. list-table::
    :header-rows: 1
