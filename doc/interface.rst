@@ -106,6 +106,9 @@ Ports
    * - ``m_client_*``
      - AXI4-Stream out
      - client out, same fields
+   * - ``m_copy_*``
+     - AXI4-Stream out
+     - copy of client out to the host, same fields
    * - ``m_admin_*``
      - AXI4-Stream out
      - admin queue: ``tdata`` 64, ``tkeep`` 8, ``tlast``
@@ -144,6 +147,24 @@ stored bytes (four beats before editing). Renumbering can lengthen a quantum,
 so a segment that ends inside a message holds four or five beats. On client
 out, messages are never interleaved.
 
+Client-out copy
+~~~~~~~~~~~~~~~
+
+Every beat that leaves on client out also leaves on ``m_copy``, with the same
+``tdata``, ``tkeep``, ``tlast`` and ``tuser``, so the host sees every message
+sent to the client with its final 34, 9 and 10. This is how the host answers a
+client's ResendRequest with the gate's own reports and rejects.
+
+The two ports show one beat at a time and each takes it under its own
+handshake. When both ``tready`` are high the beat leaves on both in the same
+cycle. Otherwise the port that has taken it holds ``tvalid`` low until the
+other has taken it too, and only then does the next beat appear on both.
+Nothing is buffered between them, so neither port is ever more than one beat
+ahead of the other and no copy is dropped. Note that a host that does not read
+``m_copy`` stalls client out after one beat. The host must read ``m_copy``
+independently of its writes to ``s_host``, because a host message bound for
+client out waits for ``m_copy`` too.
+
 Flow control
 ~~~~~~~~~~~~
 
@@ -178,6 +199,11 @@ A message is garbled when any of these holds:
 - the message grows past 1,024 bytes (it ends, garbled, at that byte);
 - a tag-8 field appears inside it (the message ends, garbled, before that
   field, and a new message starts there).
+
+The tag-8 rule comes first. When the ``8`` or the ``=`` of a tag-8 field is
+the 1,025th byte, the message ends, garbled, before the ``8``, and the new
+message is parsed normally. A field that only begins with ``8`` (``80=``)
+there is cut by the limit like any other byte.
 
 A garbled message is dropped and counted, and consumes no sequence number in
 either direction.
@@ -291,6 +317,9 @@ of its direction before anything else:
 - otherwise: the message is copied to the admin queue (cause sequence gap),
   not forwarded, the session is stopped and the expected number is left as
   it is.
+
+A 34 that does not convert is neither equal nor lower, so its message is a
+sequence gap.
 
 A SequenceReset (35=4) in either direction is not checked. When its 36
 converts cleanly it sets the expected inbound number of its direction to 36,
@@ -568,10 +597,10 @@ Reject reports
 Reject reports leave on client out, on the session of the rejected message,
 between whole messages. While a report waits at the client-out merger, each
 other source (forwarded reports, host messages) starts at most one message
-ahead of it, so with client out always ready it starts within the longest
-forwarded report plus the longest host message, in beats, after it reaches
-the head of the reject queue. With ``<...>`` for values and 34 numbered by the
-editor:
+ahead of it, so with client out and ``m_copy`` always ready it starts within
+the longest forwarded report plus the longest host message, in beats, after
+it reaches the head of the reject queue. With ``<...>`` for values and 34
+numbered by the editor:
 
 .. list-table::
    :header-rows: 1
@@ -977,9 +1006,17 @@ message with the most bytes and repeats until 32 pages are free again, so
 traffic always progresses. The rest of an abandoned message is parsed but not
 stored.
 
+Sizes are compared a few cycles late, ties go to the lowest session, and
+whether every used page belongs to an unfinished message depends on when the
+outputs free pages. So a testbench cannot tell in advance which message is
+abandoned. It finds the abandoned messages from counters 8 and 18, the admin
+records and the overflow rejects, and checks the outcome of each by the
+rules below.
+
 An abandoned message still completes as an op with all its captured fields,
 and it has exactly one outcome, decided from those fields. Every abandoned
-message is counted as overflowed (counters 8 and 18).
+message that is not garbled is counted as overflowed (counters 8 and 18). One
+that turns out garbled makes no op and is counted as garbled only.
 
 - The sequence check comes first, as for a stored message. A lower 34 with
   43=Y is dropped and counted as PossDup. Any other mismatch is counted as a
@@ -1040,7 +1077,3 @@ implement them yet. The project's known-issues list carries each one.
   and when it refers to a D or G, the refused order's entry is ended and its
   exposure released, as a 35=8 with 150=8 would. A number that has left the
   map passes unchanged and is counted.
-- Client-out copy. Every message emitted on client out is also copied, with
-  its final 34, 9 and 10, to a lossless host stream, so that the host can
-  answer a client's ResendRequest with the gate's own reports and rejects.
-  Client out waits for that stream rather than drop a copy.
