@@ -173,14 +173,242 @@ flight.
 Decision pipeline
 -----------------
 
-The issue stage, the cuckoo tables and the instrument entries are in
-``alb_lookup``. The order table, exposure state, checks and decisions are in
-``alb_risk``. The records between them (``issue_t`` and ``risk_feedback_t``)
-are internal to the pipeline.
+The decision pipeline takes at most one op a cycle and never stalls after
+issue. The issue stage, the cuckoo tables and the instrument entries are in
+``alb_lookup``, and the order table, exposure state, checks and decisions are
+in ``alb_risk``. The records between them (``issue_t`` and
+``risk_feedback_t``) are internal to the pipeline. Every op that depends on
+an older op in flight takes the older op's result by forwarding at the stage
+where it needs it, so no op waits at issue for another op to finish.
 
-The number record and the overflow flag of an op are read from per-direction
-FIFOs in ``alb_risk``. The pipeline reads them no earlier than six cycles
-after the op left the decoder, which covers the converter's five.
+Stages
+~~~~~~
+
+Cycle I is the cycle in which an op is chosen. Every op, traffic or
+background, passes the same stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - I
+     - issue
+     - choose one op, take a reject credit (client op that can be rejected),
+       take an order index (D, G, ``ORDER_INSERT``)
+   * - I+1
+     - address
+     - index, Symbol and Account RAM reads
+   * - I+2
+     - probe
+     - key compares against the RAM words, the stash and the window of
+       pending index writes; an insert claims its slot
+   * - I+3
+     - entry
+     - instrument entry read
+   * - I+4
+     - R0
+     - order table read for 11
+   * - I+5
+     - R1
+     - number record and overflow flag join, order table read for 41, tick,
+       lot, collar and notional start
+   * - I+6 to I+11
+     - R2 to R7
+     - leaves notional, notional, collar, the op's own changes
+   * - I+12
+     - L0
+     - exposure, limit and token state read
+   * - I+13
+     - L1
+     - decided changes forwarded, candidates with and without the op ahead
+   * - I+14
+     - L2
+     - sequence check, checks, decision, order entry and key state resolved
+   * - I+15
+     - W
+     - decision out, every index, table, free-list and state write
+
+Every op writes the index window, the order table, the free list, the
+session state and the exposure state at W and nowhere else. A background op
+therefore never holds a RAM cycle that a later traffic op needs. The index
+RAMs are 1R1W, so reads at I+1 and writes at W never meet.
+
+Issue
+~~~~~
+
+Three sources feed the issue stage: the client op queue, the exchange op
+queue and the background queue. Traffic ops are chosen round robin between
+the two directions. A client op that can be rejected waits only for a reject
+credit, and then the exchange queue is served instead. The background queue
+holds host commands in the order that the host wrote them and the mover's
+moves. Its head issues in a cycle in which no traffic op is ready, and once
+it has waited eight cycles it takes the next cycle, which delays a traffic op
+by at most one cycle. Each direction issues at most one traffic op per four
+cycles, so at least half of all issue cycles are free.
+
+The order table has one read port. A report reads its entry of 11 at R0 and
+its entry of 41 at R1, so an op that reads the table at R0 does not issue in
+the cycle right after a report. This is a port conflict of one cycle and
+does not depend on what the report finds.
+
+Command queue and the host
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every host request that an op can see goes through one in-order command
+queue: table commands, ``SESSION_WRITE``, writes of ``SESSION_KILL`` and
+``ACCOUNT_KILL``, and ``SESSION_RELEASE``. The pipeline keeps its own copy of
+the kill bits and the stop bits and changes them when the command issues, so
+an op issued before the command sees the old value and an op issued after it
+sees the new one. The host unit sends each register write as a command and
+returns the AXI4-Lite write response when the pipeline reports that the
+command has issued (``o_cmd_issued``). A host that writes a limit and then
+clears a kill bit therefore never lets an order see the clear before the
+limit, and a release written after an expected-number write applies to ops
+that see the new number.
+
+Answers of table commands come from W, as for any op, and ``CMD_RESULT``
+stays busy until then. Lookup-table commands (slot writes and reads,
+instrument writes and reads) also issue as background ops and write their
+RAMs at W. An ``INSTR_WRITE`` enters the queue only when both of its
+reciprocals are ready.
+
+Order indices
+~~~~~~~~~~~~~
+
+A D, a G or an ``ORDER_INSERT`` takes an order index from the free list at
+issue and carries it through the pipeline. At W the index goes back to the
+list on every outcome except an insert, so rejects, duplicate drops,
+sequence mismatches, admin diversions and abandoned messages all return it.
+The free list and the order table hold ORDERS + ``ORDER_SPARE`` indices,
+where ``ORDER_SPARE`` (32, the number of tags) covers every D and G that can
+be in flight, so the list is never empty at issue.
+
+Table full is decided at L2 from the count of committed entries against
+ORDERS. The count changes at L2 (insert +1, end -1), so the op behind reads
+the count that every older op left, and the result matches a model that
+never sees indices in flight. A stash with no free entry is also table full.
+An assertion checks at every cycle that free, committed and in-flight
+indices add up to ORDERS + ``ORDER_SPARE``.
+
+Window of pending index writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ClOrdID index keeps a window of every index change that has not landed
+in its RAM. An entry is created at probe time by every op that may change a
+key (an insert claim of a D, G or ``ORDER_INSERT``, the possible end of an
+entry by a report or ``ORDER_END``) and by every mover move. It holds the
+way, bucket and slot, the key, the order index, the owner's tag, and whether
+the change is undecided, decided or landing. At W the owner decides it: a
+claim becomes an insert or vanishes, a possible end becomes a delete or
+vanishes. Decided entries stay until their RAM write has landed.
+
+A probe compares its key with the RAM words of both buckets, the stash and
+the window, and takes three things: the committed location and order index
+of the key (after every decided window entry), the newest window entry on
+the same key that is still undecided (its tag, slot and order index), and the
+slots that undecided entries hold in its buckets. A key that a decided entry
+deletes counts as absent, a key that a decided entry inserts counts as
+present, and a slot that any entry holds counts as taken. Two window entries
+can name one slot (a delete and then an insert into the same slot, or two
+claims of one key), and the newest one decides what a probe sees.
+
+An insert claims a free slot of either bucket, or a stash entry. When the
+key is present, the claim takes the key's own slot, because the insert can
+only commit if an older op ends the entry first, and then the delete lands
+before the insert.
+
+Forwarding
+~~~~~~~~~~
+
+Exposure is forwarded by account and instrument in ``alb_exposure``. State is
+read at L0, the changes of ops that have decided but not landed are added at
+L1, and the op one cycle ahead is still deciding, so every sum is formed
+with and without its change and chosen at L2. Limit writes and gross clears
+are ops too, and are forwarded the same way: the new limits by account, and
+a clear as a new filled notional of zero.
+
+Session state (expected numbers, stop bits, kill bits, token settings) is
+read and written at L2, so the op behind always sees it. The token bucket is
+refilled lazily over L0 to L2 from the state read at L0. When one of the two
+ops ahead of it has taken a token or written the bucket for the same session,
+the op uses that op's token count and time stamp instead of the refilled
+state, and its own take writes that stamp. Orders of one session can thus
+issue back to back.
+
+Order entries and key state are forwarded by order index and by tag. Every
+op whose probe found an undecided window entry on its key takes, at L2, the
+outcome of that entry's owner from a table indexed by tag: whether the key is
+present after the owner, at which order index, and the entry's open
+quantity, reservation and pending bit. An op whose key is committed takes the
+newest entry written to that index by an op that decided after its table
+read, from the W register and a ten-deep history of decided writes. The
+report's changes that depend on the entry (the old reservation and open
+quantity) are subtracted at L2 in ``alb_exposure``, and everything that does
+not depend on another op is prepared before L0. The price of an entry never
+changes, so the leaves notional starts at R2 from the table read, or from
+the stage register of the op that inserts it when that op is still in
+flight.
+
+So the duplicate check of a D, the target of a G and the entry of a report
+are all decided at L2 from the newest outcome. For example, a fill with
+151=0 for order A91 is followed one cycle later by a D with 11=A91. The D
+sees the report's possible end in the window, claims A91's slot, and at L2
+learns from the report's tag that A91 has ended, so it is not a duplicate
+and inserts into the same slot.
+
+Mover
+~~~~~
+
+The mover takes stash entries back into the table in background issue
+cycles, under any traffic. A move reads the stash key's two buckets as an
+op, picks a free slot or an occupant that can move to its other way (two
+levels), and writes its window entries at W like any op. A move never starts
+on a slot that a window entry holds or that an op in flight has matched
+(the probe records the matched slot with the op's tag), and it takes another
+candidate or retries later. It writes the new slot before the old one is
+cleared, so a probe always finds the key.
+
+Budgets
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - input register and framer
+     - 2
+   * - decoder end of message, op queue and its head register
+     - 3
+   * - wait at issue (background op that has waited eight cycles, or a
+       report ahead on the table port)
+     - 0 to 2
+   * - issue to the op at R0
+     - 4
+   * - R0 to L2
+     - 10
+   * - decision register (W)
+     - 1
+   * - decision total
+     - 20 to 22, target 24
+
+The number record and the overflow flag of an op are read from
+per-direction FIFOs in ``alb_risk`` at R1, at least six cycles after the op
+left the decoder, which covers the converter's five.
+
+Outcomes of abandoned messages
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An abandoned message's op carries the hold writer's overflow flag into R1.
+At L2 the sequence check runs first, as for a stored message. A lower 34 with
+43=Y is dropped as PossDup. Any other mismatch, and every abandoned message
+that passes the check and is not a client application message, gets action
+``ACT_ADMIN`` with cause ``ADM_ABANDONED``, stops the session and leaves the
+expected number alone. A client application message with the expected 34 is
+rejected with ``RSN_OVERFLOW`` and consumes its number. No check runs and
+nothing else changes, and its order index goes back to the free list.
 
 Hold buffer, egress and editors
 -------------------------------

@@ -292,11 +292,14 @@ of its direction before anything else:
   not forwarded, the session is stopped and the expected number is left as
   it is.
 
-A SequenceReset (35=4) in either direction is not checked. When its 36
-converts cleanly it sets the expected inbound number of its direction to 36,
-it is copied to the admin queue and the session is stopped. Orders behind it
-are then rejected as stopped instead of being diverted, until the host
-releases the session.
+A SequenceReset (35=4) in gap-fill mode (123=Y) is checked like any other
+message. With the expected 34 it consumes the number, and when its 36
+converts cleanly the expected number becomes 36 instead of 34 + 1. A
+SequenceReset in reset mode (123 absent or N) is not checked, and when its 36
+converts cleanly it sets the expected number to 36. Either kind that is not
+dropped or diverted as a gap is copied to the admin queue and stops the
+session. Orders behind it are then rejected as stopped instead of being
+diverted, until the host releases the session.
 
 Every session has one stop bit for both directions. All sessions are stopped
 after reset. A session stops on Logon (A), ResendRequest (2), SequenceReset
@@ -951,6 +954,16 @@ Requests that meet
    * - outbound counter write, and a message being edited
      - applies to messages whose first byte reaches the editor after the
        answer
+
+Writes to ``SESSION_KILL``, ``ACCOUNT_KILL`` and ``SESSION_RELEASE`` and
+every command written to ``CMD`` (``SESSION_WRITE`` among them) pass one
+in-order queue into the decision pipeline, and each takes effect when it
+issues there. The AXI4-Lite write response of such a write is sent once it
+has issued, so every op issued after the response sees it, and every op
+issued before its write sees the old value. For example, a host that writes
+a lower open-notional limit and then clears an account's kill bit never lets
+an order of that account be checked against the old limit with the kill bit
+clear.
 
 Reset and init sweep
 --------------------
