@@ -261,10 +261,11 @@ module alb_lookup
     return (dir == DIR_EXCHANGE && msg_type inside {MT_EXEC_REPORT, MT_CANCEL_REJ});
   endfunction
 
-  // Every client op that can be rejected holds a reject credit
+  // Every client op that can be rejected holds a reject credit. An abandoned
+  // application message is rejected, so H takes one although it passes otherwise.
   function automatic logic needs_credit(input dir_e dir, input msg_type_e msg_type);
     return (dir == DIR_CLIENT) && !(msg_type inside {MT_HEARTBEAT, MT_TEST_REQUEST,
-        MT_SESSION_REJ, MT_STATUS_REQ, MT_LOGON, MT_RESEND, MT_SEQ_RESET, MT_LOGOUT});
+        MT_SESSION_REJ, MT_LOGON, MT_RESEND, MT_SEQ_RESET, MT_LOGOUT});
   endfunction
 
   // An op with its own or orig ClOrdID on an order still in flight
@@ -741,6 +742,7 @@ module alb_lookup
         s2_issue.msg_type <= s1_op.msg_type;
         s2_issue.malformed <= s1_op.malformed;
         s2_issue.poss_dup <= s1_op.poss_dup;
+        s2_issue.gap_fill <= s1_op.gap_fill;
         s2_issue.side <= s1_op.side;
         s2_issue.ord_type <= s1_op.ord_type;
         s2_issue.exec_type <= s1_op.exec_type;
@@ -901,7 +903,7 @@ module alb_lookup
   // Fields of the op that the risk unit takes from the number record instead
   logic unused_op;
 
-  assign unused_op = ^{s1_op.garbled, s1_op.gap_fill, s1_op.ord_status, s1_op.account,
+  assign unused_op = ^{s1_op.garbled, s1_op.ord_status, s1_op.account,
                        s1_op.cl_ord_id_hash, s1_op.orig_cl_ord_id_hash, s1_op.symbol_hash,
                        s1_op.account_hash, probe_ord.attr.order_index, probe_orig.attr.order_index};
 

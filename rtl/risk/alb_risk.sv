@@ -85,6 +85,7 @@ module alb_risk
     reject_kind_e kind;
     reason_e reason;
     logic [SEQ_W-1:0] ref_seq;
+    logic seq_ok;
     logic commit_insert;
     logic apply;
     logic limit_we;
@@ -260,6 +261,7 @@ module alb_risk
     r0.msg_type = i_issue.msg_type;
     r0.malformed = i_issue.malformed;
     r0.poss_dup = i_issue.poss_dup;
+    r0.gap_fill = i_issue.gap_fill;
     r0.side = i_issue.side;
     r0.ord_type = i_issue.ord_type;
     r0.exec_type = i_issue.exec_type;
@@ -674,6 +676,12 @@ module alb_risk
     return msg_type inside {MT_LOGON, MT_RESEND, MT_SEQ_RESET, MT_LOGOUT};
   endfunction
 
+  // MsgTypes 0, 1, 2, 3, 4, 5 and A
+  function automatic logic is_session_level(input msg_type_e msg_type);
+    return msg_type inside {MT_HEARTBEAT, MT_TEST_REQUEST, MT_RESEND, MT_SESSION_REJ,
+                            MT_SEQ_RESET, MT_LOGOUT, MT_LOGON};
+  endfunction
+
   always_comb begin
     logic dg;
     logic replace;
@@ -707,8 +715,8 @@ module alb_risk
     ord_pending = l2.ord.tentative && accepted_r[l2.ord.owner_tag];
 
     if (l2.valid && !l2.host) begin
-      // Sequence check first
-      if (l2.msg_type == MT_SEQ_RESET) begin
+      // Sequence check first; a SequenceReset in reset mode skips it
+      if (l2.msg_type == MT_SEQ_RESET && !l2.gap_fill) begin
         seq_pass = 1'b1;
         if (l2.num.new_seq_ok) begin
           seq_write = 1'b1;
@@ -718,20 +726,35 @@ module alb_risk
         seq_pass  = 1'b1;
         seq_write = 1'b1;
         seq_value = expected + 1'b1;
+        if (l2.msg_type == MT_SEQ_RESET && l2.num.new_seq_ok) seq_value = l2.num.new_seq;
       end else if (l2.num.seq_ok && l2.num.seq < expected && l2.poss_dup) begin
         action = ACT_DISCARD;
         out_nxt.cnt |= counter_bit((l2.dir == DIR_CLIENT) ? CNT_C_POSS_DUP : CNT_X_POSS_DUP);
       end else begin
         action = ACT_ADMIN;
-        cause = ADM_SEQ_GAP;
+        cause = l2.overflow ? ADM_ABANDONED : ADM_SEQ_GAP;
         stop_set = 1'b1;
         out_nxt.cnt |= counter_bit((l2.dir == DIR_CLIENT) ? CNT_C_SEQ_GAP : CNT_X_SEQ_GAP);
       end
 
-      if (seq_pass && l2.overflow) begin
-        seq_pass = 1'b0;
-        action   = ACT_DISCARD;
+      // Abandoned messages: a client application message is rejected and
+      // keeps its number, anything else only leaves an admin record
+      if (l2.overflow) begin
         out_nxt.cnt |= counter_bit((l2.dir == DIR_CLIENT) ? CNT_C_OVERFLOW : CNT_X_OVERFLOW);
+        if (seq_pass) begin
+          seq_pass = 1'b0;
+          if (l2.dir == DIR_CLIENT && !is_session_level(l2.msg_type)) begin
+            reason = RSN_OVERFLOW;
+            out_nxt.reject = 1'b1;
+            out_nxt.kind = (l2.msg_type == MT_NEW_ORDER) ? REJ_EXEC_REPORT :
+                (l2.msg_type inside {MT_REPLACE, MT_CANCEL}) ? REJ_CANCEL_REJ : REJ_BUSINESS_REJ;
+          end else begin
+            action = ACT_ADMIN;
+            cause = ADM_ABANDONED;
+            stop_set = 1'b1;
+            seq_write = 1'b0;
+          end
+        end
       end
 
       if (seq_pass) begin
@@ -811,6 +834,7 @@ module alb_risk
       out_nxt.dec.cause = cause;
       out_nxt.reason = reason;
       out_nxt.ref_seq = l2.num.seq;
+      out_nxt.seq_ok = l2.num.seq_ok;
       out_nxt.credit_return = l2.credit && !out_nxt.reject;
     end
 
@@ -978,7 +1002,7 @@ module alb_risk
     if (out_r.valid && out_r.dec_valid) begin
       o_dec_valid[out_r.dir] = 1'b1;
       o_dec[out_r.dir] = out_r.dec;
-      o_dec[out_r.dir].seq = out_r.ref_seq;
+      o_dec[out_r.dir].seq = out_r.seq_ok ? out_r.ref_seq : '0;
       o_dec[out_r.dir].msg_type_str = reject_info_q.msg_type_str;
     end
   end

@@ -245,6 +245,12 @@ class pipe_model;
     return open_sell.exists(index) ? open_sell[index] : 0;
   endfunction
 
+  // MsgTypes 0, 1, 2, 3, 4, 5 and A
+  function bit session_level(msg_type_e msg_type);
+    return msg_type inside {MT_HEARTBEAT, MT_TEST_REQUEST, MT_RESEND, MT_SESSION_REJ, MT_SEQ_RESET,
+                            MT_LOGOUT, MT_LOGON};
+  endfunction
+
   function bit quantity_ok(num_status_t status);
     return status.present && !status.bad && !status.off_scale;
   endfunction
@@ -260,6 +266,7 @@ class pipe_model;
     action_e action;
     admin_cause_e cause;
     reason_e reason;
+    bit new_seq_ok;
     order_key_t key;
     order_key_t orig_key;
 
@@ -282,28 +289,43 @@ class pipe_model;
 
     counters[d==0?CNT_C_MESSAGES : CNT_X_MESSAGES]++;
 
-    // Sequence
-    if (op.msg_type == MT_SEQ_RESET) begin
+    // Sequence; a SequenceReset in reset mode is not checked
+    new_seq_ok = num.status[NUM_NEW_SEQ].present && !num.status[NUM_NEW_SEQ].bad;
+    if (op.msg_type == MT_SEQ_RESET && !op.gap_fill) begin
       pass = 1;
-      if (num.status[NUM_NEW_SEQ].present && !num.status[NUM_NEW_SEQ].bad) begin
-        expected[d][s] = num.new_seq;
-      end
+      if (!overflow && new_seq_ok) expected[d][s] = num.new_seq;
     end else if (seq_ok && num.seq == expected[d][s]) begin
       pass = 1;
-      expected[d][s]++;
+      if (!overflow || (d == DIR_CLIENT && !session_level(op.msg_type))) begin
+        expected[d][s] = (op.msg_type == MT_SEQ_RESET && new_seq_ok) ? num.new_seq :
+            expected[d][s] + 1;
+      end
     end else if (seq_ok && num.seq < expected[d][s] && op.poss_dup) begin
       action = ACT_DISCARD;
       counters[d==0?CNT_C_POSS_DUP : CNT_X_POSS_DUP]++;
     end else begin
       action = ACT_ADMIN;
-      cause = ADM_SEQ_GAP;
+      cause = overflow ? ADM_ABANDONED : ADM_SEQ_GAP;
       stopped[s] = 1;
       counters[d==0?CNT_C_SEQ_GAP : CNT_X_SEQ_GAP]++;
     end
-    if (pass && overflow) begin
-      pass   = 0;
-      action = ACT_DISCARD;
+
+    // Abandoned: client application messages are rejected, others leave a record
+    if (overflow) begin
       counters[d==0?CNT_C_OVERFLOW : CNT_X_OVERFLOW]++;
+      if (pass) begin
+        pass = 0;
+        if (d == DIR_CLIENT && !session_level(op.msg_type)) begin
+          reason = RSN_OVERFLOW;
+          result.reject = 1;
+          result.rej.kind = (op.msg_type == MT_NEW_ORDER) ? REJ_EXEC_REPORT :
+              (op.msg_type inside {MT_REPLACE, MT_CANCEL}) ? REJ_CANCEL_REJ : REJ_BUSINESS_REJ;
+        end else begin
+          action = ACT_ADMIN;
+          cause = ADM_ABANDONED;
+          stopped[s] = 1;
+        end
+      end
     end
 
     if (pass) begin
@@ -360,7 +382,7 @@ class pipe_model;
     result.dec.session = op.session;
     result.dec.action  = action;
     result.dec.cause   = cause;
-    result.dec.seq     = num.seq;
+    result.dec.seq     = seq_ok ? num.seq : 0;
     result.dec.msg_type_str = op.msg_type_str;
     return result;
   endfunction

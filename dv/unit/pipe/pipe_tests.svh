@@ -440,13 +440,14 @@ task automatic test_sequence();
   m.op.poss_dup = 1'b1;
   next_seq[DIR_CLIENT][2]--;
   send(m);
-  // Overflowed message consumes its number
+  // Abandoned order is rejected, abandoned report leaves a record
   m = order(2, next_id("G"), "ACC1", "FREE", 1, LOT, PRICE_ONE);
   m.overflow = 1'b1;
   send(m);
   m = report(2, "NONE", "", "0", LOT, 0, 0);
   m.overflow = 1'b1;
   send(m);
+  next_seq[DIR_EXCHANGE][2]--;
   send(order(2, next_id("G"), "ACC1", "FREE", 1, LOT, PRICE_ONE));
   // Exchange session reject and business reject go to admin as well
   send(message(DIR_EXCHANGE, 2, MT_SESSION_REJ));
@@ -707,6 +708,129 @@ task automatic test_reset_in_traffic();
   check_counters("after reset");
 endtask
 
+// Every outcome of an abandoned message, one session per direction pair
+task automatic test_abandoned();
+  message_t m;
+  int unsigned seq;
+  msg_type_e kinds[4];
+  kinds = '{MT_STATUS_REQ, MT_EXEC_REPORT, MT_BUSINESS_REJ, MT_OTHER};
+  // Client application messages with the expected 34 are rejected
+  m = order(6, next_id("AB"), "ACC1", "FREE", 1, LOT, PRICE_ONE);
+  m.overflow = 1'b1;
+  send(m);
+  m = replace(6, next_id("AB"), "NONE", 1, LOT, PRICE_ONE);
+  m.overflow = 1'b1;
+  send(m);
+  m = cancel(6, next_id("AB"), "NONE");
+  m.overflow = 1'b1;
+  send(m);
+  for (int i = 0; i < 4; i++) begin
+    m = message(DIR_CLIENT, 6, kinds[i]);
+    m.overflow = 1'b1;
+    send(m);
+  end
+  // The numbers were consumed, so this one passes
+  send(order(6, next_id("AB"), "ACC1", "FREE", 1, LOT, PRICE_ONE));
+  // PossDup below the expected number is dropped, abandoned or not
+  m = order(6, next_id("AB"), "ACC1", "FREE", 1, LOT, PRICE_ONE);
+  m.num.seq = 2;
+  m.op.poss_dup = 1'b1;
+  m.overflow = 1'b1;
+  next_seq[DIR_CLIENT][6]--;
+  send(m);
+  // Exchange report abandoned: record only, then the replay is handled once
+  seq = next_seq[DIR_EXCHANGE][6];
+  m = report(6, "GHOST6", "", "0", LOT, 0, 0);
+  m.overflow = 1'b1;
+  send(m);
+  m = report(6, "GHOST6", "", "0", LOT, 0, 0);
+  m.num.seq = seq;
+  send(m);
+  // A session-level client message abandoned stops the session and keeps the number
+  seq = next_seq[DIR_CLIENT][6];
+  m = message(DIR_CLIENT, 6, MT_HEARTBEAT);
+  m.overflow = 1'b1;
+  send(m);
+  m = message(DIR_CLIENT, 6, MT_TEST_REQUEST);
+  m.num.seq = seq;
+  send(m);
+  send(order(6, next_id("AB"), "ACC1", "FREE", 1, LOT, PRICE_ONE));
+  // A gap of an abandoned message
+  next_seq[DIR_EXCHANGE][6] += 5;
+  m = message(DIR_EXCHANGE, 6, MT_HEARTBEAT);
+  m.overflow = 1'b1;
+  send(m);
+  // An abandoned SequenceReset in reset mode does not move the expected number
+  m = message(DIR_EXCHANGE, 7, MT_SEQ_RESET);
+  m.num.new_seq = 400;
+  m.num.status[NUM_NEW_SEQ] = good();
+  m.overflow = 1'b1;
+  send(m);
+  next_seq[DIR_EXCHANGE][7]--;
+  send(message(DIR_EXCHANGE, 7, MT_HEARTBEAT));
+  // Without a conversion the record carries 34 as 0
+  m = message(DIR_EXCHANGE, 7, MT_HEARTBEAT);
+  m.num.status[NUM_SEQ] = '0;
+  m.overflow = 1'b1;
+  send(m);
+  wait_idle();
+  write_session(6, 3, next_seq[DIR_CLIENT][6], next_seq[DIR_EXCHANGE][6], 0, 0);
+  write_session(7, 3, next_seq[DIR_CLIENT][7], next_seq[DIR_EXCHANGE][7], 0, 0);
+  release_all();
+  send(order(6, next_id("AB"), "ACC1", "FREE", 1, LOT, PRICE_ONE));
+  wait_idle();
+endtask
+
+// SequenceReset in gap-fill mode is sequence-checked
+task automatic test_gap_fill();
+  message_t m;
+  // Expected 34: the number is consumed and 36 becomes the expected number
+  m = message(DIR_CLIENT, 5, MT_SEQ_RESET);
+  m.op.gap_fill = 1'b1;
+  m.num.new_seq = 90;
+  m.num.status[NUM_NEW_SEQ] = good();
+  send(m);
+  next_seq[DIR_CLIENT][5] = 90;
+  send(message(DIR_CLIENT, 5, MT_HEARTBEAT));
+  // A higher 34 is a gap and leaves the expected number
+  m = message(DIR_EXCHANGE, 5, MT_SEQ_RESET);
+  m.op.gap_fill = 1'b1;
+  m.num.seq = m.num.seq + 7;
+  m.num.new_seq = 300;
+  m.num.status[NUM_NEW_SEQ] = good();
+  send(m);
+  next_seq[DIR_EXCHANGE][5]--;
+  send(message(DIR_EXCHANGE, 5, MT_HEARTBEAT));
+  // A lower 34 with PossDup is dropped
+  m = message(DIR_EXCHANGE, 5, MT_SEQ_RESET);
+  m.op.gap_fill = 1'b1;
+  m.op.poss_dup = 1'b1;
+  m.num.seq = 1;
+  m.num.new_seq = 300;
+  m.num.status[NUM_NEW_SEQ] = good();
+  next_seq[DIR_EXCHANGE][5]--;
+  send(m);
+  // Gap fill without a clean 36 moves the number by one
+  m = message(DIR_EXCHANGE, 5, MT_SEQ_RESET);
+  m.op.gap_fill = 1'b1;
+  send(m);
+  send(message(DIR_EXCHANGE, 5, MT_HEARTBEAT));
+  // Abandoned gap fill with the expected number leaves only a record
+  m = message(DIR_EXCHANGE, 5, MT_SEQ_RESET);
+  m.op.gap_fill = 1'b1;
+  m.num.new_seq = 500;
+  m.num.status[NUM_NEW_SEQ] = good();
+  m.overflow = 1'b1;
+  send(m);
+  next_seq[DIR_EXCHANGE][5]--;
+  send(message(DIR_EXCHANGE, 5, MT_HEARTBEAT));
+  wait_idle();
+  command(CMD_SESSION_READ, 5, '0, rsp);
+  write_session(5, 3, next_seq[DIR_CLIENT][5], next_seq[DIR_EXCHANGE][5], 0, 0);
+  release_all();
+  wait_idle();
+endtask
+
 task automatic run_tests();
   order_number = 0;
   $display("%0d: test_init", cycle);
@@ -728,6 +852,10 @@ task automatic run_tests();
   test_throttle();
   $display("%0d: test_sequence", cycle);
   test_sequence();
+  $display("%0d: test_abandoned", cycle);
+  test_abandoned();
+  $display("%0d: test_gap_fill", cycle);
+  test_gap_fill();
   $display("%0d: test_host_orders", cycle);
   test_host_orders();
   $display("%0d: test_kill_in_flight", cycle);
@@ -741,7 +869,7 @@ task automatic run_tests();
   $display("%0d: test_table_full", cycle);
   test_table_full();
   check_counters("directed");
-  for (int r = RSN_SESSION_STOPPED; r <= RSN_UNSUPPORTED_MSG; r++) begin
+  for (int r = RSN_SESSION_STOPPED; r <= RSN_OVERFLOW; r++) begin
     check(model.counters[CNT_REASON_BASE+r] != 0, $sformatf("reason %0d never hit", r));
   end
   $display("%0d: test_reset_in_traffic", cycle);
