@@ -36,9 +36,6 @@ module alb_lookup
 );
 
   localparam int unsigned QUEUE_DEPTH = 8;
-  // An order waits while another of its session issued in the last
-  // TOKEN_SPACING cycles, so the token bucket needs no forwarding
-  localparam int unsigned TOKEN_SPACING = 3;
   localparam int unsigned QUEUE_SPACE = 4;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned TAGS = 2 ** PIPE_TAG_W;
@@ -249,8 +246,6 @@ module alb_lookup
   logic host_block_r;
   logic [PIPE_TAG_W-1:0] host_tag_r;
   logic report_prev_r;
-  logic [TOKEN_SPACING-1:0] order_prev_r;
-  logic [TOKEN_SPACING-1:0][SESSION_W-1:0] order_prev_session_r;
   logic [CREDIT_W-1:0] credits_r;
 
   function automatic logic is_order_op(input dir_e dir, input msg_type_e msg_type);
@@ -347,11 +342,6 @@ module alb_lookup
       client_op.orig_cl_ord_id_hash[0],
       flight_report_r
     );
-    for (int back = 0; back < TOKEN_SPACING; back++) begin
-      if (order_prev_r[back] && order_prev_session_r[back] == client_op.session) begin
-        client_hazard = 1'b1;
-      end
-    end
     if (client_op.msg_type == MT_REPLACE && join_match(
             client_op.session, client_op.orig_cl_ord_id_hash[0], flight_join_r
         )) begin
@@ -429,16 +419,9 @@ module alb_lookup
       host_block_r <= 1'b0;
       host_tag_r <= '0;
       report_prev_r <= 1'b0;
-      order_prev_r <= '0;
-      order_prev_session_r <= '0;
       credits_r <= CREDIT_W'(REJECT_CREDITS);
     end else begin
       report_prev_r <= issue_report;
-      order_prev_r <= {
-        order_prev_r[TOKEN_SPACING-2:0],
-        issue_any && !host_issue && is_order_op(issue_op.dir, issue_op.msg_type)
-      };
-      order_prev_session_r <= {order_prev_session_r[TOKEN_SPACING-2:0], issue_op.session};
       if (issue_any) begin
         rr_r <= (chosen == 2'd2) ? 2'd0 : chosen + 2'd1;
       end

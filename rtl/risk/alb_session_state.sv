@@ -1,7 +1,8 @@
 // Per-session state of the decision pipeline: the expected inbound 34 of
 // each direction, the stop bit and the token bucket, in registers. Ops read
-// and update it in the decision stage, so the op behind always sees the
-// update of the op ahead without forwarding.
+// and update it in the decision stage, so the op behind sees the update of
+// the op ahead. The bucket is read three cycles early for its refill, so the
+// takes of the last three decisions are forwarded, refilled cycle by cycle.
 module alb_session_state
   import alb_ptr_pkg::*;
 #(
@@ -73,6 +74,8 @@ module alb_session_state
 
   // Refill, two cycles
   logic refill_valid;
+  logic [TOKEN_W-1:0] refilled_tokens;
+  logic [TOKEN_W-1:0] tokens;
   logic [STAMP_W-1:0] stamp_r[2];
 
   logic [INDEX_W-1:0] select_session;
@@ -110,7 +113,7 @@ module alb_session_state
       .i_rate  (select_rate_r),
       .i_depth (select_depth_r),
       .o_valid (refill_valid),
-      .o_tokens(o_tokens)
+      .o_tokens(refilled_tokens)
   );
 
   always_ff @(posedge i_clk) begin
@@ -122,6 +125,57 @@ module alb_session_state
       stamp_r[1] <= stamp_r[0];
     end
   end
+
+  // Takes of the last three decisions, each refilled to the stamp of the op
+  // that meets it in the decision stage
+  localparam int unsigned TAKE_HISTORY = 3;
+
+  typedef struct packed {
+    logic valid;
+    logic [INDEX_W-1:0] session;
+    logic [TOKEN_W-1:0] tokens;
+    logic [RATE_W-1:0] rate;
+    logic [TOKEN_W-1:0] cap;
+  } take_t;
+
+  take_t [TAKE_HISTORY-1:0] take_r;
+
+  function automatic logic [TOKEN_W-1:0] refill_one(input logic [TOKEN_W-1:0] value,
+                                                    input logic [RATE_W-1:0] rate,
+                                                    input logic [TOKEN_W-1:0] cap);
+    logic [TOKEN_W:0] sum;
+    sum = (TOKEN_W + 1)'(value) + (TOKEN_W + 1)'(rate);
+    return (sum > (TOKEN_W + 1)'(cap)) ? cap : TOKEN_W'(sum);
+  endfunction
+
+  always_comb begin
+    tokens = refilled_tokens;
+    for (int back = TAKE_HISTORY - 1; back >= 0; back--) begin
+      if (take_r[back].valid && take_r[back].session == session) tokens = take_r[back].tokens;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_r <= '0;
+    end else begin
+      for (int back = 1; back < TAKE_HISTORY; back++) begin
+        take_r[back] <= take_r[back-1];
+        take_r[back].tokens <= refill_one(
+            take_r[back-1].tokens, take_r[back-1].rate, take_r[back-1].cap
+        );
+      end
+      take_r[0].valid <= i_take_token;
+      take_r[0].session <= session;
+      take_r[0].tokens <= refill_one(
+          tokens - ONE_TOKEN, rate_r[session], TOKEN_W'(depth_r[session]) << 16
+      );
+      take_r[0].rate <= rate_r[session];
+      take_r[0].cap <= TOKEN_W'(depth_r[session]) << 16;
+    end
+  end
+
+  assign o_tokens = tokens;
 
   // Reads in the decision stage
   assign o_expected_client = expected_r[DIR_CLIENT][session];
@@ -171,7 +225,7 @@ module alb_session_state
         stopped_r[session] <= 1'b1;
       end
       if (i_take_token) begin
-        tokens_r[session] <= o_tokens - ONE_TOKEN;
+        tokens_r[session] <= tokens - ONE_TOKEN;
         last_r[session]   <= stamp_r[1];
       end
       if (i_host_write) begin

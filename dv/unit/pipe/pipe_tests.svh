@@ -423,7 +423,18 @@ task automatic test_throttle();
   for (int n = 0; n < 12; n++) send(order(5, next_id("TH"), "ACC4", "FREE", 1, LOT, PRICE_ONE));
   wait_idle();
   command(CMD_SESSION_READ, 5, '0, rsp);
+  // Orders of one session on consecutive cycles take forwarded tokens
+  write_session(5, 4, 0, 0, 65536 / 3, 3);
+  write_session(6, 4, 0, 0, 65536 / 2, 2);
+  gap[DIR_CLIENT] = 1;
+  for (int n = 0; n < 24; n++) begin
+    send(order((n % 3 == 2) ? 6 : 5, next_id("TB"), "ACC4", "FREE", 1, LOT, PRICE_ONE));
+  end
+  wait_idle();
+  command(CMD_SESSION_READ, 5, '0, rsp);
+  command(CMD_SESSION_READ, 6, '0, rsp);
   write_session(5, 4, 0, 0, 0, 0);
+  write_session(6, 4, 0, 0, 0, 0);
   gap[DIR_CLIENT] = OP_GAP;
 endtask
 
