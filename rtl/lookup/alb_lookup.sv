@@ -231,12 +231,9 @@ module alb_lookup
   // Ops in flight, by tag, for the interlocks
   logic [TAGS-1:0] flight_valid_r;
   logic [SESSION_W-1:0] flight_session_r[TAGS];
-  logic [TAGS-1:0] flight_report_r;
   logic [TAGS-1:0] flight_order_r;
-  logic [TAGS-1:0] flight_orig_r;
   logic [TAGS-1:0] flight_join_r;
   logic [HASH_W-1:0] flight_hash_r[TAGS];
-  logic [HASH_W-1:0] flight_orig_hash_r[TAGS];
   logic [INFLIGHT_W-1:0] flight_count_r;
   logic [INFLIGHT_W-1:0] flight_order_count_r;
   // The order count takes an issue a cycle late, so the issue decision does
@@ -263,20 +260,45 @@ module alb_lookup
         MT_SESSION_REJ, MT_LOGON, MT_RESEND, MT_SEQ_RESET, MT_LOGOUT});
   endfunction
 
-  // An op with its own or orig ClOrdID on an order still in flight
-  function automatic logic order_conflict(
-      input logic [SESSION_W-1:0] session, input msg_type_e msg_type, input logic [HASH_W-1:0] hash,
-      input logic [HASH_W-1:0] orig_hash, input logic [TAGS-1:0] against);
-    logic uses_orig;
+  // A report reads the order entries of its 11 and 41 early (the price at R2,
+  // the entry at R6). It issues at least REPORT_SPACING cycles after a report
+  // on the same key and CLAIM_SPACING cycles after an insert of it, so those
+  // have decided when it reads; everything later is forwarded in the risk
+  // unit. Only a report in flight with its own order, or one that names an
+  // order still in the pipeline, is ever held.
+  localparam int unsigned REPORT_SPACING = 5;
+  localparam int unsigned CLAIM_SPACING = 9;
+  localparam int unsigned RECENT = CLAIM_SPACING - 1;
+
+  typedef struct packed {
+    logic report;
+    logic claim;
+    logic [SESSION_W-1:0] session;
+    logic [HASH_W-1:0] hash;
+    logic orig_valid;
+    logic [HASH_W-1:0] orig_hash;
+  } recent_t;
+
+  recent_t [RECENT-1:0] recent_r;
+
+  function automatic logic entry_hazard(input logic [SESSION_W-1:0] session,
+                                        input logic [HASH_W-1:0] hash, input logic orig_valid,
+                                        input logic [HASH_W-1:0] orig_hash);
     logic hit;
-    uses_orig = (msg_type != MT_NEW_ORDER);
     hit = 1'b0;
-    for (int tag = 0; tag < TAGS; tag++) begin
-      if (flight_valid_r[tag] && against[tag] && flight_session_r[tag] == session) begin
-        if (flight_hash_r[tag] == hash) hit = 1'b1;
-        if (uses_orig && flight_hash_r[tag] == orig_hash) hit = 1'b1;
-        if (flight_orig_r[tag] && flight_orig_hash_r[tag] == hash) hit = 1'b1;
-        if (flight_orig_r[tag] && uses_orig && flight_orig_hash_r[tag] == orig_hash) hit = 1'b1;
+    for (int back = 0; back < RECENT; back++) begin
+      if (recent_r[back].session == session) begin
+        if (recent_r[back].claim && (recent_r[back].hash == hash ||
+                                     (orig_valid && recent_r[back].hash == orig_hash))) begin
+          hit = 1'b1;
+        end
+        if (recent_r[back].report && back < int'(REPORT_SPACING) - 1 &&
+            (recent_r[back].hash == hash ||
+             (orig_valid && recent_r[back].hash == orig_hash) ||
+             (recent_r[back].orig_valid && (recent_r[back].orig_hash == hash ||
+              (orig_valid && recent_r[back].orig_hash == orig_hash))))) begin
+          hit = 1'b1;
+        end
       end
     end
     return hit;
@@ -335,13 +357,7 @@ module alb_lookup
     logic blocked;
     client_order = is_order_op(client_op.dir, client_op.msg_type);
     client_credit_ok = !needs_credit(client_op.dir, client_op.msg_type) || (credits_r != '0);
-    client_hazard = !window_ok || mover_want || order_conflict(
-      client_op.session,
-      client_op.msg_type,
-      client_op.cl_ord_id_hash[0],
-      client_op.orig_cl_ord_id_hash[0],
-      flight_report_r
-    );
+    client_hazard = !window_ok || mover_want;
     if (client_op.msg_type == MT_REPLACE && join_match(
             client_op.session, client_op.orig_cl_ord_id_hash[0], flight_join_r
         )) begin
@@ -349,12 +365,11 @@ module alb_lookup
     end
     client_join = join_match(client_op.session, client_op.cl_ord_id_hash[0], flight_order_r);
     exchange_report = is_report_op(exchange_op.dir, exchange_op.msg_type);
-    exchange_hazard = report_prev_r || !window_ok || mover_want || order_conflict(
+    exchange_hazard = report_prev_r || !window_ok || mover_want || entry_hazard(
       exchange_op.session,
-      exchange_op.msg_type,
       exchange_op.cl_ord_id_hash[0],
-      exchange_op.orig_cl_ord_id_hash[0],
-      flight_order_r
+      exchange_op.orig_cl_ord_id != '0,
+      exchange_op.orig_cl_ord_id_hash[0]
     );
     host_order = cmd_r.op inside {CMD_ORDER_INSERT, CMD_ORDER_END, CMD_ORDER_READ};
 
@@ -404,14 +419,26 @@ module alb_lookup
   assign issue_report = issue_any && !host_issue && is_report_op(issue_op.dir, issue_op.msg_type);
   assign issue_credit = issue_any && !host_issue && needs_credit(issue_op.dir, issue_op.msg_type);
 
+  // Keys of the ops issued in the last cycles, for the report spacing
+  recent_t recent_nxt;
+
+  always_comb begin
+    recent_nxt = '0;
+    recent_nxt.report = issue_report || (host_issue && cmd_r.op == CMD_ORDER_END);
+    recent_nxt.claim = (issue_any && !host_issue && is_order_op(issue_op.dir, issue_op.msg_type)) ||
+        (host_issue && cmd_r.op == CMD_ORDER_INSERT);
+    recent_nxt.session = issue_op.session;
+    recent_nxt.hash = issue_op.cl_ord_id_hash[0];
+    recent_nxt.orig_valid = (issue_op.orig_cl_ord_id != '0) && !host_issue;
+    recent_nxt.orig_hash = issue_op.orig_cl_ord_id_hash[0];
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rr_r <= '0;
       tag_r <= '0;
       flight_valid_r <= '0;
-      flight_report_r <= '0;
       flight_order_r <= '0;
-      flight_orig_r <= '0;
       flight_join_r <= '0;
       flight_count_r <= '0;
       flight_order_count_r <= '0;
@@ -419,9 +446,11 @@ module alb_lookup
       host_block_r <= 1'b0;
       host_tag_r <= '0;
       report_prev_r <= 1'b0;
+      recent_r <= '0;
       credits_r <= CREDIT_W'(REJECT_CREDITS);
     end else begin
       report_prev_r <= issue_report;
+      recent_r <= {recent_r[RECENT-2:0], recent_nxt};
       if (issue_any) begin
         rr_r <= (chosen == 2'd2) ? 2'd0 : chosen + 2'd1;
       end
@@ -434,9 +463,7 @@ module alb_lookup
       if (issue_to_risk) begin
         tag_r <= tag_r + 1'b1;
         flight_valid_r[tag_r] <= 1'b1;
-        flight_report_r[tag_r] <= issue_report;
         flight_order_r[tag_r] <= issue_report || issue_order;
-        flight_orig_r[tag_r] <= issue_report || (issue_op.msg_type == MT_REPLACE);
         flight_join_r[tag_r] <= queue_pop[DIR_CLIENT] && client_join && is_order_op(
             client_op.dir, client_op.msg_type
         );
@@ -458,7 +485,6 @@ module alb_lookup
     if (issue_to_risk) begin
       flight_session_r[tag_r] <= issue_op.session;
       flight_hash_r[tag_r] <= issue_op.cl_ord_id_hash[0];
-      flight_orig_hash_r[tag_r] <= issue_op.orig_cl_ord_id_hash[0];
     end
   end
 
@@ -655,7 +681,9 @@ module alb_lookup
 
   always_comb begin
     logic target_found;
-    target_found = probe_ord.found || probe_orig.found;
+    logic ord_named;
+    ord_named = probe_ord.found || probe_ord.tentative;
+    target_found = ord_named || probe_orig.found || probe_orig.tentative;
     s1_instr_found = symbol_found;
     s1_instrument = INSTR_INDEX_W'(symbol_index);
     s1_account_found = account_found;
@@ -688,11 +716,12 @@ module alb_lookup
       s1_account = probe_orig.attr.account;
       s1_buy = probe_orig.attr.buy;
     end else if (s1_op.dir == DIR_EXCHANGE) begin
+      // An order still being inserted carries its own account, instrument and side
       s1_instr_found = target_found;
-      s1_instrument = probe_ord.found ? probe_ord.attr.instrument : probe_orig.attr.instrument;
+      s1_instrument = ord_named ? probe_ord.attr.instrument : probe_orig.attr.instrument;
       s1_account_found = target_found;
-      s1_account = probe_ord.found ? probe_ord.attr.account : probe_orig.attr.account;
-      s1_buy = probe_ord.found ? probe_ord.attr.buy : probe_orig.attr.buy;
+      s1_account = ord_named ? probe_ord.attr.account : probe_orig.attr.account;
+      s1_buy = ord_named ? probe_ord.attr.buy : probe_orig.attr.buy;
     end
     claim_attr = '0;
     claim_attr.account = s1_account;

@@ -254,12 +254,14 @@ module alb_order_index
         result.attr = stash_attr_r[entry];
       end
     end
-    if (!result.found) begin
-      for (int tag = 0; tag < TAGS; tag++) begin
-        if (claim_valid[tag] && claim_hit[tag]) begin
-          result.tentative = 1'b1;
-          result.owner_tag = PIPE_TAG_W'(tag);
-          result.loc = claim_loc_r[tag];
+    // The newest claim on the key names the op whose outcome decides it;
+    // a committed key keeps its own place and index
+    for (int tag = 0; tag < TAGS; tag++) begin
+      if (claim_valid[tag] && claim_hit[tag]) begin
+        result.tentative = 1'b1;
+        result.owner_tag = PIPE_TAG_W'(tag);
+        if (!result.found) begin
+          result.loc  = claim_loc_r[tag];
           result.attr = claim_attr_r[tag];
         end
       end
@@ -329,15 +331,17 @@ module alb_order_index
   // An insert whose key is still claimed by an undecided op joins that claim:
   // it takes the same place and becomes the head that later probes see. At
   // most one op of the chain commits, since the risk unit rejects every later
-  // one as a duplicate once an earlier one has committed.
+  // one as a duplicate once an earlier one has committed. An insert of a key
+  // that is present claims the key's own place, because it can only commit
+  // after an older op has ended the entry, whose delete then lands first.
   logic claim_now;
   logic claim_join;
   order_loc_t claim_place;
   order_attr_t claim_attr;
 
-  assign claim_join = s1_claim_req && !o_probe_a.found && o_probe_a.tentative;
-  assign claim_now = s1_claim_req && !o_probe_a.found && (o_probe_a.tentative || place_found);
-  assign claim_place = o_probe_a.tentative ? o_probe_a.loc : place;
+  assign claim_join = s1_claim_req && o_probe_a.tentative;
+  assign claim_now = s1_claim_req && (o_probe_a.found || o_probe_a.tentative || place_found);
+  assign claim_place = (o_probe_a.found || o_probe_a.tentative) ? o_probe_a.loc : place;
   assign o_claim = claim_now;
   assign o_no_slot = s1_claim_req && !o_probe_a.found && !o_probe_a.tentative && !place_found;
   assign claim_attr = s1_claim_from_b ? o_probe_b.attr : i_claim_attr;

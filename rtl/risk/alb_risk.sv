@@ -87,6 +87,8 @@ module alb_risk
     logic [SEQ_W-1:0] ref_seq;
     logic seq_ok;
     logic commit_insert;
+    logic present_before;
+    logic [ORDER_INDEX_W-1:0] index_before;
     logic apply;
     logic limit_we;
     logic rsp_valid;
@@ -422,8 +424,6 @@ module alb_risk
   logic collar_within;
   logic mul0_valid;
   logic [NOTIONAL_W-1:0] mul0_product;
-  logic mul1_valid;
-  logic [NOTIONAL_W-1:0] mul1_product;
   logic r1_fill_product;
 
   assign r1_fill_product = is_report(r1.host, r1.dir, r1.msg_type);
@@ -472,33 +472,41 @@ module alb_risk
       .o_product  (mul0_product)
   );
 
-  // R2: entry of 41; the report's new reservation starts
+  // R2: entry of 41; the leaves notional of both entries starts, because
+  // which of them the report acts on is known only at R6
   risk_op_t r2;
-  order_entry_t acting_entry;
-  logic [PRICE_W-1:0] acting_price_abs;
+  order_entry_t [1:0] r2_entry;
+  logic [1:0][PRICE_W-1:0] leaves_price_abs;
+  logic [1:0] mul_leaves_valid;
+  logic [1:0][NOTIONAL_W-1:0] leaves_product;
+  order_entry_t r2_table_orig;
+
+  assign r2_table_orig = is_report(
+      stage_r[STAGE_ENTRY41-1].host, stage_r[STAGE_ENTRY41-1].dir, stage_r[STAGE_ENTRY41-1].msg_type
+  ) ? table_q : '0;
 
   always_comb begin
     r2 = stage_r[STAGE_ENTRY41-1];
-    r2.entry_orig = is_report(r2.host, r2.dir, r2.msg_type) ? table_q : '0;
-    if (r2.exec_type == "E" || !r2.ord.found) begin
-      acting_entry = r2.entry_orig;
-    end else begin
-      acting_entry = r2.entry_ord;
+    r2.entry_ord = r2_entry[0];
+    r2.entry_orig = r2_entry[1];
+    for (int key = 0; key < 2; key++) begin
+      leaves_price_abs[key] = r2_entry[key].price[PRICE_W-1] ?
+          PRICE_W'(-r2_entry[key].price) : PRICE_W'(r2_entry[key].price);
     end
-    acting_price_abs = acting_entry.price[PRICE_W-1] ? PRICE_W'(-acting_entry.price) :
-                                                       PRICE_W'(acting_entry.price);
   end
 
-  alb_notional_mul u_mul_leaves (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_valid    (r2.valid),
-      .i_price_abs(acting_price_abs),
-      .i_qty      (r2.num.leaves),
-      .i_mult     (r2.multiplier),
-      .o_valid    (mul1_valid),
-      .o_product  (mul1_product)
-  );
+  for (genvar key = 0; key < 2; key++) begin : g_leaves
+    alb_notional_mul u_mul_leaves (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_valid    (r2.valid),
+        .i_price_abs(leaves_price_abs[key]),
+        .i_qty      (r2.num.leaves),
+        .i_mult     (r2.multiplier),
+        .o_valid    (mul_leaves_valid[key]),
+        .o_product  (leaves_product[key])
+    );
+  end
 
   // R5: order notional and collar
   risk_op_t r5;
@@ -509,12 +517,29 @@ module alb_risk
     r5.collar_ok = collar_within || (r5.band == '0);
   end
 
-  // R6: what the op changes if it commits
+  // R6: entries as every older op left them, then what the op changes if it commits
+  risk_op_t r6_in;
   risk_op_t r6;
+  logic [1:0] r6_present;
+  order_entry_t [1:0] r6_entry;
+  logic [1:0][ORDER_INDEX_W-1:0] r6_index;
+  logic [NOTIONAL_W-1:0] r6_leaves_notional;
+
+  always_comb begin
+    r6_in = stage_r[STAGE_DELTA-1];
+    r6_in.ord.found = r6_present[0];
+    r6_in.orig.found = r6_present[1];
+    r6_in.entry_ord = r6_entry[0];
+    r6_in.entry_orig = r6_entry[1];
+    r6_in.ord.attr.order_index = r6_index[0];
+    r6_in.orig.attr.order_index = r6_index[1];
+    r6_leaves_notional = (r6_in.exec_type == "E" || !r6_present[0]) ? leaves_product[1] :
+                                                                      leaves_product[0];
+  end
 
   alb_order_update u_update (
-      .i_op             (stage_r[STAGE_DELTA-1]),
-      .i_leaves_notional(mul1_product),
+      .i_op             (r6_in),
+      .i_leaves_notional(r6_leaves_notional),
       .i_host_side      (cmd_r.data[224+:8]),
       .o_op             (r6)
   );
@@ -664,12 +689,9 @@ module alb_risk
       .i_push_index (free_push_index)
   );
 
-  // Whether the key claimed by each recent op is inserted once that op has
-  // decided, by the op itself or by an earlier op whose claim it joined. A
-  // duplicate or a replace whose target was still in flight reads it here.
-  logic [TAGS-1:0] accepted_r;
-  logic ord_pending;
-  logic inserted;
+  // Order entries and keys as older ops left them
+  logic [1:0] l2_present;
+  logic [1:0][ORDER_INDEX_W-1:0] l2_index;
 
 
   function automatic logic is_session_msg(input msg_type_e msg_type);
@@ -685,7 +707,6 @@ module alb_risk
   always_comb begin
     logic dg;
     logic replace;
-    logic target_exists;
     logic price_needed;
     logic malformed;
     reason_e reason;
@@ -711,11 +732,9 @@ module alb_risk
 
     dg = !l2.host && l2.dir == DIR_CLIENT && l2.msg_type inside {MT_NEW_ORDER, MT_REPLACE};
     replace = l2.msg_type == MT_REPLACE;
-    target_exists = l2.orig.found || (l2.orig.tentative && accepted_r[l2.orig.owner_tag]);
-    ord_pending = l2.ord.tentative && accepted_r[l2.ord.owner_tag];
 
     if (l2.valid && !l2.host) begin
-      // Sequence check first; a SequenceReset in reset mode skips it
+      // Sequence check first; only a SequenceReset in reset mode skips it
       if (l2.msg_type == MT_SEQ_RESET && !l2.gap_fill) begin
         seq_pass = 1'b1;
         if (l2.num.new_seq_ok) begin
@@ -726,7 +745,6 @@ module alb_risk
         seq_pass  = 1'b1;
         seq_write = 1'b1;
         seq_value = expected + 1'b1;
-        if (l2.msg_type == MT_SEQ_RESET && l2.num.new_seq_ok) seq_value = l2.num.new_seq;
       end else if (l2.num.seq_ok && l2.num.seq < expected && l2.poss_dup) begin
         action = ACT_DISCARD;
         out_nxt.cnt |= counter_bit((l2.dir == DIR_CLIENT) ? CNT_C_POSS_DUP : CNT_X_POSS_DUP);
@@ -781,8 +799,8 @@ module alb_risk
           else if (l2.ord_type != "2") reason = RSN_ORD_TYPE;
           else if (!replace && !l2.instr_found) reason = RSN_UNKNOWN_SYMBOL;
           else if (!replace && !l2.account_found) reason = RSN_UNKNOWN_ACCOUNT;
-          else if (l2.ord.found || ord_pending) reason = RSN_DUP_CL_ORD_ID;
-          else if (replace && !target_exists) reason = RSN_UNKNOWN_TARGET;
+          else if (l2_present[0]) reason = RSN_DUP_CL_ORD_ID;
+          else if (replace && !l2_present[1]) reason = RSN_UNKNOWN_TARGET;
           else if (l2.num.price_status.off_scale || !l2.tick_ok) reason = RSN_OFF_TICK;
           else if (l2.num.qty_status.off_scale || !l2.lot_ok) reason = RSN_OFF_LOT;
           else if (l2.num.qty > l2.max_qty) reason = RSN_MAX_QTY;
@@ -873,7 +891,7 @@ module alb_risk
         CMD_ORDER_INSERT: begin
           if (!session_ok || !l2.instr_found || !l2.account_found) begin
             out_nxt.rsp.status = CST_REFUSED;
-          end else if (l2.ord.found || l2.ord.tentative) begin
+          end else if (l2_present[0]) begin
             out_nxt.rsp.status = CST_EXISTS;
           end else if (l2.no_slot || !free_avail_next) begin
             out_nxt.rsp.status = CST_REFUSED;
@@ -922,16 +940,8 @@ module alb_risk
       endcase
     end
     out_nxt.apply = commit && l2.touch;
-  end
-
-  assign inserted = out_nxt.commit_insert || (l2.claim && ord_pending);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      accepted_r <= '0;
-    end else if (l2.valid) begin
-      accepted_r[l2.tag] <= inserted;
-    end
+    out_nxt.present_before = l2_present[0];
+    out_nxt.index_before = l2_index[0];
   end
 
   // Stage registers
@@ -1007,6 +1017,37 @@ module alb_risk
     end
   end
 
+  // Order entries and keys as older ops left them
+  alb_order_forward #(
+      .ORDERS(ORDERS)
+  ) u_forward (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_w_valid         (out_r.valid),
+      .i_w_tag           (w.tag),
+      .i_w_claim         (w.claim),
+      .i_w_insert        (free_pop),
+      .i_w_present_before(out_r.present_before),
+      .i_w_index_before  (out_r.index_before),
+      .i_w_insert_index  (free_head),
+      .i_w_write         (out_r.apply && w.entry_write),
+      .i_w_write_index   (w.entry_index),
+      .i_w_entry         (w.entry_new),
+      .i_w_del           (free_push),
+      .i_w_del_index     (w.free_index),
+      .i_r2_probe        ({stage_r[STAGE_ENTRY41-1].orig, stage_r[STAGE_ENTRY41-1].ord}),
+      .i_r2_table        ({r2_table_orig, stage_r[STAGE_ENTRY41-1].entry_ord}),
+      .o_r2_entry        (r2_entry),
+      .i_r6_probe        ({stage_r[STAGE_DELTA-1].orig, stage_r[STAGE_DELTA-1].ord}),
+      .i_r6_table        ({stage_r[STAGE_DELTA-1].entry_orig, stage_r[STAGE_DELTA-1].entry_ord}),
+      .o_r6_present      (r6_present),
+      .o_r6_entry        (r6_entry),
+      .o_r6_index        (r6_index),
+      .i_l2_probe        ({l2.orig, l2.ord}),
+      .o_l2_present      (l2_present),
+      .o_l2_index        (l2_index)
+  );
+
   assign o_rej_valid = out_r.valid && out_r.reject;
 
   always_comb begin
@@ -1030,7 +1071,7 @@ module alb_risk
   // mailbox fields
   logic unused_fields;
 
-  assign unused_fields = ^{l0, w, cmd_r.op, r1_entry, acting_entry, exp_open[129:128], exp_gross[129:128], exp_net[65:64],
+  assign unused_fields = ^{l0, w, l2_index[1], cmd_r.op, r1_entry, exp_open[129:128], exp_gross[129:128], exp_net[65:64],
                            exp_open_buy[65:64], exp_open_sell[65:64]};
 
 `ifndef SYNTHESIS
@@ -1055,7 +1096,7 @@ module alb_risk
   a_arith_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (tick_valid == l1.valid) && (lot_valid == l1.valid) && (mul0_valid == r5.valid) &&
-    (collar_valid == r5.valid) && (mul1_valid == stage_r[STAGE_DELTA-1].valid))
+    (collar_valid == r5.valid) && (mul_leaves_valid == {2{stage_r[STAGE_DELTA-1].valid}}))
   else $error("alb_risk: arithmetic result out of step with its op");
   a_host_num_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1070,11 +1111,6 @@ module alb_risk
   a_pop_available :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_pop |-> free_avail)
   else $error("alb_risk: no free order index for an accepted order");
-  a_report_not_tentative :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_issue_valid && i_issue.dir == DIR_EXCHANGE) |->
-      !(i_issue.ord.tentative || i_issue.orig.tentative))
-  else $error("alb_risk: report matched an undecided insert");
   a_no_op_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_valid |-> !sweep_valid)
   else $error("alb_risk: op issued during the init sweep");

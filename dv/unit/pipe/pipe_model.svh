@@ -75,6 +75,10 @@ class pipe_model;
   longint stash_busy_until[8];
   longint claim_cycle[order_key_t];
   int claim_place[order_key_t][5];
+  // Keys ended by an op still in flight: an insert of the key then claims
+  // the key's own place, because its probe still finds the key there
+  longint ended_cycle[order_key_t];
+  int ended_place[order_key_t][5];
 
   longint unsigned counters[COUNTERS];
 
@@ -116,6 +120,8 @@ class pipe_model;
     book.delete();
     claim_cycle.delete();
     claim_place.delete();
+    ended_cycle.delete();
+    ended_place.delete();
     for (int way = 0; way < 2; way++) begin
       for (int b = 0; b < buckets; b++) begin
         for (int slot = 0; slot < 2; slot++) begin
@@ -230,6 +236,9 @@ class pipe_model;
     reserve(order, -1);
     hold_place(order.in_stash, order.way, order.bucket, order.slot, order.stash_index, 0,
                cyc + in_flight);
+    ended_cycle[key] = cyc;
+    ended_place[key] = '{int'(order.in_stash), order.way, order.bucket, order.slot,
+                         order.stash_index};
     book.delete(key);
   endfunction
 
@@ -297,8 +306,7 @@ class pipe_model;
     end else if (seq_ok && num.seq == expected[d][s]) begin
       pass = 1;
       if (!overflow || (d == DIR_CLIENT && !session_level(op.msg_type))) begin
-        expected[d][s] = (op.msg_type == MT_SEQ_RESET && new_seq_ok) ? num.new_seq :
-            expected[d][s] + 1;
+        expected[d][s]++;
       end
     end else if (seq_ok && num.seq < expected[d][s] && op.poss_dup) begin
       action = ACT_DISCARD;
@@ -457,6 +465,13 @@ class pipe_model;
       bucket = claim_place[key][2];
       slot = claim_place[key][3];
       stash_index = claim_place[key][4];
+    end else if (!dup && ended_cycle.exists(key) && cyc - ended_cycle[key] < in_flight) begin
+      place_ok = 1;
+      in_stash = 1'(ended_place[key][0]);
+      way = ended_place[key][1];
+      bucket = ended_place[key][2];
+      slot = ended_place[key][3];
+      stash_index = ended_place[key][4];
     end else if (!dup) begin
       place_ok = find_place(key, cyc, in_stash, way, bucket, slot, stash_index);
     end

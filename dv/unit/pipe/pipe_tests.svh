@@ -795,13 +795,12 @@ endtask
 // SequenceReset in gap-fill mode is sequence-checked
 task automatic test_gap_fill();
   message_t m;
-  // Expected 34: the number is consumed and 36 becomes the expected number
+  // Expected 34: the number is consumed and 36 is left to the host
   m = message(DIR_CLIENT, 5, MT_SEQ_RESET);
   m.op.gap_fill = 1'b1;
   m.num.new_seq = 90;
   m.num.status[NUM_NEW_SEQ] = good();
   send(m);
-  next_seq[DIR_CLIENT][5] = 90;
   send(message(DIR_CLIENT, 5, MT_HEARTBEAT));
   // A higher 34 is a gap and leaves the expected number
   m = message(DIR_EXCHANGE, 5, MT_SEQ_RESET);
@@ -821,7 +820,7 @@ task automatic test_gap_fill();
   m.num.status[NUM_NEW_SEQ] = good();
   next_seq[DIR_EXCHANGE][5]--;
   send(m);
-  // Gap fill without a clean 36 moves the number by one
+  // Gap fill without a clean 36
   m = message(DIR_EXCHANGE, 5, MT_SEQ_RESET);
   m.op.gap_fill = 1'b1;
   send(m);
@@ -840,6 +839,102 @@ task automatic test_gap_fill();
   write_session(5, 3, next_seq[DIR_CLIENT][5], next_seq[DIR_EXCHANGE][5], 0, 0);
   release_all();
   wait_idle();
+endtask
+
+// Ops on one order in flight together: each sees the older ones' outcome
+task automatic test_forwarding();
+  string id;
+  string other;
+  string target;
+  // Fills of one order queued back to back
+  gap[DIR_EXCHANGE] = 1;
+  for (int round = 0; round < 3; round++) begin
+    id = next_id("FW");
+    send(order(4, id, "ACC2", "ESZ6", round % 2, 10 * LOT, ES_PRICE));
+    wait_idle();
+    for (int fill = 0; fill < 4; fill++) begin
+      send(report(4, id, "", "F", (8 - 2 * fill) * LOT, 2 * LOT, ES_PRICE + fill * ES_TICK));
+    end
+    send(report(4, id, "", "0", LOT, 0, 0));
+    wait_idle();
+    read_checks(2, 0);
+  end
+  // An order ended and its ClOrdID used again at once, from either side of
+  // the issue stage; a third key of the same bucket probes while the delete
+  // and the insert of one slot are both in the window. The window is a ring,
+  // so the rounds shift where the pair sits until it straddles the wrap.
+  for (int offset = 0; offset < 48; offset++) begin
+    id = next_id("RU");
+    other = key_in_bucket(4, 0, bucket_of(4, 0, id), $sformatf("RV%0d_", offset));
+    send(order(4, id, "ACC2", "FREE", 1, LOT, PRICE_ONE));
+    if (offset % 2 == 1) send(order(5, next_id("RP"), "ACC2", "FREE", 1, LOT, PRICE_ONE));
+    wait_idle();
+    fork
+      send(report(4, id, "", "4", 0, 0, 0));
+      begin
+        repeat (offset % 3) @(negedge clk);
+        send(order(4, id, "ACC2", "FREE", 1, 2 * LOT, PRICE_ONE));
+      end
+      begin
+        repeat (10 + offset) @(negedge clk);
+        send(order(4, other, "ACC2", "FREE", 1, LOT, PRICE_ONE));
+      end
+    join
+    wait_idle();
+    send(report(4, id, "", "4", 0, 0, 0));
+    send(report(4, other, "", "4", 0, 0, 0));
+    wait_idle();
+    read_checks(2, 2);
+  end
+  // A replace right behind the fill that ends its target
+  for (int offset = 0; offset < 3; offset++) begin
+    target = next_id("RT");
+    send(order(4, target, "ACC2", "ESZ6", 1, 4 * LOT, ES_PRICE));
+    wait_idle();
+    fork
+      send(report(4, target, "", "F", 0, 4 * LOT, ES_PRICE));
+      begin
+        repeat (offset) @(negedge clk);
+        send(replace(4, next_id("RT"), target, 1, 2 * LOT, ES_PRICE));
+      end
+    join
+    wait_idle();
+    read_checks(2, 0);
+  end
+  // A report right behind the order it names
+  for (int offset = 0; offset < 3; offset++) begin
+    id = next_id("RB");
+    fork
+      send(order(4, id, "ACC2", "ESZ6", 0, 6 * LOT, ES_PRICE));
+      begin
+        repeat (offset) @(negedge clk);
+        send(report(4, id, "", "F", 2 * LOT, 4 * LOT, ES_PRICE));
+        send(report(4, id, "", "4", 0, 0, 0));
+      end
+    join
+    wait_idle();
+    read_checks(2, 0);
+  end
+  // A replace naming another account and symbol keeps the target's
+  for (int offset = 0; offset < 2; offset++) begin
+    message_t m;
+    target = next_id("RA");
+    send(order(4, target, "ACC2", "ESZ6", 1, 3 * LOT, ES_PRICE));
+    if (offset == 0) wait_idle();
+    m = replace(4, next_id("RA"), target, 0, 2 * LOT, ES_PRICE + ES_TICK);
+    m.op.account = text16("ACC1");
+    m.op.symbol = text16("AAPL");
+    for (int way = 0; way < 2; way++) begin
+      m.op.symbol_hash[way]  = h3_hash(HT_SYMBOL, 1'(way), KEY_W'(m.op.symbol));
+      m.op.account_hash[way] = h3_hash(HT_ACCOUNT, 1'(way), KEY_W'(m.op.account));
+    end
+    send(m);
+    wait_idle();
+    read_checks(2, 0);
+    read_checks(1, 1);
+  end
+  gap[DIR_EXCHANGE] = OP_GAP;
+  check(shared_slot_cycles > 0, "no cycle with two live window entries for one slot");
 endtask
 
 task automatic run_tests();
@@ -875,6 +970,8 @@ task automatic run_tests();
   test_instrument_race();
   $display("%0d: test_latency", cycle);
   test_latency();
+  $display("%0d: test_forwarding", cycle);
+  test_forwarding();
   $display("%0d: test_random", cycle);
   test_random(600);
   $display("%0d: test_table_full", cycle);

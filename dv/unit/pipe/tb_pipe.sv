@@ -377,6 +377,27 @@ module tb_pipe
     end
   end
 
+  // Cycles in which two live entries of the index window name one slot
+  int shared_slot_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit shared;
+      shared = 0;
+      for (int a = 0; a < u_lookup.WINDOW; a++) begin
+        for (int b = a + 1; b < u_lookup.WINDOW; b++) begin
+          if (u_lookup.u_order_index.window_live_r[a] && u_lookup.u_order_index.window_live_r[b] &&
+              u_lookup.u_order_index.window_r[a].way == u_lookup.u_order_index.window_r[b].way &&
+              u_lookup.u_order_index.window_r[a].bucket == u_lookup.u_order_index.window_r[b].bucket &&
+              u_lookup.u_order_index.window_r[a].slot == u_lookup.u_order_index.window_r[b].slot) begin
+            shared = 1;
+          end
+        end
+      end
+      if (shared) shared_slot_cycles++;
+    end
+  end
+
   // Decision, reject and answer monitors
   longint latency_max;
   longint latency_sum;
@@ -650,6 +671,7 @@ module tb_pipe
     latency_count = 0;
     jitter_on = 1'b0;
     issued_count = 0;
+    shared_slot_cycles = 0;
     rsp_count = 0;
     for (int dir = 0; dir < 2; dir++) begin
       gap[dir] = OP_GAP;
