@@ -177,15 +177,17 @@ The decision pipeline takes at most one op a cycle and never stalls after
 issue. The issue stage, the cuckoo tables and the instrument entries are in
 ``alb_lookup``, and the order table, exposure state, checks and decisions are
 in ``alb_risk``. The records between them (``issue_t`` and
-``risk_feedback_t``) are internal to the pipeline. Every op that depends on
-an older op in flight takes the older op's result by forwarding at the stage
-where it needs it, so no op waits at issue for another op to finish.
+``risk_feedback_t``) are internal to the pipeline. An op that depends on an
+older op in flight takes the older op's result by forwarding at the stage
+where it needs it. The one exception is a report that names an order touched
+by an op a few cycles ahead of it, which is held at issue for at most eight
+cycles (see `Report spacing`_).
 
 Stages
 ~~~~~~
 
-Cycle I is the cycle in which an op is chosen. Every op, traffic or
-background, passes the same stages.
+Cycle I is the cycle in which an op is chosen. Every op passes the same
+stages.
 
 .. list-table::
    :header-rows: 1
@@ -195,15 +197,14 @@ background, passes the same stages.
      - Work
    * - I
      - issue
-     - choose one op, take a reject credit (client op that can be rejected),
-       take an order index (D, G, ``ORDER_INSERT``)
+     - choose one op, take a reject credit (client op that can be rejected)
    * - I+1
      - address
      - index, Symbol and Account RAM reads
    * - I+2
      - probe
-     - key compares against the RAM words, the stash and the window of
-       pending index writes; an insert claims its slot
+     - key compares against the RAM words, the stash, the claims and the
+       window of decided index writes; an insert claims its slot
    * - I+3
      - entry
      - instrument entry read
@@ -214,161 +215,121 @@ background, passes the same stages.
      - R1
      - number record and overflow flag join, order table read for 41, tick,
        lot, collar and notional start
-   * - I+6 to I+11
-     - R2 to R7
-     - leaves notional, notional, collar, the op's own changes
+   * - I+6
+     - R2
+     - entries of 11 and 41 forwarded, leaves notional of both starts
+   * - I+10
+     - R6
+     - entries of 11 and 41 forwarded again, the op's own changes
+   * - I+11
+     - R7
+     - gross change
    * - I+12
      - L0
-     - exposure, limit and token state read
+     - exposure and limit read, token bucket selected for its refill
    * - I+13
      - L1
      - decided changes forwarded, candidates with and without the op ahead
    * - I+14
      - L2
-     - sequence check, checks, decision, order entry and key state resolved
+     - sequence check, checks, decision, key presence resolved, session
+       state read and written
    * - I+15
      - W
-     - decision out, every index, table, free-list and state write
+     - decision out, index window, order table, free list and exposure writes
 
-Every op writes the index window, the order table, the free list, the
-session state and the exposure state at W and nowhere else. A background op
-therefore never holds a RAM cycle that a later traffic op needs. The index
-RAMs are 1R1W, so reads at I+1 and writes at W never meet.
+Session state (expected numbers, stop bits, token buckets) is read and
+written in L2 as a single-cycle read-modify-write, by traffic and by
+``SESSION_WRITE`` alike, so the op behind always sees it. Every other state
+is written at W.
 
 Issue
 ~~~~~
 
 Three sources feed the issue stage: the client op queue, the exchange op
-queue and the background queue. Traffic ops are chosen round robin between
-the two directions. A client op that can be rejected waits only for a reject
-credit, and then the exchange queue is served instead. The background queue
-holds host commands in the order that the host wrote them and the mover's
-moves. Its head issues in a cycle in which no traffic op is ready, and once
-it has waited eight cycles it takes the next cycle, which delays a traffic op
-by at most one cycle. Each direction issues at most one traffic op per four
-cycles, so at least half of all issue cycles are free.
+queue and the one-entry host command slot. Traffic ops are chosen round
+robin between the two directions. A client op that can be rejected waits for
+a reject credit, and the exchange queue is served meanwhile, so ops pass the
+pipeline in issue order and not always in completion order.
 
-The order table has one read port. A report reads its entry of 11 at R0 and
-its entry of 41 at R1, so an op that reads the table at R0 does not issue in
-the cycle right after a report. This is a port conflict of one cycle and
-does not depend on what the report finds.
+The order table has one read port. A report reads 11 at R0 and 41 at R1, so
+a report does not issue in the cycle right after another report. A G does
+not read the order table, because the target's account, instrument and side
+come with its index slot. The ClOrdID index has one copy of its RAMs per key
+(11 and 41), so both keys are probed in the same cycle.
 
-Command queue and the host
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+A host pipeline command still waits for the pipeline to drain and holds
+issue until its answer, and the mover still holds issue while it reads. Both
+are listed among the known issues, with the command queue below that is to
+replace them.
 
-Every host request that an op can see goes through one in-order command
-queue: table commands, ``SESSION_WRITE``, writes of ``SESSION_KILL`` and
-``ACCOUNT_KILL``, and ``SESSION_RELEASE``. The pipeline keeps its own copy of
-the kill bits and the stop bits and changes them when the command issues, so
-an op issued before the command sees the old value and an op issued after it
-sees the new one. The host unit sends each register write as a command and
-returns the AXI4-Lite write response when the pipeline reports that the
-command has issued (``o_cmd_issued``). A host that writes a limit and then
-clears a kill bit therefore never lets an order see the clear before the
-limit, and a release written after an expected-number write applies to ops
-that see the new number.
-
-Answers of table commands come from W, as for any op, and ``CMD_RESULT``
-stays busy until then. Lookup-table commands (slot writes and reads,
-instrument writes and reads) also issue as background ops and write their
-RAMs at W. An ``INSTR_WRITE`` enters the queue only when both of its
-reciprocals are ready.
-
-Order indices
-~~~~~~~~~~~~~
-
-A D, a G or an ``ORDER_INSERT`` takes an order index from the free list at
-issue and carries it through the pipeline. At W the index goes back to the
-list on every outcome except an insert, so rejects, duplicate drops,
-sequence mismatches, admin diversions and abandoned messages all return it.
-The free list and the order table hold ORDERS + ``ORDER_SPARE`` indices,
-where ``ORDER_SPARE`` (32, the number of tags) covers every D and G that can
-be in flight, so the list is never empty at issue.
-
-Table full is decided at L2 from the count of committed entries against
-ORDERS. The count changes at L2 (insert +1, end -1), so the op behind reads
-the count that every older op left, and the result matches a model that
-never sees indices in flight. A stash with no free entry is also table full.
-An assertion checks at every cycle that free, committed and in-flight
-indices add up to ORDERS + ``ORDER_SPARE``.
-
-Window of pending index writes
+Key presence and order indices
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The ClOrdID index keeps a window of every index change that has not landed
-in its RAM. An entry is created at probe time by every op that may change a
-key (an insert claim of a D, G or ``ORDER_INSERT``, the possible end of an
-entry by a report or ``ORDER_END``) and by every mover move. It holds the
-way, bucket and slot, the key, the order index, the owner's tag, and whether
-the change is undecided, decided or landing. At W the owner decides it: a
-claim becomes an insert or vanishes, a possible end becomes a delete or
-vanishes. Decided entries stay until their RAM write has landed.
+An accepted insert takes its order index from the free list at W, and an
+ended entry returns its index at W. No index is taken or held in flight, so
+table full (no free index, or no free stash entry) is decided from committed
+entries only.
 
-A probe compares its key with the RAM words of both buckets, the stash and
-the window, and takes three things: the committed location and order index
-of the key (after every decided window entry), the newest window entry on
-the same key that is still undecided (its tag, slot and order index), and the
-slots that undecided entries hold in its buckets. A key that a decided entry
-deletes counts as absent, a key that a decided entry inserts counts as
-present, and a slot that any entry holds counts as taken. Two window entries
-can name one slot (a delete and then an insert into the same slot, or two
-claims of one key), and the newest one decides what a probe sees.
+A probe of a key finds its committed slot and index (RAM words after the
+decided window entries, and the stash), and the newest claim on the key by
+an insert still in flight (its tag). An insert claims a free slot, or the
+key's own slot when the key is present, because it can then only commit
+after an older op has ended the entry, and that delete lands first.
 
-An insert claims a free slot of either bucket, or a stash entry. When the
-key is present, the claim takes the key's own slot, because the insert can
-only commit if an older op ends the entry first, and then the delete lands
-before the insert.
+Every claimer records at W, by tag, whether the key is present after it and
+at which index (``alb_order_forward``). Every decided op also leaves an event
+for each index that it inserts, updates or ends, and the last twelve cycles of
+events are kept. A probe result is resolved by starting from the claim
+owner's record (when a claim was found) or the committed index, and applying
+the events newer than the probe. This is done at R2 for the entry prices, at
+R6 for the entries a report changes, and at L2 for the duplicate check of a D
+and the target of a G. So a D that follows a fill with 151=0 on its ClOrdID
+by one cycle passes the duplicate check and inserts into the same slot.
 
-Forwarding
-~~~~~~~~~~
+Report spacing
+~~~~~~~~~~~~~~
+
+A report reads its entries at R2 and R6, and an older op's outcome is known
+only at its W. A report therefore issues at least five cycles after a report
+on the same key (it then reads at R6 after that one's W) and at least nine
+cycles after an insert of the same key (it reads at R2 after that one's W).
+The issue stage keeps the session and way-0 hash of the 11 and 41 of the
+last eight ops for this. Reports of one session arrive at least four cycles
+apart and an order is reported by the exchange only after it left the gate,
+so the wait is at most one cycle in normal traffic.
+
+Forwarding of exposure and tokens
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Exposure is forwarded by account and instrument in ``alb_exposure``. State is
 read at L0, the changes of ops that have decided but not landed are added at
-L1, and the op one cycle ahead is still deciding, so every sum is formed
-with and without its change and chosen at L2. Limit writes and gross clears
-are ops too, and are forwarded the same way: the new limits by account, and
-a clear as a new filled notional of zero.
+L1, and the op one cycle ahead is still deciding, so every sum is formed with
+and without its change and chosen at L2. A report's change is complete at
+R6, so it joins this scheme like any other.
 
-Session state (expected numbers, stop bits, kill bits, token settings) is
-read and written at L2, so the op behind always sees it. The token bucket is
-refilled lazily over L0 to L2 from the state read at L0. When one of the two
-ops ahead of it has taken a token or written the bucket for the same session,
-the op uses that op's token count and time stamp instead of the refilled
-state, and its own take writes that stamp. Orders of one session can thus
-issue back to back.
+The token bucket of the op at L2 is refilled over L0 to L2 from the state
+read at L0. An op's time is its L0 cycle (issue + 12). When one of the three
+ops decided before it took a token of the same session, the op uses that
+op's count, refilled by the rate for every cycle since and capped at the
+depth, and then writes its own count and time. Orders of one session can
+thus issue back to back.
 
-Order entries and key state are forwarded by order index and by tag. Every
-op whose probe found an undecided window entry on its key takes, at L2, the
-outcome of that entry's owner from a table indexed by tag: whether the key is
-present after the owner, at which order index, and the entry's open
-quantity, reservation and pending bit. An op whose key is committed takes the
-newest entry written to that index by an op that decided after its table
-read, from the W register and a ten-deep history of decided writes. The
-report's changes that depend on the entry (the old reservation and open
-quantity) are subtracted at L2 in ``alb_exposure``, and everything that does
-not depend on another op is prepared before L0. The price of an entry never
-changes, so the leaves notional starts at R2 from the table read, or from
-the stage register of the op that inserts it when that op is still in
-flight.
+Command queue (not built yet)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-So the duplicate check of a D, the target of a G and the entry of a report
-are all decided at L2 from the newest outcome. For example, a fill with
-151=0 for order A91 is followed one cycle later by a D with 11=A91. The D
-sees the report's possible end in the window, claims A91's slot, and at L2
-learns from the report's tag that A91 has ended, so it is not a duplicate
-and inserts into the same slot.
-
-Mover
-~~~~~
-
-The mover takes stash entries back into the table in background issue
-cycles, under any traffic. A move reads the stash key's two buckets as an
-op, picks a free slot or an occupant that can move to its other way (two
-levels), and writes its window entries at W like any op. A move never starts
-on a slot that a window entry holds or that an op in flight has matched
-(the probe records the matched slot with the op's tag), and it takes another
-candidate or retries later. It writes the new slot before the old one is
-cleared, so a probe always finds the key.
+The intended replacement of the host command slot is one in-order queue for
+table commands, ``SESSION_WRITE``, kill-bit writes and ``SESSION_RELEASE``.
+Its head issues as an op in a cycle in which no traffic op is ready, or after
+waiting eight cycles. Kill, stop and release then take effect at the command
+op's L2 in the session state, so an op issued before the command sees the old
+value and an op issued after it the new one, and the AXI4-Lite write response
+is sent when the command issues. An ``INSTR_WRITE`` enters the queue at once
+and the head waits for its reciprocals. The mover is to issue its reads as
+background ops in the same way, with its window entries decided at probe
+time. Until then, kill bits are sampled at issue, a release applies to ops
+issued after it, and the mover runs only while no op that touches the
+ClOrdID index is in flight.
 
 Budgets
 ~~~~~~~
@@ -382,17 +343,17 @@ Budgets
      - 2
    * - decoder end of message, op queue and its head register
      - 3
-   * - wait at issue (background op that has waited eight cycles, or a
-       report ahead on the table port)
-     - 0 to 2
-   * - issue to the op at R0
+   * - wait at issue: the other direction wins the round robin, a report
+       ahead on the table port, a report behind a report of its order
+     - 0 to 3
+   * - issue to R0
      - 4
    * - R0 to L2
      - 10
    * - decision register (W)
      - 1
    * - decision total
-     - 20 to 22, target 24
+     - 20 to 23, target 24
 
 The number record and the overflow flag of an op are read from
 per-direction FIFOs in ``alb_risk`` at R1, at least six cycles after the op
@@ -402,13 +363,15 @@ Outcomes of abandoned messages
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An abandoned message's op carries the hold writer's overflow flag into R1.
-At L2 the sequence check runs first, as for a stored message. A lower 34 with
-43=Y is dropped as PossDup. Any other mismatch, and every abandoned message
-that passes the check and is not a client application message, gets action
-``ACT_ADMIN`` with cause ``ADM_ABANDONED``, stops the session and leaves the
-expected number alone. A client application message with the expected 34 is
-rejected with ``RSN_OVERFLOW`` and consumes its number. No check runs and
-nothing else changes, and its order index goes back to the free list.
+At L2 the sequence check runs first, as for a stored message, and a
+SequenceReset in reset mode has none. A lower 34 with 43=Y is dropped as
+PossDup. Any other mismatch, and every abandoned message that passes the
+check and is not a client application message, gets action ``ACT_ADMIN``
+with cause ``ADM_ABANDONED``, stops the session and leaves the expected
+number alone. A client application message with the expected 34 is rejected
+with ``RSN_OVERFLOW`` and consumes its number, and no check runs. Every
+client op whose MsgType is not 0, 1, 2, 3, 4, 5 or A takes a reject credit at
+issue, H included, because the overflow flag is known only at R1.
 
 Hold buffer, egress and editors
 -------------------------------

@@ -159,10 +159,11 @@ starts a message. These changes were reviewed the same way.
        the writer abandons five of them. Those fills never reach exposure,
        and five later client orders are neither forwarded nor rejected.
      - high
-     - None yet. The op and its numbers are complete when only the stored
-       bytes were lost, so reports can still update exposure and orders can
-       be rejected; this needs a reject reason and a specification change.
-     - none yet, a listed known issue
+     - An abandoned message is sequence-checked from its op. A client
+       application message with the expected 34 is rejected for overflow,
+       and anything else stops the session with an admin record and leaves
+       the expected number, so the host asks for a resend.
+     - pipeline unit test, ``test_abandoned``
    * - The host polls POSITION_READ during the target load. Each pipeline
        command holds issue for about 15 cycles and decisions reach 36 and 46
        cycles.
@@ -180,11 +181,119 @@ starts a message. These changes were reviewed the same way.
        expected moves the expected number back to 125, and the duplicates
        behind it are rejected instead of dropped.
      - medium
-     - None yet. In gap-fill mode 34 should be checked like any other
-       message, and a reset should never lower the expected number.
-     - none yet, a listed known issue
+     - In gap-fill mode 34 is checked like any other message, so the resent
+       gap fill is dropped as PossDup. Reset mode still sets 36 as sent.
+     - pipeline unit test, ``test_gap_fill``
    * - The 1,024-byte limit falls on the ``8`` of a following tag-8 field, so
        the valid message after it is discarded.
      - low
      - None yet.
      - none yet, a listed known issue
+
+Review of the decision pipeline without interlocks
+--------------------------------------------------
+
+The design note for issue without waiting (stages, forwarding by order index
+and tag, the command queue, token forwarding) was reviewed before its RTL.
+The note was then changed to the design that was built, which keeps the
+index-at-commit scheme and the host command slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Kill, stop and release change when a command issues but are read at
+       L2, so a D issued three cycles before a release is forwarded from a
+       stopped session.
+     - high
+     - In the command queue (not built) they take effect at the command
+       op's own L2. The built design samples kill bits at issue and delays a
+       release behind every op issued before it.
+     - pipeline unit test, ``test_kill_in_flight`` and ``test_sequence``
+   * - Session state written at L2 in one place and at W in another: two
+       messages of one session issued back to back, the second reads the old
+       expected number and stops the session.
+     - medium
+     - Session state is a single-cycle read-modify-write at L2, for traffic
+       and ``SESSION_WRITE`` alike.
+     - pipeline unit test, ``test_throttle`` (orders of one session on
+       consecutive cycles)
+   * - Token forwarding without a defined time: at rate 0.5 token a cycle a
+       forwarded count of 0.75 throttles an order that the model passes.
+     - medium
+     - An op's time is its L0 cycle. A forwarded count is refilled by the
+       rate for every cycle since and capped at the depth, and the op writes
+       its own time.
+     - pipeline unit test, ``test_throttle`` (fails with the forwarding
+       removed)
+   * - A G whose own 1 and 55 differ from the target's is checked and
+       reserved on its own account and symbol.
+     - high
+     - None needed: the index slot holds the target's account, instrument
+       and side, and the probe passes them to the instrument read and to
+       exposure. Reasons 6 and 7 do not apply to a G.
+     - pipeline unit test, ``test_forwarding`` (replace with another
+       account and symbol)
+   * - A report issued ten cycles after the insert of its order reads the
+       table before the insert's write and finds no stage register holding
+       it, so it uses a freed entry.
+     - high
+     - Decided inserts and updates stay in a twelve-cycle event history that
+       R2 and R6 read by index, and a report issues at least nine cycles
+       after an insert of its key.
+     - pipeline unit test, ``test_forwarding`` (report right behind its
+       order)
+   * - A move and a fill with 151=0 of the moved key in flight together: the
+       fill deletes the slot that the move has given to the stash key.
+     - high
+     - Not reachable in the built design, where the mover runs only while no
+       op that touches the ClOrdID index is in flight. A mover under traffic
+       (not built) must decide its window entries at probe time.
+     - pipeline unit test, ``test_buckets``
+   * - A G and a report both read the order table in one cycle, and two-key
+       probes share one read port of each index RAM.
+     - medium
+     - A G does not read the order table. Reports keep one cycle apart, and
+       the index RAMs have one copy per key.
+     - assertion ``a_one_table_read``; pipeline unit test, ``test_random``
+   * - A claim of a D that is later rejected holds the last stash entry, and
+       the D behind it is refused as table full.
+     - medium
+     - Not fixed: a place held by an undecided claim counts as taken.
+     - none yet, a listed known issue
+   * - An abandoned H is rejected without a reject credit.
+     - medium
+     - Every client op whose MsgType is not 0, 1, 2, 3, 4, 5 or A takes a
+       credit, H included.
+     - pipeline unit test, ``test_abandoned``
+   * - A client op waiting for a credit is passed by a later fill whose
+       release its open-notional check then sees.
+     - medium
+     - Specified: exchange ops pass a client op that waits for a credit.
+     - ``reject_flood``
+   * - An abandoned reset-mode SequenceReset with a lower 34 and 43=Y, and a
+       36 below the expected number.
+     - low
+     - Specified: an abandoned reset has no effect whatever its 34, and
+       reset mode sets 36 even when it is lower.
+     - pipeline unit test, ``test_abandoned`` and ``test_gap_fill``
+   * - An ``INSTR_WRITE`` waiting for its reciprocals is overtaken by a
+       later kill-bit write.
+     - low
+     - Applies to the command queue, which is not built.
+     - none yet, a listed known issue
+   * - The budget omits the round-robin loss, so the worst case is three
+       cycles of wait and not two.
+     - low
+     - The budget counts 0 to 3 cycles of wait, 20 to 23 in total.
+     - ``throughput`` (21 cycles), ``throughput_xonly`` (20 cycles)
+   * - A report's exposure change is known only at its L2, too late for the
+       op behind to form its candidates at L1.
+     - low
+     - Not reachable in the built design: a report's change is complete at
+       R6, because the ops on its order ahead of it have decided by then.
+     - ``exposure``; ``random_orders``

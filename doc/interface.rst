@@ -293,13 +293,13 @@ of its direction before anything else:
   it is.
 
 A SequenceReset (35=4) in gap-fill mode (123=Y) is checked like any other
-message. With the expected 34 it consumes the number, and when its 36
-converts cleanly the expected number becomes 36 instead of 34 + 1. A
-SequenceReset in reset mode (123 absent or N) is not checked, and when its 36
-converts cleanly it sets the expected number to 36. Either kind that is not
-dropped or diverted as a gap is copied to the admin queue and stops the
-session. Orders behind it are then rejected as stopped instead of being
-diverted, until the host releases the session.
+message. With the expected 34 it consumes the number (expected + 1) and its
+36 is left to the host. A SequenceReset in reset mode (123 absent or N) is not
+checked, and when its 36 converts cleanly it sets the expected number to 36,
+even when that is not above the current one. Either kind that is not dropped
+or diverted as a gap is copied to the admin queue and stops the session.
+Orders behind it are then rejected as stopped instead of being diverted,
+until the host releases the session.
 
 Every session has one stop bit for both directions. All sessions are stopped
 after reset. A session stops on Logon (A), ResendRequest (2), SequenceReset
@@ -315,7 +315,9 @@ Outcomes
 Every message that is not garbled becomes one op, and ops pass the decision
 pipeline in the order in which their messages completed, across both
 directions. So each direction's decisions come out in completion order, and
-session order is kept.
+session order is kept. The one exception is a client op that waits for a
+reject credit (see `Capacity and rates`_): exchange ops that complete after
+it pass it, and their effect on exposure is seen by its checks.
 
 .. list-table::
    :header-rows: 1
@@ -361,7 +363,7 @@ exposure, and so is a report whose order is unknown.
 
 A G targets the entry found by its 41 on its own session. The new order
 keeps the target's account, instrument and side; the G's own 1, 55 and 54
-are not compared. The new ClOrdID is inserted as a pending entry with its full
+are not compared, and reasons 6 and 7 do not apply to a G. The new ClOrdID is inserted as a pending entry with its full
 new reservation, and the target keeps its own reservation until the exchange
 answers.
 
@@ -490,8 +492,10 @@ the reservations and releases of every op issued before it, even those still
 in the pipeline.
 
 The token bucket of a session holds up to ``depth`` tokens and refills by
-``rate`` / 65,536 tokens per clock cycle, computed when an op uses it. Only an
-order that passes every other check takes a token. A depth of 0, the value
+``rate`` / 65,536 tokens per clock cycle, computed when an op uses it. An op
+uses the bucket 12 cycles after it issues, so two orders of one session see
+the refill of the cycles between their issues. Only an order that passes
+every other check takes a token. A depth of 0, the value
 after reset, disables the throttle.
 
 Exposure
@@ -1005,7 +1009,9 @@ message is counted as overflowed (counters 8 and 18).
   rejected message. No risk check runs and no exposure changes.
 - Every other abandoned message, every abandoned exchange message among
   them, has no effect. The expected 34 is not advanced, the session stops,
-  and the admin queue gets a record instead of the message.
+  and the admin queue gets a record instead of the message. A SequenceReset
+  in reset mode has no sequence check to come first, so an abandoned one
+  always has this outcome, whatever its 34 and 43.
 
 So an exchange message never changes exposure without reaching the client,
 and a SequenceReset that was abandoned does not move the expected number. The
