@@ -111,19 +111,29 @@ module alb_risk
     end
   end
 
-  // Init sweep, as long as the lookup's
+  // Init sweep, as long as the lookup's. The flags are registers, so the
+  // selects of the RAM write ports hang off a flop and not off a compare.
   logic [SWEEP_W-1:0] sweep_count_r;
   logic sweep_valid;
+  logic sweep_valid_r;
+  logic sweep_orders_r;
+  logic sweep_instruments_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sweep_count_r <= '0;
-    end else if (sweep_valid) begin
-      sweep_count_r <= sweep_count_r + 1'b1;
+      sweep_count_r       <= '0;
+      sweep_valid_r       <= 1'b1;
+      sweep_orders_r      <= 1'b1;
+      sweep_instruments_r <= 1'b1;
+    end else if (sweep_valid_r) begin
+      sweep_count_r       <= sweep_count_r + 1'b1;
+      sweep_valid_r       <= (sweep_count_r != SWEEP_W'(SWEEP_LEN - 1));
+      sweep_orders_r      <= (sweep_count_r + 1'b1 < SWEEP_W'(ORDERS));
+      sweep_instruments_r <= (sweep_count_r + 1'b1 < SWEEP_W'(INSTRUMENTS));
     end
   end
 
-  assign sweep_valid = (sweep_count_r != SWEEP_W'(SWEEP_LEN));
+  assign sweep_valid = sweep_valid_r;
 
   // Number records and overflow flags, per direction
   logic [1:0] num_pop;
@@ -373,7 +383,7 @@ module alb_risk
       .i_re   (table_re),
       .i_raddr(table_raddr),
       .o_rdata(table_q),
-      .i_we   (table_we || (sweep_valid && sweep_count_r < SWEEP_W'(ORDERS))),
+      .i_we   (table_we || sweep_orders_r),
       .i_waddr(sweep_valid ? sweep_count_r[ORDER_W-1:0] : table_waddr),
       .i_wdata(sweep_valid ? '0 : table_wdata)
   );
@@ -583,7 +593,7 @@ module alb_risk
   ) u_exposure (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_sweep_valid   (sweep_valid && sweep_count_r < SWEEP_W'(INSTRUMENTS)),
+      .i_sweep_valid   (sweep_instruments_r),
       .i_sweep_index   (sweep_count_r[INSTR_W-1:0]),
       .i_valid         (l0.valid),
       .i_touch         (l0.touch),
@@ -679,7 +689,7 @@ module alb_risk
   ) u_free (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_sweep_valid(sweep_valid && sweep_count_r < SWEEP_W'(ORDERS)),
+      .i_sweep_valid(sweep_orders_r),
       .i_sweep_index(sweep_count_r[ORDER_W-1:0]),
       .i_pop        (free_pop),
       .o_head       (free_head),
