@@ -176,6 +176,7 @@ module exposure_formal
   logic [QUANTITY_W-1:0] model_open_buy_r;
   logic [QUANTITY_W-1:0] model_open_sell_r;
   logic [2*NOTIONAL_W-1:0] model_limit_r;
+  logic [2*NOTIONAL_W-1:0] model_limit;
 
   logic commit_account;
   logic commit_instrument;
@@ -197,6 +198,10 @@ module exposure_formal
   assign next_net = QSUM_W'(model_net_r) + op2_r.d_net;
   assign next_open_buy = $signed(QSUM_W'(model_open_buy_r)) + op2_r.d_open_buy;
   assign next_open_sell = $signed(QSUM_W'(model_open_sell_r)) + op2_r.d_open_sell;
+
+  // A limit written by the op ahead, at its W, counts for the op at L2
+  assign model_limit = (i_limit_we && i_limit_account == account_id_r) ? i_limit_data :
+                                                                          model_limit_r;
 
   // The sweep clears the model like the RAMs.
   always_ff @(posedge i_clk) begin
@@ -248,17 +253,15 @@ module exposure_formal
   assume property (@(posedge i_clk) settled || !started || ram_limit == model_limit_r);
 
   // Pipeline rules
-  // The sweep and limit writes run with the pipeline empty, as after reset
-  // and for host commands. An op that clears the filled notional is a host
-  // command, so no op follows it directly.
+  // The sweep runs with the pipeline empty, as after reset. An op that clears
+  // the filled notional is a host command, and the issue stage leaves the
+  // cycle after it empty.
   logic busy;
 
   assign busy = i_valid || op1_r.valid || op2_r.valid || write_r;
 
   m_sweep_alone :
   assume property (@(posedge i_clk) !i_sweep_valid || !(busy || i_limit_we));
-  m_limit_alone :
-  assume property (@(posedge i_clk) !i_limit_we || !(i_valid || op1_r.valid || op2_r.valid));
   m_clear_alone :
   assume property (@(posedge i_clk) !(op1_r.valid && op1_r.clear_filled && i_valid));
   m_clear_only :
@@ -376,13 +379,13 @@ module exposure_formal
     assert property (@(posedge i_clk) !i_rst_n || !at_account || gross == model_gross_r);
     a_limits :
     assert property (@(posedge i_clk) !i_rst_n || !at_account
-                     || {gross_limit, open_limit} == model_limit_r);
+                     || {gross_limit, open_limit} == model_limit);
     a_open_ok :
     assert property (@(posedge i_clk) !i_rst_n || !at_account
-                     || open_ok == (open_sum <= SUM_W'(model_limit_r[NOTIONAL_W-1:0])));
+                     || open_ok == (open_sum <= SUM_W'(model_limit[NOTIONAL_W-1:0])));
     a_gross_ok :
     assert property (@(posedge i_clk) !i_rst_n || !at_account
-                     || gross_ok == (gross_sum <= SUM_W'(model_limit_r[2*NOTIONAL_W-1:NOTIONAL_W])));
+                     || gross_ok == (gross_sum <= SUM_W'(model_limit[2*NOTIONAL_W-1:NOTIONAL_W])));
     a_ram_account :
     assert property (@(posedge i_clk) !started || write_account
                      || ram_account == {model_open_r, model_filled_r, model_gross_r});

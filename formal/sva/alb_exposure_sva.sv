@@ -2,8 +2,8 @@
 // We keep a sequential copy of every account and instrument, apply each
 // committed op to it in order at the decision stage, and check that every op
 // sees the copy's state and that the checks use it. The rules that make the
-// forwarding safe (sweep, limit writes and gross clears run alone) are
-// checked as well.
+// forwarding safe (the sweep runs alone, nothing follows a gross clear
+// directly) are checked as well.
 module alb_exposure_sva
   import alb_ptr_pkg::*;
 #(
@@ -130,7 +130,9 @@ module alb_exposure_sva
   assign model_open = open_r[op2_r.account];
   assign model_gross = gross_r[op2_r.account];
   assign next_open = EXPOSURE_W'($signed(SUM_W'(model_open)) + op2_r.d_open);
-  assign model_limit = limit_r[op2_r.account];
+  // A limit written by the op ahead, at its W, counts for this op
+  assign model_limit = (i_limit_we && i_limit_account == op2_r.account) ? i_limit_data :
+                                                                           limit_r[op2_r.account];
   assign model_net = net_r[op2_r.instrument];
   assign model_open_buy = open_buy_r[op2_r.instrument];
   assign model_open_sell = open_sell_r[op2_r.instrument];
@@ -228,10 +230,6 @@ module alb_exposure_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_sweep_valid |-> !(i_valid || op1_r.valid || op2_r.valid || write_r || i_limit_we))
   else $error("alb_exposure: sweep while ops are in flight");
-  a_limit_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_limit_we |-> !(i_valid || op1_r.valid || op2_r.valid))
-  else $error("alb_exposure: limit write while ops are in flight");
   a_clear_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (op1_r.valid && op1_r.clear_filled) |-> !i_valid)

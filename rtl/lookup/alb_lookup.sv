@@ -234,14 +234,11 @@ module alb_lookup
   logic [TAGS-1:0] flight_order_r;
   logic [TAGS-1:0] flight_join_r;
   logic [HASH_W-1:0] flight_hash_r[TAGS];
-  logic [INFLIGHT_W-1:0] flight_count_r;
   logic [INFLIGHT_W-1:0] flight_order_count_r;
   // The order count takes an issue a cycle late, so the issue decision does
   // not feed its own counter; the late op is added back where it is read
   logic order_issued_r;
   logic [PIPE_TAG_W-1:0] tag_r;
-  logic host_block_r;
-  logic [PIPE_TAG_W-1:0] host_tag_r;
   logic report_prev_r;
   logic [CREDIT_W-1:0] credits_r;
 
@@ -332,8 +329,13 @@ module alb_lookup
   logic mover_busy;
 
   // Issue selection
-  logic [3:0] source_ready;
-  logic [1:0] rr_r;
+  localparam int unsigned HOST_WAIT = 8;
+  localparam int unsigned HOST_WAIT_W = $clog2(HOST_WAIT + 1);
+
+  logic [2:0] source_ready;
+  logic rr_r;
+  logic [HOST_WAIT_W-1:0] host_wait_r;
+  logic clear_bubble_r;
   logic [1:0] chosen;
   logic issue_any;
   logic window_ok;
@@ -354,6 +356,7 @@ module alb_lookup
     logic exchange_report;
     logic exchange_hazard;
     logic host_order;
+    logic host_hazard;
     logic blocked;
     client_order = is_order_op(client_op.dir, client_op.msg_type);
     client_credit_ok = !needs_credit(client_op.dir, client_op.msg_type) || (credits_r != '0);
@@ -372,32 +375,44 @@ module alb_lookup
       exchange_op.orig_cl_ord_id_hash[0]
     );
     host_order = cmd_r.op inside {CMD_ORDER_INSERT, CMD_ORDER_END, CMD_ORDER_READ};
+    // A host read or end of an entry reads the order table at R0 like a report
+    host_hazard = host_order && (!window_ok || mover_want);
+    if (cmd_r.op inside {CMD_ORDER_END, CMD_ORDER_READ} && (report_prev_r || entry_hazard(
+            host_op.session, host_op.cl_ord_id_hash[0], 1'b0, host_op.cl_ord_id_hash[0]
+        ))) begin
+      host_hazard = 1'b1;
+    end
 
-    source_ready[3] = 1'b0;
-    // Nothing is chosen in the cycle the mover starts, so its reads find the RAMs free
-    blocked = !init_done_r || host_block_r || mover_busy || mover_go;
+    // Nothing is chosen in the cycle the mover starts, so its reads find the
+    // RAMs free, nor in the cycle after a gross clear, whose change the op
+    // right behind could not take from the exposure forwarding
+    blocked = !init_done_r || mover_busy || mover_go || clear_bubble_r;
     source_ready[SRC_CLIENT] = !blocked && !queue_empty[DIR_CLIENT] && client_credit_ok && !(client_order && client_hazard);
     source_ready[SRC_EXCHANGE] = !blocked && !queue_empty[DIR_EXCHANGE] && !(exchange_report && exchange_hazard);
     source_ready[SRC_HOST] = !blocked && cmd_pending_r &&
-        (cmd_is_lookup ? (cmd_r.op != CMD_INSTR_WRITE || recip_ready_r == 2'b11) :
-                         (flight_count_r == '0 && !(host_order && mover_want)));
+        (cmd_is_lookup ? (cmd_r.op != CMD_INSTR_WRITE || recip_ready_r == 2'b11) : !host_hazard);
   end
 
   // The mover starts once no op that touches the index is in flight
   assign mover_go = mover_want && (flight_order_count_r == '0) && !order_issued_r;
 
+  // Traffic goes round robin between the directions. A host command takes a
+  // cycle with no traffic op ready, or the next cycle once it has waited
+  // HOST_WAIT cycles.
   always_comb begin
-    chosen = SRC_CLIENT;
-    issue_any = 1'b0;
-    for (int step = 0; step < 3; step++) begin
-      logic [2:0] sum;
-      logic [1:0] source;
-      sum = 3'(rr_r) + 3'(step);
-      source = (sum >= 3'd3) ? 2'(sum - 3'd3) : 2'(sum);
-      if (source_ready[source] && !issue_any) begin
-        issue_any = 1'b1;
-        chosen = source;
-      end
+    logic host_now;
+    host_now = source_ready[SRC_HOST] &&
+        (!(source_ready[SRC_CLIENT] || source_ready[SRC_EXCHANGE]) || host_wait_r == HOST_WAIT_W'(HOST_WAIT));
+    issue_any = 1'b1;
+    if (host_now) begin
+      chosen = SRC_HOST;
+    end else if (source_ready[SRC_CLIENT] && (!source_ready[SRC_EXCHANGE] || !rr_r)) begin
+      chosen = SRC_CLIENT;
+    end else if (source_ready[SRC_EXCHANGE]) begin
+      chosen = SRC_EXCHANGE;
+    end else begin
+      chosen = SRC_CLIENT;
+      issue_any = 1'b0;
     end
   end
 
@@ -435,30 +450,32 @@ module alb_lookup
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rr_r <= '0;
+      rr_r <= 1'b0;
+      host_wait_r <= '0;
+      clear_bubble_r <= 1'b0;
       tag_r <= '0;
       flight_valid_r <= '0;
       flight_order_r <= '0;
       flight_join_r <= '0;
-      flight_count_r <= '0;
       flight_order_count_r <= '0;
       order_issued_r <= 1'b0;
-      host_block_r <= 1'b0;
-      host_tag_r <= '0;
       report_prev_r <= 1'b0;
       recent_r <= '0;
       credits_r <= CREDIT_W'(REJECT_CREDITS);
     end else begin
       report_prev_r <= issue_report;
       recent_r <= {recent_r[RECENT-2:0], recent_nxt};
-      if (issue_any) begin
-        rr_r <= (chosen == 2'd2) ? 2'd0 : chosen + 2'd1;
+      if (queue_pop != '0) begin
+        rr_r <= (chosen == SRC_CLIENT);
       end
+      if (!cmd_pending_r || host_issue) begin
+        host_wait_r <= '0;
+      end else if (host_wait_r != HOST_WAIT_W'(HOST_WAIT)) begin
+        host_wait_r <= host_wait_r + 1'b1;
+      end
+      clear_bubble_r <= host_issue && cmd_r.op == CMD_GROSS_CLEAR;
       if (i_feedback.valid) begin
         flight_valid_r[i_feedback.tag] <= 1'b0;
-        if (host_block_r && i_feedback.tag == host_tag_r) begin
-          host_block_r <= 1'b0;
-        end
       end
       if (issue_to_risk) begin
         tag_r <= tag_r + 1'b1;
@@ -467,12 +484,7 @@ module alb_lookup
         flight_join_r[tag_r] <= queue_pop[DIR_CLIENT] && client_join && is_order_op(
             client_op.dir, client_op.msg_type
         );
-        if (host_issue) begin
-          host_block_r <= 1'b1;
-          host_tag_r   <= tag_r;
-        end
       end
-      flight_count_r <= flight_count_r + INFLIGHT_W'(issue_to_risk) - INFLIGHT_W'(i_feedback.valid);
       order_issued_r <= issue_order || issue_report;
       flight_order_count_r <= flight_order_count_r + INFLIGHT_W'(order_issued_r) -
           INFLIGHT_W'(i_feedback.valid && flight_order_r[i_feedback.tag]);

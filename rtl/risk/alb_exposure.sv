@@ -50,7 +50,7 @@ module alb_exposure
     output logic        [NOTIONAL_W-1:0] o_gross_limit,
     input  logic                         i_commit,
 
-    // Limits written by the host, which runs alone in the pipeline
+    // Limits written by a host command at its W
     input logic                    i_limit_we,
     input logic [   ACCOUNT_W-1:0] i_limit_account,
     input logic [2*NOTIONAL_W-1:0] i_limit_data
@@ -254,6 +254,31 @@ module alb_exposure
       .i_wdata(i_sweep_valid ? '0 : i_limit_data)
   );
 
+  // Limit writes forwarded to the op at L1: the one of the cycle of its
+  // read, which the RAM does not return yet, and the one of this cycle
+  logic limit_we_r;
+  logic [ACCOUNT_W-1:0] limit_account_r;
+  logic [2*NOTIONAL_W-1:0] limit_data_r;
+  logic [2*NOTIONAL_W-1:0] l1_limit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      limit_we_r <= 1'b0;
+      limit_account_r <= '0;
+      limit_data_r <= '0;
+    end else begin
+      limit_we_r <= i_limit_we;
+      limit_account_r <= i_limit_account;
+      limit_data_r <= i_limit_data;
+    end
+  end
+
+  always_comb begin
+    l1_limit = limit_q;
+    if (limit_we_r && limit_account_r == l1_op.account) l1_limit = limit_data_r;
+    if (i_limit_we && i_limit_account == l1_op.account) l1_limit = i_limit_data;
+  end
+
   // L1: forward the decided ops, then both candidates
   account_state_t base_account;
   instr_state_t base_instr;
@@ -318,16 +343,29 @@ module alb_exposure
 
   assign chosen = (w_r.valid && w_commit_r) ? l2_cand[1] : l2_cand[0];
 
-  assign o_open_ok = chosen.open_sum <= $signed(SUM_W'(l2_open_limit));
-  assign o_gross_ok = chosen.gross_sum <= $signed(SUM_W'(l2_gross_limit));
+  // Limits written since the read: the write of the cycle after it was
+  // taken at L1, and the op ahead may write one now
+  logic [NOTIONAL_W-1:0] open_limit;
+  logic [NOTIONAL_W-1:0] gross_limit;
+
+  always_comb begin
+    open_limit  = l2_open_limit;
+    gross_limit = l2_gross_limit;
+    if (i_limit_we && i_limit_account == l2_op.account) begin
+      {gross_limit, open_limit} = i_limit_data;
+    end
+  end
+
+  assign o_open_ok = chosen.open_sum <= $signed(SUM_W'(open_limit));
+  assign o_gross_ok = chosen.gross_sum <= $signed(SUM_W'(gross_limit));
   assign o_position_ok = chosen.position_sum <= $signed(QSUM_W'(l2_op.position_limit));
   assign o_open = EXPOSURE_W'(chosen.open);
   assign o_gross = EXPOSURE_W'(chosen.gross);
   assign o_net = QUANTITY_W'(chosen.net);
   assign o_open_buy = QUANTITY_W'(chosen.open_buy);
   assign o_open_sell = QUANTITY_W'(chosen.open_sell);
-  assign o_open_limit = l2_open_limit;
-  assign o_gross_limit = l2_gross_limit;
+  assign o_open_limit = open_limit;
+  assign o_gross_limit = gross_limit;
 
   always_comb begin
     final_nxt.valid = l2_op.valid;
@@ -366,7 +404,7 @@ module alb_exposure
       l1_op <= l0_op;
       l2_op <= l1_op;
       l2_cand <= cand_nxt;
-      {l2_gross_limit, l2_open_limit} <= limit_q;
+      {l2_gross_limit, l2_open_limit} <= l1_limit;
       w_r <= final_nxt;
       w_commit_r <= i_commit && l2_op.valid;
       w1_r <= w_r;
@@ -391,10 +429,6 @@ module alb_exposure
     (l2_op.valid && l2_op.touch && i_commit) |->
       (chosen.new_open_buy >= 0 && chosen.new_open_sell >= 0))
   else $error("alb_exposure: open quantity below zero");
-  a_no_limit_write_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_limit_we |-> !(l1_op.valid || l2_op.valid))
-  else $error("alb_exposure: limit write while ops are in flight");
   // Forwarding carries an op's own change, never a clear, so nothing may
   // follow a gross clear directly
   a_clear_alone :

@@ -40,7 +40,7 @@ module alb_session_state
     input logic             i_stop,
     input logic             i_take_token,
 
-    // Host session write, alone in the pipeline
+    // Host session write, in the decision stage like any op
     input logic               i_host_write,
     input logic [        2:0] i_host_mask,
     input logic [  SEQ_W-1:0] i_host_client_seq,
@@ -172,6 +172,13 @@ module alb_session_state
       );
       take_r[0].rate <= rate_r[session];
       take_r[0].cap <= TOKEN_W'(depth_r[session]) << 16;
+      // A host write of the settings fills the bucket for the ops behind it
+      if (i_host_write && i_host_mask[2]) begin
+        take_r[0].valid  <= 1'b1;
+        take_r[0].tokens <= TOKEN_W'(i_host_depth) << 16;
+        take_r[0].rate   <= i_host_rate;
+        take_r[0].cap    <= TOKEN_W'(i_host_depth) << 16;
+      end
     end
   end
 

@@ -937,6 +937,62 @@ task automatic test_forwarding();
   check(shared_slot_cycles > 0, "no cycle with two live window entries for one slot");
 endtask
 
+// Host pipeline commands issue among traffic without draining the pipeline
+task automatic test_host_in_traffic();
+  longint start;
+  int commands;
+  bit host_done;
+  bit [CMD_DATA_W-1:0] data;
+  commands = 0;
+  host_done = 0;
+  start = cycle;
+  // Client ops queue up, so the ops right behind a command are traffic
+  gap[DIR_CLIENT] = 1;
+  fork
+    begin
+      for (int n = 0; !host_done; n++) begin
+        string id;
+        while (send_queue[DIR_CLIENT].size() > 2) @(negedge clk);
+        id = next_id("HT");
+        send(order(n % 4, id, (n % 3 == 0) ? "ACC1" : "ACC2", (n % 2) ? "AAPL" : "ESZ6", n % 2,
+                   (n % 2) ? 10 * LOT : LOT, (n % 2) ? 100 * PRICE_ONE : ES_PRICE));
+        if (n % 4 == 1) send(report(n % 4, id, "", "F", 0, 10 * LOT, 100 * PRICE_ONE));
+        if (n % 4 == 2) send(report(n % 4, id, "", "4", 0, 0, 0));
+      end
+    end
+    begin
+      for (int round = 0; round < 6; round++) begin
+        read_checks(1, 1);
+        read_checks(2, 0);
+        write_account(2, (round % 2) ? 128'(1) << 100 : 128'(40) * 128'(ES_PRICE) * 50 * LOT,
+                      128'(1) << 101);
+        command(CMD_GROSS_CLEAR, 1, '0, rsp);
+        write_session(round % 4, 4, 0, 0, 65536 / (round + 2), 3);
+        command(CMD_SESSION_READ, round % 4, '0, rsp);
+        data = '0;
+        data[0+:160] = text20($sformatf("HOSTT%0d", round));
+        data[160+:32] = 1;
+        data[192+:32] = 1;
+        data[224+:8] = "1";
+        data[256+:64] = 100 * PRICE_ONE;
+        data[320+:48] = 10 * LOT;
+        command(CMD_ORDER_INSERT, 2, data, rsp);
+        command(CMD_ORDER_READ, 2, data, rsp);
+        command(CMD_ORDER_END, 2, data, rsp);
+        commands += 12;
+      end
+      host_done = 1;
+    end
+  join
+  wait_idle();
+  gap[DIR_CLIENT] = OP_GAP;
+  for (int s = 0; s < 4; s++) write_session(s, 4, 0, 0, 0, 0);
+  write_account(2, 128'(1) << 100, 128'(1) << 101);
+  read_checks(1, 1);
+  read_checks(2, 0);
+  $display("host commands among traffic: %0d in %0d cycles", commands, cycle - start);
+endtask
+
 task automatic run_tests();
   order_number = 0;
   $display("%0d: test_init", cycle);
@@ -970,6 +1026,8 @@ task automatic run_tests();
   test_instrument_race();
   $display("%0d: test_latency", cycle);
   test_latency();
+  $display("%0d: test_host_in_traffic", cycle);
+  test_host_in_traffic();
   $display("%0d: test_forwarding", cycle);
   test_forwarding();
   $display("%0d: test_random", cycle);
