@@ -167,7 +167,12 @@ module alb_host_regs
 
   // Release and flush wait for the init sweep, because the sweep stops every
   // session and clears the parse state
-  assign write_waits = !i_init_done && ((waddr == REG_SESSION_RELEASE) || (waddr == REG_SESSION_FLUSH));
+  // Kill bits and releases also wait for a command still in the mailbox, so
+  // an op that sees them sees that command as well
+  assign write_waits =
+      (!i_init_done && ((waddr == REG_SESSION_RELEASE) || (waddr == REG_SESSION_FLUSH))) ||
+      (cmd_busy && ((waddr == REG_SESSION_RELEASE) || in_range(waddr, REG_SESSION_KILL, 2) ||
+                    in_range(waddr, REG_ACCOUNT_KILL, ACCOUNTS / 32)));
   assign write_en = aw_full_r && w_full_r && !b_valid_r && !b_hold_r && !write_waits;
   assign cmd_busy = (mb_state_r != MB_IDLE);
   assign cmd_start = write_en && (waddr == REG_CMD) && w_strb_r[0] && !cmd_busy;
