@@ -960,12 +960,12 @@ Requests that meet
        answer
 
 Writes to ``SESSION_KILL``, ``ACCOUNT_KILL`` and ``SESSION_RELEASE`` and
-every command written to ``CMD`` (``SESSION_WRITE`` among them) pass one
-in-order queue into the decision pipeline, and each takes effect when it
-issues there. The AXI4-Lite write response of such a write is sent once it
-has issued, so every op issued after the response sees it, and every op
-issued before its write sees the old value. For example, a host that writes
-a lower open-notional limit and then clears an account's kill bit never lets
+the commands written to ``CMD`` (``SESSION_WRITE`` among them) take effect in
+the order in which they were written. A kill-bit or release write is not
+taken while a command is busy, and its AXI4-Lite write response is sent once
+it has taken effect, so every op issued after the response sees it together
+with every command written before it. For example, a host that writes a
+lower open-notional limit and then clears an account's kill bit never lets
 an order of that account be checked against the old limit with the kill bit
 clear.
 
