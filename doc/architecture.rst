@@ -250,7 +250,10 @@ Three sources feed the issue stage: the client op queue, the exchange op
 queue and the one-entry host command slot. Traffic ops are chosen round
 robin between the two directions. A client op that can be rejected waits for
 a reject credit, and the exchange queue is served meanwhile, so ops pass the
-pipeline in issue order and not always in completion order.
+pipeline in issue order and not always in completion order. A host command
+is an op like any other. It issues in a cycle in which no traffic op is
+ready, and once it has waited eight cycles it takes the next cycle, which
+delays a traffic op by one cycle at most.
 
 The order table has one read port. A report reads 11 at R0 and 41 at R1, so
 a report does not issue in the cycle right after another report. A G does
@@ -258,10 +261,9 @@ not read the order table, because the target's account, instrument and side
 come with its index slot. The ClOrdID index has one copy of its RAMs per key
 (11 and 41), so both keys are probed in the same cycle.
 
-A host pipeline command still waits for the pipeline to drain and holds
-issue until its answer, and the mover still holds issue while it reads. Both
-are listed among the known issues, with the command queue below that is to
-replace them.
+The mover still waits for every op that touches the ClOrdID index to leave
+the pipeline and then holds issue for five cycles while it reads. This is
+listed among the known issues.
 
 Key presence and order indices
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -315,21 +317,26 @@ op's count, refilled by the rate for every cycle since and capped at the
 depth, and then writes its own count and time. Orders of one session can
 thus issue back to back.
 
-Command queue (not built yet)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Host commands and register writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The intended replacement of the host command slot is one in-order queue for
-table commands, ``SESSION_WRITE``, kill-bit writes and ``SESSION_RELEASE``.
-Its head issues as an op in a cycle in which no traffic op is ready, or after
-waiting eight cycles. Kill, stop and release then take effect at the command
-op's L2 in the session state, so an op issued before the command sees the old
-value and an op issued after it the new one, and the AXI4-Lite write response
-is sent when the command issues. An ``INSTR_WRITE`` enters the queue at once
-and the head waits for its reciprocals. The mover is to issue its reads as
-background ops in the same way, with its window entries decided at probe
-time. Until then, kill bits are sampled at issue, a release applies to ops
-issued after it, and the mover runs only while no op that touches the
-ClOrdID index is in flight.
+Host commands pass the same stages and forwarding as traffic. A limit write
+lands at its W, and the exposure unit forwards it to the ops that read the
+limits before that, by account. A token setting write fills the bucket in
+the same forwarding history as a take. A host read or end of an order entry
+keeps the report spacing and the table port rule. Only the gross clear needs
+more, because the exposure forwarding carries changes and not a reset of the
+filled notional, so the cycle after a clear issues nothing.
+
+The host unit takes one mailbox command at a time, and a command is busy
+until its answer at W. A kill-bit or release write is not taken while a
+command is busy, so an op that sees the kill bit or release also sees every
+command written before it. Kill bits are sampled when an op issues, and a
+release applies to ops issued after it, as before.
+
+The mover is to issue its reads as background ops in the same way, with its
+window entries decided at probe time, so that it can run under traffic. This
+is not built.
 
 Budgets
 ~~~~~~~
@@ -344,7 +351,7 @@ Budgets
    * - decoder end of message, op queue and its head register
      - 3
    * - wait at issue: the other direction wins the round robin, a report
-       ahead on the table port, a report behind a report of its order
+       ahead on the table port, a host command that has waited eight cycles
      - 0 to 3
    * - issue to R0
      - 4

@@ -168,9 +168,10 @@ starts a message. These changes were reviewed the same way.
        command holds issue for about 15 cycles and decisions reach 36 and 46
        cycles.
      - medium
-     - None yet. Pipeline commands should issue as ordinary ops with
-       forwarding.
-     - ``throughput_host``, a listed known issue
+     - Pipeline commands issue as ordinary ops in free cycles, with limit
+       writes and token settings forwarded.
+     - ``throughput_host`` (decisions 21 cycles; its first-byte maximum is a
+       listed known issue); pipeline unit test, ``test_host_in_traffic``
    * - Equal 100-byte orders at the target load: a follower waits for its
        predecessor's whole emission, so the first byte reaches 42 cycles
        with no length difference at all.
@@ -196,7 +197,7 @@ Review of the decision pipeline without interlocks
 The design note for issue without waiting (stages, forwarding by order index
 and tag, the command queue, token forwarding) was reviewed before its RTL.
 The note was then changed to the design that was built, which keeps the
-index-at-commit scheme and the host command slot.
+index-at-commit scheme and the one-command mailbox.
 
 .. list-table::
    :header-rows: 1
@@ -210,10 +211,11 @@ index-at-commit scheme and the host command slot.
        L2, so a D issued three cycles before a release is forwarded from a
        stopped session.
      - high
-     - In the command queue (not built) they take effect at the command
-       op's own L2. The built design samples kill bits at issue and delays a
-       release behind every op issued before it.
-     - pipeline unit test, ``test_kill_in_flight`` and ``test_sequence``
+     - Commands issue as ops, and a kill-bit or release write is not taken
+       while a command is busy. Kill bits are sampled at issue and a release
+       is delayed behind every op issued before it.
+     - pipeline unit test, ``test_kill_in_flight`` and ``test_sequence``;
+       ``registers``; host unit test
    * - Session state written at L2 in one place and at W in another: two
        messages of one session issued back to back, the second reads the old
        expected number and stops the session.
@@ -284,8 +286,8 @@ index-at-commit scheme and the host command slot.
    * - An ``INSTR_WRITE`` waiting for its reciprocals is overtaken by a
        later kill-bit write.
      - low
-     - Applies to the command queue, which is not built.
-     - none yet, a listed known issue
+     - The kill-bit write is not taken while the command is busy.
+     - host unit test (unchanged); ``registers``
    * - The budget omits the round-robin loss, so the worst case is three
        cycles of wait and not two.
      - low
