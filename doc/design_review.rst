@@ -215,7 +215,8 @@ index-at-commit scheme and the one-command mailbox.
        while a command is busy. Kill bits are sampled at issue and a release
        is delayed behind every op issued before it.
      - pipeline unit test, ``test_kill_in_flight`` and ``test_sequence``;
-       ``registers``; host unit test
+       ``registers``; the wait of a kill-bit write behind a busy command has
+       no test yet
    * - Session state written at L2 in one place and at W in another: two
        messages of one session issued back to back, the second reads the old
        expected number and stops the session.
@@ -287,7 +288,7 @@ index-at-commit scheme and the one-command mailbox.
        later kill-bit write.
      - low
      - The kill-bit write is not taken while the command is busy.
-     - host unit test (unchanged); ``registers``
+     - none yet
    * - The budget omits the round-robin loss, so the worst case is three
        cycles of wait and not two.
      - low
