@@ -261,9 +261,9 @@ not read the order table, because the target's account, instrument and side
 come with its index slot. The ClOrdID index has one copy of its RAMs per key
 (11 and 41), so both keys are probed in the same cycle.
 
-The mover still waits for every op that touches the ClOrdID index to leave
-the pipeline and then holds issue for five cycles while it reads. This is
-listed among the known issues.
+The mover of the ClOrdID index reads in an issue cycle that it asks to be
+left empty, like a background op. It gets one when no op is ready, or once it
+has waited eight cycles.
 
 Key presence and order indices
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -334,9 +334,20 @@ command is busy, so an op that sees the kill bit or release also sees every
 command written before it. Kill bits are sampled when an op issues, and a
 release applies to ops issued after it, as before.
 
-The mover is to issue its reads as background ops in the same way, with its
-window entries decided at probe time, so that it can run under traffic. This
-is not built.
+Mover
+~~~~~
+
+The mover takes stash entries back into the table under any traffic. A move
+reads the stash key's two buckets in an empty issue cycle and decides in the
+next one: a free slot of its own buckets (level 1), or else, after a second
+read of the occupants' other buckets, an occupant that can move there (level
+2). Its window entries are pushed when it decides, so every later probe sees
+the keys in their new places. Every probe records, by tag, the slots that it
+matched, and a move never takes a key or fills a slot that an op in flight
+has matched or claimed, because that op writes back to the place it found. A
+level-2 move is also dropped when an entry of the stash key's buckets
+changed between its two reads. A move that meets such a slot is tried again
+16 cycles later.
 
 Budgets
 ~~~~~~~

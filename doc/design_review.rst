@@ -109,9 +109,10 @@ Second reading of the plan
    * - The mover relocates a key after a final fill recorded its slot, and
        the fill's late delete erases another live key.
      - high
-     - The mover runs only while no order op is in flight, so no recorded
-       slot can be moved under an op.
-     - pipeline unit test, ``test_buckets``
+     - Every probe records the slots it matched, and the mover never moves a
+       key or fills a slot that an op in flight has matched or claimed.
+     - pipeline unit test, ``test_buckets`` and ``test_table_full`` (moves
+       while ops are in flight); assertion ``a_move_free``
    * - The exchange refuses an order with 35=3 and 45 set to the gate's
        outbound number, which the client and the host cannot map back to the
        order, so its exposure is never released.
@@ -253,10 +254,11 @@ index-at-commit scheme and the one-command mailbox.
    * - A move and a fill with 151=0 of the moved key in flight together: the
        fill deletes the slot that the move has given to the stash key.
      - high
-     - Not reachable in the built design, where the mover runs only while no
-       op that touches the ClOrdID index is in flight. A mover under traffic
-       (not built) must decide its window entries at probe time.
-     - pipeline unit test, ``test_buckets``
+     - A move decides its window entries when it reads, so later probes find
+       the moved key in its new slot, and it never moves a key that an op in
+       flight has matched.
+     - pipeline unit test, ``test_table_full`` (moves while ops are in
+       flight); assertion ``a_move_free``
    * - A G and a report both read the order table in one cycle, and two-key
        probes share one read port of each index RAM.
      - medium

@@ -323,10 +323,9 @@ module alb_lookup
     return COUNTERS'(1) << counter;
   endfunction
 
-  // The mover of the ClOrdID index holds order ops back until none is in flight
+  // The mover of the ClOrdID index asks for an empty issue cycle
   logic mover_want;
   logic mover_go;
-  logic mover_busy;
 
   // Issue selection
   localparam int unsigned HOST_WAIT = 8;
@@ -335,6 +334,7 @@ module alb_lookup
   logic [2:0] source_ready;
   logic rr_r;
   logic [HOST_WAIT_W-1:0] host_wait_r;
+  logic [HOST_WAIT_W-1:0] mover_wait_r;
   logic clear_bubble_r;
   logic [1:0] chosen;
   logic issue_any;
@@ -360,7 +360,7 @@ module alb_lookup
     logic blocked;
     client_order = is_order_op(client_op.dir, client_op.msg_type);
     client_credit_ok = !needs_credit(client_op.dir, client_op.msg_type) || (credits_r != '0);
-    client_hazard = !window_ok || mover_want;
+    client_hazard = !window_ok;
     if (client_op.msg_type == MT_REPLACE && join_match(
             client_op.session, client_op.orig_cl_ord_id_hash[0], flight_join_r
         )) begin
@@ -368,7 +368,7 @@ module alb_lookup
     end
     client_join = join_match(client_op.session, client_op.cl_ord_id_hash[0], flight_order_r);
     exchange_report = is_report_op(exchange_op.dir, exchange_op.msg_type);
-    exchange_hazard = report_prev_r || !window_ok || mover_want || entry_hazard(
+    exchange_hazard = report_prev_r || !window_ok || entry_hazard(
       exchange_op.session,
       exchange_op.cl_ord_id_hash[0],
       exchange_op.orig_cl_ord_id != '0,
@@ -376,25 +376,27 @@ module alb_lookup
     );
     host_order = cmd_r.op inside {CMD_ORDER_INSERT, CMD_ORDER_END, CMD_ORDER_READ};
     // A host read or end of an entry reads the order table at R0 like a report
-    host_hazard = host_order && (!window_ok || mover_want);
+    host_hazard = host_order && !window_ok;
     if (cmd_r.op inside {CMD_ORDER_END, CMD_ORDER_READ} && (report_prev_r || entry_hazard(
             host_op.session, host_op.cl_ord_id_hash[0], 1'b0, host_op.cl_ord_id_hash[0]
         ))) begin
       host_hazard = 1'b1;
     end
 
-    // Nothing is chosen in the cycle the mover starts, so its reads find the
-    // RAMs free, nor in the cycle after a gross clear, whose change the op
+    // Nothing is chosen in the cycle after a gross clear, whose change the op
     // right behind could not take from the exposure forwarding
-    blocked = !init_done_r || mover_busy || mover_go || clear_bubble_r;
+    blocked = !init_done_r || clear_bubble_r;
     source_ready[SRC_CLIENT] = !blocked && !queue_empty[DIR_CLIENT] && client_credit_ok && !(client_order && client_hazard);
     source_ready[SRC_EXCHANGE] = !blocked && !queue_empty[DIR_EXCHANGE] && !(exchange_report && exchange_hazard);
     source_ready[SRC_HOST] = !blocked && cmd_pending_r &&
         (cmd_is_lookup ? (cmd_r.op != CMD_INSTR_WRITE || recip_ready_r == 2'b11) : !host_hazard);
   end
 
-  // The mover starts once no op that touches the index is in flight
-  assign mover_go = mover_want && (flight_order_count_r == '0) && !order_issued_r;
+  // The mover gets an empty issue cycle when no op is ready, or once it has
+  // waited MOVER_WAIT cycles, and then only with room for its two window
+  // entries. A host command that has waited as long goes first.
+  assign mover_go = mover_want && window_ok && !(source_ready[SRC_HOST] && host_wait_r == HOST_WAIT_W'(HOST_WAIT)) &&
+      (source_ready == '0 || mover_wait_r == HOST_WAIT_W'(HOST_WAIT));
 
   // Traffic goes round robin between the directions. A host command takes a
   // cycle with no traffic op ready, or the next cycle once it has waited
@@ -404,7 +406,10 @@ module alb_lookup
     host_now = source_ready[SRC_HOST] &&
         (!(source_ready[SRC_CLIENT] || source_ready[SRC_EXCHANGE]) || host_wait_r == HOST_WAIT_W'(HOST_WAIT));
     issue_any = 1'b1;
-    if (host_now) begin
+    if (mover_go) begin
+      chosen = SRC_CLIENT;
+      issue_any = 1'b0;
+    end else if (host_now) begin
       chosen = SRC_HOST;
     end else if (source_ready[SRC_CLIENT] && (!source_ready[SRC_EXCHANGE] || !rr_r)) begin
       chosen = SRC_CLIENT;
@@ -452,6 +457,7 @@ module alb_lookup
     if (!i_rst_n) begin
       rr_r <= 1'b0;
       host_wait_r <= '0;
+      mover_wait_r <= '0;
       clear_bubble_r <= 1'b0;
       tag_r <= '0;
       flight_valid_r <= '0;
@@ -472,6 +478,11 @@ module alb_lookup
         host_wait_r <= '0;
       end else if (host_wait_r != HOST_WAIT_W'(HOST_WAIT)) begin
         host_wait_r <= host_wait_r + 1'b1;
+      end
+      if (!mover_want || mover_go) begin
+        mover_wait_r <= '0;
+      end else if (mover_wait_r != HOST_WAIT_W'(HOST_WAIT)) begin
+        mover_wait_r <= mover_wait_r + 1'b1;
       end
       clear_bubble_r <= host_issue && cmd_r.op == CMD_GROSS_CLEAR;
       if (i_feedback.valid) begin
@@ -661,6 +672,7 @@ module alb_lookup
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_probe_valid (p0_valid),
+      .i_probe_track (p0_risk),
       .i_key_a       ({p0_op.session, p0_op.cl_ord_id}),
       .i_hash_a      (p0_op.cl_ord_id_hash),
       .i_key_b       ({p0_op.session, p0_op.orig_cl_ord_id}),
@@ -678,7 +690,6 @@ module alb_lookup
       .i_sweep_bucket(sweep_count_r[ORDER_BUCKET_BITS-1:0]),
       .o_mover_want  (mover_want),
       .i_mover_go    (mover_go),
-      .o_mover_busy  (mover_busy),
       .o_relocation  (relocation),
       .o_window_count(window_count),
       .o_stash_insert(stash_insert)

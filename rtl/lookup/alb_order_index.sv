@@ -18,6 +18,7 @@ module alb_order_index
 
     // Probe at issue
     input logic                               i_probe_valid,
+    input logic                               i_probe_track,
     input logic [ORDER_KEY_W-1:0]             i_key_a,
     input logic [            1:0][HASH_W-1:0] i_hash_a,
     input logic [ORDER_KEY_W-1:0]             i_key_b,
@@ -40,18 +41,17 @@ module alb_order_index
     input logic                i_sweep_valid,
     input logic [BUCKET_W-1:0] i_sweep_bucket,
 
-    // Mover: it asks for a pipeline without order ops, then holds issue
-    // for five cycles while it reads the RAMs
+    // Mover: it asks for an issue cycle left empty, so that its RAM read in
+    // the next cycle finds the read ports free; a two-level move asks twice
     output logic o_mover_want,
     input  logic i_mover_go,
-    output logic o_mover_busy,
     output logic o_relocation,
 
     output logic [WINDOW_W:0] o_window_count,
     output logic              o_stash_insert
 );
 
-  localparam int unsigned MOVE_INTERVAL = 256;
+  localparam int unsigned MOVE_INTERVAL = 16;
   localparam int unsigned INTERVAL_W = $clog2(MOVE_INTERVAL);
 
   typedef struct packed {
@@ -79,6 +79,12 @@ module alb_order_index
   logic [PIPE_TAG_W-1:0] s1_tag;
   logic s1_claim_req;
   logic s1_claim_from_b;
+
+  // Slots that the probes of ops in flight matched, by tag; the mover leaves
+  // them alone, because those ops write back to the place they found
+  logic s1_track;
+  logic [TAGS-1:0][1:0] match_valid_r;
+  order_loc_t [TAGS-1:0][1:0] match_loc_r;
 
   // Claims of ops in flight, by tag
   logic [TAGS-1:0] claim_valid_r;
@@ -114,6 +120,7 @@ module alb_order_index
     MOVE_READ,
     MOVE_FIRST,
     MOVE_HASH,
+    MOVE_WAIT_ALT,
     MOVE_ALT,
     MOVE_SECOND
   } move_state_e;
@@ -133,6 +140,7 @@ module alb_order_index
   // Stage 1 capture
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      s1_track <= 1'b0;
       s1_claim_req <= 1'b0;
       s1_claim_from_b <= 1'b0;
       s1_tag <= '0;
@@ -141,6 +149,7 @@ module alb_order_index
       s1_bucket_a <= '0;
       s1_bucket_b <= '0;
     end else begin
+      s1_track <= i_probe_valid && i_probe_track && !mover_read;
       s1_claim_req <= i_probe_valid && i_claim_req;
       s1_claim_from_b <= i_claim_from_b;
       if (mover_read) begin
@@ -282,6 +291,57 @@ module alb_order_index
     o_probe_b = probe(s1_key_b, state[1], s1_bucket_b, stash_valid_r, claim_valid_r & claim_head_r,
                       claim_hit_b);
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      match_valid_r <= '0;
+      match_loc_r   <= '0;
+    end else begin
+      if (i_feedback.valid) match_valid_r[i_feedback.tag] <= '0;
+      if (s1_track) begin
+        match_valid_r[s1_tag] <= {o_probe_b.found, o_probe_a.found};
+        match_loc_r[s1_tag]   <= {o_probe_b.loc, o_probe_a.loc};
+      end
+    end
+  end
+
+  // A place that an op in flight has matched or claimed
+  function automatic logic slot_blocked(input logic way, input logic [BUCKET_W-1:0] bucket,
+                                        input logic slot);
+    logic hit;
+    hit = 1'b0;
+    for (int tag = 0; tag < TAGS; tag++) begin
+      for (int key = 0; key < 2; key++) begin
+        if (match_valid_r[tag][key] && !match_loc_r[tag][key].in_stash &&
+            match_loc_r[tag][key].way == way && match_loc_r[tag][key].slot == slot &&
+            match_loc_r[tag][key].bucket == ORDER_BUCKET_W'(bucket)) begin
+          hit = 1'b1;
+        end
+      end
+      if (claim_valid_r[tag] && !claim_loc_r[tag].in_stash && claim_loc_r[tag].way == way &&
+          claim_loc_r[tag].slot == slot && claim_loc_r[tag].bucket == ORDER_BUCKET_W'(bucket)) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  function automatic logic stash_blocked(input logic [STASH_INDEX_W-1:0] entry);
+    logic hit;
+    hit = 1'b0;
+    for (int tag = 0; tag < TAGS; tag++) begin
+      for (int key = 0; key < 2; key++) begin
+        if (match_valid_r[tag][key] && match_loc_r[tag][key].in_stash &&
+            match_loc_r[tag][key].stash_index == entry) begin
+          hit = 1'b1;
+        end
+      end
+      if (claim_valid_r[tag] && claim_loc_r[tag].in_stash && claim_loc_r[tag].stash_index == entry) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
 
   // Place for an insert of key a: a free slot of either bucket, else the stash
   logic place_found;
@@ -430,9 +490,11 @@ module alb_order_index
 
   assign o_stash_insert = fb_commit && fb_claim_loc.in_stash;
 
-  // Mover. It runs only while no op that touches the index is in flight, so
-  // no probe result in the pipeline can point at a slot that it moves. The
-  // new slot is written before the old one is reused, through the window.
+  // Mover. It reads in cycles that the issue stage leaves empty and decides
+  // at once, so its window entries are decided when later ops probe. It
+  // never moves a key, or fills a slot, that an op in flight has matched or
+  // claimed, and a two-level move gives up when its buckets changed between
+  // its two reads. The new slot is written before the old one is reused.
   logic [STASH_INDEX_W-1:0] first_stash;
   logic [1:0][BUCKET_W-1:0] stash_home;
   logic [1:0][1:0][HASH_W-BUCKET_W-1:0] unused_alt_high;
@@ -443,6 +505,10 @@ module alb_order_index
   logic second_way;
   logic second_slot;
   logic second_target_slot;
+  logic second_room;
+  logic first_room;
+  logic stash_ok;
+  logic [1:0] home_touched_r;
 
   always_comb begin
     first_stash = '0;
@@ -454,18 +520,22 @@ module alb_order_index
   // The buckets of a stash key are kept from its insert, so the mover needs no hash here
   assign stash_home = stash_home_r[move_entry_r];
 
-  assign o_mover_want = (move_state_r == MOVE_IDLE) && (stash_valid_r != '0) && retry_ok_r &&
-      (interval_r == '0);
-  assign o_mover_busy = (move_state_r != MOVE_IDLE);
+  assign o_mover_want = ((move_state_r == MOVE_IDLE) && (stash_valid_r != '0) && retry_ok_r &&
+                         (interval_r == '0)) || (move_state_r == MOVE_WAIT_ALT);
+  assign stash_ok = stash_valid_r[move_entry_r] && !stash_blocked(move_entry_r);
 
   // Level 1: a free slot in one of the stash key's own buckets
   always_comb begin
     first_free = 1'b0;
+    first_room = 1'b0;
     first_way  = 1'b0;
     first_slot = 1'b0;
     for (int way = 0; way < 2; way++) begin
       for (int slot = 0; slot < 2; slot++) begin
-        if (!state[0][way][slot].valid && !first_free) begin
+        if (!state[0][way][slot].valid) first_room = 1'b1;
+        if (!state[0][way][slot].valid && !first_free && stash_ok && !slot_blocked(
+                1'(way), move_home_r[way], 1'(slot)
+            )) begin
           first_free = 1'b1;
           first_way  = 1'(way);
           first_slot = 1'(slot);
@@ -484,13 +554,23 @@ module alb_order_index
   // was read through copy slot, way 1 - way
   always_comb begin
     second_free = 1'b0;
+    second_room = 1'b0;
     second_way = 1'b0;
     second_slot = 1'b0;
     second_target_slot = 1'b0;
     for (int way = 0; way < 2; way++) begin
       for (int slot = 0; slot < 2; slot++) begin
         for (int target = 0; target < 2; target++) begin
-          if (!state[slot][1-way][target].valid && !second_free) begin
+          if (move_occupant_r[way][slot].valid && !state[slot][1-way][target].valid) begin
+            second_room = 1'b1;
+          end
+          if (move_occupant_r[way][slot].valid && !state[slot][1-way][target].valid &&
+              !second_free && stash_ok && !home_touched_r[way] &&
+              !slot_blocked(
+                  1'(way), move_home_r[way], 1'(slot)
+              ) && !slot_blocked(
+                  1'(1 - way), move_alt_r[way][slot], 1'(target)
+              )) begin
             second_free = 1'b1;
             second_way = 1'(way);
             second_slot = 1'(slot);
@@ -582,16 +662,21 @@ module alb_order_index
           move_home_r  <= stash_home;
           move_state_r <= MOVE_FIRST;
         end
+        // A free slot that an op in flight holds, or a stash key that one
+        // has matched, is tried again later
         MOVE_FIRST: begin
           move_occupant_r <= state[0];
-          move_state_r <= first_free ? MOVE_IDLE : MOVE_HASH;
-          if (first_free) interval_r <= INTERVAL_W'(MOVE_INTERVAL - 1);
+          move_state_r <= (first_free || first_room || !stash_ok) ? MOVE_IDLE : MOVE_HASH;
+          if (first_free || first_room || !stash_ok) interval_r <= INTERVAL_W'(MOVE_INTERVAL - 1);
         end
         // The occupants' other buckets are hashed from a register, and the
         // result is registered before it addresses the RAMs
         MOVE_HASH: begin
           move_alt_r   <= move_alt;
-          move_state_r <= MOVE_ALT;
+          move_state_r <= MOVE_WAIT_ALT;
+        end
+        MOVE_WAIT_ALT: begin
+          if (i_mover_go) move_state_r <= MOVE_ALT;
         end
         MOVE_ALT: begin
           move_state_r <= MOVE_SECOND;
@@ -599,9 +684,33 @@ module alb_order_index
         default: begin
           move_state_r <= MOVE_IDLE;
           interval_r   <= INTERVAL_W'(MOVE_INTERVAL - 1);
-          if (!second_free && !((|push_valid[1:0]) || o_stash_insert)) retry_ok_r <= 1'b0;
+          if (!second_free && !second_room && !((|push_valid[1:0]) || o_stash_insert)) begin
+            retry_ok_r <= 1'b0;
+          end
         end
       endcase
+    end
+  end
+
+  // Changes to the stash key's buckets between the two reads of a move
+  logic [1:0] home_touched;
+
+  always_comb begin
+    home_touched = '0;
+    for (int push = 0; push < 3; push++) begin
+      if (push_valid[push] && push_entry[push].bucket == move_home_r[push_entry[push].way]) begin
+        home_touched[push_entry[push].way] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      home_touched_r <= '0;
+    end else if (move_state_r == MOVE_FIRST) begin
+      home_touched_r <= home_touched;
+    end else begin
+      home_touched_r <= home_touched_r | home_touched;
     end
   end
 
@@ -760,11 +869,15 @@ module alb_order_index
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (fb_commit && fb_claim_loc.in_stash) |-> !stash_valid_r[fb_claim_loc.stash_index])
   else $error("alb_order_index: stash entry committed twice");
-  a_mover_alone :
+  a_move_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mover_busy |-> !(i_probe_valid || (i_feedback.valid &&
-                                         (i_feedback.commit || i_feedback.del_valid != '0))))
-  else $error("alb_order_index: index op while the mover runs");
+    move_done |-> (!move_push_valid[0] || !slot_blocked(
+      move_push[0].way, move_push[0].bucket, move_push[0].slot
+  )))
+  else $error("alb_order_index: move into a place that an op in flight holds");
+  a_mover_reads_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mover_read |-> !i_probe_valid)
+  else $error("alb_order_index: mover read in a cycle with a probe");
   a_mover_go_when_asked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mover_go |-> o_mover_want)
   else $error("alb_order_index: mover started without a request");

@@ -578,6 +578,8 @@ task automatic test_table_full();
   data[320+:48] = LOT;
   command(CMD_ORDER_INSERT, 0, data, rsp);
   check(model.counters[CNT_TABLE_FULL] >= 2, "table full was not reached");
+  check(moves_in_traffic > 0, "the mover never moved a key while ops were in flight");
+  $display("relocations while ops were in flight: %0d", moves_in_traffic);
   // Cancel them all through the exchange
   for (int n = live; n < ORDERS + 3; n++) begin
     send(report(n % SESSIONS, $sformatf("FULL%0d", n), "", "4", 0, 0, 0));

@@ -379,6 +379,7 @@ module tb_pipe
 
   // Cycles in which two live entries of the index window name one slot
   int shared_slot_cycles;
+  int moves_in_traffic;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -395,6 +396,7 @@ module tb_pipe
         end
       end
       if (shared) shared_slot_cycles++;
+      if (u_lookup.u_order_index.move_done && u_lookup.flight_valid_r != '0) moves_in_traffic++;
     end
   end
 
@@ -672,6 +674,7 @@ module tb_pipe
     jitter_on = 1'b0;
     issued_count = 0;
     shared_slot_cycles = 0;
+    moves_in_traffic = 0;
     rsp_count = 0;
     for (int dir = 0; dir < 2; dir++) begin
       gap[dir] = OP_GAP;
