@@ -619,4 +619,27 @@ package alb_ptr_pkg;
     logic report_malformed;
   } risk_op_t;
 
+
+  // What the decision stage hands to W
+  typedef struct packed {
+    logic valid;
+    logic dec_valid;
+    decision_t dec;
+    dir_e dir;
+    logic reject;
+    reject_kind_e kind;
+    reason_e reason;
+    logic [SEQ_W-1:0] ref_seq;
+    logic seq_ok;
+    logic commit_insert;
+    logic present_before;
+    logic [ORDER_INDEX_W-1:0] index_before;
+    logic apply;
+    logic limit_we;
+    logic rsp_valid;
+    host_rsp_t rsp;
+    logic [COUNTERS-1:0] cnt;
+    logic credit_return;
+  } risk_decision_t;
+
 endpackage

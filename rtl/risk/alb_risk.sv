@@ -62,7 +62,6 @@ module alb_risk
   // Release follows every op issued up to its own cycle: issue to the
   // decision stage is four lookup cycles plus ten here
   localparam int unsigned RELEASE_DELAY = KILL_DELAY + STAGE_L2;
-  localparam logic [31:0] ONE_TOKEN = 32'h0001_0000;
 
   // Reject fields, parked by tag until the decision
   typedef struct packed {
@@ -75,30 +74,9 @@ module alb_risk
 
   risk_op_t stage_r[STAGES];
 
-  // L2: the decision
-  typedef struct packed {
-    logic valid;
-    logic dec_valid;
-    decision_t dec;
-    dir_e dir;
-    logic reject;
-    reject_kind_e kind;
-    reason_e reason;
-    logic [SEQ_W-1:0] ref_seq;
-    logic seq_ok;
-    logic commit_insert;
-    logic present_before;
-    logic [ORDER_INDEX_W-1:0] index_before;
-    logic apply;
-    logic limit_we;
-    logic rsp_valid;
-    host_rsp_t rsp;
-    logic [COUNTERS-1:0] cnt;
-    logic credit_return;
-  } decision_out_t;
 
-  decision_out_t out_nxt;
-  decision_out_t out_r;
+  risk_decision_t out_nxt;
+  risk_decision_t out_r;
 
   // Host command, latched for the op that carries it
   host_cmd_t cmd_r;
@@ -639,9 +617,6 @@ module alb_risk
   logic stop_set;
   logic take_token;
   logic session_write;
-  logic session_ok;
-
-  assign session_ok = (32'(cmd_r.index) < SESSIONS);
 
   alb_session_state #(
       .SESSIONS     (SESSIONS),
@@ -704,255 +679,40 @@ module alb_risk
   logic [1:0][ORDER_INDEX_W-1:0] l2_index;
 
 
-  function automatic logic is_session_msg(input msg_type_e msg_type);
-    return msg_type inside {MT_LOGON, MT_RESEND, MT_SEQ_RESET, MT_LOGOUT};
-  endfunction
-
-  // MsgTypes 0, 1, 2, 3, 4, 5 and A
-  function automatic logic is_session_level(input msg_type_e msg_type);
-    return msg_type inside {MT_HEARTBEAT, MT_TEST_REQUEST, MT_RESEND, MT_SESSION_REJ,
-                            MT_SEQ_RESET, MT_LOGOUT, MT_LOGON};
-  endfunction
-
-  always_comb begin
-    logic dg;
-    logic replace;
-    logic price_needed;
-    logic malformed;
-    reason_e reason;
-    logic seq_pass;
-    action_e action;
-    admin_cause_e cause;
-
-    out_nxt = '0;
-    out_nxt.valid = l2.valid;
-    price_needed = 1'b0;
-    malformed = 1'b0;
-    out_nxt.dir = l2.dir;
-    commit = 1'b0;
-    seq_write = 1'b0;
-    seq_value = '0;
-    stop_set = 1'b0;
-    take_token = 1'b0;
-    session_write = 1'b0;
-    action = ACT_FORWARD;
-    cause = ADM_SESSION_MSG;
-    seq_pass = 1'b0;
-    reason = RSN_NONE;
-
-    dg = !l2.host && l2.dir == DIR_CLIENT && l2.msg_type inside {MT_NEW_ORDER, MT_REPLACE};
-    replace = l2.msg_type == MT_REPLACE;
-
-    if (l2.valid && !l2.host) begin
-      // Sequence check first; only a SequenceReset in reset mode skips it
-      if (l2.msg_type == MT_SEQ_RESET && !l2.gap_fill) begin
-        seq_pass = 1'b1;
-        if (l2.num.new_seq_ok) begin
-          seq_write = 1'b1;
-          seq_value = l2.num.new_seq;
-        end
-      end else if (l2.num.seq_ok && l2.num.seq == expected) begin
-        seq_pass  = 1'b1;
-        seq_write = 1'b1;
-        seq_value = expected + 1'b1;
-      end else if (l2.num.seq_ok && l2.num.seq < expected && l2.poss_dup) begin
-        action = ACT_DISCARD;
-        out_nxt.cnt |= counter_bit((l2.dir == DIR_CLIENT) ? CNT_C_POSS_DUP : CNT_X_POSS_DUP);
-      end else begin
-        action = ACT_ADMIN;
-        cause = l2.overflow ? ADM_ABANDONED : ADM_SEQ_GAP;
-        stop_set = 1'b1;
-        out_nxt.cnt |= counter_bit((l2.dir == DIR_CLIENT) ? CNT_C_SEQ_GAP : CNT_X_SEQ_GAP);
-      end
-
-      // Abandoned messages: a client application message is rejected and
-      // keeps its number, anything else only leaves an admin record
-      if (l2.overflow) begin
-        out_nxt.cnt |= counter_bit((l2.dir == DIR_CLIENT) ? CNT_C_OVERFLOW : CNT_X_OVERFLOW);
-        if (seq_pass) begin
-          seq_pass = 1'b0;
-          if (l2.dir == DIR_CLIENT && !is_session_level(l2.msg_type)) begin
-            reason = RSN_OVERFLOW;
-            out_nxt.reject = 1'b1;
-            out_nxt.kind = (l2.msg_type == MT_NEW_ORDER) ? REJ_EXEC_REPORT :
-                (l2.msg_type inside {MT_REPLACE, MT_CANCEL}) ? REJ_CANCEL_REJ : REJ_BUSINESS_REJ;
-          end else begin
-            action = ACT_ADMIN;
-            cause = ADM_ABANDONED;
-            stop_set = 1'b1;
-            seq_write = 1'b0;
-          end
-        end
-      end
-
-      if (seq_pass) begin
-        if (is_session_msg(l2.msg_type)) begin
-          action = ACT_ADMIN;
-          cause = ADM_SESSION_MSG;
-          stop_set = 1'b1;
-        end else if (l2.dir == DIR_EXCHANGE) begin
-          if (l2.msg_type inside {MT_SESSION_REJ, MT_BUSINESS_REJ}) begin
-            action = ACT_FORWARD_ADMIN;
-            cause  = ADM_EXCH_REJECT;
-          end
-          commit = l2.touch;
-          if (l2.report_unknown) out_nxt.cnt |= counter_bit(CNT_X_UNKNOWN_ORDER);
-          if (l2.report_malformed) out_nxt.cnt |= counter_bit(CNT_MALFORMED_REPORT);
-        end else if (dg) begin
-          price_needed = (l2.ord_type == "2");
-          malformed = l2.malformed || !l2.num.qty_status.present || l2.num.qty_status.bad ||
-              (price_needed && (!l2.num.price_status.present || l2.num.price_status.bad));
-          if (stopped) reason = RSN_SESSION_STOPPED;
-          else if (l2.session_kill) reason = RSN_SESSION_KILL;
-          else if (l2.account_kill) reason = RSN_ACCOUNT_KILL;
-          else if (malformed) reason = RSN_MALFORMED;
-          else if (l2.ord_type != "2") reason = RSN_ORD_TYPE;
-          else if (!replace && !l2.instr_found) reason = RSN_UNKNOWN_SYMBOL;
-          else if (!replace && !l2.account_found) reason = RSN_UNKNOWN_ACCOUNT;
-          else if (l2_present[0]) reason = RSN_DUP_CL_ORD_ID;
-          else if (replace && !l2_present[1]) reason = RSN_UNKNOWN_TARGET;
-          else if (l2.num.price_status.off_scale || !l2.tick_ok) reason = RSN_OFF_TICK;
-          else if (l2.num.qty_status.off_scale || !l2.lot_ok) reason = RSN_OFF_LOT;
-          else if (l2.num.qty > l2.max_qty) reason = RSN_MAX_QTY;
-          else if (!l2.collar_ok) reason = RSN_COLLAR;
-          else if (!exp_position_ok) reason = RSN_POSITION;
-          else if (!exp_open_ok) reason = RSN_OPEN_NOTIONAL;
-          else if (!exp_gross_ok) reason = RSN_GROSS_NOTIONAL;
-          else if (l2.no_slot || !free_avail_next) reason = RSN_TABLE_FULL;
-          else if (token_depth != '0 && tokens < ONE_TOKEN) reason = RSN_THROTTLE;
-          if (reason == RSN_NONE) begin
-            commit = 1'b1;
-            out_nxt.commit_insert = 1'b1;
-            take_token = (token_depth != '0);
-          end else begin
-            out_nxt.reject = 1'b1;
-            out_nxt.kind   = replace ? REJ_CANCEL_REJ : REJ_EXEC_REPORT;
-          end
-        end else if (l2.msg_type == MT_CANCEL) begin
-          if (stopped) reason = RSN_SESSION_STOPPED;
-          else if (l2.malformed) reason = RSN_MALFORMED;
-          if (reason != RSN_NONE) begin
-            out_nxt.reject = 1'b1;
-            out_nxt.kind   = REJ_CANCEL_REJ;
-          end
-        end else if (!(l2.msg_type inside {MT_HEARTBEAT, MT_TEST_REQUEST, MT_SESSION_REJ,
-                                            MT_STATUS_REQ})) begin
-          reason = RSN_UNSUPPORTED_MSG;
-          out_nxt.reject = 1'b1;
-          out_nxt.kind = REJ_BUSINESS_REJ;
-        end
-      end
-
-      if (out_nxt.reject) begin
-        action = ACT_DISCARD;
-        out_nxt.cnt |= counter_bit(CNT_C_REJECTED);
-        out_nxt.cnt |= counter_bit(counter_e'(CNT_REASON_BASE + 7'(reason)));
-        if (reason == RSN_TABLE_FULL) out_nxt.cnt |= counter_bit(CNT_TABLE_FULL);
-      end
-      if (action inside {ACT_ADMIN, ACT_FORWARD_ADMIN}) begin
-        out_nxt.cnt |= counter_bit((l2.dir == DIR_CLIENT) ? CNT_C_ADMIN : CNT_X_ADMIN);
-      end
-      if (action inside {ACT_FORWARD, ACT_FORWARD_ADMIN}) begin
-        out_nxt.cnt |= counter_bit((l2.dir == DIR_CLIENT) ? CNT_C_FORWARDED : CNT_X_FORWARDED);
-      end
-      out_nxt.cnt |= counter_bit((l2.dir == DIR_CLIENT) ? CNT_C_MESSAGES : CNT_X_MESSAGES);
-      out_nxt.dec_valid = 1'b1;
-      out_nxt.dec.session = l2.session;
-      out_nxt.dec.action = action;
-      out_nxt.dec.cause = cause;
-      out_nxt.reason = reason;
-      out_nxt.ref_seq = l2.num.seq;
-      out_nxt.seq_ok = l2.num.seq_ok;
-      out_nxt.credit_return = l2.credit && !out_nxt.reject;
-    end
-
-    // Host commands that run through the pipeline
-    if (l2.valid && l2.host) begin
-      out_nxt.rsp_valid  = 1'b1;
-      out_nxt.rsp.status = CST_OK;
-      case (l2.cmd)
-        CMD_ACCOUNT_WRITE: begin
-          if (cmd_r.index >= CMD_INDEX_W'(ACCOUNTS)) out_nxt.rsp.status = CST_REFUSED;
-          else out_nxt.limit_we = 1'b1;
-        end
-        CMD_ACCOUNT_READ: begin
-          if (cmd_r.index >= CMD_INDEX_W'(ACCOUNTS)) begin
-            out_nxt.rsp.status = CST_REFUSED;
-          end else begin
-            out_nxt.rsp.data[0+:NOTIONAL_W]   = exp_open_limit;
-            out_nxt.rsp.data[128+:NOTIONAL_W] = exp_gross_limit;
-            out_nxt.rsp.data[256+:NOTIONAL_W] = NOTIONAL_W'(exp_open);
-            out_nxt.rsp.data[384+:NOTIONAL_W] = NOTIONAL_W'(exp_gross);
-          end
-        end
-        CMD_GROSS_CLEAR: begin
-          if (cmd_r.index >= CMD_INDEX_W'(ACCOUNTS)) out_nxt.rsp.status = CST_REFUSED;
-          else commit = 1'b1;
-        end
-        CMD_POSITION_READ: begin
-          if (cmd_r.index >= CMD_INDEX_W'(INSTRUMENTS)) begin
-            out_nxt.rsp.status = CST_REFUSED;
-          end else begin
-            out_nxt.rsp.data[0+:64]   = 64'(exp_net);
-            out_nxt.rsp.data[64+:64]  = 64'(exp_open_buy);
-            out_nxt.rsp.data[128+:64] = 64'(exp_open_sell);
-          end
-        end
-        CMD_ORDER_INSERT: begin
-          if (!session_ok || !l2.instr_found || !l2.account_found) begin
-            out_nxt.rsp.status = CST_REFUSED;
-          end else if (l2_present[0]) begin
-            out_nxt.rsp.status = CST_EXISTS;
-          end else if (l2.no_slot || !free_avail_next) begin
-            out_nxt.rsp.status = CST_REFUSED;
-            out_nxt.cnt |= counter_bit(CNT_TABLE_FULL);
-          end else begin
-            commit = 1'b1;
-            out_nxt.commit_insert = 1'b1;
-          end
-        end
-        CMD_ORDER_READ: begin
-          if (!session_ok) begin
-            out_nxt.rsp.status = CST_REFUSED;
-          end else if (!l2.ord.found) begin
-            out_nxt.rsp.status = CST_NOT_FOUND;
-          end else begin
-            out_nxt.rsp.data[160+:32] = 32'(l2.entry_ord.account);
-            out_nxt.rsp.data[192+:32] = 32'(l2.entry_ord.instrument);
-            out_nxt.rsp.data[224+:8] = l2.entry_ord.side;
-            out_nxt.rsp.data[232] = l2.entry_ord.pending;
-            out_nxt.rsp.data[256+:PRICE_W] = l2.entry_ord.price;
-            out_nxt.rsp.data[320+:QTY_W] = l2.entry_ord.open_qty;
-            out_nxt.rsp.data[384+:32] = 32'(l2.ord.attr.order_index);
-          end
-        end
-        CMD_ORDER_END: begin
-          if (!session_ok) out_nxt.rsp.status = CST_REFUSED;
-          else if (!l2.ord.found) out_nxt.rsp.status = CST_NOT_FOUND;
-          else commit = 1'b1;
-        end
-        CMD_SESSION_WRITE: begin
-          if (!session_ok) out_nxt.rsp.status = CST_REFUSED;
-          else session_write = 1'b1;
-        end
-        CMD_SESSION_READ: begin
-          if (!session_ok) begin
-            out_nxt.rsp.status = CST_REFUSED;
-          end else begin
-            out_nxt.rsp.data[32+:32]  = expected_client;
-            out_nxt.rsp.data[64+:32]  = expected_exchange;
-            out_nxt.rsp.data[96+:16]  = token_rate;
-            out_nxt.rsp.data[128+:16] = token_depth;
-            out_nxt.rsp.data[160+:16] = tokens[31:16];
-          end
-        end
-        default: out_nxt.rsp.status = CST_REFUSED;
-      endcase
-    end
-    out_nxt.apply = commit && l2.touch;
-    out_nxt.present_before = l2_present[0];
-    out_nxt.index_before = l2_index[0];
-  end
+  alb_risk_decide #(
+      .SESSIONS   (SESSIONS),
+      .INSTRUMENTS(INSTRUMENTS)
+  ) u_decide (
+      .i_op               (l2),
+      .i_present          (l2_present),
+      .i_index            (l2_index),
+      .i_cmd              (cmd_r),
+      .i_expected         (expected),
+      .i_expected_client  (expected_client),
+      .i_expected_exchange(expected_exchange),
+      .i_stopped          (stopped),
+      .i_tokens           (tokens),
+      .i_token_rate       (token_rate),
+      .i_token_depth      (token_depth),
+      .i_open_ok          (exp_open_ok),
+      .i_gross_ok         (exp_gross_ok),
+      .i_position_ok      (exp_position_ok),
+      .i_open             (exp_open),
+      .i_gross            (exp_gross),
+      .i_net              (exp_net),
+      .i_open_buy         (exp_open_buy),
+      .i_open_sell        (exp_open_sell),
+      .i_open_limit       (exp_open_limit),
+      .i_gross_limit      (exp_gross_limit),
+      .i_free_avail_next  (free_avail_next),
+      .o_out              (out_nxt),
+      .o_commit           (commit),
+      .o_seq_write        (seq_write),
+      .o_seq_value        (seq_value),
+      .o_stop             (stop_set),
+      .o_take_token       (take_token),
+      .o_session_write    (session_write)
+  );
 
   // Stage registers
   always_ff @(posedge i_clk) begin
@@ -1081,8 +841,7 @@ module alb_risk
   // mailbox fields
   logic unused_fields;
 
-  assign unused_fields = ^{l0, w, l2_index[1], cmd_r.op, r1_entry, exp_open[129:128], exp_gross[129:128], exp_net[65:64],
-                           exp_open_buy[65:64], exp_open_sell[65:64]};
+  assign unused_fields = ^{l0, w, r1_entry};
 
 `ifndef SYNTHESIS
   initial begin

@@ -3,5 +3,6 @@ rtl/risk/alb_exposure.sv
 rtl/risk/alb_free_list.sv
 rtl/risk/alb_order_update.sv
 rtl/risk/alb_order_forward.sv
+rtl/risk/alb_risk_decide.sv
 rtl/risk/alb_session_state.sv
 rtl/risk/alb_risk.sv
