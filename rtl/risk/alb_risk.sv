@@ -44,7 +44,6 @@ module alb_risk
 
   localparam int unsigned ORDER_W = $clog2(ORDERS);
   localparam int unsigned INSTR_W = $clog2(INSTRUMENTS);
-  localparam int unsigned NUM_DEPTH = 16;
   localparam int unsigned TAGS = 2 ** PIPE_TAG_W;
   localparam int unsigned EXPOSURE_W = NOTIONAL_W + 2;
   localparam int unsigned QUANTITY_W = POSITION_W + 2;
@@ -120,102 +119,19 @@ module alb_risk
   risk_num_t [1:0] num_head;
   logic [1:0] overflow_head;
 
-  function automatic risk_num_t to_num(input num_record_t rec);
-    risk_num_t num;
-    logic unused_session;
-    unused_session = ^rec.session;
-    num.seq = rec.seq;
-    num.seq_ok = rec.status[NUM_SEQ].present && !rec.status[NUM_SEQ].bad;
-    num.new_seq = rec.new_seq;
-    num.new_seq_ok = rec.status[NUM_NEW_SEQ].present && !rec.status[NUM_NEW_SEQ].bad;
-    num.price = rec.price;
-    num.price_abs = rec.price[PRICE_W-1] ? PRICE_W'(-rec.price) : PRICE_W'(rec.price);
-    num.price_status = rec.status[NUM_PRICE];
-    num.qty = rec.order_qty;
-    num.qty_status = rec.status[NUM_ORDER_QTY];
-    num.last_px_abs = rec.last_px[PRICE_W-1] ? PRICE_W'(-rec.last_px) : PRICE_W'(rec.last_px);
-    num.last_px_status = rec.status[NUM_LAST_PX];
-    num.last_qty = rec.last_qty;
-    num.last_qty_status = rec.status[NUM_LAST_QTY];
-    num.leaves = rec.leaves_qty;
-    num.leaves_status = rec.status[NUM_LEAVES_QTY];
-    return num;
-  endfunction
-
-  for (genvar dir = 0; dir < 2; dir++) begin : g_num
-    logic num_full;
-    logic flag_full;
-    logic [$clog2(NUM_DEPTH+1)-1:0] num_count;
-    logic [$clog2(NUM_DEPTH+1)-1:0] flag_count;
-    logic head_valid_r;
-    risk_num_t head_r;
-    risk_num_t queue_out;
-    logic queue_empty;
-    logic take;
-
-    // The head record waits in a register, so the arithmetic units see a
-    // flop and a two-way select instead of the queue's read mux.
-    assign take = !head_valid_r || num_pop[dir];
-
-    alb_fifo #(
-        .DEPTH(NUM_DEPTH),
-        .WIDTH($bits(risk_num_t))
-    ) u_num (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_push (i_num_valid[dir] && !(take && queue_empty)),
-        .i_data (to_num(i_num[dir])),
-        .o_full (num_full),
-        .i_pop  (take && !queue_empty),
-        .o_data (queue_out),
-        .o_empty(queue_empty),
-        .o_count(num_count)
-    );
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        head_valid_r <= 1'b0;
-        head_r <= '0;
-      end else if (take) begin
-        head_valid_r <= !queue_empty || i_num_valid[dir];
-        if (!queue_empty) begin
-          head_r <= queue_out;
-        end else if (i_num_valid[dir]) begin
-          head_r <= to_num(i_num[dir]);
-        end
-      end
-    end
-
-    assign num_head[dir]  = head_r;
-    assign num_empty[dir] = !head_valid_r;
-
-    alb_fifo #(
-        .DEPTH(NUM_DEPTH),
-        .WIDTH(1)
-    ) u_flag (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_push (i_msg_flag_valid[dir]),
-        .i_data (i_msg_overflow[dir]),
-        .o_full (flag_full),
-        .i_pop  (num_pop[dir]),
-        .o_data (overflow_head[dir]),
-        .o_empty(flag_empty[dir]),
-        .o_count(flag_count)
-    );
-
-`ifndef SYNTHESIS
-    // Records never outrun their ops by more than the queue holds
-    a_num_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_num_valid[dir] |-> (!num_full && 32'(num_count) < NUM_DEPTH))
-    else $error("alb_risk: number record queue overflow");
-    a_flag_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_msg_flag_valid[dir] |-> (!flag_full && 32'(flag_count) < NUM_DEPTH))
-    else $error("alb_risk: overflow flag queue overflow");
-`endif
-  end
+  alb_risk_numbers u_numbers (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_num_valid     (i_num_valid),
+      .i_num           (i_num),
+      .i_msg_flag_valid(i_msg_flag_valid),
+      .i_msg_overflow  (i_msg_overflow),
+      .i_pop           (num_pop),
+      .o_head          (num_head),
+      .o_overflow      (overflow_head),
+      .o_empty         (num_empty),
+      .o_flag_empty    (flag_empty)
+  );
 
   // Kill bits as they were when each op issued
   logic [SESSIONS-1:0] session_kill_r[KILL_DELAY];
@@ -412,61 +328,40 @@ module alb_risk
   logic collar_within;
   logic mul0_valid;
   logic [NOTIONAL_W-1:0] mul0_product;
-  logic r1_fill_product;
+  logic [1:0] mul_leaves_valid;
+  logic [1:0][NOTIONAL_W-1:0] leaves_product;
+  logic [1:0][PRICE_W-1:0] leaves_price_abs;
+  risk_op_t r2;
 
-  assign r1_fill_product = is_report(r1.host, r1.dir, r1.msg_type);
-
-  alb_mod_check u_tick (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_valid   (r1.valid),
-      .i_value   (r1.num.price_abs),
-      .i_divisor (r1_entry.tick),
-      .i_recip   (r1_tick_recip),
-      .o_valid   (tick_valid),
-      .o_multiple(tick_multiple)
-  );
-
-  alb_mod_check u_lot (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_valid   (r1.valid),
-      .i_value   (PRICE_W'(r1.num.qty)),
-      .i_divisor (PRICE_W'(r1_entry.lot)),
-      .i_recip   (r1_lot_recip),
-      .o_valid   (lot_valid),
-      .o_multiple(lot_multiple)
-  );
-
-  alb_collar_check u_collar (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (r1.valid),
-      .i_price (r1.num.price),
-      .i_ref   (r1_entry.ref_price),
-      .i_band  (r1_entry.band),
-      .o_valid (collar_valid),
-      .o_within(collar_within)
-  );
-
-  alb_notional_mul u_mul_order (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_valid    (r1.valid),
-      .i_price_abs(r1_fill_product ? r1.num.last_px_abs : r1.num.price_abs),
-      .i_qty      (r1_fill_product ? r1.num.last_qty : r1.num.qty),
-      .i_mult     (r1.multiplier),
-      .o_valid    (mul0_valid),
-      .o_product  (mul0_product)
+  alb_risk_arith u_arith (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_r1_valid       (r1.valid),
+      .i_r1_num         (r1.num),
+      .i_r1_fill        (is_report(r1.host, r1.dir, r1.msg_type)),
+      .i_r1_multiplier  (r1.multiplier),
+      .i_r1_entry       (r1_entry),
+      .i_tick_recip     (r1_tick_recip),
+      .i_lot_recip      (r1_lot_recip),
+      .i_r2_valid       (r2.valid),
+      .i_leaves_price   (leaves_price_abs),
+      .i_leaves         (r2.num.leaves),
+      .i_r2_multiplier  (r2.multiplier),
+      .o_tick_valid     (tick_valid),
+      .o_tick_multiple  (tick_multiple),
+      .o_lot_valid      (lot_valid),
+      .o_lot_multiple   (lot_multiple),
+      .o_collar_valid   (collar_valid),
+      .o_collar_within  (collar_within),
+      .o_notional_valid (mul0_valid),
+      .o_notional       (mul0_product),
+      .o_leaves_valid   (mul_leaves_valid),
+      .o_leaves_notional(leaves_product)
   );
 
   // R2: entry of 41; the leaves notional of both entries starts, because
   // which of them the report acts on is known only at R6
-  risk_op_t r2;
   order_entry_t [1:0] r2_entry;
-  logic [1:0][PRICE_W-1:0] leaves_price_abs;
-  logic [1:0] mul_leaves_valid;
-  logic [1:0][NOTIONAL_W-1:0] leaves_product;
   order_entry_t r2_table_orig;
 
   assign r2_table_orig = is_report(
@@ -481,19 +376,6 @@ module alb_risk
       leaves_price_abs[key] = r2_entry[key].price[PRICE_W-1] ?
           PRICE_W'(-r2_entry[key].price) : PRICE_W'(r2_entry[key].price);
     end
-  end
-
-  for (genvar key = 0; key < 2; key++) begin : g_leaves
-    alb_notional_mul u_mul_leaves (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_valid    (r2.valid),
-        .i_price_abs(leaves_price_abs[key]),
-        .i_qty      (r2.num.leaves),
-        .i_mult     (r2.multiplier),
-        .o_valid    (mul_leaves_valid[key]),
-        .o_product  (leaves_product[key])
-    );
   end
 
   // R5: order notional and collar

@@ -4,5 +4,7 @@ rtl/risk/alb_free_list.sv
 rtl/risk/alb_order_update.sv
 rtl/risk/alb_order_forward.sv
 rtl/risk/alb_risk_decide.sv
+rtl/risk/alb_risk_numbers.sv
+rtl/risk/alb_risk_arith.sv
 rtl/risk/alb_session_state.sv
 rtl/risk/alb_risk.sv
