@@ -1,8 +1,7 @@
-// Issue stage and lookups of the decision pipeline. Ops wait in a queue per
-// direction and host commands in a one-entry slot, and each cycle at most one
-// issues, round robin, skipping a source whose head has to wait. The index
-// RAMs are 1R1W and the ClOrdID index has one copy per probe (11 and 41), so
-// no op ever waits for a RAM port; the remaining hazards are interlocks here.
+// Lookups of the decision pipeline: the op chosen by the issue stage reads
+// the Symbol, Account and ClOrdID tables and its instrument entry, and leaves
+// for the risk unit three cycles later. The index RAMs are 1R1W and the
+// ClOrdID index has one copy per probe (11 and 41), so no op waits for a port.
 module alb_lookup
   import alb_ptr_pkg::*;
 #(
@@ -35,10 +34,6 @@ module alb_lookup
     output logic [COUNTERS-1:0] o_cnt_inc
 );
 
-  localparam int unsigned QUEUE_DEPTH = 8;
-  localparam int unsigned QUEUE_SPACE = 4;
-  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned TAGS = 2 ** PIPE_TAG_W;
   localparam int unsigned WINDOW = 32;
   localparam int unsigned WINDOW_W = $clog2(WINDOW);
   localparam int unsigned SYMBOL_BUCKETS = INSTRUMENTS / 2;
@@ -50,17 +45,9 @@ module alb_lookup
   localparam int unsigned INSTR_W = $clog2(INSTRUMENTS);
   localparam int unsigned SWEEP_LEN = (ORDERS > INSTRUMENTS) ? ORDERS : INSTRUMENTS;
   localparam int unsigned SWEEP_W = $clog2(SWEEP_LEN + 1);
-  localparam int unsigned CREDIT_W = $clog2(REJECT_CREDITS + 1);
-  localparam int unsigned INFLIGHT_W = PIPE_TAG_W + 1;
   localparam int unsigned SYMBOL_SLOT_W = 1 + INSTR_W + SYMBOL_CHARS * 8;
   localparam int unsigned ACCOUNT_SLOT_W = 1 + ACCOUNT_W + ACCOUNT_CHARS * 8;
   localparam int unsigned ENTRY_W = $bits(instr_entry_t) + 2 * RECIP_W;
-
-  typedef enum logic [1:0] {
-    SRC_CLIENT   = 2'd0,
-    SRC_EXCHANGE = 2'd1,
-    SRC_HOST     = 2'd2
-  } source_e;
 
   // Init sweep
   logic [SWEEP_W-1:0] sweep_count_r;
@@ -80,436 +67,49 @@ module alb_lookup
   assign sweep_valid = !init_done_r;
   assign o_init_done = init_done_r;
 
-  // Op queues
-  logic [1:0] queue_empty;
-  logic [1:0] queue_pop;
-  op_t [1:0] queue_head;
-  logic [1:0][QUEUE_COUNT_W-1:0] queue_count;
-  logic [1:0] queue_full;
-
-  // Each queue keeps its head in a register, so the issue decision starts
-  // from flops rather than from the queue's read mux
-  for (genvar dir = 0; dir < 2; dir++) begin : g_queue
-    logic head_valid_r;
-    op_t head_r;
-    op_t behind;
-    logic behind_empty;
-    logic behind_full;
-    logic [$clog2(QUEUE_DEPTH+1)-1:0] behind_count;
-    logic take;
-
-    assign take = !head_valid_r || queue_pop[dir];
-
-    alb_fifo #(
-        .DEPTH(QUEUE_DEPTH),
-        .WIDTH($bits(op_t))
-    ) u_queue (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_push (i_op_valid[dir] && !(take && behind_empty)),
-        .i_data (i_op[dir]),
-        .o_full (behind_full),
-        .i_pop  (take && !behind_empty),
-        .o_data (behind),
-        .o_empty(behind_empty),
-        .o_count(behind_count)
-    );
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        head_valid_r <= 1'b0;
-        head_r <= '0;
-      end else if (take) begin
-        head_valid_r <= !behind_empty || i_op_valid[dir];
-        if (!behind_empty) begin
-          head_r <= behind;
-        end else if (i_op_valid[dir]) begin
-          head_r <= i_op[dir];
-        end
-      end
-    end
-
-    assign queue_head[dir] = head_r;
-    assign queue_empty[dir] = !head_valid_r;
-    assign queue_count[dir] = QUEUE_COUNT_W'(behind_count) + QUEUE_COUNT_W'(head_valid_r);
-    assign queue_full[dir] = (queue_count[dir] >= QUEUE_COUNT_W'(QUEUE_DEPTH)) || behind_full;
-    assign o_op_space_ok[dir] = (queue_count[dir] <= QUEUE_COUNT_W'(QUEUE_DEPTH - QUEUE_SPACE));
-  end
-
-  // Host command slot
-  logic cmd_pending_r;
+  // Issue stage
+  logic issue_any;
+  logic issue_to_risk;
+  logic host_issue;
+  logic issue_credit;
+  logic claim_req_issue;
+  op_t issue_op;
+  logic [PIPE_TAG_W-1:0] tag_r;
   host_cmd_t cmd_r;
-  logic cmd_is_lookup;
-  logic recip_start_r;
-  logic [1:0] recip_done;
-  logic [1:0] recip_ready_r;
-  logic [1:0][RECIP_W-1:0] recip;
-  logic [1:0] recip_busy;
   logic [RECIP_W-1:0] tick_recip_r;
   logic [RECIP_W-1:0] lot_recip_r;
-
-  function automatic logic is_lookup_cmd(input cmd_e op);
-    return op inside {CMD_INSTR_WRITE, CMD_INSTR_READ, CMD_SYMBOL_SLOT_WR, CMD_SYMBOL_SLOT_RD,
-                      CMD_ACCOUNT_SLOT_WR, CMD_ACCOUNT_SLOT_RD};
-  endfunction
-
-  function automatic logic is_pipe_cmd(input cmd_e op);
-    return op inside {CMD_ACCOUNT_WRITE, CMD_ACCOUNT_READ, CMD_GROSS_CLEAR, CMD_POSITION_READ,
-                      CMD_ORDER_INSERT, CMD_ORDER_READ, CMD_ORDER_END, CMD_SESSION_WRITE,
-                      CMD_SESSION_READ};
-  endfunction
-
-  assign cmd_is_lookup = is_lookup_cmd(cmd_r.op);
-
-  logic host_issue;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cmd_pending_r <= 1'b0;
-      cmd_r <= '0;
-      recip_start_r <= 1'b0;
-      recip_ready_r <= '0;
-    end else begin
-      recip_start_r <= 1'b0;
-      if (i_cmd_valid && (is_lookup_cmd(i_cmd.op) || is_pipe_cmd(i_cmd.op))) begin
-        cmd_pending_r <= 1'b1;
-        cmd_r <= i_cmd;
-        recip_ready_r <= '0;
-        recip_start_r <= (i_cmd.op == CMD_INSTR_WRITE);
-      end else if (host_issue) begin
-        cmd_pending_r <= 1'b0;
-      end
-      for (int unit = 0; unit < 2; unit++) begin
-        if (recip_done[unit]) begin
-          recip_ready_r[unit] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Tick and lot reciprocals
-  for (genvar unit = 0; unit < 2; unit++) begin : g_recip
-    alb_recip_div u_recip (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_start  (recip_start_r),
-        .i_divisor((unit == 0) ? cmd_r.data[63:0] : {16'd0, cmd_r.data[64+:QTY_W]}),
-        .o_busy   (recip_busy[unit]),
-        .o_done   (recip_done[unit]),
-        .o_recip  (recip[unit])
-    );
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tick_recip_r <= '0;
-      lot_recip_r  <= '0;
-    end else begin
-      if (recip_done[0]) tick_recip_r <= recip[0];
-      if (recip_done[1]) lot_recip_r <= recip[1];
-    end
-  end
-
-  // Host op as a pipeline op
-  logic [ORDER_KEY_W-1:0] cmd_key;
-  op_t host_op;
-
-  assign cmd_key = {cmd_r.index[SESSION_W-1:0], cmd_r.data[CLORDID_CHARS*8-1:0]};
-
-  always_comb begin
-    host_op = '0;
-    host_op.dir = DIR_CLIENT;
-    host_op.session = cmd_r.index[SESSION_W-1:0];
-    host_op.cl_ord_id = cmd_r.data[CLORDID_CHARS*8-1:0];
-    for (int way = 0; way < 2; way++) begin
-      host_op.cl_ord_id_hash[way] = h3_hash(HT_ORDER, 1'(way), KEY_W'(cmd_key));
-      host_op.orig_cl_ord_id_hash[way] = host_op.cl_ord_id_hash[way];
-    end
-    host_op.orig_cl_ord_id = host_op.cl_ord_id;
-  end
-
-  // Ops in flight, by tag, for the interlocks
-  logic [TAGS-1:0] flight_valid_r;
-  logic [SESSION_W-1:0] flight_session_r[TAGS];
-  logic [TAGS-1:0] flight_order_r;
-  logic [TAGS-1:0] flight_join_r;
-  logic [HASH_W-1:0] flight_hash_r[TAGS];
-  logic [INFLIGHT_W-1:0] flight_order_count_r;
-  // The order count takes an issue a cycle late, so the issue decision does
-  // not feed its own counter; the late op is added back where it is read
-  logic order_issued_r;
-  logic [PIPE_TAG_W-1:0] tag_r;
-  logic report_prev_r;
-  logic [CREDIT_W-1:0] credits_r;
-
-  function automatic logic is_order_op(input dir_e dir, input msg_type_e msg_type);
-    return (dir == DIR_CLIENT && msg_type inside {MT_NEW_ORDER, MT_REPLACE});
-  endfunction
-
-  function automatic logic is_report_op(input dir_e dir, input msg_type_e msg_type);
-    return (dir == DIR_EXCHANGE && msg_type inside {MT_EXEC_REPORT, MT_CANCEL_REJ});
-  endfunction
-
-  // Every client op that can be rejected holds a reject credit. An abandoned
-  // application message is rejected, so H takes one although it passes otherwise.
-  function automatic logic needs_credit(input dir_e dir, input msg_type_e msg_type);
-    return (dir == DIR_CLIENT) && !(msg_type inside {MT_HEARTBEAT, MT_TEST_REQUEST,
-        MT_SESSION_REJ, MT_LOGON, MT_RESEND, MT_SEQ_RESET, MT_LOGOUT});
-  endfunction
-
-  // A report reads the order entries of its 11 and 41 early (the price at R2,
-  // the entry at R6). It issues at least REPORT_SPACING cycles after a report
-  // on the same key and CLAIM_SPACING cycles after an insert of it, so those
-  // have decided when it reads; everything later is forwarded in the risk
-  // unit. Only a report in flight with its own order, or one that names an
-  // order still in the pipeline, is ever held.
-  localparam int unsigned REPORT_SPACING = 5;
-  localparam int unsigned CLAIM_SPACING = 9;
-  localparam int unsigned RECENT = CLAIM_SPACING - 1;
-
-  typedef struct packed {
-    logic report;
-    logic claim;
-    logic [SESSION_W-1:0] session;
-    logic [HASH_W-1:0] hash;
-    logic orig_valid;
-    logic [HASH_W-1:0] orig_hash;
-  } recent_t;
-
-  recent_t [RECENT-1:0] recent_r;
-
-  function automatic logic entry_hazard(input logic [SESSION_W-1:0] session,
-                                        input logic [HASH_W-1:0] hash, input logic orig_valid,
-                                        input logic [HASH_W-1:0] orig_hash);
-    logic hit;
-    hit = 1'b0;
-    for (int back = 0; back < RECENT; back++) begin
-      if (recent_r[back].session == session) begin
-        if (recent_r[back].claim && (recent_r[back].hash == hash ||
-                                     (orig_valid && recent_r[back].hash == orig_hash))) begin
-          hit = 1'b1;
-        end
-        if (recent_r[back].report && back < int'(REPORT_SPACING) - 1 &&
-            (recent_r[back].hash == hash ||
-             (orig_valid && recent_r[back].hash == orig_hash) ||
-             (recent_r[back].orig_valid && (recent_r[back].orig_hash == hash ||
-              (orig_valid && recent_r[back].orig_hash == orig_hash))))) begin
-          hit = 1'b1;
-        end
-      end
-    end
-    return hit;
-  endfunction
-
-  // A client order whose own ClOrdID may already be claimed in flight can join
-  // that claim in the index. A replace waits while its OrigClOrdID may name
-  // such a chain, because the target's account, instrument and side are read
-  // before it is known which op of the chain inserts.
-  function automatic logic join_match(input logic [SESSION_W-1:0] session,
-                                      input logic [HASH_W-1:0] hash,
-                                      input logic [TAGS-1:0] against);
-    logic hit;
-    hit = 1'b0;
-    for (int tag = 0; tag < TAGS; tag++) begin
-      if (flight_valid_r[tag] && against[tag] && flight_session_r[tag] == session &&
-          flight_hash_r[tag] == hash) begin
-        hit = 1'b1;
-      end
-    end
-    return hit;
-  endfunction
-
-  function automatic logic [COUNTERS-1:0] counter_bit(input counter_e counter);
-    return COUNTERS'(1) << counter;
-  endfunction
-
-  // The mover of the ClOrdID index asks for an empty issue cycle
   logic mover_want;
   logic mover_go;
-
-  // Issue selection
-  localparam int unsigned HOST_WAIT = 8;
-  localparam int unsigned HOST_WAIT_W = $clog2(HOST_WAIT + 1);
-
-  logic [2:0] source_ready;
-  logic rr_r;
-  logic [HOST_WAIT_W-1:0] host_wait_r;
-  logic [HOST_WAIT_W-1:0] mover_wait_r;
-  logic clear_bubble_r;
-  logic [1:0] chosen;
-  logic issue_any;
-  logic window_ok;
   logic [WINDOW_W:0] window_count;
-  op_t client_op;
-  op_t exchange_op;
-  logic client_join;
 
-  assign client_op = queue_head[DIR_CLIENT];
-  assign exchange_op = queue_head[DIR_EXCHANGE];
-  assign window_ok = ((INFLIGHT_W + 2)'(window_count) + {flight_order_count_r, 1'b0} +
-                      (INFLIGHT_W + 2)'({order_issued_r, 1'b0}) + (INFLIGHT_W + 2)'(2)) <= (INFLIGHT_W + 2)'(WINDOW);
-
-  always_comb begin
-    logic client_order;
-    logic client_hazard;
-    logic client_credit_ok;
-    logic exchange_report;
-    logic exchange_hazard;
-    logic host_order;
-    logic host_hazard;
-    logic blocked;
-    client_order = is_order_op(client_op.dir, client_op.msg_type);
-    client_credit_ok = !needs_credit(client_op.dir, client_op.msg_type) || (credits_r != '0);
-    client_hazard = !window_ok;
-    if (client_op.msg_type == MT_REPLACE && join_match(
-            client_op.session, client_op.orig_cl_ord_id_hash[0], flight_join_r
-        )) begin
-      client_hazard = 1'b1;
-    end
-    client_join = join_match(client_op.session, client_op.cl_ord_id_hash[0], flight_order_r);
-    exchange_report = is_report_op(exchange_op.dir, exchange_op.msg_type);
-    exchange_hazard = report_prev_r || !window_ok || entry_hazard(
-      exchange_op.session,
-      exchange_op.cl_ord_id_hash[0],
-      exchange_op.orig_cl_ord_id != '0,
-      exchange_op.orig_cl_ord_id_hash[0]
-    );
-    host_order = cmd_r.op inside {CMD_ORDER_INSERT, CMD_ORDER_END, CMD_ORDER_READ};
-    // A host read or end of an entry reads the order table at R0 like a report
-    host_hazard = host_order && !window_ok;
-    if (cmd_r.op inside {CMD_ORDER_END, CMD_ORDER_READ} && (report_prev_r || entry_hazard(
-            host_op.session, host_op.cl_ord_id_hash[0], 1'b0, host_op.cl_ord_id_hash[0]
-        ))) begin
-      host_hazard = 1'b1;
-    end
-
-    // Nothing is chosen in the cycle after a gross clear, whose change the op
-    // right behind could not take from the exposure forwarding
-    blocked = !init_done_r || clear_bubble_r;
-    source_ready[SRC_CLIENT] = !blocked && !queue_empty[DIR_CLIENT] && client_credit_ok && !(client_order && client_hazard);
-    source_ready[SRC_EXCHANGE] = !blocked && !queue_empty[DIR_EXCHANGE] && !(exchange_report && exchange_hazard);
-    source_ready[SRC_HOST] = !blocked && cmd_pending_r &&
-        (cmd_is_lookup ? (cmd_r.op != CMD_INSTR_WRITE || recip_ready_r == 2'b11) : !host_hazard);
-  end
-
-  // The mover gets an empty issue cycle when no op is ready, or once it has
-  // waited MOVER_WAIT cycles, and then only with room for its two window
-  // entries. A host command that has waited as long goes first.
-  assign mover_go = mover_want && window_ok && !(source_ready[SRC_HOST] && host_wait_r == HOST_WAIT_W'(HOST_WAIT)) &&
-      (source_ready == '0 || mover_wait_r == HOST_WAIT_W'(HOST_WAIT));
-
-  // Traffic goes round robin between the directions. A host command takes a
-  // cycle with no traffic op ready, or the next cycle once it has waited
-  // HOST_WAIT cycles.
-  always_comb begin
-    logic host_now;
-    host_now = source_ready[SRC_HOST] &&
-        (!(source_ready[SRC_CLIENT] || source_ready[SRC_EXCHANGE]) || host_wait_r == HOST_WAIT_W'(HOST_WAIT));
-    issue_any = 1'b1;
-    if (mover_go) begin
-      chosen = SRC_CLIENT;
-      issue_any = 1'b0;
-    end else if (host_now) begin
-      chosen = SRC_HOST;
-    end else if (source_ready[SRC_CLIENT] && (!source_ready[SRC_EXCHANGE] || !rr_r)) begin
-      chosen = SRC_CLIENT;
-    end else if (source_ready[SRC_EXCHANGE]) begin
-      chosen = SRC_EXCHANGE;
-    end else begin
-      chosen = SRC_CLIENT;
-      issue_any = 1'b0;
-    end
-  end
-
-  op_t  issue_op;
-  logic issue_to_risk;
-  logic issue_order;
-  logic issue_report;
-  logic issue_credit;
-
-  assign queue_pop[DIR_CLIENT] = issue_any && chosen == SRC_CLIENT;
-  assign queue_pop[DIR_EXCHANGE] = issue_any && chosen == SRC_EXCHANGE;
-  assign host_issue = issue_any && chosen == SRC_HOST;
-  assign issue_op = (chosen == SRC_CLIENT) ? client_op :
-                    (chosen == SRC_EXCHANGE) ? exchange_op : host_op;
-  assign issue_to_risk = issue_any && !(host_issue && cmd_is_lookup);
-  assign issue_order = (issue_any && !host_issue && is_order_op(
-      issue_op.dir, issue_op.msg_type
-  )) || (host_issue && cmd_r.op inside {CMD_ORDER_INSERT, CMD_ORDER_END, CMD_ORDER_READ});
-  assign issue_report = issue_any && !host_issue && is_report_op(issue_op.dir, issue_op.msg_type);
-  assign issue_credit = issue_any && !host_issue && needs_credit(issue_op.dir, issue_op.msg_type);
-
-  // Keys of the ops issued in the last cycles, for the report spacing
-  recent_t recent_nxt;
-
-  always_comb begin
-    recent_nxt = '0;
-    recent_nxt.report = issue_report || (host_issue && cmd_r.op == CMD_ORDER_END);
-    recent_nxt.claim = (issue_any && !host_issue && is_order_op(issue_op.dir, issue_op.msg_type)) ||
-        (host_issue && cmd_r.op == CMD_ORDER_INSERT);
-    recent_nxt.session = issue_op.session;
-    recent_nxt.hash = issue_op.cl_ord_id_hash[0];
-    recent_nxt.orig_valid = (issue_op.orig_cl_ord_id != '0) && !host_issue;
-    recent_nxt.orig_hash = issue_op.orig_cl_ord_id_hash[0];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rr_r <= 1'b0;
-      host_wait_r <= '0;
-      mover_wait_r <= '0;
-      clear_bubble_r <= 1'b0;
-      tag_r <= '0;
-      flight_valid_r <= '0;
-      flight_order_r <= '0;
-      flight_join_r <= '0;
-      flight_order_count_r <= '0;
-      order_issued_r <= 1'b0;
-      report_prev_r <= 1'b0;
-      recent_r <= '0;
-      credits_r <= CREDIT_W'(REJECT_CREDITS);
-    end else begin
-      report_prev_r <= issue_report;
-      recent_r <= {recent_r[RECENT-2:0], recent_nxt};
-      if (queue_pop != '0) begin
-        rr_r <= (chosen == SRC_CLIENT);
-      end
-      if (!cmd_pending_r || host_issue) begin
-        host_wait_r <= '0;
-      end else if (host_wait_r != HOST_WAIT_W'(HOST_WAIT)) begin
-        host_wait_r <= host_wait_r + 1'b1;
-      end
-      if (!mover_want || mover_go) begin
-        mover_wait_r <= '0;
-      end else if (mover_wait_r != HOST_WAIT_W'(HOST_WAIT)) begin
-        mover_wait_r <= mover_wait_r + 1'b1;
-      end
-      clear_bubble_r <= host_issue && cmd_r.op == CMD_GROSS_CLEAR;
-      if (i_feedback.valid) begin
-        flight_valid_r[i_feedback.tag] <= 1'b0;
-      end
-      if (issue_to_risk) begin
-        tag_r <= tag_r + 1'b1;
-        flight_valid_r[tag_r] <= 1'b1;
-        flight_order_r[tag_r] <= issue_report || issue_order;
-        flight_join_r[tag_r] <= queue_pop[DIR_CLIENT] && client_join && is_order_op(
-            client_op.dir, client_op.msg_type
-        );
-      end
-      order_issued_r <= issue_order || issue_report;
-      flight_order_count_r <= flight_order_count_r + INFLIGHT_W'(order_issued_r) -
-          INFLIGHT_W'(i_feedback.valid && flight_order_r[i_feedback.tag]);
-      credits_r <= credits_r - CREDIT_W'(issue_credit) +
-          CREDIT_W'(i_feedback.valid && i_feedback.credit_return) + CREDIT_W'(i_rej_credit_return);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (issue_to_risk) begin
-      flight_session_r[tag_r] <= issue_op.session;
-      flight_hash_r[tag_r] <= issue_op.cl_ord_id_hash[0];
-    end
-  end
+  alb_issue #(
+      .SESSIONS(SESSIONS),
+      .WINDOW  (WINDOW)
+  ) u_issue (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_init_done        (init_done_r),
+      .i_op_valid         (i_op_valid),
+      .i_op               (i_op),
+      .o_op_space_ok      (o_op_space_ok),
+      .i_rej_credit_return(i_rej_credit_return),
+      .i_cmd_valid        (i_cmd_valid),
+      .i_cmd              (i_cmd),
+      .i_feedback         (i_feedback),
+      .i_window_count     (window_count),
+      .i_mover_want       (mover_want),
+      .o_mover_go         (mover_go),
+      .o_issue_any        (issue_any),
+      .o_issue_to_risk    (issue_to_risk),
+      .o_host_issue       (host_issue),
+      .o_issue_credit     (issue_credit),
+      .o_claim_req        (claim_req_issue),
+      .o_issue_op         (issue_op),
+      .o_tag              (tag_r),
+      .o_cmd              (cmd_r),
+      .o_tick_recip       (tick_recip_r),
+      .o_lot_recip        (lot_recip_r)
+  );
 
   // Address stage: the op chosen in the last cycle reads the index RAMs.
   // Choosing and addressing in one cycle does not close timing.
@@ -535,9 +135,7 @@ module alb_lookup
       p0_risk <= issue_to_risk;
       p0_host <= host_issue;
       p0_credit <= issue_credit;
-      p0_claim_req <= (issue_any && !host_issue && is_order_op(
-          issue_op.dir, issue_op.msg_type
-      )) || (host_issue && cmd_r.op == CMD_ORDER_INSERT);
+      p0_claim_req <= claim_req_issue;
       if (issue_any) begin
         p0_op  <= issue_op;
         p0_tag <= tag_r;
@@ -943,55 +541,15 @@ module alb_lookup
                        s1_op.account_hash, probe_ord.attr.order_index, probe_orig.attr.order_index};
 
   // Counters owned here
+  function automatic logic [COUNTERS-1:0] counter_bit(input counter_e counter);
+    return COUNTERS'(1) << counter;
+  endfunction
+
   assign o_cnt_inc = (stash_insert ? counter_bit(
       CNT_STASH_INSERTS
   ) : '0) | (relocation ? counter_bit(
       CNT_RELOCATIONS
   ) : '0);
 
-`ifndef SYNTHESIS
-  // Queues, credits and flight bookkeeping
-  a_queue_client_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_op_valid[DIR_CLIENT] |-> !queue_full[DIR_CLIENT])
-  else $error("alb_lookup: client op queue overflow");
-  a_queue_exchange_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_op_valid[DIR_EXCHANGE] |-> !queue_full[DIR_EXCHANGE])
-  else $error("alb_lookup: exchange op queue overflow");
-  a_op_session_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_op_valid[DIR_CLIENT] |-> (32'(i_op[DIR_CLIENT].session) < SESSIONS))
-  else $error("alb_lookup: op of a session out of range");
-  a_recip_idle_at_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) recip_start_r |-> (recip_busy == '0))
-  else $error("alb_lookup: reciprocal started while busy");
-  a_credit_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) credits_r <= CREDIT_W'(REJECT_CREDITS))
-  else $error("alb_lookup: more reject credits than issued");
-  a_credit_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_credit |-> (credits_r != '0))
-  else $error("alb_lookup: op issued without a reject credit");
-  a_feedback_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_feedback.valid |-> flight_valid_r[i_feedback.tag])
-  else $error("alb_lookup: feedback for an op not in flight");
-  a_tag_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_to_risk |-> !flight_valid_r[tag_r])
-  else $error("alb_lookup: tag reused while in flight");
-  a_no_issue_before_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_any |-> init_done_r)
-  else $error("alb_lookup: issue during the init sweep");
-  a_no_op_before_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|i_op_valid) |-> init_done_r)
-  else $error("alb_lookup: op arrived during the init sweep");
-  a_one_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_cmd_valid && (is_lookup_cmd(
-      i_cmd.op
-  ) || is_pipe_cmd(
-      i_cmd.op
-  ))) |-> !cmd_pending_r)
-  else $error("alb_lookup: command arrived while one is pending");
-`endif
 
 endmodule

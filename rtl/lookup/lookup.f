@@ -1,3 +1,4 @@
 rtl/lookup/alb_key_table.sv
 rtl/lookup/alb_order_index.sv
+rtl/lookup/alb_issue.sv
 rtl/lookup/alb_lookup.sv

@@ -348,7 +348,7 @@ module tb_pipe
   always @(posedge clk) begin
     if (rst_n) begin
       for (int dir = 0; dir < 2; dir++) begin
-        if (u_lookup.queue_pop[dir]) begin
+        if (u_lookup.u_issue.queue_pop[dir]) begin
           message_t m;
           expect_t  result;
           m = sent[dir].pop_front();
@@ -357,7 +357,7 @@ module tb_pipe
           issued_count++;
         end
       end
-      if (u_lookup.host_issue) begin
+      if (u_lookup.u_issue.host_issue) begin
         bit [CMD_DATA_W-1:0] care;
         expected_rsp.push_back(model.command(cmd_sent, cycle, care));
         expected_care.push_back(care);
@@ -396,7 +396,7 @@ module tb_pipe
         end
       end
       if (shared) shared_slot_cycles++;
-      if (u_lookup.u_order_index.move_done && u_lookup.flight_valid_r != '0) moves_in_traffic++;
+      if (u_lookup.u_order_index.move_done && u_lookup.u_issue.flight_valid_r != '0) moves_in_traffic++;
     end
   end
 
@@ -703,8 +703,8 @@ module tb_pipe
     $display(
         "queues: send %0d %0d, sent %0d %0d, expected %0d %0d, ready %b, empty %b, credits %0d",
         send_queue[0].size(), send_queue[1].size(), sent[0].size(), sent[1].size(),
-        expected_dec[0].size(), expected_dec[1].size(), u_lookup.source_ready,
-        u_lookup.queue_empty, u_lookup.credits_r);
+        expected_dec[0].size(), expected_dec[1].size(), u_lookup.u_issue.source_ready,
+        u_lookup.u_issue.queue_empty, u_lookup.u_issue.credits_r);
     $error("tb_pipe: timeout");
     $display("%0d passed, %0d failed", passed, failed + 1);
     $finish;
