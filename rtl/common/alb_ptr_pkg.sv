@@ -472,6 +472,13 @@ package alb_ptr_pkg;
     logic buy;
   } order_attr_t;
 
+  // One slot of the ClOrdID index RAMs
+  typedef struct packed {
+    logic valid;
+    logic [ORDER_KEY_W-1:0] key;
+    order_attr_t attr;
+  } slot_state_t;
+
   // Result of one ClOrdID probe; tentative means found only as the undecided
   // insert of the op with tag owner_tag
   typedef struct packed {

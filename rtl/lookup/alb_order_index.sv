@@ -51,16 +51,7 @@ module alb_order_index
     output logic              o_stash_insert
 );
 
-  localparam int unsigned MOVE_INTERVAL = 16;
-  localparam int unsigned INTERVAL_W = $clog2(MOVE_INTERVAL);
-
-  typedef struct packed {
-    logic valid;
-    logic [ORDER_KEY_W-1:0] key;
-    order_attr_t attr;
-  } slot_t;
-
-  localparam int unsigned SLOT_W = $bits(slot_t);
+  localparam int unsigned SLOT_W = $bits(slot_state_t);
 
   typedef struct packed {
     logic insert;
@@ -70,6 +61,11 @@ module alb_order_index
     logic [ORDER_KEY_W-1:0] key;
     order_attr_t attr;
   } window_entry_t;
+
+  // Mover reads
+  logic mover_read;
+  logic [1:0][1:0][BUCKET_W-1:0] mover_addr;  // copy, way
+  logic [STASH_INDEX_W-1:0] move_entry;
 
   // Stage 1 registers
   logic [ORDER_KEY_W-1:0] s1_key_a;
@@ -112,30 +108,7 @@ module alb_order_index
   logic [WINDOW-1:0] window_live_r;
   logic [WINDOW-1:0] window_newest_r;
 
-  slot_t [1:0][1:0][1:0] ram_q;  // copy, way, slot
-
-  // Mover state
-  typedef enum logic [2:0] {
-    MOVE_IDLE,
-    MOVE_READ,
-    MOVE_FIRST,
-    MOVE_HASH,
-    MOVE_WAIT_ALT,
-    MOVE_ALT,
-    MOVE_SECOND
-  } move_state_e;
-
-  move_state_e move_state_r;
-  logic mover_read;
-  logic [1:0][1:0][BUCKET_W-1:0] mover_addr;  // copy, way
-  logic [STASH_INDEX_W-1:0] move_entry_r;
-  logic [1:0][BUCKET_W-1:0] move_home_r;  // the stash key's bucket in each way
-  logic [1:0][1:0][BUCKET_W-1:0] move_alt;  // occupant's bucket in its other way
-  logic [1:0][1:0][BUCKET_W-1:0] move_alt_r;
-  slot_t [1:0][1:0] move_occupant_r;
-  logic move_level2;
-  logic retry_ok_r;
-  logic [INTERVAL_W-1:0] interval_r;
+  slot_state_t [1:0][1:0][1:0] ram_q;  // copy, way, slot
 
   // Stage 1 capture
   always_ff @(posedge i_clk) begin
@@ -153,7 +126,7 @@ module alb_order_index
       s1_claim_req <= i_probe_valid && i_claim_req;
       s1_claim_from_b <= i_claim_from_b;
       if (mover_read) begin
-        s1_key_a <= stash_key_r[move_entry_r];
+        s1_key_a <= stash_key_r[move_entry];
         s1_bucket_a <= {mover_addr[0][1], mover_addr[0][0]};
         s1_bucket_b <= {mover_addr[1][1], mover_addr[1][0]};
       end else if (i_probe_valid) begin
@@ -206,13 +179,13 @@ module alb_order_index
             .i_wdata(wdata)
         );
 
-        assign ram_q[copy][way][slot] = slot_t'(rdata);
+        assign ram_q[copy][way][slot] = slot_state_t'(rdata);
       end
     end
   end
 
   // Slot states after the window
-  slot_t [1:0][1:0][1:0] state;  // copy, way, slot
+  slot_state_t [1:0][1:0][1:0] state;  // copy, way, slot
 
   always_comb begin
     for (int copy = 0; copy < 2; copy++) begin
@@ -239,7 +212,7 @@ module alb_order_index
 
   // Key probes
   function automatic order_probe_t probe(
-      input logic [ORDER_KEY_W-1:0] key, input slot_t [1:0][1:0] slots,
+      input logic [ORDER_KEY_W-1:0] key, input slot_state_t [1:0][1:0] slots,
       input logic [1:0][BUCKET_W-1:0] buckets, input logic [STASH_ENTRIES-1:0] stash_valid,
       input logic [TAGS-1:0] claim_valid, input logic [TAGS-1:0] claim_hit);
     order_probe_t result;
@@ -304,44 +277,6 @@ module alb_order_index
       end
     end
   end
-
-  // A place that an op in flight has matched or claimed
-  function automatic logic slot_blocked(input logic way, input logic [BUCKET_W-1:0] bucket,
-                                        input logic slot);
-    logic hit;
-    hit = 1'b0;
-    for (int tag = 0; tag < TAGS; tag++) begin
-      for (int key = 0; key < 2; key++) begin
-        if (match_valid_r[tag][key] && !match_loc_r[tag][key].in_stash &&
-            match_loc_r[tag][key].way == way && match_loc_r[tag][key].slot == slot &&
-            match_loc_r[tag][key].bucket == ORDER_BUCKET_W'(bucket)) begin
-          hit = 1'b1;
-        end
-      end
-      if (claim_valid_r[tag] && !claim_loc_r[tag].in_stash && claim_loc_r[tag].way == way &&
-          claim_loc_r[tag].slot == slot && claim_loc_r[tag].bucket == ORDER_BUCKET_W'(bucket)) begin
-        hit = 1'b1;
-      end
-    end
-    return hit;
-  endfunction
-
-  function automatic logic stash_blocked(input logic [STASH_INDEX_W-1:0] entry);
-    logic hit;
-    hit = 1'b0;
-    for (int tag = 0; tag < TAGS; tag++) begin
-      for (int key = 0; key < 2; key++) begin
-        if (match_valid_r[tag][key] && match_loc_r[tag][key].in_stash &&
-            match_loc_r[tag][key].stash_index == entry) begin
-          hit = 1'b1;
-        end
-      end
-      if (claim_valid_r[tag] && claim_loc_r[tag].in_stash && claim_loc_r[tag].stash_index == entry) begin
-        hit = 1'b1;
-      end
-    end
-    return hit;
-  endfunction
 
   // Place for an insert of key a: a free slot of either bucket, else the stash
   logic place_found;
@@ -469,7 +404,7 @@ module alb_order_index
         end
       end
       if (move_done) begin
-        stash_valid_r[move_entry_r] <= 1'b0;
+        stash_valid_r[move_entry] <= 1'b0;
       end
     end
   end
@@ -490,229 +425,64 @@ module alb_order_index
 
   assign o_stash_insert = fb_commit && fb_claim_loc.in_stash;
 
-  // Mover. It reads in cycles that the issue stage leaves empty and decides
-  // at once, so its window entries are decided when later ops probe. It
-  // never moves a key, or fills a slot, that an op in flight has matched or
-  // claimed, and a two-level move gives up when its buckets changed between
-  // its two reads. The new slot is written before the old one is reused.
-  logic [STASH_INDEX_W-1:0] first_stash;
-  logic [1:0][BUCKET_W-1:0] stash_home;
-  logic [1:0][1:0][HASH_W-BUCKET_W-1:0] unused_alt_high;
-  logic first_free;
-  logic first_way;
-  logic first_slot;
-  logic second_free;
-  logic second_way;
-  logic second_slot;
-  logic second_target_slot;
-  logic second_room;
-  logic first_room;
-  logic stash_ok;
-  logic [1:0] home_touched_r;
+  // Mover
+  logic [1:0] move_push_way;
+  logic [1:0][BUCKET_W-1:0] move_push_bucket;
+  logic [1:0] move_push_slot;
+  logic [1:0][ORDER_KEY_W-1:0] move_push_key;
+  order_attr_t [1:0] move_push_attr;
+  logic [2:0] touch_way;
+  logic [2:0][BUCKET_W-1:0] touch_bucket;
 
   always_comb begin
-    first_stash = '0;
-    for (int entry = STASH_ENTRIES - 1; entry >= 0; entry--) begin
-      if (stash_valid_r[entry]) first_stash = STASH_INDEX_W'(entry);
+    for (int push = 0; push < 3; push++) begin
+      touch_way[push] = push_entry[push].way;
+      touch_bucket[push] = push_entry[push].bucket;
+    end
+    for (int push = 0; push < 2; push++) begin
+      move_push[push] = '0;
+      move_push[push].insert = 1'b1;
+      move_push[push].way = move_push_way[push];
+      move_push[push].bucket = move_push_bucket[push];
+      move_push[push].slot = move_push_slot[push];
+      move_push[push].key = move_push_key[push];
+      move_push[push].attr = move_push_attr[push];
     end
   end
 
-  // The buckets of a stash key are kept from its insert, so the mover needs no hash here
-  assign stash_home = stash_home_r[move_entry_r];
-
-  assign o_mover_want = ((move_state_r == MOVE_IDLE) && (stash_valid_r != '0) && retry_ok_r &&
-                         (interval_r == '0)) || (move_state_r == MOVE_WAIT_ALT);
-  assign stash_ok = stash_valid_r[move_entry_r] && !stash_blocked(move_entry_r);
-
-  // Level 1: a free slot in one of the stash key's own buckets
-  always_comb begin
-    first_free = 1'b0;
-    first_room = 1'b0;
-    first_way  = 1'b0;
-    first_slot = 1'b0;
-    for (int way = 0; way < 2; way++) begin
-      for (int slot = 0; slot < 2; slot++) begin
-        if (!state[0][way][slot].valid) first_room = 1'b1;
-        if (!state[0][way][slot].valid && !first_free && stash_ok && !slot_blocked(
-                1'(way), move_home_r[way], 1'(slot)
-            )) begin
-          first_free = 1'b1;
-          first_way  = 1'(way);
-          first_slot = 1'(slot);
-        end
-      end
-    end
-    for (int way = 0; way < 2; way++) begin
-      for (int slot = 0; slot < 2; slot++) begin
-        {unused_alt_high[way][slot], move_alt[way][slot]} =
-            h3_hash(HT_ORDER, 1'(1 - way), KEY_W'(move_occupant_r[way][slot].key));
-      end
-    end
-  end
-
-  // Level 2: an occupant whose other bucket has room; occupant (way, slot)
-  // was read through copy slot, way 1 - way
-  always_comb begin
-    second_free = 1'b0;
-    second_room = 1'b0;
-    second_way = 1'b0;
-    second_slot = 1'b0;
-    second_target_slot = 1'b0;
-    for (int way = 0; way < 2; way++) begin
-      for (int slot = 0; slot < 2; slot++) begin
-        for (int target = 0; target < 2; target++) begin
-          if (move_occupant_r[way][slot].valid && !state[slot][1-way][target].valid) begin
-            second_room = 1'b1;
-          end
-          if (move_occupant_r[way][slot].valid && !state[slot][1-way][target].valid &&
-              !second_free && stash_ok && !home_touched_r[way] &&
-              !slot_blocked(
-                  1'(way), move_home_r[way], 1'(slot)
-              ) && !slot_blocked(
-                  1'(1 - way), move_alt_r[way][slot], 1'(target)
-              )) begin
-            second_free = 1'b1;
-            second_way = 1'(way);
-            second_slot = 1'(slot);
-            second_target_slot = 1'(target);
-          end
-        end
-      end
-    end
-  end
-
-  assign mover_read  = (move_state_r == MOVE_READ) || (move_state_r == MOVE_ALT);
-  assign move_level2 = (move_state_r == MOVE_SECOND);
-
-  always_comb begin
-    mover_addr = '0;
-    if (move_state_r == MOVE_READ) begin
-      for (int copy = 0; copy < 2; copy++) begin
-        mover_addr[copy] = stash_home;
-      end
-    end else begin
-      for (int way = 0; way < 2; way++) begin
-        for (int slot = 0; slot < 2; slot++) begin
-          mover_addr[slot][1-way] = move_alt_r[way][slot];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    move_push_valid = '0;
-    move_push = '0;
-    move_done = 1'b0;
-    if (move_state_r == MOVE_FIRST && first_free) begin
-      move_done = 1'b1;
-      move_push_valid[0] = 1'b1;
-      move_push[0].insert = 1'b1;
-      move_push[0].way = first_way;
-      move_push[0].bucket = move_home_r[first_way];
-      move_push[0].slot = first_slot;
-      move_push[0].key = stash_key_r[move_entry_r];
-      move_push[0].attr = stash_attr_r[move_entry_r];
-    end
-    if (move_level2 && second_free) begin
-      move_done = 1'b1;
-      move_push_valid = 2'b11;
-      move_push[0].insert = 1'b1;
-      move_push[0].way = !second_way;
-      move_push[0].bucket = move_alt_r[second_way][second_slot];
-      move_push[0].slot = second_target_slot;
-      move_push[0].key = move_occupant_r[second_way][second_slot].key;
-      move_push[0].attr = move_occupant_r[second_way][second_slot].attr;
-      move_push[1].insert = 1'b1;
-      move_push[1].way = second_way;
-      move_push[1].bucket = move_home_r[second_way];
-      move_push[1].slot = second_slot;
-      move_push[1].key = stash_key_r[move_entry_r];
-      move_push[1].attr = stash_attr_r[move_entry_r];
-    end
-  end
+  alb_order_mover #(
+      .ORDERS(ORDERS)
+  ) u_mover (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_go          (i_mover_go),
+      .o_want        (o_mover_want),
+      .o_read        (mover_read),
+      .o_addr        (mover_addr),
+      .i_state       (state),
+      .i_stash_valid (stash_valid_r),
+      .i_stash_key   (stash_key_r),
+      .i_stash_attr  (stash_attr_r),
+      .i_stash_home  (stash_home_r),
+      .i_match_valid (match_valid_r),
+      .i_match_loc   (match_loc_r),
+      .i_claim_valid (claim_valid_r),
+      .i_claim_loc   (claim_loc_r),
+      .i_touch_valid (push_valid[2:0]),
+      .i_touch_way   (touch_way),
+      .i_touch_bucket(touch_bucket),
+      .i_retry       ((|push_valid[1:0]) || o_stash_insert),
+      .o_done        (move_done),
+      .o_entry       (move_entry),
+      .o_push_valid  (move_push_valid),
+      .o_push_way    (move_push_way),
+      .o_push_bucket (move_push_bucket),
+      .o_push_slot   (move_push_slot),
+      .o_push_key    (move_push_key),
+      .o_push_attr   (move_push_attr)
+  );
 
   assign o_relocation = move_done;
-
-  logic unused_occupant;
-
-  assign unused_occupant = ^{move_occupant_r[0][0].valid, move_occupant_r[0][1].valid,
-                             move_occupant_r[1][0].valid, move_occupant_r[1][1].valid};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      move_state_r <= MOVE_IDLE;
-      move_entry_r <= '0;
-      move_home_r <= '0;
-      move_alt_r <= '0;
-      move_occupant_r <= '0;
-      retry_ok_r <= 1'b1;
-      interval_r <= '0;
-    end else begin
-      if (interval_r != '0) interval_r <= interval_r - 1'b1;
-      // A delete or a new stash entry may make a move possible again
-      if ((|push_valid[1:0]) || o_stash_insert) retry_ok_r <= 1'b1;
-      case (move_state_r)
-        MOVE_IDLE: begin
-          if (i_mover_go) begin
-            move_state_r <= MOVE_READ;
-            move_entry_r <= first_stash;
-          end
-        end
-        MOVE_READ: begin
-          move_home_r  <= stash_home;
-          move_state_r <= MOVE_FIRST;
-        end
-        // A free slot that an op in flight holds, or a stash key that one
-        // has matched, is tried again later
-        MOVE_FIRST: begin
-          move_occupant_r <= state[0];
-          move_state_r <= (first_free || first_room || !stash_ok) ? MOVE_IDLE : MOVE_HASH;
-          if (first_free || first_room || !stash_ok) interval_r <= INTERVAL_W'(MOVE_INTERVAL - 1);
-        end
-        // The occupants' other buckets are hashed from a register, and the
-        // result is registered before it addresses the RAMs
-        MOVE_HASH: begin
-          move_alt_r   <= move_alt;
-          move_state_r <= MOVE_WAIT_ALT;
-        end
-        MOVE_WAIT_ALT: begin
-          if (i_mover_go) move_state_r <= MOVE_ALT;
-        end
-        MOVE_ALT: begin
-          move_state_r <= MOVE_SECOND;
-        end
-        default: begin
-          move_state_r <= MOVE_IDLE;
-          interval_r   <= INTERVAL_W'(MOVE_INTERVAL - 1);
-          if (!second_free && !second_room && !((|push_valid[1:0]) || o_stash_insert)) begin
-            retry_ok_r <= 1'b0;
-          end
-        end
-      endcase
-    end
-  end
-
-  // Changes to the stash key's buckets between the two reads of a move
-  logic [1:0] home_touched;
-
-  always_comb begin
-    home_touched = '0;
-    for (int push = 0; push < 3; push++) begin
-      if (push_valid[push] && push_entry[push].bucket == move_home_r[push_entry[push].way]) begin
-        home_touched[push_entry[push].way] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      home_touched_r <= '0;
-    end else if (move_state_r == MOVE_FIRST) begin
-      home_touched_r <= home_touched;
-    end else begin
-      home_touched_r <= home_touched_r | home_touched;
-    end
-  end
 
   // Window pointers
   logic [2:0] push_count;
@@ -822,7 +592,7 @@ module alb_order_index
 
 `ifndef SYNTHESIS
   // The newest flags give the same slot states as a scan from the oldest entry
-  slot_t [1:0][1:0][1:0] scan_state;
+  slot_state_t [1:0][1:0][1:0] scan_state;
 
   always_comb begin
     for (int copy = 0; copy < 2; copy++) begin
@@ -869,12 +639,6 @@ module alb_order_index
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (fb_commit && fb_claim_loc.in_stash) |-> !stash_valid_r[fb_claim_loc.stash_index])
   else $error("alb_order_index: stash entry committed twice");
-  a_move_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    move_done |-> (!move_push_valid[0] || !slot_blocked(
-      move_push[0].way, move_push[0].bucket, move_push[0].slot
-  )))
-  else $error("alb_order_index: move into a place that an op in flight holds");
   a_mover_reads_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mover_read |-> !i_probe_valid)
   else $error("alb_order_index: mover read in a cycle with a probe");
