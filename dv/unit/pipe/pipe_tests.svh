@@ -869,7 +869,9 @@ task automatic test_forwarding();
     id = next_id("RU");
     other = key_in_bucket(4, 0, bucket_of(4, 0, id), $sformatf("RV%0d_", offset));
     send(order(4, id, "ACC2", "FREE", 1, LOT, PRICE_ONE));
-    if (offset % 2 == 1) send(order(5, next_id("RP"), "ACC2", "FREE", 1, LOT, PRICE_ONE));
+    for (int extra = 0; extra < offset % 4; extra++) begin
+      send(order(5, next_id("RP"), "ACC2", "FREE", 1, LOT, PRICE_ONE));
+    end
     wait_idle();
     fork
       send(report(4, id, "", "4", 0, 0, 0));
@@ -937,6 +939,9 @@ task automatic test_forwarding();
   end
   gap[DIR_EXCHANGE] = OP_GAP;
   check(shared_slot_cycles > 0, "no cycle with two live window entries for one slot");
+  check(wrapped_slot_cycles > 0, "no two live window entries for one slot across the ring's wrap");
+  $display("window entries sharing a slot: %0d cycles, %0d across the wrap", shared_slot_cycles,
+           wrapped_slot_cycles);
 endtask
 
 // Host pipeline commands issue among traffic without draining the pipeline

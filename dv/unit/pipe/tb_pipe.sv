@@ -379,12 +379,15 @@ module tb_pipe
 
   // Cycles in which two live entries of the index window name one slot
   int shared_slot_cycles;
+  int wrapped_slot_cycles;
   int moves_in_traffic;
 
   always @(posedge clk) begin
     if (rst_n) begin
       bit shared;
-      shared = 0;
+      bit wrapped;
+      shared  = 0;
+      wrapped = 0;
       for (int a = 0; a < u_lookup.WINDOW; a++) begin
         for (int b = a + 1; b < u_lookup.WINDOW; b++) begin
           if (u_lookup.u_order_index.window_live_r[a] && u_lookup.u_order_index.window_live_r[b] &&
@@ -392,10 +395,16 @@ module tb_pipe
               u_lookup.u_order_index.window_r[a].bucket == u_lookup.u_order_index.window_r[b].bucket &&
               u_lookup.u_order_index.window_r[a].slot == u_lookup.u_order_index.window_r[b].slot) begin
             shared = 1;
+            // The older entry of the pair sits at the higher place: the ring has wrapped
+            if (((a - int'(u_lookup.u_order_index.head_r)) & (u_lookup.WINDOW - 1)) >
+                ((b - int'(u_lookup.u_order_index.head_r)) & (u_lookup.WINDOW - 1))) begin
+              wrapped = 1;
+            end
           end
         end
       end
       if (shared) shared_slot_cycles++;
+      if (wrapped) wrapped_slot_cycles++;
       if (u_lookup.u_order_index.move_done && u_lookup.u_issue.flight_valid_r != '0) moves_in_traffic++;
     end
   end
@@ -674,6 +683,7 @@ module tb_pipe
     jitter_on = 1'b0;
     issued_count = 0;
     shared_slot_cycles = 0;
+    wrapped_slot_cycles = 0;
     moves_in_traffic = 0;
     rsp_count = 0;
     for (int dir = 0; dir < 2; dir++) begin
