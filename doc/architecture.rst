@@ -174,14 +174,19 @@ Decision pipeline
 -----------------
 
 The decision pipeline takes at most one op a cycle and never stalls after
-issue. The issue stage, the cuckoo tables and the instrument entries are in
-``alb_lookup``, and the order table, exposure state, checks and decisions are
-in ``alb_risk``. The records between them (``issue_t`` and
-``risk_feedback_t``) are internal to the pipeline. An op that depends on an
-older op in flight takes the older op's result by forwarding at the stage
-where it needs it. The one exception is a report that names an order touched
-by an op a few cycles ahead of it, which is held at issue for at most eight
-cycles (see `Report spacing`_).
+issue. ``alb_lookup`` holds the issue stage (``alb_issue``), the cuckoo
+tables (``alb_order_index`` with its mover ``alb_order_mover``) and the
+instrument entries. ``alb_risk`` holds the number-record queues
+(``alb_risk_numbers``), the arithmetic (``alb_risk_arith``), the order table
+with its forwarding (``alb_order_forward``, ``alb_order_update``), exposure
+(``alb_exposure``), session state and the decision (``alb_risk_decide``). The
+records between the two units (``issue_t`` and ``risk_feedback_t``) are
+internal to the pipeline. An op that depends on an older op in flight takes
+the older op's result by forwarding at the stage where it needs it. Two
+exceptions remain: a report that names an order touched by an op a few
+cycles ahead of it is held at issue for at most eight cycles (see `Report
+spacing`_), and a G whose 41 names a ClOrdID that two D in flight both claim
+waits until they have decided.
 
 Stages
 ~~~~~~
@@ -300,6 +305,12 @@ The issue stage keeps the session and way-0 hash of the 11 and 41 of the
 last eight ops for this. Reports of one session arrive at least four cycles
 apart and an order is reported by the exchange only after it left the gate,
 so the wait is at most one cycle in normal traffic.
+
+A G takes its target's account, instrument and side from the probe. When its
+41 names a key that a chain of two or more D with one ClOrdID claims in
+flight, it is not yet known which of them inserts, so the G waits at issue
+until the chain has decided. This needs a duplicate ClOrdID in flight and is
+listed among the known issues.
 
 Forwarding of exposure and tokens
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
