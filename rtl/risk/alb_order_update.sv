@@ -136,7 +136,6 @@ module alb_order_update
           (op.orig.attr.order_index != op.ord.attr.order_index);
       if (end_orig) begin
         d_open = d_open - RISK_SUM_W'(op.entry_orig.reservation);
-        d_qty = d_qty - RISK_QSUM_W'(op.entry_orig.open_qty);
         op.del_valid[1] = 1'b1;
         op.del_loc[1] = op.orig.loc;
         op.free_index[1] = op.orig.attr.order_index;
@@ -144,6 +143,12 @@ module alb_order_update
       op.d_open = d_open;
       if (op.buy) op.d_open_buy = d_qty;
       else op.d_open_sell = d_qty;
+      // The entry of 41 that a replaced report ends may be of the other side
+      if (end_orig && op.entry_orig.side == "1") begin
+        op.d_open_buy = op.d_open_buy - RISK_QSUM_W'(op.entry_orig.open_qty);
+      end else if (end_orig) begin
+        op.d_open_sell = op.d_open_sell - RISK_QSUM_W'(op.entry_orig.open_qty);
+      end
     end
 
     if (report9 && well_formed && op.ord.found && op.cxl_rej_to == "2" &&

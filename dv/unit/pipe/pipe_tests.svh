@@ -919,6 +919,27 @@ task automatic test_forwarding();
     wait_idle();
     read_checks(2, 0);
   end
+  // A replaced report whose 11 is an order still in flight and whose 41 is
+  // live: the new order becomes live and the old one ends
+  for (int offset = 0; offset < 4; offset++) begin
+    string old_id;
+    old_id = next_id("RL");
+    id = next_id("RL");
+    send(order(4, old_id, "ACC2", "AAPL", 0, 10 * LOT, 100 * PRICE_ONE));
+    wait_idle();
+    fork
+      send(order(4, id, "ACC2", "AAPL", 1, 10 * LOT, 100 * PRICE_ONE));
+      begin
+        repeat (offset * 3) @(negedge clk);
+        send(report(4, id, old_id, "5", 10 * LOT, 0, 0));
+      end
+    join
+    wait_idle();
+    read_checks(2, 1);
+    send(report(4, id, "", "4", 0, 0, 0));
+    wait_idle();
+    read_checks(2, 1);
+  end
   // A replace naming another account and symbol keeps the target's
   for (int offset = 0; offset < 2; offset++) begin
     message_t m;
