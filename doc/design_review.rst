@@ -123,9 +123,9 @@ Second reading of the plan
        reaches the pipeline before the host can write the new expected
        number, and the session cycles through stops while it trades.
      - high
-     - A SequenceReset sets the expected inbound number from 36 in the
-       pipeline, goes to the admin queue and stops the session, so later
-       orders are rejected as stopped.
+     - A SequenceReset goes to the admin queue and stops the session in the
+       pipeline, so later orders are rejected as stopped; in reset mode it
+       also sets the expected inbound number from 36.
      - pipeline unit test, ``test_sequence``; ``session_admin``
    * - A client loses client-out messages and asks for a resend, but the host
        never received the gate's own reports and rejects.
