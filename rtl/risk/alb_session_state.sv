@@ -242,7 +242,7 @@ module alb_session_state
           rate_r[session]   <= i_host_rate;
           depth_r[session]  <= i_host_depth;
           tokens_r[session] <= TOKEN_W'(i_host_depth) << 16;
-          last_r[session]   <= now_r;
+          last_r[session]   <= stamp_r[1];
         end
       end
       if (release_valid_r[RELEASE_DELAY-1] &&

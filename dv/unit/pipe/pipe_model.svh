@@ -44,7 +44,7 @@ class pipe_model;
   int buckets;
 
   // Pipeline timing that the model needs: an op's token refill is stamped
-  // REFILL_OFFSET cycles after issue, a host token write REFILL_OFFSET + 2,
+  // REFILL_OFFSET cycles after issue, a host token write as well,
   // and an op stays in flight for IN_FLIGHT cycles after issue.
   int refill_offset = 12;
   int in_flight = 14;
@@ -787,7 +787,7 @@ class pipe_model;
             rate[index]   = cmd.data[96+:16];
             depth[index]  = cmd.data[128+:16];
             tokens[index] = longint'(cmd.data[128+:16]) << 16;
-            last[index]   = cyc + refill_offset + 2;
+            last[index]   = cyc + refill_offset;
           end
         end
       end

@@ -865,7 +865,7 @@ task automatic test_forwarding();
   // the issue stage; a third key of the same bucket probes while the delete
   // and the insert of one slot are both in the window. The window is a ring,
   // so the rounds shift where the pair sits until it straddles the wrap.
-  for (int offset = 0; offset < 48; offset++) begin
+  for (int offset = 0; offset < 48 || (wrapped_slot_cycles == 0 && offset < 240); offset++) begin
     id = next_id("RU");
     other = key_in_bucket(4, 0, bucket_of(4, 0, id), $sformatf("RV%0d_", offset));
     send(order(4, id, "ACC2", "FREE", 1, LOT, PRICE_ONE));
