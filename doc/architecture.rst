@@ -275,8 +275,10 @@ Key presence and order indices
 
 An accepted insert takes its order index from the free list at W, and an
 ended entry returns its index at W. No index is taken or held in flight, so
-table full (no free index, or no free stash entry) is decided from committed
-entries only.
+the lack of a free index is decided from committed entries only. A slot or
+stash entry claimed by an insert still in flight counts as taken, though, so
+a stash that only undecided claims fill refuses an insert as table full.
+This is listed among the known issues.
 
 A probe of a key finds its committed slot and index (RAM words after the
 decided window entries, and the stash), and the newest claim on the key by
@@ -326,7 +328,9 @@ read at L0. An op's time is its L0 cycle (issue + 12). When one of the three
 ops decided before it took a token of the same session, the op uses that
 op's count, refilled by the rate for every cycle since and capped at the
 depth, and then writes its own count and time. Orders of one session can
-thus issue back to back.
+thus issue back to back. A host write of the token settings fills the bucket
+at the time of an op issued in the command's cycle, and enters the same
+history.
 
 Host commands and register writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
