@@ -1,8 +1,7 @@
-// Issue stage and lookups of the decision pipeline. Ops wait in a queue per
-// direction and host commands in a one-entry slot, and each cycle at most one
-// issues, round robin, skipping a source whose head has to wait. The index
-// RAMs are 1R1W and the ClOrdID index has one copy per probe (11 and 41), so
-// no op ever waits for a RAM port; the remaining hazards are interlocks here.
+// Lookups of the decision pipeline: the op chosen by the issue stage reads
+// the Symbol, Account and ClOrdID tables and its instrument entry, and leaves
+// for the risk unit three cycles later. The index RAMs are 1R1W and the
+// ClOrdID index has one copy per probe (11 and 41), so no op waits for a port.
 module alb_lookup
   import alb_ptr_pkg::*;
 #(
@@ -35,13 +34,6 @@ module alb_lookup
     output logic [COUNTERS-1:0] o_cnt_inc
 );
 
-  localparam int unsigned QUEUE_DEPTH = 8;
-  // An order waits while another of its session issued in the last
-  // TOKEN_SPACING cycles, so the token bucket needs no forwarding
-  localparam int unsigned TOKEN_SPACING = 3;
-  localparam int unsigned QUEUE_SPACE = 4;
-  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned TAGS = 2 ** PIPE_TAG_W;
   localparam int unsigned WINDOW = 32;
   localparam int unsigned WINDOW_W = $clog2(WINDOW);
   localparam int unsigned SYMBOL_BUCKETS = INSTRUMENTS / 2;
@@ -53,17 +45,9 @@ module alb_lookup
   localparam int unsigned INSTR_W = $clog2(INSTRUMENTS);
   localparam int unsigned SWEEP_LEN = (ORDERS > INSTRUMENTS) ? ORDERS : INSTRUMENTS;
   localparam int unsigned SWEEP_W = $clog2(SWEEP_LEN + 1);
-  localparam int unsigned CREDIT_W = $clog2(REJECT_CREDITS + 1);
-  localparam int unsigned INFLIGHT_W = PIPE_TAG_W + 1;
   localparam int unsigned SYMBOL_SLOT_W = 1 + INSTR_W + SYMBOL_CHARS * 8;
   localparam int unsigned ACCOUNT_SLOT_W = 1 + ACCOUNT_W + ACCOUNT_CHARS * 8;
   localparam int unsigned ENTRY_W = $bits(instr_entry_t) + 2 * RECIP_W;
-
-  typedef enum logic [1:0] {
-    SRC_CLIENT   = 2'd0,
-    SRC_EXCHANGE = 2'd1,
-    SRC_HOST     = 2'd2
-  } source_e;
 
   // Init sweep
   logic [SWEEP_W-1:0] sweep_count_r;
@@ -83,400 +67,49 @@ module alb_lookup
   assign sweep_valid = !init_done_r;
   assign o_init_done = init_done_r;
 
-  // Op queues
-  logic [1:0] queue_empty;
-  logic [1:0] queue_pop;
-  op_t [1:0] queue_head;
-  logic [1:0][QUEUE_COUNT_W-1:0] queue_count;
-  logic [1:0] queue_full;
-
-  // Each queue keeps its head in a register, so the issue decision starts
-  // from flops rather than from the queue's read mux
-  for (genvar dir = 0; dir < 2; dir++) begin : g_queue
-    logic head_valid_r;
-    op_t head_r;
-    op_t behind;
-    logic behind_empty;
-    logic behind_full;
-    logic [$clog2(QUEUE_DEPTH+1)-1:0] behind_count;
-    logic take;
-
-    assign take = !head_valid_r || queue_pop[dir];
-
-    alb_fifo #(
-        .DEPTH(QUEUE_DEPTH),
-        .WIDTH($bits(op_t))
-    ) u_queue (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_push (i_op_valid[dir] && !(take && behind_empty)),
-        .i_data (i_op[dir]),
-        .o_full (behind_full),
-        .i_pop  (take && !behind_empty),
-        .o_data (behind),
-        .o_empty(behind_empty),
-        .o_count(behind_count)
-    );
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        head_valid_r <= 1'b0;
-        head_r <= '0;
-      end else if (take) begin
-        head_valid_r <= !behind_empty || i_op_valid[dir];
-        if (!behind_empty) begin
-          head_r <= behind;
-        end else if (i_op_valid[dir]) begin
-          head_r <= i_op[dir];
-        end
-      end
-    end
-
-    assign queue_head[dir] = head_r;
-    assign queue_empty[dir] = !head_valid_r;
-    assign queue_count[dir] = QUEUE_COUNT_W'(behind_count) + QUEUE_COUNT_W'(head_valid_r);
-    assign queue_full[dir] = (queue_count[dir] >= QUEUE_COUNT_W'(QUEUE_DEPTH)) || behind_full;
-    assign o_op_space_ok[dir] = (queue_count[dir] <= QUEUE_COUNT_W'(QUEUE_DEPTH - QUEUE_SPACE));
-  end
-
-  // Host command slot
-  logic cmd_pending_r;
+  // Issue stage
+  logic issue_any;
+  logic issue_to_risk;
+  logic host_issue;
+  logic issue_credit;
+  logic claim_req_issue;
+  op_t issue_op;
+  logic [PIPE_TAG_W-1:0] tag_r;
   host_cmd_t cmd_r;
-  logic cmd_is_lookup;
-  logic recip_start_r;
-  logic [1:0] recip_done;
-  logic [1:0] recip_ready_r;
-  logic [1:0][RECIP_W-1:0] recip;
-  logic [1:0] recip_busy;
   logic [RECIP_W-1:0] tick_recip_r;
   logic [RECIP_W-1:0] lot_recip_r;
-
-  function automatic logic is_lookup_cmd(input cmd_e op);
-    return op inside {CMD_INSTR_WRITE, CMD_INSTR_READ, CMD_SYMBOL_SLOT_WR, CMD_SYMBOL_SLOT_RD,
-                      CMD_ACCOUNT_SLOT_WR, CMD_ACCOUNT_SLOT_RD};
-  endfunction
-
-  function automatic logic is_pipe_cmd(input cmd_e op);
-    return op inside {CMD_ACCOUNT_WRITE, CMD_ACCOUNT_READ, CMD_GROSS_CLEAR, CMD_POSITION_READ,
-                      CMD_ORDER_INSERT, CMD_ORDER_READ, CMD_ORDER_END, CMD_SESSION_WRITE,
-                      CMD_SESSION_READ};
-  endfunction
-
-  assign cmd_is_lookup = is_lookup_cmd(cmd_r.op);
-
-  logic host_issue;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cmd_pending_r <= 1'b0;
-      cmd_r <= '0;
-      recip_start_r <= 1'b0;
-      recip_ready_r <= '0;
-    end else begin
-      recip_start_r <= 1'b0;
-      if (i_cmd_valid && (is_lookup_cmd(i_cmd.op) || is_pipe_cmd(i_cmd.op))) begin
-        cmd_pending_r <= 1'b1;
-        cmd_r <= i_cmd;
-        recip_ready_r <= '0;
-        recip_start_r <= (i_cmd.op == CMD_INSTR_WRITE);
-      end else if (host_issue) begin
-        cmd_pending_r <= 1'b0;
-      end
-      for (int unit = 0; unit < 2; unit++) begin
-        if (recip_done[unit]) begin
-          recip_ready_r[unit] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Tick and lot reciprocals
-  for (genvar unit = 0; unit < 2; unit++) begin : g_recip
-    alb_recip_div u_recip (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_start  (recip_start_r),
-        .i_divisor((unit == 0) ? cmd_r.data[63:0] : {16'd0, cmd_r.data[64+:QTY_W]}),
-        .o_busy   (recip_busy[unit]),
-        .o_done   (recip_done[unit]),
-        .o_recip  (recip[unit])
-    );
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tick_recip_r <= '0;
-      lot_recip_r  <= '0;
-    end else begin
-      if (recip_done[0]) tick_recip_r <= recip[0];
-      if (recip_done[1]) lot_recip_r <= recip[1];
-    end
-  end
-
-  // Host op as a pipeline op
-  logic [ORDER_KEY_W-1:0] cmd_key;
-  op_t host_op;
-
-  assign cmd_key = {cmd_r.index[SESSION_W-1:0], cmd_r.data[CLORDID_CHARS*8-1:0]};
-
-  always_comb begin
-    host_op = '0;
-    host_op.dir = DIR_CLIENT;
-    host_op.session = cmd_r.index[SESSION_W-1:0];
-    host_op.cl_ord_id = cmd_r.data[CLORDID_CHARS*8-1:0];
-    for (int way = 0; way < 2; way++) begin
-      host_op.cl_ord_id_hash[way] = h3_hash(HT_ORDER, 1'(way), KEY_W'(cmd_key));
-      host_op.orig_cl_ord_id_hash[way] = host_op.cl_ord_id_hash[way];
-    end
-    host_op.orig_cl_ord_id = host_op.cl_ord_id;
-  end
-
-  // Ops in flight, by tag, for the interlocks
-  logic [TAGS-1:0] flight_valid_r;
-  logic [SESSION_W-1:0] flight_session_r[TAGS];
-  logic [TAGS-1:0] flight_report_r;
-  logic [TAGS-1:0] flight_order_r;
-  logic [TAGS-1:0] flight_orig_r;
-  logic [TAGS-1:0] flight_join_r;
-  logic [HASH_W-1:0] flight_hash_r[TAGS];
-  logic [HASH_W-1:0] flight_orig_hash_r[TAGS];
-  logic [INFLIGHT_W-1:0] flight_count_r;
-  logic [INFLIGHT_W-1:0] flight_order_count_r;
-  // The order count takes an issue a cycle late, so the issue decision does
-  // not feed its own counter; the late op is added back where it is read
-  logic order_issued_r;
-  logic [PIPE_TAG_W-1:0] tag_r;
-  logic host_block_r;
-  logic [PIPE_TAG_W-1:0] host_tag_r;
-  logic report_prev_r;
-  logic [TOKEN_SPACING-1:0] order_prev_r;
-  logic [TOKEN_SPACING-1:0][SESSION_W-1:0] order_prev_session_r;
-  logic [CREDIT_W-1:0] credits_r;
-
-  function automatic logic is_order_op(input dir_e dir, input msg_type_e msg_type);
-    return (dir == DIR_CLIENT && msg_type inside {MT_NEW_ORDER, MT_REPLACE});
-  endfunction
-
-  function automatic logic is_report_op(input dir_e dir, input msg_type_e msg_type);
-    return (dir == DIR_EXCHANGE && msg_type inside {MT_EXEC_REPORT, MT_CANCEL_REJ});
-  endfunction
-
-  // Every client op that can be rejected holds a reject credit
-  function automatic logic needs_credit(input dir_e dir, input msg_type_e msg_type);
-    return (dir == DIR_CLIENT) && !(msg_type inside {MT_HEARTBEAT, MT_TEST_REQUEST,
-        MT_SESSION_REJ, MT_STATUS_REQ, MT_LOGON, MT_RESEND, MT_SEQ_RESET, MT_LOGOUT});
-  endfunction
-
-  // An op with its own or orig ClOrdID on an order still in flight
-  function automatic logic order_conflict(
-      input logic [SESSION_W-1:0] session, input msg_type_e msg_type, input logic [HASH_W-1:0] hash,
-      input logic [HASH_W-1:0] orig_hash, input logic [TAGS-1:0] against);
-    logic uses_orig;
-    logic hit;
-    uses_orig = (msg_type != MT_NEW_ORDER);
-    hit = 1'b0;
-    for (int tag = 0; tag < TAGS; tag++) begin
-      if (flight_valid_r[tag] && against[tag] && flight_session_r[tag] == session) begin
-        if (flight_hash_r[tag] == hash) hit = 1'b1;
-        if (uses_orig && flight_hash_r[tag] == orig_hash) hit = 1'b1;
-        if (flight_orig_r[tag] && flight_orig_hash_r[tag] == hash) hit = 1'b1;
-        if (flight_orig_r[tag] && uses_orig && flight_orig_hash_r[tag] == orig_hash) hit = 1'b1;
-      end
-    end
-    return hit;
-  endfunction
-
-  // A client order whose own ClOrdID may already be claimed in flight can join
-  // that claim in the index. A replace waits while its OrigClOrdID may name
-  // such a chain, because the target's account, instrument and side are read
-  // before it is known which op of the chain inserts.
-  function automatic logic join_match(input logic [SESSION_W-1:0] session,
-                                      input logic [HASH_W-1:0] hash,
-                                      input logic [TAGS-1:0] against);
-    logic hit;
-    hit = 1'b0;
-    for (int tag = 0; tag < TAGS; tag++) begin
-      if (flight_valid_r[tag] && against[tag] && flight_session_r[tag] == session &&
-          flight_hash_r[tag] == hash) begin
-        hit = 1'b1;
-      end
-    end
-    return hit;
-  endfunction
-
-  function automatic logic [COUNTERS-1:0] counter_bit(input counter_e counter);
-    return COUNTERS'(1) << counter;
-  endfunction
-
-  // The mover of the ClOrdID index holds order ops back until none is in flight
   logic mover_want;
   logic mover_go;
-  logic mover_busy;
-
-  // Issue selection
-  logic [3:0] source_ready;
-  logic [1:0] rr_r;
-  logic [1:0] chosen;
-  logic issue_any;
-  logic window_ok;
   logic [WINDOW_W:0] window_count;
-  op_t client_op;
-  op_t exchange_op;
-  logic client_join;
 
-  assign client_op = queue_head[DIR_CLIENT];
-  assign exchange_op = queue_head[DIR_EXCHANGE];
-  assign window_ok = ((INFLIGHT_W + 2)'(window_count) + {flight_order_count_r, 1'b0} +
-                      (INFLIGHT_W + 2)'({order_issued_r, 1'b0}) + (INFLIGHT_W + 2)'(2)) <= (INFLIGHT_W + 2)'(WINDOW);
-
-  always_comb begin
-    logic client_order;
-    logic client_hazard;
-    logic client_credit_ok;
-    logic exchange_report;
-    logic exchange_hazard;
-    logic host_order;
-    logic blocked;
-    client_order = is_order_op(client_op.dir, client_op.msg_type);
-    client_credit_ok = !needs_credit(client_op.dir, client_op.msg_type) || (credits_r != '0);
-    client_hazard = !window_ok || mover_want || order_conflict(
-      client_op.session,
-      client_op.msg_type,
-      client_op.cl_ord_id_hash[0],
-      client_op.orig_cl_ord_id_hash[0],
-      flight_report_r
-    );
-    for (int back = 0; back < TOKEN_SPACING; back++) begin
-      if (order_prev_r[back] && order_prev_session_r[back] == client_op.session) begin
-        client_hazard = 1'b1;
-      end
-    end
-    if (client_op.msg_type == MT_REPLACE && join_match(
-            client_op.session, client_op.orig_cl_ord_id_hash[0], flight_join_r
-        )) begin
-      client_hazard = 1'b1;
-    end
-    client_join = join_match(client_op.session, client_op.cl_ord_id_hash[0], flight_order_r);
-    exchange_report = is_report_op(exchange_op.dir, exchange_op.msg_type);
-    exchange_hazard = report_prev_r || !window_ok || mover_want || order_conflict(
-      exchange_op.session,
-      exchange_op.msg_type,
-      exchange_op.cl_ord_id_hash[0],
-      exchange_op.orig_cl_ord_id_hash[0],
-      flight_order_r
-    );
-    host_order = cmd_r.op inside {CMD_ORDER_INSERT, CMD_ORDER_END, CMD_ORDER_READ};
-
-    source_ready[3] = 1'b0;
-    // Nothing is chosen in the cycle the mover starts, so its reads find the RAMs free
-    blocked = !init_done_r || host_block_r || mover_busy || mover_go;
-    source_ready[SRC_CLIENT] = !blocked && !queue_empty[DIR_CLIENT] && client_credit_ok && !(client_order && client_hazard);
-    source_ready[SRC_EXCHANGE] = !blocked && !queue_empty[DIR_EXCHANGE] && !(exchange_report && exchange_hazard);
-    source_ready[SRC_HOST] = !blocked && cmd_pending_r &&
-        (cmd_is_lookup ? (cmd_r.op != CMD_INSTR_WRITE || recip_ready_r == 2'b11) :
-                         (flight_count_r == '0 && !(host_order && mover_want)));
-  end
-
-  // The mover starts once no op that touches the index is in flight
-  assign mover_go = mover_want && (flight_order_count_r == '0) && !order_issued_r;
-
-  always_comb begin
-    chosen = SRC_CLIENT;
-    issue_any = 1'b0;
-    for (int step = 0; step < 3; step++) begin
-      logic [2:0] sum;
-      logic [1:0] source;
-      sum = 3'(rr_r) + 3'(step);
-      source = (sum >= 3'd3) ? 2'(sum - 3'd3) : 2'(sum);
-      if (source_ready[source] && !issue_any) begin
-        issue_any = 1'b1;
-        chosen = source;
-      end
-    end
-  end
-
-  op_t  issue_op;
-  logic issue_to_risk;
-  logic issue_order;
-  logic issue_report;
-  logic issue_credit;
-
-  assign queue_pop[DIR_CLIENT] = issue_any && chosen == SRC_CLIENT;
-  assign queue_pop[DIR_EXCHANGE] = issue_any && chosen == SRC_EXCHANGE;
-  assign host_issue = issue_any && chosen == SRC_HOST;
-  assign issue_op = (chosen == SRC_CLIENT) ? client_op :
-                    (chosen == SRC_EXCHANGE) ? exchange_op : host_op;
-  assign issue_to_risk = issue_any && !(host_issue && cmd_is_lookup);
-  assign issue_order = (issue_any && !host_issue && is_order_op(
-      issue_op.dir, issue_op.msg_type
-  )) || (host_issue && cmd_r.op inside {CMD_ORDER_INSERT, CMD_ORDER_END, CMD_ORDER_READ});
-  assign issue_report = issue_any && !host_issue && is_report_op(issue_op.dir, issue_op.msg_type);
-  assign issue_credit = issue_any && !host_issue && needs_credit(issue_op.dir, issue_op.msg_type);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rr_r <= '0;
-      tag_r <= '0;
-      flight_valid_r <= '0;
-      flight_report_r <= '0;
-      flight_order_r <= '0;
-      flight_orig_r <= '0;
-      flight_join_r <= '0;
-      flight_count_r <= '0;
-      flight_order_count_r <= '0;
-      order_issued_r <= 1'b0;
-      host_block_r <= 1'b0;
-      host_tag_r <= '0;
-      report_prev_r <= 1'b0;
-      order_prev_r <= '0;
-      order_prev_session_r <= '0;
-      credits_r <= CREDIT_W'(REJECT_CREDITS);
-    end else begin
-      report_prev_r <= issue_report;
-      order_prev_r <= {
-        order_prev_r[TOKEN_SPACING-2:0],
-        issue_any && !host_issue && is_order_op(issue_op.dir, issue_op.msg_type)
-      };
-      order_prev_session_r <= {order_prev_session_r[TOKEN_SPACING-2:0], issue_op.session};
-      if (issue_any) begin
-        rr_r <= (chosen == 2'd2) ? 2'd0 : chosen + 2'd1;
-      end
-      if (i_feedback.valid) begin
-        flight_valid_r[i_feedback.tag] <= 1'b0;
-        if (host_block_r && i_feedback.tag == host_tag_r) begin
-          host_block_r <= 1'b0;
-        end
-      end
-      if (issue_to_risk) begin
-        tag_r <= tag_r + 1'b1;
-        flight_valid_r[tag_r] <= 1'b1;
-        flight_report_r[tag_r] <= issue_report;
-        flight_order_r[tag_r] <= issue_report || issue_order;
-        flight_orig_r[tag_r] <= issue_report || (issue_op.msg_type == MT_REPLACE);
-        flight_join_r[tag_r] <= queue_pop[DIR_CLIENT] && client_join && is_order_op(
-            client_op.dir, client_op.msg_type
-        );
-        if (host_issue) begin
-          host_block_r <= 1'b1;
-          host_tag_r   <= tag_r;
-        end
-      end
-      flight_count_r <= flight_count_r + INFLIGHT_W'(issue_to_risk) - INFLIGHT_W'(i_feedback.valid);
-      order_issued_r <= issue_order || issue_report;
-      flight_order_count_r <= flight_order_count_r + INFLIGHT_W'(order_issued_r) -
-          INFLIGHT_W'(i_feedback.valid && flight_order_r[i_feedback.tag]);
-      credits_r <= credits_r - CREDIT_W'(issue_credit) +
-          CREDIT_W'(i_feedback.valid && i_feedback.credit_return) + CREDIT_W'(i_rej_credit_return);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (issue_to_risk) begin
-      flight_session_r[tag_r] <= issue_op.session;
-      flight_hash_r[tag_r] <= issue_op.cl_ord_id_hash[0];
-      flight_orig_hash_r[tag_r] <= issue_op.orig_cl_ord_id_hash[0];
-    end
-  end
+  alb_issue #(
+      .SESSIONS(SESSIONS),
+      .WINDOW  (WINDOW)
+  ) u_issue (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_init_done        (init_done_r),
+      .i_op_valid         (i_op_valid),
+      .i_op               (i_op),
+      .o_op_space_ok      (o_op_space_ok),
+      .i_rej_credit_return(i_rej_credit_return),
+      .i_cmd_valid        (i_cmd_valid),
+      .i_cmd              (i_cmd),
+      .i_feedback         (i_feedback),
+      .i_window_count     (window_count),
+      .i_mover_want       (mover_want),
+      .o_mover_go         (mover_go),
+      .o_issue_any        (issue_any),
+      .o_issue_to_risk    (issue_to_risk),
+      .o_host_issue       (host_issue),
+      .o_issue_credit     (issue_credit),
+      .o_claim_req        (claim_req_issue),
+      .o_issue_op         (issue_op),
+      .o_tag              (tag_r),
+      .o_cmd              (cmd_r),
+      .o_tick_recip       (tick_recip_r),
+      .o_lot_recip        (lot_recip_r)
+  );
 
   // Address stage: the op chosen in the last cycle reads the index RAMs.
   // Choosing and addressing in one cycle does not close timing.
@@ -502,9 +135,7 @@ module alb_lookup
       p0_risk <= issue_to_risk;
       p0_host <= host_issue;
       p0_credit <= issue_credit;
-      p0_claim_req <= (issue_any && !host_issue && is_order_op(
-          issue_op.dir, issue_op.msg_type
-      )) || (host_issue && cmd_r.op == CMD_ORDER_INSERT);
+      p0_claim_req <= claim_req_issue;
       if (issue_any) begin
         p0_op  <= issue_op;
         p0_tag <= tag_r;
@@ -639,6 +270,7 @@ module alb_lookup
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_probe_valid (p0_valid),
+      .i_probe_track (p0_risk),
       .i_key_a       ({p0_op.session, p0_op.cl_ord_id}),
       .i_hash_a      (p0_op.cl_ord_id_hash),
       .i_key_b       ({p0_op.session, p0_op.orig_cl_ord_id}),
@@ -656,7 +288,6 @@ module alb_lookup
       .i_sweep_bucket(sweep_count_r[ORDER_BUCKET_BITS-1:0]),
       .o_mover_want  (mover_want),
       .i_mover_go    (mover_go),
-      .o_mover_busy  (mover_busy),
       .o_relocation  (relocation),
       .o_window_count(window_count),
       .o_stash_insert(stash_insert)
@@ -671,7 +302,9 @@ module alb_lookup
 
   always_comb begin
     logic target_found;
-    target_found = probe_ord.found || probe_orig.found;
+    logic ord_named;
+    ord_named = probe_ord.found || probe_ord.tentative;
+    target_found = ord_named || probe_orig.found || probe_orig.tentative;
     s1_instr_found = symbol_found;
     s1_instrument = INSTR_INDEX_W'(symbol_index);
     s1_account_found = account_found;
@@ -704,11 +337,12 @@ module alb_lookup
       s1_account = probe_orig.attr.account;
       s1_buy = probe_orig.attr.buy;
     end else if (s1_op.dir == DIR_EXCHANGE) begin
+      // An order still being inserted carries its own account, instrument and side
       s1_instr_found = target_found;
-      s1_instrument = probe_ord.found ? probe_ord.attr.instrument : probe_orig.attr.instrument;
+      s1_instrument = ord_named ? probe_ord.attr.instrument : probe_orig.attr.instrument;
       s1_account_found = target_found;
-      s1_account = probe_ord.found ? probe_ord.attr.account : probe_orig.attr.account;
-      s1_buy = probe_ord.found ? probe_ord.attr.buy : probe_orig.attr.buy;
+      s1_account = ord_named ? probe_ord.attr.account : probe_orig.attr.account;
+      s1_buy = ord_named ? probe_ord.attr.buy : probe_orig.attr.buy;
     end
     claim_attr = '0;
     claim_attr.account = s1_account;
@@ -741,6 +375,7 @@ module alb_lookup
         s2_issue.msg_type <= s1_op.msg_type;
         s2_issue.malformed <= s1_op.malformed;
         s2_issue.poss_dup <= s1_op.poss_dup;
+        s2_issue.gap_fill <= s1_op.gap_fill;
         s2_issue.side <= s1_op.side;
         s2_issue.ord_type <= s1_op.ord_type;
         s2_issue.exec_type <= s1_op.exec_type;
@@ -901,60 +536,20 @@ module alb_lookup
   // Fields of the op that the risk unit takes from the number record instead
   logic unused_op;
 
-  assign unused_op = ^{s1_op.garbled, s1_op.gap_fill, s1_op.ord_status, s1_op.account,
+  assign unused_op = ^{s1_op.garbled, s1_op.ord_status, s1_op.account,
                        s1_op.cl_ord_id_hash, s1_op.orig_cl_ord_id_hash, s1_op.symbol_hash,
                        s1_op.account_hash, probe_ord.attr.order_index, probe_orig.attr.order_index};
 
   // Counters owned here
+  function automatic logic [COUNTERS-1:0] counter_bit(input counter_e counter);
+    return COUNTERS'(1) << counter;
+  endfunction
+
   assign o_cnt_inc = (stash_insert ? counter_bit(
       CNT_STASH_INSERTS
   ) : '0) | (relocation ? counter_bit(
       CNT_RELOCATIONS
   ) : '0);
 
-`ifndef SYNTHESIS
-  // Queues, credits and flight bookkeeping
-  a_queue_client_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_op_valid[DIR_CLIENT] |-> !queue_full[DIR_CLIENT])
-  else $error("alb_lookup: client op queue overflow");
-  a_queue_exchange_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_op_valid[DIR_EXCHANGE] |-> !queue_full[DIR_EXCHANGE])
-  else $error("alb_lookup: exchange op queue overflow");
-  a_op_session_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_op_valid[DIR_CLIENT] |-> (32'(i_op[DIR_CLIENT].session) < SESSIONS))
-  else $error("alb_lookup: op of a session out of range");
-  a_recip_idle_at_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) recip_start_r |-> (recip_busy == '0))
-  else $error("alb_lookup: reciprocal started while busy");
-  a_credit_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) credits_r <= CREDIT_W'(REJECT_CREDITS))
-  else $error("alb_lookup: more reject credits than issued");
-  a_credit_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_credit |-> (credits_r != '0))
-  else $error("alb_lookup: op issued without a reject credit");
-  a_feedback_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_feedback.valid |-> flight_valid_r[i_feedback.tag])
-  else $error("alb_lookup: feedback for an op not in flight");
-  a_tag_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_to_risk |-> !flight_valid_r[tag_r])
-  else $error("alb_lookup: tag reused while in flight");
-  a_no_issue_before_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_any |-> init_done_r)
-  else $error("alb_lookup: issue during the init sweep");
-  a_no_op_before_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|i_op_valid) |-> init_done_r)
-  else $error("alb_lookup: op arrived during the init sweep");
-  a_one_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_cmd_valid && (is_lookup_cmd(
-      i_cmd.op
-  ) || is_pipe_cmd(
-      i_cmd.op
-  ))) |-> !cmd_pending_r)
-  else $error("alb_lookup: command arrived while one is pending");
-`endif
 
 endmodule

@@ -18,6 +18,7 @@ module alb_order_index
 
     // Probe at issue
     input logic                               i_probe_valid,
+    input logic                               i_probe_track,
     input logic [ORDER_KEY_W-1:0]             i_key_a,
     input logic [            1:0][HASH_W-1:0] i_hash_a,
     input logic [ORDER_KEY_W-1:0]             i_key_b,
@@ -40,27 +41,17 @@ module alb_order_index
     input logic                i_sweep_valid,
     input logic [BUCKET_W-1:0] i_sweep_bucket,
 
-    // Mover: it asks for a pipeline without order ops, then holds issue
-    // for five cycles while it reads the RAMs
+    // Mover: it asks for an issue cycle left empty, so that its RAM read in
+    // the next cycle finds the read ports free; a two-level move asks twice
     output logic o_mover_want,
     input  logic i_mover_go,
-    output logic o_mover_busy,
     output logic o_relocation,
 
     output logic [WINDOW_W:0] o_window_count,
     output logic              o_stash_insert
 );
 
-  localparam int unsigned MOVE_INTERVAL = 256;
-  localparam int unsigned INTERVAL_W = $clog2(MOVE_INTERVAL);
-
-  typedef struct packed {
-    logic valid;
-    logic [ORDER_KEY_W-1:0] key;
-    order_attr_t attr;
-  } slot_t;
-
-  localparam int unsigned SLOT_W = $bits(slot_t);
+  localparam int unsigned SLOT_W = $bits(slot_state_t);
 
   typedef struct packed {
     logic insert;
@@ -71,6 +62,11 @@ module alb_order_index
     order_attr_t attr;
   } window_entry_t;
 
+  // Mover reads
+  logic mover_read;
+  logic [1:0][1:0][BUCKET_W-1:0] mover_addr;  // copy, way
+  logic [STASH_INDEX_W-1:0] move_entry;
+
   // Stage 1 registers
   logic [ORDER_KEY_W-1:0] s1_key_a;
   logic [ORDER_KEY_W-1:0] s1_key_b;
@@ -79,6 +75,12 @@ module alb_order_index
   logic [PIPE_TAG_W-1:0] s1_tag;
   logic s1_claim_req;
   logic s1_claim_from_b;
+
+  // Slots that the probes of ops in flight matched, by tag; the mover leaves
+  // them alone, because those ops write back to the place they found
+  logic s1_track;
+  logic [TAGS-1:0][1:0] match_valid_r;
+  order_loc_t [TAGS-1:0][1:0] match_loc_r;
 
   // Claims of ops in flight, by tag
   logic [TAGS-1:0] claim_valid_r;
@@ -106,33 +108,12 @@ module alb_order_index
   logic [WINDOW-1:0] window_live_r;
   logic [WINDOW-1:0] window_newest_r;
 
-  slot_t [1:0][1:0][1:0] ram_q;  // copy, way, slot
-
-  // Mover state
-  typedef enum logic [2:0] {
-    MOVE_IDLE,
-    MOVE_READ,
-    MOVE_FIRST,
-    MOVE_HASH,
-    MOVE_ALT,
-    MOVE_SECOND
-  } move_state_e;
-
-  move_state_e move_state_r;
-  logic mover_read;
-  logic [1:0][1:0][BUCKET_W-1:0] mover_addr;  // copy, way
-  logic [STASH_INDEX_W-1:0] move_entry_r;
-  logic [1:0][BUCKET_W-1:0] move_home_r;  // the stash key's bucket in each way
-  logic [1:0][1:0][BUCKET_W-1:0] move_alt;  // occupant's bucket in its other way
-  logic [1:0][1:0][BUCKET_W-1:0] move_alt_r;
-  slot_t [1:0][1:0] move_occupant_r;
-  logic move_level2;
-  logic retry_ok_r;
-  logic [INTERVAL_W-1:0] interval_r;
+  slot_state_t [1:0][1:0][1:0] ram_q;  // copy, way, slot
 
   // Stage 1 capture
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      s1_track <= 1'b0;
       s1_claim_req <= 1'b0;
       s1_claim_from_b <= 1'b0;
       s1_tag <= '0;
@@ -141,10 +122,11 @@ module alb_order_index
       s1_bucket_a <= '0;
       s1_bucket_b <= '0;
     end else begin
+      s1_track <= i_probe_valid && i_probe_track && !mover_read;
       s1_claim_req <= i_probe_valid && i_claim_req;
       s1_claim_from_b <= i_claim_from_b;
       if (mover_read) begin
-        s1_key_a <= stash_key_r[move_entry_r];
+        s1_key_a <= stash_key_r[move_entry];
         s1_bucket_a <= {mover_addr[0][1], mover_addr[0][0]};
         s1_bucket_b <= {mover_addr[1][1], mover_addr[1][0]};
       end else if (i_probe_valid) begin
@@ -197,13 +179,13 @@ module alb_order_index
             .i_wdata(wdata)
         );
 
-        assign ram_q[copy][way][slot] = slot_t'(rdata);
+        assign ram_q[copy][way][slot] = slot_state_t'(rdata);
       end
     end
   end
 
   // Slot states after the window
-  slot_t [1:0][1:0][1:0] state;  // copy, way, slot
+  slot_state_t [1:0][1:0][1:0] state;  // copy, way, slot
 
   always_comb begin
     for (int copy = 0; copy < 2; copy++) begin
@@ -230,7 +212,7 @@ module alb_order_index
 
   // Key probes
   function automatic order_probe_t probe(
-      input logic [ORDER_KEY_W-1:0] key, input slot_t [1:0][1:0] slots,
+      input logic [ORDER_KEY_W-1:0] key, input slot_state_t [1:0][1:0] slots,
       input logic [1:0][BUCKET_W-1:0] buckets, input logic [STASH_ENTRIES-1:0] stash_valid,
       input logic [TAGS-1:0] claim_valid, input logic [TAGS-1:0] claim_hit);
     order_probe_t result;
@@ -254,12 +236,14 @@ module alb_order_index
         result.attr = stash_attr_r[entry];
       end
     end
-    if (!result.found) begin
-      for (int tag = 0; tag < TAGS; tag++) begin
-        if (claim_valid[tag] && claim_hit[tag]) begin
-          result.tentative = 1'b1;
-          result.owner_tag = PIPE_TAG_W'(tag);
-          result.loc = claim_loc_r[tag];
+    // The newest claim on the key names the op whose outcome decides it;
+    // a committed key keeps its own place and index
+    for (int tag = 0; tag < TAGS; tag++) begin
+      if (claim_valid[tag] && claim_hit[tag]) begin
+        result.tentative = 1'b1;
+        result.owner_tag = PIPE_TAG_W'(tag);
+        if (!result.found) begin
+          result.loc  = claim_loc_r[tag];
           result.attr = claim_attr_r[tag];
         end
       end
@@ -279,6 +263,19 @@ module alb_order_index
                       claim_hit_a);
     o_probe_b = probe(s1_key_b, state[1], s1_bucket_b, stash_valid_r, claim_valid_r & claim_head_r,
                       claim_hit_b);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      match_valid_r <= '0;
+      match_loc_r   <= '0;
+    end else begin
+      if (i_feedback.valid) match_valid_r[i_feedback.tag] <= '0;
+      if (s1_track) begin
+        match_valid_r[s1_tag] <= {o_probe_b.found, o_probe_a.found};
+        match_loc_r[s1_tag]   <= {o_probe_b.loc, o_probe_a.loc};
+      end
+    end
   end
 
   // Place for an insert of key a: a free slot of either bucket, else the stash
@@ -329,15 +326,17 @@ module alb_order_index
   // An insert whose key is still claimed by an undecided op joins that claim:
   // it takes the same place and becomes the head that later probes see. At
   // most one op of the chain commits, since the risk unit rejects every later
-  // one as a duplicate once an earlier one has committed.
+  // one as a duplicate once an earlier one has committed. An insert of a key
+  // that is present claims the key's own place, because it can only commit
+  // after an older op has ended the entry, whose delete then lands first.
   logic claim_now;
   logic claim_join;
   order_loc_t claim_place;
   order_attr_t claim_attr;
 
-  assign claim_join = s1_claim_req && !o_probe_a.found && o_probe_a.tentative;
-  assign claim_now = s1_claim_req && !o_probe_a.found && (o_probe_a.tentative || place_found);
-  assign claim_place = o_probe_a.tentative ? o_probe_a.loc : place;
+  assign claim_join = s1_claim_req && o_probe_a.tentative;
+  assign claim_now = s1_claim_req && (o_probe_a.found || o_probe_a.tentative || place_found);
+  assign claim_place = (o_probe_a.found || o_probe_a.tentative) ? o_probe_a.loc : place;
   assign o_claim = claim_now;
   assign o_no_slot = s1_claim_req && !o_probe_a.found && !o_probe_a.tentative && !place_found;
   assign claim_attr = s1_claim_from_b ? o_probe_b.attr : i_claim_attr;
@@ -405,7 +404,7 @@ module alb_order_index
         end
       end
       if (move_done) begin
-        stash_valid_r[move_entry_r] <= 1'b0;
+        stash_valid_r[move_entry] <= 1'b0;
       end
     end
   end
@@ -426,180 +425,64 @@ module alb_order_index
 
   assign o_stash_insert = fb_commit && fb_claim_loc.in_stash;
 
-  // Mover. It runs only while no op that touches the index is in flight, so
-  // no probe result in the pipeline can point at a slot that it moves. The
-  // new slot is written before the old one is reused, through the window.
-  logic [STASH_INDEX_W-1:0] first_stash;
-  logic [1:0][BUCKET_W-1:0] stash_home;
-  logic [1:0][1:0][HASH_W-BUCKET_W-1:0] unused_alt_high;
-  logic first_free;
-  logic first_way;
-  logic first_slot;
-  logic second_free;
-  logic second_way;
-  logic second_slot;
-  logic second_target_slot;
+  // Mover
+  logic [1:0] move_push_way;
+  logic [1:0][BUCKET_W-1:0] move_push_bucket;
+  logic [1:0] move_push_slot;
+  logic [1:0][ORDER_KEY_W-1:0] move_push_key;
+  order_attr_t [1:0] move_push_attr;
+  logic [2:0] touch_way;
+  logic [2:0][BUCKET_W-1:0] touch_bucket;
 
   always_comb begin
-    first_stash = '0;
-    for (int entry = STASH_ENTRIES - 1; entry >= 0; entry--) begin
-      if (stash_valid_r[entry]) first_stash = STASH_INDEX_W'(entry);
+    for (int push = 0; push < 3; push++) begin
+      touch_way[push] = push_entry[push].way;
+      touch_bucket[push] = push_entry[push].bucket;
+    end
+    for (int push = 0; push < 2; push++) begin
+      move_push[push] = '0;
+      move_push[push].insert = 1'b1;
+      move_push[push].way = move_push_way[push];
+      move_push[push].bucket = move_push_bucket[push];
+      move_push[push].slot = move_push_slot[push];
+      move_push[push].key = move_push_key[push];
+      move_push[push].attr = move_push_attr[push];
     end
   end
 
-  // The buckets of a stash key are kept from its insert, so the mover needs no hash here
-  assign stash_home = stash_home_r[move_entry_r];
-
-  assign o_mover_want = (move_state_r == MOVE_IDLE) && (stash_valid_r != '0) && retry_ok_r &&
-      (interval_r == '0);
-  assign o_mover_busy = (move_state_r != MOVE_IDLE);
-
-  // Level 1: a free slot in one of the stash key's own buckets
-  always_comb begin
-    first_free = 1'b0;
-    first_way  = 1'b0;
-    first_slot = 1'b0;
-    for (int way = 0; way < 2; way++) begin
-      for (int slot = 0; slot < 2; slot++) begin
-        if (!state[0][way][slot].valid && !first_free) begin
-          first_free = 1'b1;
-          first_way  = 1'(way);
-          first_slot = 1'(slot);
-        end
-      end
-    end
-    for (int way = 0; way < 2; way++) begin
-      for (int slot = 0; slot < 2; slot++) begin
-        {unused_alt_high[way][slot], move_alt[way][slot]} =
-            h3_hash(HT_ORDER, 1'(1 - way), KEY_W'(move_occupant_r[way][slot].key));
-      end
-    end
-  end
-
-  // Level 2: an occupant whose other bucket has room; occupant (way, slot)
-  // was read through copy slot, way 1 - way
-  always_comb begin
-    second_free = 1'b0;
-    second_way = 1'b0;
-    second_slot = 1'b0;
-    second_target_slot = 1'b0;
-    for (int way = 0; way < 2; way++) begin
-      for (int slot = 0; slot < 2; slot++) begin
-        for (int target = 0; target < 2; target++) begin
-          if (!state[slot][1-way][target].valid && !second_free) begin
-            second_free = 1'b1;
-            second_way = 1'(way);
-            second_slot = 1'(slot);
-            second_target_slot = 1'(target);
-          end
-        end
-      end
-    end
-  end
-
-  assign mover_read  = (move_state_r == MOVE_READ) || (move_state_r == MOVE_ALT);
-  assign move_level2 = (move_state_r == MOVE_SECOND);
-
-  always_comb begin
-    mover_addr = '0;
-    if (move_state_r == MOVE_READ) begin
-      for (int copy = 0; copy < 2; copy++) begin
-        mover_addr[copy] = stash_home;
-      end
-    end else begin
-      for (int way = 0; way < 2; way++) begin
-        for (int slot = 0; slot < 2; slot++) begin
-          mover_addr[slot][1-way] = move_alt_r[way][slot];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    move_push_valid = '0;
-    move_push = '0;
-    move_done = 1'b0;
-    if (move_state_r == MOVE_FIRST && first_free) begin
-      move_done = 1'b1;
-      move_push_valid[0] = 1'b1;
-      move_push[0].insert = 1'b1;
-      move_push[0].way = first_way;
-      move_push[0].bucket = move_home_r[first_way];
-      move_push[0].slot = first_slot;
-      move_push[0].key = stash_key_r[move_entry_r];
-      move_push[0].attr = stash_attr_r[move_entry_r];
-    end
-    if (move_level2 && second_free) begin
-      move_done = 1'b1;
-      move_push_valid = 2'b11;
-      move_push[0].insert = 1'b1;
-      move_push[0].way = !second_way;
-      move_push[0].bucket = move_alt_r[second_way][second_slot];
-      move_push[0].slot = second_target_slot;
-      move_push[0].key = move_occupant_r[second_way][second_slot].key;
-      move_push[0].attr = move_occupant_r[second_way][second_slot].attr;
-      move_push[1].insert = 1'b1;
-      move_push[1].way = second_way;
-      move_push[1].bucket = move_home_r[second_way];
-      move_push[1].slot = second_slot;
-      move_push[1].key = stash_key_r[move_entry_r];
-      move_push[1].attr = stash_attr_r[move_entry_r];
-    end
-  end
+  alb_order_mover #(
+      .ORDERS(ORDERS)
+  ) u_mover (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_go          (i_mover_go),
+      .o_want        (o_mover_want),
+      .o_read        (mover_read),
+      .o_addr        (mover_addr),
+      .i_state       (state),
+      .i_stash_valid (stash_valid_r),
+      .i_stash_key   (stash_key_r),
+      .i_stash_attr  (stash_attr_r),
+      .i_stash_home  (stash_home_r),
+      .i_match_valid (match_valid_r),
+      .i_match_loc   (match_loc_r),
+      .i_claim_valid (claim_valid_r),
+      .i_claim_loc   (claim_loc_r),
+      .i_touch_valid (push_valid[2:0]),
+      .i_touch_way   (touch_way),
+      .i_touch_bucket(touch_bucket),
+      .i_retry       ((|push_valid[1:0]) || o_stash_insert),
+      .o_done        (move_done),
+      .o_entry       (move_entry),
+      .o_push_valid  (move_push_valid),
+      .o_push_way    (move_push_way),
+      .o_push_bucket (move_push_bucket),
+      .o_push_slot   (move_push_slot),
+      .o_push_key    (move_push_key),
+      .o_push_attr   (move_push_attr)
+  );
 
   assign o_relocation = move_done;
-
-  logic unused_occupant;
-
-  assign unused_occupant = ^{move_occupant_r[0][0].valid, move_occupant_r[0][1].valid,
-                             move_occupant_r[1][0].valid, move_occupant_r[1][1].valid};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      move_state_r <= MOVE_IDLE;
-      move_entry_r <= '0;
-      move_home_r <= '0;
-      move_alt_r <= '0;
-      move_occupant_r <= '0;
-      retry_ok_r <= 1'b1;
-      interval_r <= '0;
-    end else begin
-      if (interval_r != '0) interval_r <= interval_r - 1'b1;
-      // A delete or a new stash entry may make a move possible again
-      if ((|push_valid[1:0]) || o_stash_insert) retry_ok_r <= 1'b1;
-      case (move_state_r)
-        MOVE_IDLE: begin
-          if (i_mover_go) begin
-            move_state_r <= MOVE_READ;
-            move_entry_r <= first_stash;
-          end
-        end
-        MOVE_READ: begin
-          move_home_r  <= stash_home;
-          move_state_r <= MOVE_FIRST;
-        end
-        MOVE_FIRST: begin
-          move_occupant_r <= state[0];
-          move_state_r <= first_free ? MOVE_IDLE : MOVE_HASH;
-          if (first_free) interval_r <= INTERVAL_W'(MOVE_INTERVAL - 1);
-        end
-        // The occupants' other buckets are hashed from a register, and the
-        // result is registered before it addresses the RAMs
-        MOVE_HASH: begin
-          move_alt_r   <= move_alt;
-          move_state_r <= MOVE_ALT;
-        end
-        MOVE_ALT: begin
-          move_state_r <= MOVE_SECOND;
-        end
-        default: begin
-          move_state_r <= MOVE_IDLE;
-          interval_r   <= INTERVAL_W'(MOVE_INTERVAL - 1);
-          if (!second_free && !((|push_valid[1:0]) || o_stash_insert)) retry_ok_r <= 1'b0;
-        end
-      endcase
-    end
-  end
 
   // Window pointers
   logic [2:0] push_count;
@@ -709,7 +592,7 @@ module alb_order_index
 
 `ifndef SYNTHESIS
   // The newest flags give the same slot states as a scan from the oldest entry
-  slot_t [1:0][1:0][1:0] scan_state;
+  slot_state_t [1:0][1:0][1:0] scan_state;
 
   always_comb begin
     for (int copy = 0; copy < 2; copy++) begin
@@ -756,11 +639,9 @@ module alb_order_index
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (fb_commit && fb_claim_loc.in_stash) |-> !stash_valid_r[fb_claim_loc.stash_index])
   else $error("alb_order_index: stash entry committed twice");
-  a_mover_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mover_busy |-> !(i_probe_valid || (i_feedback.valid &&
-                                         (i_feedback.commit || i_feedback.del_valid != '0))))
-  else $error("alb_order_index: index op while the mover runs");
+  a_mover_reads_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mover_read |-> !i_probe_valid)
+  else $error("alb_order_index: mover read in a cycle with a probe");
   a_mover_go_when_asked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mover_go |-> o_mover_want)
   else $error("alb_order_index: mover started without a request");

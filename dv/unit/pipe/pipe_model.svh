@@ -44,7 +44,7 @@ class pipe_model;
   int buckets;
 
   // Pipeline timing that the model needs: an op's token refill is stamped
-  // REFILL_OFFSET cycles after issue, a host token write REFILL_OFFSET + 2,
+  // REFILL_OFFSET cycles after issue, a host token write as well,
   // and an op stays in flight for IN_FLIGHT cycles after issue.
   int refill_offset = 12;
   int in_flight = 14;
@@ -75,6 +75,10 @@ class pipe_model;
   longint stash_busy_until[8];
   longint claim_cycle[order_key_t];
   int claim_place[order_key_t][5];
+  // Keys ended by an op still in flight: an insert of the key then claims
+  // the key's own place, because its probe still finds the key there
+  longint ended_cycle[order_key_t];
+  int ended_place[order_key_t][5];
 
   longint unsigned counters[COUNTERS];
 
@@ -116,6 +120,8 @@ class pipe_model;
     book.delete();
     claim_cycle.delete();
     claim_place.delete();
+    ended_cycle.delete();
+    ended_place.delete();
     for (int way = 0; way < 2; way++) begin
       for (int b = 0; b < buckets; b++) begin
         for (int slot = 0; slot < 2; slot++) begin
@@ -230,6 +236,9 @@ class pipe_model;
     reserve(order, -1);
     hold_place(order.in_stash, order.way, order.bucket, order.slot, order.stash_index, 0,
                cyc + in_flight);
+    ended_cycle[key] = cyc;
+    ended_place[key] = '{int'(order.in_stash), order.way, order.bucket, order.slot,
+                         order.stash_index};
     book.delete(key);
   endfunction
 
@@ -243,6 +252,12 @@ class pipe_model;
 
   function longint unsigned get_open_sell(int index);
     return open_sell.exists(index) ? open_sell[index] : 0;
+  endfunction
+
+  // MsgTypes 0, 1, 2, 3, 4, 5 and A
+  function bit session_level(msg_type_e msg_type);
+    return msg_type inside {MT_HEARTBEAT, MT_TEST_REQUEST, MT_RESEND, MT_SESSION_REJ, MT_SEQ_RESET,
+                            MT_LOGOUT, MT_LOGON};
   endfunction
 
   function bit quantity_ok(num_status_t status);
@@ -260,6 +275,7 @@ class pipe_model;
     action_e action;
     admin_cause_e cause;
     reason_e reason;
+    bit new_seq_ok;
     order_key_t key;
     order_key_t orig_key;
 
@@ -282,28 +298,42 @@ class pipe_model;
 
     counters[d==0?CNT_C_MESSAGES : CNT_X_MESSAGES]++;
 
-    // Sequence
-    if (op.msg_type == MT_SEQ_RESET) begin
+    // Sequence; a SequenceReset in reset mode is not checked
+    new_seq_ok = num.status[NUM_NEW_SEQ].present && !num.status[NUM_NEW_SEQ].bad;
+    if (op.msg_type == MT_SEQ_RESET && !op.gap_fill) begin
       pass = 1;
-      if (num.status[NUM_NEW_SEQ].present && !num.status[NUM_NEW_SEQ].bad) begin
-        expected[d][s] = num.new_seq;
-      end
+      if (!overflow && new_seq_ok) expected[d][s] = num.new_seq;
     end else if (seq_ok && num.seq == expected[d][s]) begin
       pass = 1;
-      expected[d][s]++;
+      if (!overflow || (d == DIR_CLIENT && !session_level(op.msg_type))) begin
+        expected[d][s]++;
+      end
     end else if (seq_ok && num.seq < expected[d][s] && op.poss_dup) begin
       action = ACT_DISCARD;
       counters[d==0?CNT_C_POSS_DUP : CNT_X_POSS_DUP]++;
     end else begin
       action = ACT_ADMIN;
-      cause = ADM_SEQ_GAP;
+      cause = overflow ? ADM_ABANDONED : ADM_SEQ_GAP;
       stopped[s] = 1;
       counters[d==0?CNT_C_SEQ_GAP : CNT_X_SEQ_GAP]++;
     end
-    if (pass && overflow) begin
-      pass   = 0;
-      action = ACT_DISCARD;
+
+    // Abandoned: client application messages are rejected, others leave a record
+    if (overflow) begin
       counters[d==0?CNT_C_OVERFLOW : CNT_X_OVERFLOW]++;
+      if (pass) begin
+        pass = 0;
+        if (d == DIR_CLIENT && !session_level(op.msg_type)) begin
+          reason = RSN_OVERFLOW;
+          result.reject = 1;
+          result.rej.kind = (op.msg_type == MT_NEW_ORDER) ? REJ_EXEC_REPORT :
+              (op.msg_type inside {MT_REPLACE, MT_CANCEL}) ? REJ_CANCEL_REJ : REJ_BUSINESS_REJ;
+        end else begin
+          action = ACT_ADMIN;
+          cause = ADM_ABANDONED;
+          stopped[s] = 1;
+        end
+      end
     end
 
     if (pass) begin
@@ -360,7 +390,7 @@ class pipe_model;
     result.dec.session = op.session;
     result.dec.action  = action;
     result.dec.cause   = cause;
-    result.dec.seq     = num.seq;
+    result.dec.seq     = seq_ok ? num.seq : 0;
     result.dec.msg_type_str = op.msg_type_str;
     return result;
   endfunction
@@ -435,6 +465,13 @@ class pipe_model;
       bucket = claim_place[key][2];
       slot = claim_place[key][3];
       stash_index = claim_place[key][4];
+    end else if (!dup && ended_cycle.exists(key) && cyc - ended_cycle[key] < in_flight) begin
+      place_ok = 1;
+      in_stash = 1'(ended_place[key][0]);
+      way = ended_place[key][1];
+      bucket = ended_place[key][2];
+      slot = ended_place[key][3];
+      stash_index = ended_place[key][4];
     end else if (!dup) begin
       place_ok = find_place(key, cyc, in_stash, way, bucket, slot, stash_index);
     end
@@ -750,7 +787,7 @@ class pipe_model;
             rate[index]   = cmd.data[96+:16];
             depth[index]  = cmd.data[128+:16];
             tokens[index] = longint'(cmd.data[128+:16]) << 16;
-            last[index]   = cyc + refill_offset + 2;
+            last[index]   = cyc + refill_offset;
           end
         end
       end

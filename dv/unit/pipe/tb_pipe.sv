@@ -348,7 +348,7 @@ module tb_pipe
   always @(posedge clk) begin
     if (rst_n) begin
       for (int dir = 0; dir < 2; dir++) begin
-        if (u_lookup.queue_pop[dir]) begin
+        if (u_lookup.u_issue.queue_pop[dir]) begin
           message_t m;
           expect_t  result;
           m = sent[dir].pop_front();
@@ -357,7 +357,7 @@ module tb_pipe
           issued_count++;
         end
       end
-      if (u_lookup.host_issue) begin
+      if (u_lookup.u_issue.host_issue) begin
         bit [CMD_DATA_W-1:0] care;
         expected_rsp.push_back(model.command(cmd_sent, cycle, care));
         expected_care.push_back(care);
@@ -374,6 +374,38 @@ module tb_pipe
                          u_lookup.u_order_index.move_push[push].slot);
         end
       end
+    end
+  end
+
+  // Cycles in which two live entries of the index window name one slot
+  int shared_slot_cycles;
+  int wrapped_slot_cycles;
+  int moves_in_traffic;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit shared;
+      bit wrapped;
+      shared  = 0;
+      wrapped = 0;
+      for (int a = 0; a < u_lookup.WINDOW; a++) begin
+        for (int b = a + 1; b < u_lookup.WINDOW; b++) begin
+          if (u_lookup.u_order_index.window_live_r[a] && u_lookup.u_order_index.window_live_r[b] &&
+              u_lookup.u_order_index.window_r[a].way == u_lookup.u_order_index.window_r[b].way &&
+              u_lookup.u_order_index.window_r[a].bucket == u_lookup.u_order_index.window_r[b].bucket &&
+              u_lookup.u_order_index.window_r[a].slot == u_lookup.u_order_index.window_r[b].slot) begin
+            shared = 1;
+            // The older entry of the pair sits at the higher place: the ring has wrapped
+            if (((a - int'(u_lookup.u_order_index.head_r)) & (u_lookup.WINDOW - 1)) >
+                ((b - int'(u_lookup.u_order_index.head_r)) & (u_lookup.WINDOW - 1))) begin
+              wrapped = 1;
+            end
+          end
+        end
+      end
+      if (shared) shared_slot_cycles++;
+      if (wrapped) wrapped_slot_cycles++;
+      if (u_lookup.u_order_index.move_done && u_lookup.u_issue.flight_valid_r != '0) moves_in_traffic++;
     end
   end
 
@@ -650,6 +682,9 @@ module tb_pipe
     latency_count = 0;
     jitter_on = 1'b0;
     issued_count = 0;
+    shared_slot_cycles = 0;
+    wrapped_slot_cycles = 0;
+    moves_in_traffic = 0;
     rsp_count = 0;
     for (int dir = 0; dir < 2; dir++) begin
       gap[dir] = OP_GAP;
@@ -678,8 +713,8 @@ module tb_pipe
     $display(
         "queues: send %0d %0d, sent %0d %0d, expected %0d %0d, ready %b, empty %b, credits %0d",
         send_queue[0].size(), send_queue[1].size(), sent[0].size(), sent[1].size(),
-        expected_dec[0].size(), expected_dec[1].size(), u_lookup.source_ready,
-        u_lookup.queue_empty, u_lookup.credits_r);
+        expected_dec[0].size(), expected_dec[1].size(), u_lookup.u_issue.source_ready,
+        u_lookup.u_issue.queue_empty, u_lookup.u_issue.credits_r);
     $error("tb_pipe: timeout");
     $display("%0d passed, %0d failed", passed, failed + 1);
     $finish;
