@@ -195,11 +195,126 @@ length, edit marks, garbled, overflow). The egress pairs descriptors with
 decisions in order, discarding garbled messages without one, and reads the
 first line of each message ahead of its decision.
 
-On exchange out the scheduler keeps one open message per session and sends
-quanta of one stored line (four beats before editing). It serves a newly
-decided message's first quantum first, then host messages, then an open
-message whose session has another message waiting behind it, then the
-session currently streaming in, and otherwise the oldest open message.
+On exchange out the scheduler sends quanta of one stored line (four beats
+before editing) and serves them by deadline, so that a short order is not
+held up by the long messages of other sessions.
+
+Deadlines
+~~~~~~~~~
+
+Every message gets its deadline when the writer queues its descriptor, five
+cycles after its last input beat and well before its decision. A free-running
+10-bit cycle count in ``alb_hold_editor`` is shared by the writer and the
+scheduler, and the descriptor carries the cycle by which the message's first
+beat must leave the scheduler (``deadline``). That is the last input beat plus
+28, less the four cycles from the scheduler's output register to the port, so
+the writer stamps its own cycle plus 19. Deadlines are compared modulo 1,024,
+which only blurs the order of a message that is more than 512 cycles late.
+
+The egress keeps the descriptors of waiting messages in its slots from a few
+cycles after their end. For every session it registers the deadline of its
+oldest slot that may still be forwarded (decided for forwarding or not decided
+yet). That message is the follower of the session's open message, if any.
+
+Choosing the next quantum
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler keeps at most one open (started) message per session. Each
+open message has a key, and one register per session holds it:
+
+- A message with a follower must be out of the way before the follower's
+  deadline, so its key is the follower's deadline less its own remaining
+  beats and one cycle for the hand-over. Such a message is urgent.
+- A message without a follower only uses spare cycles. Its key is its age in
+  openings, oldest first.
+
+The 64 keys go through ``alb_hold_largest``, a comparison tree registered
+after its third level, which gives the most urgent session two cycles later,
+or the oldest when none is urgent. The chosen session's next line is read
+into a one-line buffer whenever the buffer is empty. The index is three
+cycles old by then, so a session that has closed or is closing in the
+meantime is skipped and the read goes to another open session.
+
+At the end of every quantum the scheduler picks, in this order:
+
+#. the first quantum of a newly decided message (the egress offers one at a
+   time), unless the buffered line is urgent with an earlier key than the new
+   message's deadline;
+#. the buffered line, when it is urgent;
+#. the next quantum of a host message;
+#. the buffered line of a message without a follower.
+
+The buffer empties at a pick and is full again three cycles later, while a
+full quantum takes four, so the line for the next quantum is ready when the
+current quantum ends. A started message with a follower keeps the most urgent
+key as it is served, so it runs to its end, broken only by the first quanta of
+new messages that cannot wait.
+
+A new message cuts in at a beat boundary when waiting for the end of the
+current quantum would break its deadline and at least two beats of that
+quantum remain. The scheduler then takes the offer, ends the segment at the
+beat that leaves in that cycle, and sends the new message's first beat alone
+in the next cycle. The cut quantum resumes after it as a segment of its own.
+The new message stays open with its first line read again from beat 1 when
+its next quantum is due. Every cut-in delays the open message by one beat
+rather than a quantum.
+
+A segment ends at the end of a message, where the next quantum is of another
+session, and around a cut-in. The editor may add a beat to a segment when 34
+grows.
+
+First-byte budget
+~~~~~~~~~~~~~~~~~
+
+The cycles below run from the last input beat of a message to its first beat
+on exchange out, for a message whose session has nothing before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+   * - decision (front end and decision pipeline)
+     - 18 to 21, target 24
+   * - egress pairing and offer (same cycle as the decision)
+     - 0
+   * - wait for the end of the current quantum
+     - 0 to 3
+   * - scheduler output register
+     - 1
+   * - editor and output register
+     - 3
+   * - first byte total
+     - 22 to 28
+
+A decision that leaves later than cycle 21 would make the wait for the current
+quantum break the target, and that is where the cut-in takes over. Its first
+beat leaves one cycle after the decision reaches the scheduler, so the target
+holds for decisions up to cycle 23.
+
+The follower and key path runs beside this one and is not on the first-byte
+path, as long as it is shorter than the predecessor's decision:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+   * - last input beat to the writer's descriptor, deadline stamped
+     - 5
+   * - descriptor queue to an egress slot, first line read ahead
+     - 2 to 4
+   * - follower deadline register in the egress
+     - 1
+   * - key register in the scheduler
+     - 1
+   * - comparison tree
+     - 2
+   * - line read into the buffer
+     - 3
+
+So a follower is reflected in the key of the open message about 12 cycles
+after its own last input beat.
 
 An editor takes ``edit_beat_t`` streams. The descriptor on the first beat of
 a message gives the session, whether to renumber, and the edit marks. When it

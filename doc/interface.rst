@@ -141,8 +141,12 @@ Outputs emit whole messages per session, in order. A segment on an output
 ends at the end of a message or where the output switches to another session.
 On exchange out, messages of different sessions interleave in quanta of 32
 stored bytes (four beats before editing). Renumbering can lengthen a quantum,
-so a segment that ends inside a message holds four or five beats. On client
-out, messages are never interleaved.
+so a segment that ends inside a message holds four or five beats. The one
+exception is a new message whose first beat could not wait for the end of the
+current quantum within its first-byte target. That beat then cuts in as a
+segment of its own, the quantum that it cut leaves as two shorter segments,
+and the new message's next segment holds the rest of its first 32 bytes. On
+client out, messages are never interleaved.
 
 Flow control
 ~~~~~~~~~~~~
@@ -1024,9 +1028,12 @@ each followed by the idle cycles of 78 bytes of link overhead, orders of 100
 to 400 bytes, both directions at once.
 
 A message also waits for the earlier messages of its own session, which share
-its byte stream. A message that follows a longer one of its session in the
-same segment can start only (L_prev - L)/8 cycles after its budget, so the
-first-byte bound holds while that difference stays under about 56 bytes.
+its byte stream. When the earlier message's first beat leaves exchange out at
+cycle S and it takes N beats there, the later message's first beat leaves by
+the later of its own target (its last input beat plus 28) and S + N + 4. For
+example, a 400-byte order that starts 24 cycles after its last input beat,
+followed in the same segment by a 352-byte order, lets the second start up to
+34 cycles after its own last input beat.
 
 Rules not yet built
 -------------------
