@@ -580,9 +580,15 @@ module alb_hold_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_new_valid |-> (i_new_desc.length != '0))
   else $error("alb_hold_sched: empty message");
-  a_whole_messages :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !INTERLEAVE |-> $onehot0(open_r))
-  else $error("alb_hold_sched: two open messages without interleaving");
+  if (INTERLEAVE) begin : g_interleave_checks
+    a_host_session_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) host_open_r |-> !open_r[host_session_r])
+    else $error("alb_hold_sched: host message and open message on session %0d", host_session_r);
+  end else begin : g_whole_checks
+    a_whole_messages :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(open_r))
+    else $error("alb_hold_sched: two open messages without interleaving");
+  end
 `endif
 
 endmodule
