@@ -1010,6 +1010,26 @@ of its 35 in bits 47:32, character 0 in bits 39:32. It counts as an admin
 copy (counters 9 and 19), and it is dropped and counted like any admin
 message when the queue has no room for it.
 
+The outputs carry at most one beat per cycle, and each message leaves in beats
+of its own, so a message of L bytes takes L/8 cycles at its input and L/8
+rounded up at its output (3.5 bytes more on average). An output also idles
+while the messages of its input are still incomplete or undecided, and it can
+never win those cycles back while its input carries a beat in every cycle.
+During such a line-rate burst the number of stored messages waiting for the
+output grows by those idle cycles plus the rounding of every message,
+counted in messages::
+
+  W = (idle output cycles + rounding beats - incomplete bytes / 8) / beats per message
+
+and the input drops ``tready`` while W is above 24. For example, with 64
+sessions sending 256-byte segments of 100- to 400-byte orders back to back,
+the unfinished orders of the 64 sessions always hold about 1,000 beats, the
+output idles about 1,600 cycles in all (most of them in the first round of
+segments, before the first orders complete), and each order adds 0.44 beats.
+W then passes 24 after about 460 orders, some 16,000 cycles into the burst.
+The target load, whose idle cycles of link overhead leave the output about a
+fifth of its cycles spare, never backs up.
+
 A reject report is longer than the order that it answers (about 150 bytes
 against 100). When exchange in runs at the target load, client out can carry
 reject reports for about 18% of 100-byte client orders. Beyond that the reject
