@@ -108,15 +108,22 @@ module alb_hold_editor
   logic ram_we;
   logic [LINE_W-1:0] ram_addr;
 
+  // Cycle count for deadlines
+  logic [TIME_W-1:0] now_r;
+
   // Egress to scheduler
   logic [SESSIONS-1:0] busy;
   logic [SESSIONS-1:0] wanted;
+  logic [SESSIONS-1:0] follow_valid;
+  logic [TIME_W-1:0] follow_deadline[SESSIONS];
   logic stream_valid;
   logic [SESSION_W-1:0] stream_session;
   logic new_valid;
   logic new_ready;
   hold_desc_t new_desc;
   logic [LINE_BITS-1:0] new_line;
+  logic new_has_follower;
+  logic [TIME_W-1:0] new_follow_deadline;
   logic sched_free_valid;
   logic sched_free_ready;
   page_chain_t sched_free;
@@ -133,6 +140,14 @@ module alb_hold_editor
   logic edit_valid;
   logic edit_ready;
   edit_beat_t edit_beat;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_r <= '0;
+    end else begin
+      now_r <= now_r + TIME_W'(1);
+    end
+  end
 
   alb_hold_pages u_pages (
       .i_clk        (i_clk),
@@ -183,6 +198,7 @@ module alb_hold_editor
       .o_wr_urgent     (wr_urgent),
       .o_wr_pushed     (wr_pushed),
       .o_wr_count      (wr_count),
+      .i_now           (now_r),
       .o_stream_valid  (stream_valid),
       .o_stream_session(stream_session),
       .o_desc_valid    (desc_valid),
@@ -226,66 +242,75 @@ module alb_hold_editor
       .DIR       (DIR),
       .WQ_COUNT_W(WQ_COUNT_W)
   ) u_egress (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_desc_valid (desc_valid),
-      .i_desc       (desc),
-      .o_desc_pop   (desc_pop),
-      .i_wr_pushed  (wr_pushed),
-      .i_wr_count   (wr_count),
-      .i_dec_valid  (i_dec_valid),
-      .i_dec        (i_dec),
-      .o_rd_req     (egress_rd_req),
-      .o_rd_line    (egress_rd_line),
-      .i_rd_grant   (egress_rd_grant),
-      .i_rd_data    (rd_data),
-      .o_link_page  (read_page[1]),
-      .i_link_next  (read_next[1]),
-      .i_busy       (busy),
-      .o_wanted     (wanted),
-      .o_new_valid  (new_valid),
-      .i_new_ready  (new_ready),
-      .o_new_desc   (new_desc),
-      .o_new_line   (new_line),
-      .o_free_valid (egress_free_valid),
-      .i_free_ready (egress_free_ready),
-      .o_free       (egress_free),
-      .o_admin_valid(o_admin_valid),
-      .i_admin_ready(i_admin_ready),
-      .o_admin_data (o_admin_data),
-      .o_admin_keep (o_admin_keep),
-      .o_admin_last (o_admin_last)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_desc_valid         (desc_valid),
+      .i_desc               (desc),
+      .o_desc_pop           (desc_pop),
+      .i_wr_pushed          (wr_pushed),
+      .i_wr_count           (wr_count),
+      .i_dec_valid          (i_dec_valid),
+      .i_dec                (i_dec),
+      .o_rd_req             (egress_rd_req),
+      .o_rd_line            (egress_rd_line),
+      .i_rd_grant           (egress_rd_grant),
+      .i_rd_data            (rd_data),
+      .o_link_page          (read_page[1]),
+      .i_link_next          (read_next[1]),
+      .i_busy               (busy),
+      .o_wanted             (wanted),
+      .o_follow_valid       (follow_valid),
+      .o_follow_deadline    (follow_deadline),
+      .o_new_valid          (new_valid),
+      .i_new_ready          (new_ready),
+      .o_new_desc           (new_desc),
+      .o_new_line           (new_line),
+      .o_new_has_follower   (new_has_follower),
+      .o_new_follow_deadline(new_follow_deadline),
+      .o_free_valid         (egress_free_valid),
+      .i_free_ready         (egress_free_ready),
+      .o_free               (egress_free),
+      .o_admin_valid        (o_admin_valid),
+      .i_admin_ready        (i_admin_ready),
+      .o_admin_data         (o_admin_data),
+      .o_admin_keep         (o_admin_keep),
+      .o_admin_last         (o_admin_last)
   );
 
   alb_hold_sched #(
       .SESSIONS  (SESSIONS),
       .INTERLEAVE(INTERLEAVE)
   ) u_sched (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .o_busy          (busy),
-      .i_wanted        (wanted),
-      .i_stream_valid  (stream_valid),
-      .i_stream_session(stream_session),
-      .i_new_valid     (new_valid),
-      .o_new_ready     (new_ready),
-      .i_new_desc      (new_desc),
-      .i_new_line      (new_line),
-      .i_src_valid     (sched_src_valid),
-      .o_src_ready     (sched_src_ready),
-      .i_src           (i_src),
-      .o_rd_req        (sched_rd_req),
-      .o_rd_line       (sched_rd_line),
-      .i_rd_grant      (sched_rd_grant),
-      .i_rd_data       (rd_data),
-      .o_link_page     (read_page[0]),
-      .i_link_next     (read_next[0]),
-      .o_free_valid    (sched_free_valid),
-      .i_free_ready    (sched_free_ready),
-      .o_free          (sched_free),
-      .o_valid         (sched_valid),
-      .i_ready         (sched_ready),
-      .o_beat          (sched_beat)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .o_busy               (busy),
+      .i_wanted             (wanted),
+      .i_stream_valid       (stream_valid),
+      .i_stream_session     (stream_session),
+      .i_new_valid          (new_valid),
+      .o_new_ready          (new_ready),
+      .i_new_desc           (new_desc),
+      .i_new_line           (new_line),
+      .i_new_has_follower   (new_has_follower),
+      .i_new_follow_deadline(new_follow_deadline),
+      .i_now                (now_r),
+      .i_follow_valid       (follow_valid),
+      .i_follow_deadline    (follow_deadline),
+      .i_src_valid          (sched_src_valid),
+      .o_src_ready          (sched_src_ready),
+      .i_src                (i_src),
+      .o_rd_req             (sched_rd_req),
+      .o_rd_line            (sched_rd_line),
+      .i_rd_grant           (sched_rd_grant),
+      .i_rd_data            (rd_data),
+      .o_link_page          (read_page[0]),
+      .i_link_next          (read_next[0]),
+      .o_free_valid         (sched_free_valid),
+      .i_free_ready         (sched_free_ready),
+      .o_free               (sched_free),
+      .o_valid              (sched_valid),
+      .i_ready              (sched_ready),
+      .o_beat               (sched_beat)
   );
 
   // Freed chains: the scheduler first

@@ -19,6 +19,19 @@ package alb_hold_pkg;
   // Write queue sequence numbers, compared modulo their width
   localparam int unsigned WMARK_W = 8;
 
+  // Cycle count for deadlines, compared modulo its width
+  localparam int unsigned TIME_W = 10;
+
+  // First beat on exchange out within 28 cycles of the last input beat. The
+  // descriptor is queued 5 cycles after that beat, and a beat leaves the
+  // scheduler 4 cycles before it reaches the port, so the deadline for the
+  // scheduler is the descriptor's cycle plus 19.
+  localparam int unsigned FIRST_BYTE_CYCLES = 28;
+  localparam int unsigned END_TO_DESC_CYCLES = 5;
+  localparam int unsigned SCHED_TO_PORT_CYCLES = 4;
+  localparam int unsigned DEADLINE_AFTER_DESC =
+      FIRST_BYTE_CYCLES - END_TO_DESC_CYCLES - SCHED_TO_PORT_CYCLES;
+
   // One stored message, queued at its end
   typedef struct packed {
     logic [SESSION_W-1:0] session;
@@ -30,6 +43,7 @@ package alb_hold_pkg;
     logic garbled;
     logic overflow;
     logic [WMARK_W-1:0] wmark;
+    logic [TIME_W-1:0] deadline;
   } hold_desc_t;
 
   // A chain of pages handed back to the free list

@@ -53,6 +53,9 @@ module alb_hold_writer
     output logic [WMARK_W-1:0] o_wr_pushed,
     output logic [WQ_COUNT_W-1:0] o_wr_count,
 
+    // Cycle count for deadlines
+    input logic [TIME_W-1:0] i_now,
+
     // Session of the segment streaming in
     output logic o_stream_valid,
     output logic [SESSION_W-1:0] o_stream_session,
@@ -405,6 +408,7 @@ module alb_hold_writer
     desc.garbled    = beat_r.msg_garbled;
     desc.overflow   = !st_active || st_drop || drop_now;
     desc.wmark      = wq_pushed_r + WMARK_W'(wq_push_count);
+    desc.deadline   = i_now + TIME_W'(DEADLINE_AFTER_DESC);
   end
   assign desc_push = beat_valid_r && beat_r.msg_end;
 
