@@ -83,6 +83,7 @@ module tb_hold;
       "stall":    ENV.phase_stall(); \
       "in_phase": ENV.phase_in_phase(3); \
       "load":     ENV.phase_load(12); \
+      "pairs":    ENV.phase_pairs(4); \
       default:    ; \
     endcase
 
@@ -171,6 +172,7 @@ module tb_hold;
     run_phase("stall");
     run_phase("in_phase");
     run_phase("load");
+    run_phase("pairs");
 
     run_reset();
 
@@ -204,6 +206,23 @@ module tb_hold;
                    LATENCY_BOUND
                    ));
     result("first-beat latency, target load", start_failures, u_client.failed);
+
+    // First beat within 28 cycles of the last input beat, or behind the
+    // earlier message of its session
+    $display("target load: first beat %0d cycles past its bound at most, %0d of %0d orders late",
+             u_client.load_budget_excess, u_client.load_budget_misses, u_client.load_budget_count);
+    $display("short pairs: first beat %0d cycles past its bound at most, %0d of %0d orders late",
+             u_client.pairs_budget_excess, u_client.pairs_budget_misses,
+             u_client.pairs_budget_count);
+    start_failures = u_client.failed;
+    u_client.check(u_client.pairs_budget_count == SESSIONS * 12, $sformatf(
+                   "%0d short-pair orders measured", u_client.pairs_budget_count));
+    u_client.check(u_client.pairs_budget_misses == 0, $sformatf(
+                   "short pairs: %0d orders late, up to %0d cycles past the bound",
+                   u_client.pairs_budget_misses,
+                   u_client.pairs_budget_excess
+                   ));
+    result("first-byte bound, short pairs", start_failures, u_client.failed);
     $display("checks: %0d passed, %0d failed",
              u_client.passed + u_exchange.passed + u_small_client.passed + u_small_exchange.passed,
              u_client.failed + u_exchange.failed + u_small_client.failed + u_small_exchange.failed);

@@ -11,6 +11,13 @@ module tb_hold_env
 );
 
   localparam bit CLIENT = (DIR == DIR_CLIENT);
+
+  // First beat on exchange out within 28 cycles of the last input beat,
+  // which reaches the hold writer 4 cycles after it is accepted. A message
+  // behind another of its session may instead leave up to 4 cycles after the
+  // earlier one's first beat plus its beats on exchange out.
+  localparam int BUDGET_AFTER_HOLD_BEAT = 24;
+  localparam int SAME_SESSION_SLACK = 4;
   localparam int unsigned FRONT_DELAY = 6;
   localparam int unsigned MSG_MIN = 40;
 
@@ -97,6 +104,7 @@ module tb_hold_env
     int unsigned dec_cycle;
     int prev_id;
     int unsigned first_cycle;
+    int unsigned port_beats;
   } message_t;
 
   message_t msgs[$];
@@ -201,6 +209,7 @@ module tb_hold_env
     m.dec_cycle = 0;
     m.prev_id = -1;
     m.first_cycle = 0;
+    m.port_beats = 0;
     msgs.push_back(m);
     return msgs.size() - 1;
   endfunction
@@ -631,6 +640,12 @@ module tb_hold_env
   int out_latency_worst;
   int out_excess_max;
   int out_excess_worst;
+  int budget_excess_max;
+  int budget_excess_worst;
+  int unsigned budget_count;
+  int unsigned budget_misses;
+  int port_msg[SESSIONS];
+  int unsigned port_last_cycle[SESSIONS];
   int load_excess_max;
   int unsigned in_phase_latency_max;
   int unsigned in_phase_latency_count;
@@ -711,7 +726,10 @@ module tb_hold_env
   bit out_prev_last;
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int s = 0; s < SESSIONS; s++) out_seq[s] = 1;
+      for (int s = 0; s < SESSIONS; s++) begin
+        out_seq[s]  = 1;
+        port_msg[s] = -1;
+      end
       out_prev_session = -1;
       out_prev_last = 1'b1;
     end else if (m_tvalid && m_tready) begin
@@ -756,7 +774,30 @@ module tb_hold_env
             out_excess_worst = id;
           end
           out_latency_count++;
+
+          // The specification's bound: the message's own budget, or the
+          // earlier message's first beat and beats on exchange out
+          begin
+            int bound;
+            bound = int'(msgs[id].end_cycle) + BUDGET_AFTER_HOLD_BEAT;
+            if (prev >= 0 && msgs[prev].first_cycle != 0 && int'(msgs[prev].first_cycle
+                + msgs[prev].port_beats) + SAME_SESSION_SLACK > bound) begin
+              bound = int'(msgs[prev].first_cycle + msgs[prev].port_beats) + SAME_SESSION_SLACK;
+            end
+            if (int'(got_cycle) - bound > budget_excess_max) begin
+              budget_excess_max   = int'(got_cycle) - bound;
+              budget_excess_worst = id;
+            end
+            if (int'(got_cycle) > bound) budget_misses++;
+            budget_count++;
+          end
         end
+        // Beats of each message on exchange out, by the cycles of its bytes
+        if (id >= 0) port_msg[s] = id;
+        if (port_msg[s] >= 0 && (id >= 0 || got_cycle != port_last_cycle[s])) begin
+          msgs[port_msg[s]].port_beats++;
+        end
+        port_last_cycle[s] = got_cycle;
       end
       check(ok, $sformatf("output bytes on session %0d", s));
       out_prev_session = s;
@@ -960,6 +1001,7 @@ module tb_hold_env
     out_latency_max = 0;
     out_latency_count = 0;
     out_excess_max = 0;
+    start_budget();
     foreach (length[s]) length[s] = $urandom_range(100, 400);
     for (int n = 0; n < per_session; n++) begin
       for (int s = 0; s < SESSIONS; s++) begin
@@ -974,6 +1016,59 @@ module tb_hold_env
     load_excess_max = out_excess_max;
     load_latency_worst = out_latency_worst;
     load_latency_count = out_latency_count;
+    load_budget_excess = budget_excess_max;
+    load_budget_count = budget_count;
+    load_budget_misses = budget_misses;
+    measure_latency = 1'b0;
+    idle_after_seg = 0;
+    seg_beats_min = 1;
+  endtask
+
+  // Budget measures of a phase
+  task automatic start_budget();
+    budget_excess_max = -1000;
+    budget_count = 0;
+    budget_misses = 0;
+  endtask
+
+  int pairs_budget_excess;
+  int unsigned pairs_budget_count;
+  int unsigned pairs_budget_misses;
+  int load_budget_excess;
+  int unsigned load_budget_count;
+  int unsigned load_budget_misses;
+
+  // Every session sends the same 100, 100 and 312-byte orders in 256-byte
+  // segments, so all sessions complete them in phase: one round of segments
+  // ends the two short orders of every session, the next ends the long ones.
+  // Each pair of short orders then meets the open long orders of other
+  // sessions. Decisions take 18 to 21 cycles from the last input beat, the
+  // decision pipeline's range.
+  task automatic phase_pairs(int rounds);
+    set_mix(100, 0, 0, 0);
+    round_robin = 1'b1;
+    rr_next = 0;
+    seg_beats_min = 32;
+    seg_beats_max = 32;
+    idle_after_seg = 10;
+    ready_pct = 100;
+    decision_delay = 14;
+    measure_latency = 1'b1;
+    out_latency_max = 0;
+    out_latency_count = 0;
+    out_excess_max = 0;
+    start_budget();
+    for (int k = 0; k < rounds; k++) begin
+      for (int s = 0; s < SESSIONS; s++) begin
+        queue_message(s, 100, 0);
+        queue_message(s, 100, 0);
+        queue_message(s, 312, 0);
+      end
+    end
+    wait_drained(400000, "pairs of short orders");
+    pairs_budget_excess = budget_excess_max;
+    pairs_budget_count = budget_count;
+    pairs_budget_misses = budget_misses;
     measure_latency = 1'b0;
     idle_after_seg = 0;
     seg_beats_min = 1;
