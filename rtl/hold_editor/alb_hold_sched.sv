@@ -210,6 +210,7 @@ module alb_hold_sched
   logic cut_now;
   logic cut_load;
   logic cut_hold;
+  logic cut_line_r;
   logic held_valid_r;
   quantum_t held_r;
 
@@ -259,7 +260,8 @@ module alb_hold_sched
     if (INTERLEAVE) begin
       if (run_valid_r) begin
         if (open_line_ok && buf_session == run_session_r) pick = PICK_OPEN_LINE;
-      end else if (held_valid_r) pick = PICK_HELD;
+      end else if (cut_line_r && open_line_ok) pick = PICK_OPEN_LINE;
+      else if (held_valid_r) pick = PICK_HELD;
       else if (new_ok) pick = PICK_NEW_LINE;
       else if (open_line_ok && buf_urgent_r) pick = PICK_OPEN_LINE;
       else if (host_new_ok) pick = PICK_NEW_HOST;
@@ -709,11 +711,24 @@ module alb_hold_sched
     end
   end
 
-  // A cut-in that starts a run puts the line quantum it cut aside, so the
-  // run follows its first beat at once. The quantum resumes when the run
-  // ends, and its session counts as busy until then, because its last line
-  // may have closed the session's context already.
-  assign cut_hold = cut_now && q_active_r && !q_r.host && run_start && !held_valid_r;
+  // A cut-in puts the line quantum it cut aside, so the rest of its first
+  // line, or the run that it starts, follows its first beat at once. The
+  // quantum resumes after that line, or when the run ends, and its session
+  // counts as busy until then, because its last line may have closed the
+  // session's context already. A cut into a run's own quantum does not hold
+  // it.
+  assign cut_hold = cut_now && q_active_r && !q_r.host && !held_valid_r
+      && (!run_valid_r || run_start);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_line_r <= 1'b0;
+    end else if (cut_load) begin
+      cut_line_r <= 1'b1;
+    end else if (buf_taken || buf_drop) begin
+      cut_line_r <= 1'b0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

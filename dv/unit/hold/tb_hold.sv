@@ -60,6 +60,11 @@ module tb_hold;
 
   int unsigned tests_passed;
   int unsigned tests_failed;
+  int unsigned load_count;
+  int unsigned load_latency;
+  int load_after_earlier;
+  int unsigned load_late;
+  int load_excess;
 
   // A test passes when none of its checks failed
   task automatic result(string name, int unsigned failures_before, int unsigned failures_after);
@@ -82,7 +87,8 @@ module tb_hold;
       "exhaust":  if (ENV.SESSIONS >= 32) ENV.phase_exhaust(); \
       "stall":    ENV.phase_stall(); \
       "in_phase": ENV.phase_in_phase(3); \
-      "load":     ENV.phase_load(12); \
+      "load":     ENV.phase_load(12, 17); \
+      "load_21":  ENV.phase_load(12, 14); \
       "pairs":    ENV.phase_pairs(4); \
       default:    ; \
     endcase
@@ -172,6 +178,12 @@ module tb_hold;
     run_phase("stall");
     run_phase("in_phase");
     run_phase("load");
+    load_count = u_client.load_latency_count;
+    load_latency = u_client.load_latency_max;
+    load_after_earlier = u_client.load_excess_max;
+    load_late = u_client.load_budget_misses;
+    load_excess = u_client.load_budget_excess;
+    run_phase("load_21");
     run_phase("pairs");
 
     run_reset();
@@ -187,7 +199,7 @@ module tb_hold;
              u_client.in_phase_latency_max);
     $display(
         "target load: first beat on exchange out at most %0d cycles after the decision, %0d after the decision and the rest of the message before it in its session",
-        u_client.load_latency_max, u_client.load_excess_max);
+        load_latency, load_after_earlier);
     start_failures = u_client.failed;
     u_client.check(u_client.in_phase_latency_count == SESSIONS * 3, $sformatf(
                    "%0d in-phase orders measured", u_client.in_phase_latency_count));
@@ -198,19 +210,25 @@ module tb_hold;
                    ));
     result("first-beat latency, in-phase orders", start_failures, u_client.failed);
     start_failures = u_client.failed;
-    u_client.check(u_client.load_latency_count == SESSIONS * 12, $sformatf(
-                   "%0d orders measured under the target load", u_client.load_latency_count));
-    u_client.check(u_client.load_excess_max <= LATENCY_BOUND, $sformatf(
+    u_client.check(load_count == SESSIONS * 12, $sformatf(
+                   "%0d orders measured under the target load", load_count));
+    u_client.check(load_after_earlier <= LATENCY_BOUND, $sformatf(
                    "target load: first beat %0d cycles after the decision and the earlier message of its session, bound %0d",
-                   u_client.load_excess_max,
+                   load_after_earlier,
                    LATENCY_BOUND
                    ));
     result("first-beat latency, target load", start_failures, u_client.failed);
 
     // First beat within 28 cycles of the last input beat, or behind the
-    // earlier message of its session
-    $display("target load: first beat %0d cycles past its bound at most, %0d of %0d orders late",
-             u_client.load_budget_excess, u_client.load_budget_misses, u_client.load_budget_count);
+    // earlier message of its session. With decisions at 22 to 24 cycles it is
+    // reported only, because a message that waits for nothing leaves 4
+    // cycles after its decision at best.
+    $display(
+        "target load, decisions at 21 to 24: first beat %0d cycles past its bound at most, %0d orders late",
+        load_excess, load_late);
+    $display(
+        "target load, decisions at 18 to 21: first beat %0d cycles past its bound at most, %0d of %0d orders late",
+        u_client.load_budget_excess, u_client.load_budget_misses, u_client.load_budget_count);
     $display("short pairs: first beat %0d cycles past its bound at most, %0d of %0d orders late",
              u_client.pairs_budget_excess, u_client.pairs_budget_misses,
              u_client.pairs_budget_count);
@@ -223,6 +241,15 @@ module tb_hold;
                    u_client.pairs_budget_excess
                    ));
     result("first-byte bound, short pairs", start_failures, u_client.failed);
+    start_failures = u_client.failed;
+    u_client.check(u_client.load_budget_count == SESSIONS * 12, $sformatf(
+                   "%0d target-load orders measured", u_client.load_budget_count));
+    u_client.check(u_client.load_budget_misses == 0, $sformatf(
+                   "target load: %0d orders late, up to %0d cycles past the bound",
+                   u_client.load_budget_misses,
+                   u_client.load_budget_excess
+                   ));
+    result("first-byte bound, target load", start_failures, u_client.failed);
     $display("checks: %0d passed, %0d failed",
              u_client.passed + u_exchange.passed + u_small_client.passed + u_small_exchange.passed,
              u_client.failed + u_exchange.failed + u_small_client.failed + u_small_exchange.failed);

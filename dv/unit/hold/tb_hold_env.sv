@@ -984,8 +984,11 @@ module tb_hold_env
   endtask
 
   // The target load: 256-byte segments in round robin with link overhead,
-  // orders of 100 to 400 bytes whose neighbours differ by at most 48 bytes
-  task automatic phase_load(int per_session);
+  // orders of 100 to 400 bytes whose neighbours differ by at most 48 bytes.
+  // A delay of 17 puts decisions at 21 to 24 cycles from the last input
+  // beat, the decision target, and 14 at 18 to 21, the decision pipeline's
+  // range.
+  task automatic phase_load(int per_session, int delay);
     int length[SESSIONS];
     set_mix(100, 0, 0, 0);
     round_robin = 1'b1;
@@ -994,7 +997,7 @@ module tb_hold_env
     seg_beats_max = 32;
     idle_after_seg = 10;
     ready_pct = 100;
-    decision_delay = 17;
+    decision_delay = delay;
     measure_latency = 1'b1;
     latency_max = 0;
     latency_count = 0;
