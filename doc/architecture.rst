@@ -208,60 +208,90 @@ cycles after its last input beat and well before its decision. A free-running
 scheduler, and the descriptor carries the cycle by which the message's first
 beat must leave the scheduler (``deadline``). That is the last input beat plus
 28, less the four cycles from the scheduler's output register to the port, so
-the writer stamps its own cycle plus 19. Deadlines are compared modulo 1,024,
-which only blurs the order of a message that is more than 512 cycles late.
+the writer stamps its own cycle plus 19. Deadlines are compared modulo 1,024.
+After a stall of exchange out longer than 512 cycles the order of the late
+messages is blurred for a while, which costs latency but loses nothing.
 
-The egress keeps the descriptors of waiting messages in its slots from a few
-cycles after their end. For every session it registers the deadline of its
-oldest slot that may still be forwarded (decided for forwarding or not decided
-yet). That message is the follower of the session's open message, if any.
+The egress keeps the descriptors of waiting messages in its slots from about
+three cycles after their end. For every session it registers the deadline of
+its oldest slot that may still be forwarded (decided for forwarding or not
+decided yet), or of the descriptor at the head of the writer's queue when no
+slot of that session waits. That message is the follower of the session's
+open message, if any. With the message that it offers, the egress also says
+whether a later message of the same session waits and gives that one's
+deadline.
+
+The egress offers only messages whose session has nothing open, the oldest
+first, so an offer never waits for its own session. A host message likewise
+starts only on a session with nothing open, and no message is offered on a
+session while a host message is open on it, so every session has at most one
+message in progress on exchange out.
 
 Choosing the next quantum
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The scheduler keeps at most one open (started) message per session. Each
-open message has a key, and one register per session holds it:
+The scheduler keeps at most one open (started) message per session. A
+message with a follower is urgent, because it must be out of the way before
+the follower's deadline. Its key is the follower's deadline less its own
+remaining beats and one cycle for the hand-over. Among the others, the message
+of the session streaming in comes first, then the oldest. The keys of all
+sessions are registered each cycle and go through ``alb_hold_largest``, a
+comparison tree registered after its third level, so the tree's answer is
+three cycles old.
 
-- A message with a follower must be out of the way before the follower's
-  deadline, so its key is the follower's deadline less its own remaining
-  beats and one cycle for the hand-over. Such a message is urgent.
-- A message without a follower only uses spare cycles. Its key is its age in
-  openings, oldest first.
+One line is read ahead into a buffer. The read goes to the session of the
+current run (below), else to the tree's choice when that is urgent, else to
+the message started last, else to the tree's choice. A buffered line of
+another session is dropped when a run starts or an urgent message appears,
+and a line's context advances only when the line is used, so a drop costs a
+read and nothing else. The read may go in the same cycle as the line before
+it is taken or dropped, and the buffer is full again three cycles later,
+while a full quantum takes four. A message whose last line has been taken no
+longer counts for the choice, so the read goes to another session.
 
-The 64 keys go through ``alb_hold_largest``, a comparison tree registered
-after its third level, which gives the most urgent session two cycles later,
-or the oldest when none is urgent. The chosen session's next line is read
-into a one-line buffer whenever the buffer is empty. The index is three
-cycles old by then, so a session that has closed or is closing in the
-meantime is skipped and the read goes to another open session.
+A run is a message that goes on to its end. It starts when a new message
+with a follower is picked or cuts in, or when an urgent buffered line is
+picked, and while it lasts only its own lines are picked, so its key is
+frozen in effect. At the end of every quantum the scheduler picks, in this
+order:
 
-At the end of every quantum the scheduler picks, in this order:
-
-#. the first quantum of a newly decided message (the egress offers one at a
-   time), unless the buffered line is urgent with an earlier key than the new
-   message's deadline;
+#. during a run, the run's buffered line, or nothing until it arrives;
+#. the rest of the first line of a message that has just cut in;
+#. a quantum put aside by a cut-in;
+#. the first quantum of the offered new message;
 #. the buffered line, when it is urgent;
 #. the next quantum of a host message;
-#. the buffered line of a message without a follower.
+#. any other buffered line.
 
-The buffer empties at a pick and is full again three cycles later, while a
-full quantum takes four, so the line for the next quantum is ready when the
-current quantum ends. A started message with a follower keeps the most urgent
-key as it is served, so it runs to its end, broken only by the first quanta of
-new messages that cannot wait.
+Cut-in
+~~~~~~
 
-A new message cuts in at a beat boundary when waiting for the end of the
-current quantum would break its deadline and at least two beats of that
-quantum remain. The scheduler then takes the offer, ends the segment at the
-beat that leaves in that cycle, and sends the new message's first beat alone
-in the next cycle. The cut quantum resumes after it as a segment of its own.
-The new message stays open with its first line read again from beat 1 when
-its next quantum is due. Every cut-in delays the open message by one beat
-rather than a quantum.
+A new message cannot always wait for the end of the current quantum. Its
+effective deadline is its own, or, when a later message of its session is
+waiting, that one's deadline less its own beats and one cycle, whichever is
+earlier. Waiting costs the beats left in the current quantum, one more when
+that is a first quantum (where 9 or 34 may gain a digit and the editor holds
+the scheduler for a cycle), and a whole quantum plus one when a run waits for
+its next line. When waiting would miss the effective deadline, the new
+message's first beat leaves in the same cycle as the offer, in place of the
+current quantum's next beat, even when that was its last. The beat in the
+output register then ends its segment. A stalled beat is never changed, so a
+cut that needs to end a stalled beat's segment waits a cycle. The rest of the
+new message's first line goes into the line buffer, in place of whatever was
+there.
+
+The line quantum that a cut-in interrupts is put aside, so the rest of the
+new message's first line follows its first beat without a gap. It resumes
+after that line, or after the whole message when the cut-in starts a run, and
+its session counts as busy until then, because its last line may already have
+closed the session's context. A cut into the quantum of a run in progress
+does not put it aside, so the run goes on after a single beat. A message
+whose last quantum is in progress no longer counts as busy, so the next
+message of that session never cuts into it.
 
 A segment ends at the end of a message, where the next quantum is of another
-session, and around a cut-in. The editor may add a beat to a segment when 34
-grows.
+session, and around a cut-in. The editor may add a beat to a segment when 9 or
+34 grows.
 
 First-byte budget
 ~~~~~~~~~~~~~~~~~
@@ -274,12 +304,14 @@ on exchange out, for a message whose session has nothing before it.
 
    * - Stage
      - Cycles
-   * - decision (front end and decision pipeline)
+   * - decision (front end and decision pipeline), measured
      - 18 to 21, target 24
    * - egress pairing and offer (same cycle as the decision)
      - 0
-   * - wait for the end of the current quantum
+   * - wait for the end of the current quantum, or a cut-in
      - 0 to 3
+   * - the editor holding the scheduler for a grown beat
+     - 0 to 1
    * - scheduler output register
      - 1
    * - editor and output register
@@ -287,13 +319,14 @@ on exchange out, for a message whose session has nothing before it.
    * - first byte total
      - 22 to 28
 
-A decision that leaves later than cycle 21 would make the wait for the current
-quantum break the target, and that is where the cut-in takes over. Its first
-beat leaves one cycle after the decision reaches the scheduler, so the target
-holds for decisions up to cycle 23.
+The scheduler waits only while the effective deadline allows it, so the
+total stays at 28 whenever the first beat can leave by its deadline at all. A
+cut-in leaves in the decision cycle, so that holds for decisions up to cycle
+23. Two messages decided in the same few cycles share this slack, because the
+egress offers one at a time.
 
 The follower and key path runs beside this one and is not on the first-byte
-path, as long as it is shorter than the predecessor's decision:
+path:
 
 .. list-table::
    :header-rows: 1
@@ -302,19 +335,20 @@ path, as long as it is shorter than the predecessor's decision:
      - Cycles
    * - last input beat to the writer's descriptor, deadline stamped
      - 5
-   * - descriptor queue to an egress slot, first line read ahead
-     - 2 to 4
-   * - follower deadline register in the egress
-     - 1
+   * - descriptor at the head of the writer's queue, follower register in the
+       egress
+     - 2
    * - key register in the scheduler
      - 1
    * - comparison tree
      - 2
-   * - line read into the buffer
-     - 3
+   * - drop and line read into the buffer
+     - 3 to 4
 
-So a follower is reflected in the key of the open message about 12 cycles
-after its own last input beat.
+So the key of an open message reflects its follower about eight cycles after
+the follower's last input beat, and its line is buffered about four cycles
+later. The offer carries the follower directly, so a message decided after
+its follower has ended starts a run with its first beat.
 
 An editor takes ``edit_beat_t`` streams. The descriptor on the first beat of
 a message gives the session, whether to renumber, and the edit marks. When it

@@ -174,8 +174,11 @@ starts a message. These changes were reviewed the same way.
        predecessor's whole emission, so the first byte reaches 42 cycles
        with no length difference at all.
      - medium
-     - None yet.
-     - ``throughput_same``, a listed known issue
+     - Exchange out by deadline: a message whose follower has ended runs to
+       its end, and new messages cut in with single beats.
+     - ``throughput_same`` (first byte 27 cycles; listed for the decision
+       latency and for the segment check that predates cut-ins); hold unit
+       test, ``pairs`` phase
    * - A resent gap fill (35=4, 34=120, 43=Y, 123=Y, 36=125) while 150 is
        expected moves the expected number back to 125, and the duplicates
        behind it are rejected instead of dropped.
@@ -188,3 +191,82 @@ starts a message. These changes were reviewed the same way.
      - low
      - None yet.
      - none yet, a listed known issue
+
+Review of the deadline scheduler
+--------------------------------
+
+The exchange-out scheduler by deadline was reviewed as a design note before
+its RTL, by a reviewer who had the requirements, the plan and the note.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Session 1's first quantum grows because its 34 goes from 99 to 100,
+       and an order of session 2 decided at 21 with three beats of that
+       quantum left waits for it. The editor holds the scheduler for the extra
+       beat, and the order reaches exchange out at 29.
+     - high
+     - Waiting counts one beat more when the current quantum is a message's
+       first, where 9 or 34 can grow, and the order cuts in when that would
+       miss its deadline.
+     - hold unit test, ``load_21`` and ``pairs`` phases (first-byte bound per
+       order); 34 shrinks there more often than it grows, and no test forces
+       a grown first quantum against a deadline
+   * - An order decided at 23 is offered while the third beat of another
+       session's quantum leaves. With "at least two beats remain" it may not
+       cut in, and reaches exchange out at 29.
+     - medium
+     - A cut-in may take the place of the quantum's last beat, which then
+       leaves as a one-beat segment. The budget gives the measured decision
+       range (18 to 21) and the cut-in holds the target up to 23.
+     - hold unit test, ``load`` and ``load_21`` phases; ``exchange_quanta``
+       shows the one-beat segments
+   * - The egress offers the follower of a still-open message, which can
+       never be taken, and an order of another session waits behind it for
+       about 60 cycles.
+     - high
+     - The egress offers only messages of sessions with nothing open, the
+       oldest first, as built already.
+     - assertion ``a_new_not_busy``; hold unit test, every phase
+   * - A renumbered heartbeat from the host on session 7 while session 7's
+       order is open: quanta of the two messages alternate on one session and
+       garble both at the exchange.
+     - high
+     - A host message starts only on a session with nothing open, and no
+       message is offered on a session with a host message open, as built
+       already.
+     - assertion ``a_host_session_free``; hold unit test, ``random`` phase
+       with host messages
+   * - Every session's segment ends a 400-byte order and a 100-byte order.
+       Two urgent 400-byte orders alternate by quanta because a served
+       message's key rises, and the 100-byte order leaves 5 cycles past
+       S + N + 4.
+     - high
+     - A run: an urgent message, once picked, goes on to its end and only
+       cut-ins break it. A cut-in that starts a run puts the cut quantum aside
+       until the run ends. A new message's deadline takes its follower into
+       account. The bound is stated as S + N + C + 4.
+     - hold unit test, ``pairs`` phase (100, 100 and 312-byte orders in
+       phase on 64 sessions) and ``load_21`` phase, S + N + 4 per order;
+       ``throughput_same``
+   * - The most urgent message takes its last quantum while the tree still
+       names it for three cycles, so the buffer stays empty and exchange out
+       idles up to 3 cycles at the end of every urgent message.
+     - medium
+     - A message whose last line has been taken no longer counts for the
+       read, the read goes in the cycle the line is taken, and a message just
+       opened can be read a cycle before its context is written.
+     - hold unit test, first-byte bounds; ``throughput_same`` first-byte
+       maximum
+   * - Exchange out is held not ready for more than 512 cycles, and late
+       deadlines wrap and look early, so the oldest messages go last for up
+       to about 1,024 cycles.
+     - low
+     - None. The order is blurred for a while and nothing is lost.
+     - hold unit test, ``stall`` phase (outputs held 8,000 cycles, every
+       message delivered)

@@ -141,12 +141,14 @@ Outputs emit whole messages per session, in order. A segment on an output
 ends at the end of a message or where the output switches to another session.
 On exchange out, messages of different sessions interleave in quanta of 32
 stored bytes (four beats before editing). Renumbering can lengthen a quantum,
-so a segment that ends inside a message holds four or five beats. The one
-exception is a new message whose first beat could not wait for the end of the
-current quantum within its first-byte target. That beat then cuts in as a
-segment of its own, the quantum that it cut leaves as two shorter segments,
-and the new message's next segment holds the rest of its first 32 bytes. On
-client out, messages are never interleaved.
+so a segment that ends inside a message holds four or five beats, except
+around a cut-in. A new message whose first beat could not wait for the end of
+the current quantum within its first-byte target cuts in: its first beat
+leaves as a segment of its own, in place of the next beat of the quantum in
+progress. That quantum is split into two segments, and the new message goes
+on later with the rest of its first 32 bytes, so a segment that ends inside a
+message next to a cut-in can hold any number of beats. On client out,
+messages are never interleaved.
 
 Flow control
 ~~~~~~~~~~~~
@@ -1048,12 +1050,14 @@ each followed by the idle cycles of 78 bytes of link overhead, orders of 100
 to 400 bytes, both directions at once.
 
 A message also waits for the earlier messages of its own session, which share
-its byte stream. When the earlier message's first beat leaves exchange out at
-cycle S and it takes N beats there, the later message's first beat leaves by
-the later of its own target (its last input beat plus 28) and S + N + 4. For
-example, a 400-byte order that starts 24 cycles after its last input beat,
-followed in the same segment by a 352-byte order, lets the second start up to
-34 cycles after its own last input beat.
+its byte stream. Once the later message has ended, the earlier one runs to
+its end on exchange out, broken only by cut-ins. When the earlier message's
+first beat leaves exchange out at cycle S, it takes N beats there, and C first
+beats of other messages cut into it, the later message's first beat leaves
+by the later of its own target (its last input beat plus 28) and
+S + N + C + 4. For example, a 400-byte order that starts 24 cycles after its
+last input beat, followed in the same segment by a 352-byte order, lets the
+second start up to 34 cycles after its own last input beat.
 
 Rules not yet built
 -------------------
