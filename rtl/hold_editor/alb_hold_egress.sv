@@ -46,7 +46,7 @@ module alb_hold_egress
     output hold_desc_t o_new_desc,
     output logic [LINE_BITS-1:0] o_new_line,
     output logic o_new_has_follower,
-    output logic [TIME_W-1:0] o_new_follow_deadline,
+    output logic [TIME_W-1:0] o_new_deadline,
 
     // Pages of discarded messages
     output logic o_free_valid,
@@ -175,6 +175,11 @@ module alb_hold_egress
   logic [SLOTS-1:0] has_follower;
   logic [SLOTS-1:0] behind[SLOTS];
   logic [TIME_W-1:0] next_deadline[SLOTS];
+  logic [TIME_W-1:0] clear_by[SLOTS];
+  logic [TIME_W-1:0] clear_early[SLOTS];
+  logic [TIME_W-1:0] effective[SLOTS];
+  logic [SLOTS-1:0] has_follower_r;
+  logic [TIME_W-1:0] effective_r[SLOTS];
   logic head_waiting;
   logic [SESSIONS-1:0] follow_valid;
   logic [TIME_W-1:0] follow_deadline[SESSIONS];
@@ -447,8 +452,32 @@ module alb_hold_egress
       end
     end
   end
-  assign o_new_has_follower = has_follower[offer_slot];
-  assign o_new_follow_deadline = next_deadline[offer_slot];
+  // Effective deadline of every slot, a cycle late: its own, or the next
+  // message's less its own beats and a cycle, whichever is earlier. It is
+  // registered so that the offer only selects it.
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      clear_by[i] = next_deadline[i] - TIME_W'(beats_of_length(slot_desc_r[i].length)) - TIME_W'(1);
+      clear_early[i] = clear_by[i] - slot_desc_r[i].deadline;
+      effective[i] = (has_follower[i] && clear_early[i][TIME_W-1]) ? clear_by[i] :
+          slot_desc_r[i].deadline;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      has_follower_r <= '0;
+      for (int i = 0; i < SLOTS; i++) begin
+        effective_r[i] <= '0;
+      end
+    end else begin
+      has_follower_r <= has_follower;
+      effective_r    <= effective;
+    end
+  end
+
+  assign o_new_has_follower = has_follower_r[offer_slot];
+  assign o_new_deadline = effective_r[offer_slot];
 
   assign o_follow_valid = follow_valid_r;
   assign o_follow_deadline = follow_deadline_r;

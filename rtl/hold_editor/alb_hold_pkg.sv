@@ -58,6 +58,11 @@ package alb_hold_pkg;
     return MSG_PAGES_W'(length[MSG_LEN_W-1:6]) + MSG_PAGES_W'(length[5:0] != '0);
   endfunction
 
+  // Beats that a message of a given stored length takes
+  function automatic logic [MSG_LEN_W-4:0] beats_of_length(input logic [MSG_LEN_W-1:0] length);
+    return (MSG_LEN_W - 3)'(length >> 3) + (MSG_LEN_W - 3)'(length[2:0] != '0);
+  endfunction
+
   // Keep mask of a beat with this many message bytes left
   function automatic logic [KEEP_W-1:0] keep_of(input logic [MSG_LEN_W-1:0] remaining);
     if (remaining >= MSG_LEN_W'(KEEP_W)) return '1;

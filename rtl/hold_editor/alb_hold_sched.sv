@@ -30,7 +30,7 @@ module alb_hold_sched
     input hold_desc_t i_new_desc,
     input logic [LINE_BITS-1:0] i_new_line,
     input logic i_new_has_follower,
-    input logic [TIME_W-1:0] i_new_follow_deadline,
+    input logic [TIME_W-1:0] i_new_deadline,
 
     // Host messages, whole, used only with INTERLEAVE
     input logic i_src_valid,
@@ -195,15 +195,13 @@ module alb_hold_sched
   logic [CTX_W-1:0] target;
   logic read_want;
   logic read_go;
-  logic [WMARK_W+1:0] unused_desc_bits;
+  logic [WMARK_W+TIME_W+1:0] unused_desc_bits;
   logic unused_grows;
 
   // Cut-in
   logic [BEAT_W:0] quantum_left;
   logic [TIME_W:0] wait_cycles;
   logic [TIME_W-1:0] new_slack;
-  logic [TIME_W-1:0] new_clear;
-  logic [TIME_W-1:0] new_early;
   logic new_late;
   logic patch_needed;
   logic cut_want;
@@ -214,14 +212,12 @@ module alb_hold_sched
   logic held_valid_r;
   quantum_t held_r;
 
-  assign unused_desc_bits = {i_new_desc.garbled, i_new_desc.overflow, i_new_desc.wmark};
+  assign unused_desc_bits = {
+    i_new_desc.garbled, i_new_desc.overflow, i_new_desc.wmark, i_new_desc.deadline
+  };
   assign unused_grows = cur.grows;
   assign new_session = CTX_W'(i_new_desc.session);
   assign buf_session = buf_session_r;
-
-  function automatic logic [MSG_BEATS_W-1:0] beats_of(input logic [MSG_LEN_W-1:0] bytes);
-    return MSG_BEATS_W'(bytes >> 3) + MSG_BEATS_W'(bytes[2:0] != '0);
-  endfunction
 
   always_comb begin
     busy = open_r;
@@ -313,7 +309,7 @@ module alb_hold_sched
   // so its session's next message must not cut into it.
   always_comb begin
     logic [MSG_BEATS_W-1:0] message_left;
-    message_left = beats_of(q_r.remaining);
+    message_left = beats_of_length(q_r.remaining);
     quantum_left = (BEAT_W + 1)'(BEATS_PER_LINE) - (BEAT_W + 1)'(q_r.index);
     if (!q_r.host && (MSG_BEATS_W'(quantum_left) > message_left)) begin
       quantum_left = (BEAT_W + 1)'(message_left);
@@ -325,11 +321,8 @@ module alb_hold_sched
     end
   end
 
-  // A new message with a follower must also be out of the way in time
-  assign new_clear = i_new_follow_deadline - TIME_W'(beats_of(i_new_desc.length)) - TIME_W'(1);
-  assign new_early = new_clear - i_new_desc.deadline;
-  assign new_slack = ((i_new_has_follower && new_early[TIME_W-1]) ? new_clear :
-      i_new_desc.deadline) - i_now;
+  // The offer's deadline takes a waiting follower into account
+  assign new_slack = i_new_deadline - i_now;
   assign new_late = new_slack[TIME_W-1] || ({1'b0, new_slack} < wait_cycles);
   assign patch_needed = out_valid_r && !out_r.seg_end;
   assign cut_want = INTERLEAVE && i_new_valid && (i_new_desc.length > MSG_LEN_W'(KEEP_W))
@@ -512,7 +505,7 @@ module alb_hold_sched
   // then the others by age, the oldest first
   always_comb begin
     for (int s = 0; s < SESSIONS; s++) begin
-      latest[s] = i_follow_deadline[s] - TIME_W'(beats_of(open_remaining_r[s])) - TIME_W'(1);
+      latest[s] = i_follow_deadline[s] - TIME_W'(beats_of_length(open_remaining_r[s])) - TIME_W'(1);
       slack[s] = latest[s] - i_now;
       urgent[s] = readable[s] && i_follow_valid[s];
       streaming[s] = i_stream_valid && (i_stream_session == SESSION_W'(s));
