@@ -218,8 +218,9 @@ its oldest slot that may still be forwarded (decided for forwarding or not
 decided yet), or of the descriptor at the head of the writer's queue when no
 slot of that session waits. That message is the follower of the session's
 open message, if any. With the message that it offers, the egress also says
-whether a later message of the same session waits and gives that one's
-deadline.
+whether a later message of the same session waits, and gives the offered
+message's effective deadline (below), which it registers for every slot so
+that the offer only selects it.
 
 The egress offers only messages whose session has nothing open, the oldest
 first, so an offer never waits for its own session. A host message likewise
