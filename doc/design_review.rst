@@ -65,8 +65,11 @@ Review of the plan
        whole emission, first byte at 35 cycles against 28.
      - high
      - Exchange-out scheduler with one open message per session, quanta of
-       one stored line, newly decided messages first.
-     - ``throughput`` (the maximum still misses 28, see the known issues)
+       one stored line, served by deadline (see the review of the deadline
+       scheduler below).
+     - ``throughput`` (first byte above 28 only where an order follows a
+       longer one of its session, within the same-session bound; see the
+       known issues); hold unit test, ``load_21`` phase
    * - Client out saturates at about 18% rejects and reject credits stall
        client ops without bound.
      - high
