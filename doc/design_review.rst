@@ -217,9 +217,9 @@ its RTL, by a reviewer who had the requirements, the plan and the note.
      - Waiting counts one beat more when the current quantum is a message's
        first, where 9 or 34 can grow, and the order cuts in when that would
        miss its deadline.
-     - hold unit test, ``load_21`` and ``pairs`` phases (first-byte bound per
-       order); 34 shrinks there more often than it grows, and no test forces
-       a grown first quantum against a deadline
+     - hold unit test, ``pairs`` phase, where every order has a one-digit 34
+       against a two-digit outbound counter, so every first quantum grows
+       (first-byte bound per order)
    * - An order decided at 23 is offered while the third beat of another
        session's quantum leaves. With "at least two beats remain" it may not
        cut in, and reaches exchange out at 29.

@@ -109,6 +109,10 @@ module tb_hold_env
 
   message_t msgs[$];
 
+  // Largest inbound 34; a one-digit 34 makes the first quantum grow once
+  // the session's outbound counter has two digits
+  int seq_max;
+
   // Last message queued on each session
   int last_queued[SESSIONS];
 
@@ -172,7 +176,7 @@ module tb_hold_env
     int header;
     int sum;
     logic [7:0] bytes[$];
-    seq = 1 + $urandom_range(0, 9999);
+    seq = 1 + $urandom_range(0, seq_max - 1);
     filler = 1;
     // The smallest filler that reaches the length; where BodyLength gains a
     // digit the message comes out one byte longer
@@ -1046,7 +1050,8 @@ module tb_hold_env
   // ends the two short orders of every session, the next ends the long ones.
   // Each pair of short orders then meets the open long orders of other
   // sessions. Decisions take 18 to 21 cycles from the last input beat, the
-  // decision pipeline's range.
+  // decision pipeline's range. Inbound 34 has one digit, so from the tenth
+  // order of a session on every first quantum grows by a beat.
   task automatic phase_pairs(int rounds);
     set_mix(100, 0, 0, 0);
     round_robin = 1'b1;
@@ -1060,6 +1065,7 @@ module tb_hold_env
     out_latency_max = 0;
     out_latency_count = 0;
     out_excess_max = 0;
+    seq_max = 9;
     start_budget();
     for (int k = 0; k < rounds; k++) begin
       for (int s = 0; s < SESSIONS; s++) begin
@@ -1072,6 +1078,7 @@ module tb_hold_env
     pairs_budget_excess = budget_excess_max;
     pairs_budget_count = budget_count;
     pairs_budget_misses = budget_misses;
+    seq_max = 9999;
     measure_latency = 1'b0;
     idle_after_seg = 0;
     seg_beats_min = 1;
@@ -1121,6 +1128,7 @@ module tb_hold_env
     end
     measure_latency = 1'b0;
     host_pct = 10;
+    seq_max = 9999;
     space_hist = '0;
     passed = 0;
     failed = 0;
