@@ -253,9 +253,13 @@ its RTL, by a reviewer who had the requirements, the plan and the note.
      - A run: an urgent message, once picked, goes on to its end and only
        cut-ins break it. A cut-in that starts a run puts the cut quantum aside
        until the run ends. A new message's deadline takes its follower into
-       account. The bound is stated as S + N + C + 4.
+       account. The specification states the bound from the earlier
+       message's last beat (E + 5), which is S + N + C + 4 for a message
+       that ran without a break. A message that started before its follower
+       ended can have been interleaved by then, so only the first form holds
+       for it.
      - hold unit test, ``pairs`` phase (100, 100 and 312-byte orders in
-       phase on 64 sessions) and ``load_21`` phase, S + N + 4 per order;
+       phase on 64 sessions) and ``load_21`` phase, E + 5 per order;
        ``throughput_same``
    * - The most urgent message takes its last quantum while the tree still
        names it for three cycles, so the buffer stays empty and exchange out

@@ -1050,14 +1050,15 @@ each followed by the idle cycles of 78 bytes of link overhead, orders of 100
 to 400 bytes, both directions at once.
 
 A message also waits for the earlier messages of its own session, which share
-its byte stream. Once the later message has ended, the earlier one runs to
-its end on exchange out, broken only by cut-ins. When the earlier message's
-first beat leaves exchange out at cycle S, it takes N beats there, and C first
-beats of other messages cut into it, the later message's first beat leaves
-by the later of its own target (its last input beat plus 28) and
-S + N + C + 4. For example, a 400-byte order that starts 24 cycles after its
-last input beat, followed in the same segment by a 352-byte order, lets the
-second start up to 34 cycles after its own last input beat.
+its byte stream. Its first beat leaves exchange out by the later of its own
+target (its last input beat plus 28) and five cycles after the earlier
+message's last beat there. An earlier message whose follower had ended before
+it started runs to its end without a break, apart from single first beats of
+other messages that cut in. If it starts at cycle S and takes N beats with C
+such beats cut into it, that second bound is S + N + C + 4. For example, a
+400-byte order that starts 24 cycles after its last input beat, followed in
+the same segment by a 352-byte order, lets the second start up to 34 cycles
+after its own last input beat.
 
 Rules not yet built
 -------------------

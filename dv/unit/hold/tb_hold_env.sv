@@ -14,10 +14,10 @@ module tb_hold_env
 
   // First beat on exchange out within 28 cycles of the last input beat,
   // which reaches the hold writer 4 cycles after it is accepted. A message
-  // behind another of its session may instead leave up to 4 cycles after the
-  // earlier one's first beat plus its beats on exchange out.
+  // behind another of its session may instead leave up to 5 cycles after the
+  // earlier one's last beat on exchange out.
   localparam int BUDGET_AFTER_HOLD_BEAT = 24;
-  localparam int SAME_SESSION_SLACK = 4;
+  localparam int AFTER_EARLIER = 5;
   localparam int unsigned FRONT_DELAY = 6;
   localparam int unsigned MSG_MIN = 40;
 
@@ -104,7 +104,6 @@ module tb_hold_env
     int unsigned dec_cycle;
     int prev_id;
     int unsigned first_cycle;
-    int unsigned port_beats;
   } message_t;
 
   message_t msgs[$];
@@ -213,7 +212,6 @@ module tb_hold_env
     m.dec_cycle = 0;
     m.prev_id = -1;
     m.first_cycle = 0;
-    m.port_beats = 0;
     msgs.push_back(m);
     return msgs.size() - 1;
   endfunction
@@ -648,7 +646,6 @@ module tb_hold_env
   int budget_excess_worst;
   int unsigned budget_count;
   int unsigned budget_misses;
-  int port_msg[SESSIONS];
   int unsigned port_last_cycle[SESSIONS];
   int load_excess_max;
   int unsigned in_phase_latency_max;
@@ -731,8 +728,8 @@ module tb_hold_env
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int s = 0; s < SESSIONS; s++) begin
-        out_seq[s]  = 1;
-        port_msg[s] = -1;
+        out_seq[s] = 1;
+        port_last_cycle[s] = 0;
       end
       out_prev_session = -1;
       out_prev_last = 1'b1;
@@ -780,13 +777,13 @@ module tb_hold_env
           out_latency_count++;
 
           // The specification's bound: the message's own budget, or the
-          // earlier message's first beat and beats on exchange out
+          // earlier message's last beat on exchange out
           begin
             int bound;
             bound = int'(msgs[id].end_cycle) + BUDGET_AFTER_HOLD_BEAT;
-            if (prev >= 0 && msgs[prev].first_cycle != 0 && int'(msgs[prev].first_cycle
-                + msgs[prev].port_beats) + SAME_SESSION_SLACK > bound) begin
-              bound = int'(msgs[prev].first_cycle + msgs[prev].port_beats) + SAME_SESSION_SLACK;
+            if (prev >= 0 && msgs[prev].first_cycle != 0
+                && int'(port_last_cycle[s]) + AFTER_EARLIER > bound) begin
+              bound = int'(port_last_cycle[s]) + AFTER_EARLIER;
             end
             if (int'(got_cycle) - bound > budget_excess_max) begin
               budget_excess_max   = int'(got_cycle) - bound;
@@ -795,11 +792,6 @@ module tb_hold_env
             if (int'(got_cycle) > bound) budget_misses++;
             budget_count++;
           end
-        end
-        // Beats of each message on exchange out, by the cycles of its bytes
-        if (id >= 0) port_msg[s] = id;
-        if (port_msg[s] >= 0 && (id >= 0 || got_cycle != port_last_cycle[s])) begin
-          msgs[port_msg[s]].port_beats++;
         end
         port_last_cycle[s] = got_cycle;
       end
