@@ -128,6 +128,10 @@ module alb_hold_sched
   logic [SESSIONS-1:0] target_open;
   logic buf_taken;
   logic current_valid_r;
+  logic run_closing;
+  logic buf_last_r;
+  logic [CTX_W-1:0] fallback;
+  logic [CTX_W-1:0] fallback_r;
   logic [CTX_W-1:0] current_r;
   logic current_open;
   logic tree_urgent;
@@ -247,7 +251,7 @@ module alb_hold_sched
   assign host_new_ok = INTERLEAVE && i_src_valid && i_src.first && !host_open_r
       && !busy[CTX_W'(i_src.desc.session)];
   assign host_ok = INTERLEAVE && host_open_r && !host_ending;
-  assign open_line_ok = (buf_state_r == BUF_FULL) && (free_slot_ok || (buf_remaining > buf_bytes));
+  assign open_line_ok = (buf_state_r == BUF_FULL) && (free_slot_ok || !buf_last_r);
 
   // While a run is on, only its own lines are picked, and a new message
   // waits for its cut-in
@@ -372,7 +376,7 @@ module alb_hold_sched
   assign choosing = can_load && !cut_now && (pick != PICK_NONE) && (!q_active_r || quantum_end);
   assign o_new_ready = (choosing && (pick == PICK_NEW_LINE)) || cut_now;
   assign new_continues = (pick == PICK_NEW_LINE) && (i_new_desc.length > MSG_LEN_W'(LINE_BYTES));
-  assign open_finishes = (pick == PICK_OPEN_LINE) && (buf_remaining <= buf_bytes);
+  assign open_finishes = (pick == PICK_OPEN_LINE) && buf_last_r;
 
   // Runs: a new message with a follower, whether picked or cut in, or an
   // urgent buffered line, starts one when none is on, and it ends with the
@@ -569,51 +573,63 @@ module alb_hold_sched
   assign tree_urgent = tree_valid && urgent[tree_index] && target_open[tree_index];
 
   // Which open message to read next: the run, else the tree's choice, which
-  // is three cycles old. When that one has closed, a session with a message
-  // waiting, the one streaming in, or the next open one after the last
-  // served stands in. The read may go in the cycle that takes or drops the
-  // buffered line, so a message whose last line that is counts as closed
-  // already. A message just opened can be chosen a cycle before its context
-  // is written, because the read leaves a cycle later.
+  // is three cycles old, or the message started last. When these have
+  // closed, the stand-in below is read. The read may go in the cycle that
+  // takes or drops the buffered line, so a message whose last line is
+  // buffered counts as closed already. The choice depends on registers
+  // only, and the pick only enables it. A message just opened can be chosen
+  // a cycle before its context is written, because the read leaves a cycle
+  // later.
   assign buf_taken = choosing && (pick == PICK_OPEN_LINE);
+
+  assign run_closing = (buf_state_r == BUF_FULL) && buf_last_r && (buf_session == run_session_r);
 
   always_comb begin
     target_open = readable;
-    if (buf_taken && open_finishes) target_open[buf_session] = 1'b0;
     if (pend_valid_r) target_open[pend_session_r] = 1'b1;
+    if ((buf_state_r == BUF_FULL) && buf_last_r) target_open[buf_session] = 1'b0;
   end
 
+  // Stand-in choice, a cycle old: a session with a message waiting, the one
+  // streaming in, the one served last, or the next open one after it
   always_comb begin
-    logic [SESSIONS-1:0] wanted_open;
     logic [SESSIONS-1:0] after_last;
-    wanted_open  = i_wanted & target_open;
-    after_last   = '0;
-    target_valid = (target_open != '0);
-    target       = last_served_r;
-    if (!target_open[last_served_r]) begin
+    after_last = '0;
+    fallback   = last_served_r;
+    if (!readable[last_served_r]) begin
       for (int s = 0; s < SESSIONS; s++) begin
-        after_last[s] = target_open[s] && (CTX_W'(s) > last_served_r);
+        after_last[s] = readable[s] && (CTX_W'(s) > last_served_r);
       end
       for (int s = SESSIONS - 1; s >= 0; s--) begin
-        if (target_open[s]) target = CTX_W'(s);
+        if (readable[s]) fallback = CTX_W'(s);
       end
       for (int s = SESSIONS - 1; s >= 0; s--) begin
-        if (after_last[s]) target = CTX_W'(s);
+        if (after_last[s]) fallback = CTX_W'(s);
       end
     end
     if (i_stream_valid && int'(i_stream_session) < SESSIONS
-        && target_open[CTX_W'(i_stream_session)]) begin
-      target = CTX_W'(i_stream_session);
+        && readable[CTX_W'(i_stream_session)]) begin
+      fallback = CTX_W'(i_stream_session);
     end
     for (int s = SESSIONS - 1; s >= 0; s--) begin
-      if (wanted_open[s]) target = CTX_W'(s);
+      if (i_wanted[s] && readable[s]) fallback = CTX_W'(s);
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fallback_r <= '0;
+    end else begin
+      fallback_r <= fallback;
+    end
+  end
+
+  always_comb begin
+    target = fallback_r;
     if (tree_valid && target_open[tree_index]) target = tree_index;
     if (!tree_urgent && current_open) target = current_r;
-    if (run_valid_r && !run_end) begin
-      target_valid = target_open[run_session_r];
-      target       = run_session_r;
-    end
+    if (run_valid_r && !run_closing) target = run_session_r;
+    target_valid = target_open[target];
   end
 
   // The read leaves from a register. An open message only closes after its
@@ -670,11 +686,13 @@ module alb_hold_sched
       buf_session_r <= '0;
       buf_beat_r    <= '0;
       buf_urgent_r  <= 1'b0;
+      buf_last_r    <= 1'b0;
     end else if (cut_load) begin
       buf_state_r   <= BUF_FULL;
       buf_session_r <= new_session;
       buf_beat_r    <= BEAT_W'(1);
       buf_urgent_r  <= i_new_has_follower;
+      buf_last_r    <= (i_new_desc.length <= MSG_LEN_W'(LINE_BYTES));
     end else begin
       case (buf_state_r)
         BUF_EMPTY: begin
@@ -687,6 +705,7 @@ module alb_hold_sched
         BUF_PENDING: begin
           buf_state_r  <= BUF_FULL;
           buf_urgent_r <= urgent[buf_session];
+          buf_last_r   <= (buf_remaining <= buf_bytes);
         end
         default: begin
           if ((choosing && pick == PICK_OPEN_LINE) || buf_drop) buf_state_r <= BUF_EMPTY;
@@ -857,6 +876,10 @@ module alb_hold_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_new_valid |-> (i_new_desc.length != '0))
   else $error("alb_hold_sched: empty message");
+  a_buffer_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (buf_state_r == BUF_FULL) |-> (buf_last_r == (buf_remaining <= buf_bytes)))
+  else $error("alb_hold_sched: last-line flag of the buffered line of session %0d", buf_session_r);
   a_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cut_now && (emit || choosing)))
   else $error("alb_hold_sched: cut-in and quantum in one cycle");
