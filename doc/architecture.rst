@@ -242,7 +242,10 @@ three cycles old.
 
 One line is read ahead into a buffer. The read goes to the session of the
 current run (below), else to the tree's choice when that is urgent, else to
-the message started last, else to the tree's choice. A buffered line of
+the message started last, else to the tree's choice, and when none of these
+is open, to a stand-in chosen a cycle earlier (a session with a message
+waiting, the one streaming in, or the next open one after the last served).
+The choice depends on registers only, so the pick merely enables the read. A buffered line of
 another session is dropped when a run starts or an urgent message appears,
 and a line's context advances only when the line is used, so a drop costs a
 read and nothing else. The read may go in the same cycle as the line before

@@ -179,7 +179,7 @@ starts a message. These changes were reviewed the same way.
      - medium
      - Exchange out by deadline: a message whose follower has ended runs to
        its end, and new messages cut in with single beats.
-     - ``throughput_same`` (first byte 27 cycles; listed for the decision
+     - ``throughput_same`` (first byte 28 cycles; listed for the decision
        latency and for the segment check that predates cut-ins); hold unit
        test, ``pairs`` phase
    * - A resent gap fill (35=4, 34=120, 43=Y, 123=Y, 36=125) while 150 is
