@@ -1027,8 +1027,8 @@ and the input drops ``tready`` while W is above 24. For example, with 64
 sessions sending 256-byte segments of 100- to 400-byte orders back to back,
 the unfinished orders of the 64 sessions always hold about 1,000 beats, the
 output idles about 1,250 cycles in the first round of segments, before the
-first orders complete, and each order adds 0.44 beats. W then stays near 15
-and passes 24 after about 1,100 orders (35,000 cycles).
+first orders complete, and each order adds 0.44 beats. By this count W stays
+near 15 and passes 24 only after about 1,100 orders (35,000 cycles).
 The target load, whose idle cycles of link overhead leave the output about a
 fifth of its cycles spare, never backs up.
 
