@@ -144,8 +144,14 @@ Outputs emit whole messages per session, in order. A segment on an output
 ends at the end of a message or where the output switches to another session.
 On exchange out, messages of different sessions interleave in quanta of 32
 stored bytes (four beats before editing). Renumbering can lengthen a quantum,
-so a segment that ends inside a message holds four or five beats. On client
-out, messages are never interleaved.
+so a segment that ends inside a message holds four or five beats, except
+around a cut-in. A new message whose first beat could not wait for the end of
+the current quantum within its first-byte target cuts in: its first beat
+leaves as a segment of its own, in place of the next beat of the quantum in
+progress. That quantum is split into two segments, and the new message goes
+on later with the rest of its first 32 bytes, so a segment that ends inside a
+message next to a cut-in can hold any number of beats. On client out,
+messages are never interleaved.
 
 Client-out copy
 ~~~~~~~~~~~~~~~
@@ -1062,6 +1068,26 @@ of its 35 in bits 47:32, character 0 in bits 39:32. It counts as an admin
 copy (counters 9 and 19), and it is dropped and counted like any admin
 message when the queue has no room for it.
 
+The outputs carry at most one beat per cycle, and each message leaves in beats
+of its own, so a message of L bytes takes L/8 cycles at its input and L/8
+rounded up at its output (3.5 bytes more on average). An output also idles
+while the messages of its input are still incomplete or undecided, and it can
+never win those cycles back while its input carries a beat in every cycle.
+During such a line-rate burst the number of stored messages waiting for the
+output grows by those idle cycles plus the rounding of every message,
+counted in messages::
+
+  W = (idle output cycles + rounding beats - incomplete bytes / 8) / beats per message
+
+and the input drops ``tready`` while W is above 24. For example, with 64
+sessions sending 256-byte segments of 100- to 400-byte orders back to back,
+the unfinished orders of the 64 sessions always hold about 1,000 beats, the
+output idles about 1,250 cycles in the first round of segments, before the
+first orders complete, and each order adds 0.44 beats. By this count W stays
+near 15 and passes 24 only after about 1,100 orders (35,000 cycles).
+The target load, whose idle cycles of link overhead leave the output about a
+fifth of its cycles spare, never backs up.
+
 A reject report is longer than the order that it answers (about 150 bytes
 against 100). When exchange in runs at the target load, client out can carry
 reject reports for about 18% of 100-byte client orders. Beyond that the reject
@@ -1080,9 +1106,15 @@ each followed by the idle cycles of 78 bytes of link overhead, orders of 100
 to 400 bytes, both directions at once.
 
 A message also waits for the earlier messages of its own session, which share
-its byte stream. A message that follows a longer one of its session in the
-same segment can start only (L_prev - L)/8 cycles after its budget, so the
-first-byte bound holds while that difference stays under about 56 bytes.
+its byte stream. Its first beat leaves exchange out by the later of its own
+target (its last input beat plus 28) and five cycles after the earlier
+message's last beat there. An earlier message whose follower had ended before
+it started runs to its end without a break, apart from single first beats of
+other messages that cut in. If it starts at cycle S and takes N beats with C
+such beats cut into it, that second bound is S + N + C + 4. For example, a
+400-byte order that starts 24 cycles after its last input beat, followed in
+the same segment by a 352-byte order, lets the second start up to 34 cycles
+after its own last input beat.
 
 Rules not yet built
 -------------------

@@ -11,6 +11,13 @@ module tb_hold_env
 );
 
   localparam bit CLIENT = (DIR == DIR_CLIENT);
+
+  // First beat on exchange out within 28 cycles of the last input beat,
+  // which reaches the hold writer 4 cycles after it is accepted. A message
+  // behind another of its session may instead leave up to 5 cycles after the
+  // earlier one's last beat on exchange out.
+  localparam int BUDGET_AFTER_HOLD_BEAT = 24;
+  localparam int AFTER_EARLIER = 5;
   localparam int unsigned FRONT_DELAY = 6;
   localparam int unsigned MSG_MIN = 40;
 
@@ -101,6 +108,10 @@ module tb_hold_env
 
   message_t msgs[$];
 
+  // Largest inbound 34; a one-digit 34 makes the first quantum grow once
+  // the session's outbound counter has two digits
+  int seq_max;
+
   // Last message queued on each session
   int last_queued[SESSIONS];
 
@@ -164,7 +175,7 @@ module tb_hold_env
     int header;
     int sum;
     logic [7:0] bytes[$];
-    seq = 1 + $urandom_range(0, 9999);
+    seq = 1 + $urandom_range(0, seq_max - 1);
     filler = 1;
     // The smallest filler that reaches the length; where BodyLength gains a
     // digit the message comes out one byte longer
@@ -665,6 +676,11 @@ module tb_hold_env
   int out_latency_worst;
   int out_excess_max;
   int out_excess_worst;
+  int budget_excess_max;
+  int budget_excess_worst;
+  int unsigned budget_count;
+  int unsigned budget_misses;
+  int unsigned port_last_cycle[SESSIONS];
   int load_excess_max;
   int unsigned in_phase_latency_max;
   int unsigned in_phase_latency_count;
@@ -745,7 +761,10 @@ module tb_hold_env
   bit out_prev_last;
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int s = 0; s < SESSIONS; s++) out_seq[s] = 1;
+      for (int s = 0; s < SESSIONS; s++) begin
+        out_seq[s] = 1;
+        port_last_cycle[s] = 0;
+      end
       out_prev_session = -1;
       out_prev_last = 1'b1;
     end else if (m_tvalid && m_tready) begin
@@ -790,7 +809,25 @@ module tb_hold_env
             out_excess_worst = id;
           end
           out_latency_count++;
+
+          // The specification's bound: the message's own budget, or the
+          // earlier message's last beat on exchange out
+          begin
+            int bound;
+            bound = int'(msgs[id].end_cycle) + BUDGET_AFTER_HOLD_BEAT;
+            if (prev >= 0 && msgs[prev].first_cycle != 0
+                && int'(port_last_cycle[s]) + AFTER_EARLIER > bound) begin
+              bound = int'(port_last_cycle[s]) + AFTER_EARLIER;
+            end
+            if (int'(got_cycle) - bound > budget_excess_max) begin
+              budget_excess_max   = int'(got_cycle) - bound;
+              budget_excess_worst = id;
+            end
+            if (int'(got_cycle) > bound) budget_misses++;
+            budget_count++;
+          end
         end
+        port_last_cycle[s] = got_cycle;
       end
       check(ok, $sformatf("output bytes on session %0d", s));
       out_prev_session = s;
@@ -1032,8 +1069,11 @@ module tb_hold_env
   endtask
 
   // The target load: 256-byte segments in round robin with link overhead,
-  // orders of 100 to 400 bytes whose neighbours differ by at most 48 bytes
-  task automatic phase_load(int per_session);
+  // orders of 100 to 400 bytes whose neighbours differ by at most 48 bytes.
+  // A delay of 17 puts decisions at 21 to 24 cycles from the last input
+  // beat, the decision target, and 14 at 18 to 21, the decision pipeline's
+  // range.
+  task automatic phase_load(int per_session, int delay);
     int length[SESSIONS];
     set_mix(100, 0, 0, 0);
     round_robin = 1'b1;
@@ -1042,13 +1082,14 @@ module tb_hold_env
     seg_beats_max = 32;
     idle_after_seg = 10;
     ready_pct = 100;
-    decision_delay = 17;
+    decision_delay = delay;
     measure_latency = 1'b1;
     latency_max = 0;
     latency_count = 0;
     out_latency_max = 0;
     out_latency_count = 0;
     out_excess_max = 0;
+    start_budget();
     foreach (length[s]) length[s] = $urandom_range(100, 400);
     for (int n = 0; n < per_session; n++) begin
       for (int s = 0; s < SESSIONS; s++) begin
@@ -1063,6 +1104,62 @@ module tb_hold_env
     load_excess_max = out_excess_max;
     load_latency_worst = out_latency_worst;
     load_latency_count = out_latency_count;
+    load_budget_excess = budget_excess_max;
+    load_budget_count = budget_count;
+    load_budget_misses = budget_misses;
+    measure_latency = 1'b0;
+    idle_after_seg = 0;
+    seg_beats_min = 1;
+  endtask
+
+  // Budget measures of a phase
+  task automatic start_budget();
+    budget_excess_max = -1000;
+    budget_count = 0;
+    budget_misses = 0;
+  endtask
+
+  int pairs_budget_excess;
+  int unsigned pairs_budget_count;
+  int unsigned pairs_budget_misses;
+  int load_budget_excess;
+  int unsigned load_budget_count;
+  int unsigned load_budget_misses;
+
+  // Every session sends the same 100, 100 and 312-byte orders in 256-byte
+  // segments, so all sessions complete them in phase: one round of segments
+  // ends the two short orders of every session, the next ends the long ones.
+  // Each pair of short orders then meets the open long orders of other
+  // sessions. Decisions take 18 to 21 cycles from the last input beat, the
+  // decision pipeline's range. Inbound 34 has one digit, so from the tenth
+  // order of a session on every first quantum grows by a beat.
+  task automatic phase_pairs(int rounds);
+    set_mix(100, 0, 0, 0);
+    round_robin = 1'b1;
+    rr_next = 0;
+    seg_beats_min = 32;
+    seg_beats_max = 32;
+    idle_after_seg = 10;
+    ready_pct = 100;
+    decision_delay = 14;
+    measure_latency = 1'b1;
+    out_latency_max = 0;
+    out_latency_count = 0;
+    out_excess_max = 0;
+    seq_max = 9;
+    start_budget();
+    for (int k = 0; k < rounds; k++) begin
+      for (int s = 0; s < SESSIONS; s++) begin
+        queue_message(s, 100, 0);
+        queue_message(s, 100, 0);
+        queue_message(s, 312, 0);
+      end
+    end
+    wait_drained(400000, "pairs of short orders");
+    pairs_budget_excess = budget_excess_max;
+    pairs_budget_count = budget_count;
+    pairs_budget_misses = budget_misses;
+    seq_max = 9999;
     measure_latency = 1'b0;
     idle_after_seg = 0;
     seg_beats_min = 1;
@@ -1112,6 +1209,7 @@ module tb_hold_env
     end
     measure_latency = 1'b0;
     host_pct = 10;
+    seq_max = 9999;
     space_hist = '0;
     passed = 0;
     failed = 0;
