@@ -1,7 +1,7 @@
 // Price collar: |price - ref| x 10,000 <= band x |ref|, exact, in four stages.
-// The first stage forms both magnitudes, the second their 16x16 partial
-// products with 10,000 and the band, the third sums each side into 80 bits and
-// the last compares them. A band of 0 disables the collar.
+// The first stage registers the operands, the second forms both magnitudes,
+// the third multiplies them by 10,000 and the band into 80 bits each, and the
+// last compares the two sides. A band of 0 disables the collar.
 module alb_collar_check
   import alb_ptr_pkg::*;
 (
@@ -25,20 +25,22 @@ module alb_collar_check
   logic [STAGES-1:0] valid_r;
 
   // Stage 1
+  logic [PRICE_W-1:0] price_s1_r;
+  logic [PRICE_W-1:0] ref_s1_r;
+  logic [BAND_W-1:0] band_s1_r;
+
+  // Stage 2
   logic [PRICE_W:0] distance_up;
   logic [PRICE_W-1:0] distance_down;
   logic [PRICE_W-1:0] ref_negated;
   logic [PRICE_W-1:0] distance_r;
   logic [PRICE_W-1:0] ref_abs_r;
-  logic [BAND_W-1:0] band_r;
-  logic band_zero_s1_r;
-
-  // Stage 2
-  logic [PART_W-1:0] distance_part_r[LIMBS];
-  logic [PART_W-1:0] ref_part_r[LIMBS];
+  logic [BAND_W-1:0] band_s2_r;
   logic band_zero_s2_r;
 
   // Stage 3
+  logic [PART_W-1:0] distance_part[LIMBS];
+  logic [PART_W-1:0] ref_part[LIMBS];
   logic [SIDE_W-1:0] moved_nxt;
   logic [SIDE_W-1:0] allowed_nxt;
   logic [SIDE_W-1:0] moved_r;
@@ -57,40 +59,41 @@ module alb_collar_check
     end
   end
 
-  // Stage 1: magnitudes
+  // Stage 1: operands
+  always_ff @(posedge i_clk) begin
+    price_s1_r <= i_price;
+    ref_s1_r   <= i_ref;
+    band_s1_r  <= i_band;
+  end
+
+  // Stage 2: magnitudes
   // The difference needs 65 bits, but its magnitude fits in 64. We form
   // price - ref with its sign and ref - price beside it, and keep the one
   // that is positive.
-  assign distance_up   = {i_price[PRICE_W-1], i_price} - {i_ref[PRICE_W-1], i_ref};
-  assign distance_down = $unsigned(i_ref) - $unsigned(i_price);
-  assign ref_negated   = '0 - i_ref;
+  assign distance_up   = {price_s1_r[PRICE_W-1], price_s1_r} - {ref_s1_r[PRICE_W-1], ref_s1_r};
+  assign distance_down = ref_s1_r - price_s1_r;
+  assign ref_negated   = '0 - ref_s1_r;
 
   always_ff @(posedge i_clk) begin
     distance_r     <= distance_up[PRICE_W] ? distance_down : distance_up[PRICE_W-1:0];
-    ref_abs_r      <= i_ref[PRICE_W-1] ? ref_negated : i_ref;
-    band_r         <= i_band;
-    band_zero_s1_r <= (i_band == '0);
+    ref_abs_r      <= ref_s1_r[PRICE_W-1] ? ref_negated : ref_s1_r;
+    band_s2_r      <= band_s1_r;
+    band_zero_s2_r <= (band_s1_r == '0);
   end
 
-  // Stage 2: partial products
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < LIMBS; k++) begin
-      distance_part_r[k] <= distance_r[k*LIMB_W+:LIMB_W] * BASIS_POINTS;
-      ref_part_r[k]      <= ref_abs_r[k*LIMB_W+:LIMB_W] * band_r;
-    end
-    band_zero_s2_r <= band_zero_s1_r;
-  end
-
-  // Stage 3: sum each side
-  // Even and odd limbs do not overlap, so each side is a single two-row add.
+  // Stage 3: both sides
+  // Even and odd limbs do not overlap, so each side is a single two-row add
+  // behind its 16x16 partial products.
   always_comb begin
     logic [SIDE_W-1:0] moved_row  [2];
     logic [SIDE_W-1:0] allowed_row[2];
     moved_row   = '{default: '0};
     allowed_row = '{default: '0};
     for (int k = 0; k < LIMBS; k++) begin
-      moved_row[k%2]   = moved_row[k%2] | (SIDE_W'(distance_part_r[k]) << (LIMB_W * k));
-      allowed_row[k%2] = allowed_row[k%2] | (SIDE_W'(ref_part_r[k]) << (LIMB_W * k));
+      distance_part[k] = distance_r[k*LIMB_W+:LIMB_W] * BASIS_POINTS;
+      ref_part[k]      = ref_abs_r[k*LIMB_W+:LIMB_W] * band_s2_r;
+      moved_row[k%2]   = moved_row[k%2] | (SIDE_W'(distance_part[k]) << (LIMB_W * k));
+      allowed_row[k%2] = allowed_row[k%2] | (SIDE_W'(ref_part[k]) << (LIMB_W * k));
     end
     moved_nxt   = moved_row[0] + moved_row[1];
     allowed_nxt = allowed_row[0] + allowed_row[1];

@@ -1,9 +1,9 @@
 // Tick and lot alignment: is value a multiple of divisor, without a divider.
 // We estimate the quotient as (value x recip) >> (WIDTH-1), with recip equal
 // to floor(2^(WIDTH-1) / divisor) from the reciprocal divider, and subtract
-// quotient x divisor from value. One correction step subtracts divisor again
-// when the remainder is still at least divisor, and value is a multiple when
-// nothing is left or divisor is 0.
+// quotient x divisor from value. The remainder of the estimate is below
+// 2 x divisor, so value is a multiple when that remainder is 0 or equals
+// divisor (one correction step), or when divisor is 0.
 //
 // One correction is enough: R = floor(2^(W-1)/d) > 2^(W-1)/d - 1 and
 // v < 2^(W-1) put v R / 2^(W-1) in (v/d - 1, v/d], so its floor is floor(v/d)
@@ -30,46 +30,46 @@ module alb_mod_check
   localparam int unsigned WIDE_W = 2 * WIDTH;
   localparam int unsigned SHIFT = WIDTH - 1;
   localparam int unsigned STAGES = 8;
-  localparam int unsigned REMAINDER_STAGE = 5;
+  localparam int unsigned REMAINDER_STAGE = 6;
   localparam int unsigned LOW_TERMS = LIMBS * (LIMBS + 1) / 2;
 
   logic [STAGES-1:0] valid_r;
 
   // Stage 1
-  logic [PART_W-1:0] estimate_part_r[LIMBS][LIMBS];
   logic [WIDTH-1:0] value_s1_r;
+  logic [WIDTH-1:0] recip_s1_r;
   logic [WIDTH-1:0] divisor_s1_r;
   logic divisor_zero_s1_r;
 
   // Stage 2
-  logic [WIDE_W-1:0] estimate_nxt;
-  logic [WIDTH-1:0] quotient_r;
+  logic [PART_W-1:0] estimate_part_r[LIMBS][LIMBS];
   logic [WIDTH-1:0] value_s2_r;
   logic [WIDTH-1:0] divisor_s2_r;
   logic divisor_zero_s2_r;
 
   // Stage 3
-  logic [WIDTH-1:0] back_term[LOW_TERMS];
+  logic [WIDE_W-1:0] estimate_nxt;
+  logic [WIDTH-1:0] quotient_r;
   logic [WIDTH-1:0] value_s3_r;
   logic [WIDTH-1:0] divisor_s3_r;
   logic divisor_zero_s3_r;
 
   // Stage 4
-  logic [WIDTH-1:0] back_nxt;
-  logic [WIDTH-1:0] back_r;
+  logic [WIDTH-1:0] back_term[LOW_TERMS];
   logic [WIDTH-1:0] value_s4_r;
   logic [WIDTH-1:0] divisor_s4_r;
   logic divisor_zero_s4_r;
 
   // Stage 5
-  logic [WIDTH-1:0] remainder_r;
+  logic [WIDTH-1:0] back_nxt;
+  logic [WIDTH-1:0] back_r;
+  logic [WIDTH-1:0] value_s5_r;
   logic [WIDTH-1:0] divisor_s5_r;
   logic divisor_zero_s5_r;
 
   // Stage 6
-  logic [WIDTH:0] reduced;
-  logic [WIDTH-1:0] corrected_nxt;
-  logic [WIDTH-1:0] corrected_r;
+  logic [WIDTH-1:0] remainder_r;
+  logic [WIDTH-1:0] divisor_s6_r;
   logic divisor_zero_s6_r;
 
   // Stages 7 and 8
@@ -85,19 +85,29 @@ module alb_mod_check
     end
   end
 
-  // Stage 1: value x recip partial products
+  // Stage 1: operands
+  // The operands come from logic in the decision pipeline, so they are
+  // registered before the first multiply.
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < LIMBS; i++) begin
-      for (int j = 0; j < LIMBS; j++) begin
-        estimate_part_r[i][j] <= i_value[i*LIMB_W+:LIMB_W] * i_recip[j*LIMB_W+:LIMB_W];
-      end
-    end
     value_s1_r        <= i_value;
+    recip_s1_r        <= i_recip;
     divisor_s1_r      <= i_divisor;
     divisor_zero_s1_r <= (i_divisor == '0);
   end
 
-  // Stage 2: sum into the quotient estimate
+  // Stage 2: value x recip partial products
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < LIMBS; i++) begin
+      for (int j = 0; j < LIMBS; j++) begin
+        estimate_part_r[i][j] <= value_s1_r[i*LIMB_W+:LIMB_W] * recip_s1_r[j*LIMB_W+:LIMB_W];
+      end
+    end
+    value_s2_r        <= value_s1_r;
+    divisor_s2_r      <= divisor_s1_r;
+    divisor_zero_s2_r <= divisor_zero_s1_r;
+  end
+
+  // Stage 3: sum into the quotient estimate
   // Products of one value limb two recip limbs apart do not overlap, so each
   // pair is packed into one row before the add.
   always_comb begin
@@ -116,12 +126,12 @@ module alb_mod_check
 
   always_ff @(posedge i_clk) begin
     quotient_r        <= estimate_nxt[SHIFT+:WIDTH];
-    value_s2_r        <= value_s1_r;
-    divisor_s2_r      <= divisor_s1_r;
-    divisor_zero_s2_r <= divisor_zero_s1_r;
+    value_s3_r        <= value_s2_r;
+    divisor_s3_r      <= divisor_s2_r;
+    divisor_zero_s3_r <= divisor_zero_s2_r;
   end
 
-  // Stage 3: quotient x divisor partial products, low half only
+  // Stage 4: quotient x divisor partial products, low half only
   // The remainder is known to lie in [0, 2^(WIDTH-1)), so products that only
   // reach bits of WIDTH and above are never formed.
   for (genvar i = 0; i < LIMBS; i++) begin : g_back_row
@@ -130,7 +140,7 @@ module alb_mod_check
       logic [PART_W-1:0] part_r;
 
       always_ff @(posedge i_clk) begin
-        part_r <= quotient_r[i*LIMB_W+:LIMB_W] * divisor_s2_r[j*LIMB_W+:LIMB_W];
+        part_r <= quotient_r[i*LIMB_W+:LIMB_W] * divisor_s3_r[j*LIMB_W+:LIMB_W];
       end
 
       assign back_term[TERM] = WIDTH'(WIDE_W'(part_r) << (LIMB_W * (i + j)));
@@ -138,12 +148,12 @@ module alb_mod_check
   end
 
   always_ff @(posedge i_clk) begin
-    value_s3_r        <= value_s2_r;
-    divisor_s3_r      <= divisor_s2_r;
-    divisor_zero_s3_r <= divisor_zero_s2_r;
+    value_s4_r        <= value_s3_r;
+    divisor_s4_r      <= divisor_s3_r;
+    divisor_zero_s4_r <= divisor_zero_s3_r;
   end
 
-  // Stage 4: quotient x divisor modulo 2^WIDTH
+  // Stage 5: quotient x divisor modulo 2^WIDTH
   always_comb begin
     back_nxt = '0;
     for (int t = 0; t < LOW_TERMS; t++) begin
@@ -153,54 +163,53 @@ module alb_mod_check
 
   always_ff @(posedge i_clk) begin
     back_r            <= back_nxt;
-    value_s4_r        <= value_s3_r;
-    divisor_s4_r      <= divisor_s3_r;
-    divisor_zero_s4_r <= divisor_zero_s3_r;
-  end
-
-  // Stage 5: remainder of the estimate
-  always_ff @(posedge i_clk) begin
-    remainder_r       <= value_s4_r - back_r;
+    value_s5_r        <= value_s4_r;
     divisor_s5_r      <= divisor_s4_r;
     divisor_zero_s5_r <= divisor_zero_s4_r;
   end
 
-  // Stage 6: one correction step
-  assign reduced       = {1'b0, remainder_r} - {1'b0, divisor_s5_r};
-  assign corrected_nxt = reduced[WIDTH] ? remainder_r : reduced[WIDTH-1:0];
-
+  // Stage 6: remainder of the estimate
   always_ff @(posedge i_clk) begin
-    corrected_r       <= corrected_nxt;
+    remainder_r       <= value_s5_r - back_r;
+    divisor_s6_r      <= divisor_s5_r;
     divisor_zero_s6_r <= divisor_zero_s5_r;
   end
 
-  // Stages 7 and 8: zero test and output register
+  // Stage 7: one correction step, as a compare
   always_ff @(posedge i_clk) begin
-    multiple_s7_r <= divisor_zero_s6_r || (corrected_r == '0);
-    multiple_r    <= multiple_s7_r;
+    multiple_s7_r <= divisor_zero_s6_r || (remainder_r == '0) || (remainder_r == divisor_s6_r);
+  end
+
+  // Stage 8: output register
+  always_ff @(posedge i_clk) begin
+    multiple_r <= multiple_s7_r;
   end
 
   assign o_valid    = valid_r[STAGES-1];
   assign o_multiple = multiple_r;
 
 `ifndef SYNTHESIS
-  // The estimate is carried beside the datapath so that the assertions can
-  // rebuild value = quotient x divisor + remainder in full width.
-  logic [ WIDTH-1:0] quotient_s3_r;
+  // The estimate and the value are carried beside the datapath so that the
+  // assertions can rebuild value = quotient x divisor + remainder in full width.
   logic [ WIDTH-1:0] quotient_s4_r;
   logic [ WIDTH-1:0] quotient_s5_r;
-  logic [ WIDTH-1:0] value_s5_r;
+  logic [ WIDTH-1:0] quotient_s6_r;
+  logic [ WIDTH-1:0] value_s6_r;
+  logic [   WIDTH:0] reduced;
+  logic [ WIDTH-1:0] corrected;
   logic [WIDE_W-1:0] rebuilt;
 
   always_ff @(posedge i_clk) begin
-    quotient_s3_r <= quotient_r;
-    quotient_s4_r <= quotient_s3_r;
+    quotient_s4_r <= quotient_r;
     quotient_s5_r <= quotient_s4_r;
-    value_s5_r    <= value_s4_r;
+    quotient_s6_r <= quotient_s5_r;
+    value_s6_r    <= value_s5_r;
   end
 
-  assign rebuilt = (WIDE_W'(quotient_s5_r) + WIDE_W'(!reduced[WIDTH])) * WIDE_W'(divisor_s5_r)
-      + WIDE_W'(corrected_nxt);
+  assign reduced = {1'b0, remainder_r} - {1'b0, divisor_s6_r};
+  assign corrected = reduced[WIDTH] ? remainder_r : reduced[WIDTH-1:0];
+  assign rebuilt = (WIDE_W'(quotient_s6_r) + WIDE_W'(!reduced[WIDTH])) * WIDE_W'(divisor_s6_r)
+      + WIDE_W'(corrected);
 
   // Limb split
   initial begin
@@ -215,14 +224,14 @@ module alb_mod_check
 
   // Reciprocal method equals the true remainder
   // value = (q + c) x divisor + r with r < divisor makes r the true remainder,
-  // so o_multiple two cycles later is exactly (value mod divisor == 0).
+  // and r is 0 exactly when the remainder of the estimate is 0 or divisor.
   a_one_correction :
-  assert property (@(posedge i_clk) !i_rst_n || !valid_r[REMAINDER_STAGE-1] || divisor_zero_s5_r
-                   || ({1'b0, remainder_r} < {divisor_s5_r, 1'b0}))
+  assert property (@(posedge i_clk) !i_rst_n || !valid_r[REMAINDER_STAGE-1] || divisor_zero_s6_r
+                   || ({1'b0, remainder_r} < {divisor_s6_r, 1'b0}))
   else $error("alb_mod_check: remainder needs more than one correction");
   a_true_remainder :
-  assert property (@(posedge i_clk) !i_rst_n || !valid_r[REMAINDER_STAGE-1] || divisor_zero_s5_r
-                   || (corrected_nxt < divisor_s5_r && rebuilt == WIDE_W'(value_s5_r)))
+  assert property (@(posedge i_clk) !i_rst_n || !valid_r[REMAINDER_STAGE-1] || divisor_zero_s6_r
+                   || (corrected < divisor_s6_r && rebuilt == WIDE_W'(value_s6_r)))
   else $error("alb_mod_check: corrected remainder is not value mod divisor");
 
 `ifndef FORMAL

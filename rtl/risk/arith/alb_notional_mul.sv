@@ -1,7 +1,8 @@
 // Exact notional, |price| x quantity x multiplier, in four stages.
-// We first form quantity x multiplier from three 16x16 partial products and
-// resolve it with one add. That 64-bit value is then multiplied by the price as
-// sixteen 16x16 partial products, which the last stage sums into 128 bits.
+// The operands are registered first. We then form quantity x multiplier from
+// three 16x16 partial products and resolve it in the same cycle. That 64-bit
+// value is multiplied by the price as sixteen 16x16 partial products, which
+// the last stage sums into 128 bits.
 module alb_notional_mul
   import alb_ptr_pkg::*;
 (
@@ -25,9 +26,11 @@ module alb_notional_mul
 
   logic [STAGES-1:0] valid_r;
 
-  logic [PART_W-1:0] qty_part_r[QTY_LIMBS];
+  logic [QTY_W-1:0] qty_s1_r;
+  logic [MULT_W-1:0] mult_s1_r;
   logic [PRICE_W-1:0] price_s1_r;
 
+  logic [PART_W-1:0] qty_part[QTY_LIMBS];
   logic [SCALED_W-1:0] scaled_nxt;
   logic [SCALED_W-1:0] scaled_r;
   logic [PRICE_W-1:0] price_s2_r;
@@ -46,19 +49,21 @@ module alb_notional_mul
     end
   end
 
-  // Stage 1: quantity x multiplier partial products
+  // Stage 1: operands
+  // The operands come through selects in the decision pipeline, so they are
+  // registered before the first multiply.
   always_ff @(posedge i_clk) begin
-    for (int k = 0; k < QTY_LIMBS; k++) begin
-      qty_part_r[k] <= i_qty[k*LIMB_W+:LIMB_W] * i_mult;
-    end
+    qty_s1_r   <= i_qty;
+    mult_s1_r  <= i_mult;
     price_s1_r <= i_price_abs;
   end
 
-  // Stage 2: resolve quantity x multiplier
+  // Stage 2: quantity x multiplier
   always_comb begin
     scaled_nxt = '0;
     for (int k = 0; k < QTY_LIMBS; k++) begin
-      scaled_nxt = scaled_nxt + (SCALED_W'(qty_part_r[k]) << (LIMB_W * k));
+      qty_part[k] = qty_s1_r[k*LIMB_W+:LIMB_W] * mult_s1_r;
+      scaled_nxt  = scaled_nxt + (SCALED_W'(qty_part[k]) << (LIMB_W * k));
     end
   end
 
