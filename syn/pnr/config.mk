@@ -1,0 +1,38 @@
+# Layout of one unit on ASAP7 from its synthesized netlist, at both corners.
+# The caller sets ALB_UNIT, ALB_TOP, ALB_NETLIST, ALB_MACROS and ALB_ROOT.
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(ALB_TOP)
+export DESIGN_NICKNAME = $(ALB_UNIT)
+
+export SYNTH_NETLIST_FILES = $(ALB_NETLIST)
+export SDC_FILE            = $(ALB_ROOT)/syn/pnr/constraint.sdc
+
+# The reset gets its buffer tree in layout, so from here on it is timed
+export ALB_TIME_RESET = 1
+
+# Slow and fast corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Macros of the RAM wrappers. Their Liberty views have one corner, which
+# serves both.
+export ADDITIONAL_LEFS  = $(foreach m,$(ALB_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(ALB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.55
+export CORE_MARGIN       = 2
+
+# Margins kept through repair, so that extraction after routing does not
+# turn a few picoseconds of estimate into a violation
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN  = 20
+
+# Timing of both corners after extraction
+export POST_FINAL_REPORT_TCL = $(ALB_ROOT)/syn/pnr/signoff.tcl

@@ -1,0 +1,18 @@
+# One clock at 390.625 MHz, the 25GBASE-R rate for a 64-bit datapath (ps)
+set period 2560
+create_clock -name clk -period $period [get_ports i_clk]
+
+# Every port outside the top is a register of a neighbouring unit, so each
+# gets a clock-to-output delay as its maximum and a short one as its minimum.
+set io_max 200
+set io_min 20
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports i_clk]]
+set_input_delay -clock clk -max $io_max $data_inputs
+set_input_delay -clock clk -min $io_min $data_inputs
+set_output_delay -clock clk -max $io_max [all_outputs]
+set_output_delay -clock clk -min $io_min [all_outputs]
+
+# Before placement the reset has no buffer tree yet, so only layout times it
+if {![info exists ::env(ALB_TIME_RESET)]} {
+  set_false_path -from [get_ports i_rst_n]
+}
