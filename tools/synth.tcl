@@ -6,7 +6,7 @@ file mkdir $out_dir
 
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set libs [concat \
-  [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_*.lib*] \
+  [glob $lib_dir/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm_*.lib*] \
   [list $lib_dir/fakeram7_256x256.lib $lib_dir/fakeram7_2048x39.lib $lib_dir/fakeregfile_128x64.lib]]
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libs
 
@@ -32,22 +32,49 @@ proc read_list {path} {
 set rtl_args [list -top $top -define SYNTHESIS -define ALB_ASAP7_MACROS \
 ]
 foreach p $params { lappend rtl_args -parameter $p }
-set_thread_count 8
+set threads [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 8}]
+set_thread_count $threads
 set_design_rules -same_polarity
 set_reset_inputs i_rst_n
 # Windows that are compared in parallel (in-flight keys, write-backs) stay in
 # registers; RAMs go through the wrappers, which map them to macros.
 set_memory_limit 16384
+# Units named in SYNTH_KEEP keep their borders, so cells can be counted by unit
+if {[info exists ::env(SYNTH_KEEP)] && $::env(SYNTH_KEEP) ne ""} {
+  set_keep_hierarchy -in_place {*}$::env(SYNTH_KEEP)
+}
 read_rtl {*}$rtl_args {*}[read_list $file_list]
 link_design $top
 read_sdc $sdc
 
-synthesize -effort 2
+# SYNTH_STAGES names a folder for the inner stages that guide equivalence
+if {[info exists ::env(SYNTH_STAGES)]} {
+  synthesize -effort 2 -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize -effort 2
+}
 
-write_netlist $out_dir/$top.v
+write_netlist -flat -paths $out_dir/$top.v
 report_worst_slack -max -digits 0 > $out_dir/slack.rpt
 report_tns -max -digits 0 >> $out_dir/slack.rpt
 report_checks -path_count 40 -group_path_count 40 -format end > $out_dir/paths.rpt
 report_checks -path_count 5 > $out_dir/worst_paths.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_memories > $out_dir/memories.rpt
+report_estimate -path_count 4 > $out_dir/estimate.rpt
+
+# Worst path into the cells of each pattern in SYNTH_REPORT_TO
+set groups $out_dir/groups.rpt
+close [open $groups w]
+if {[info exists ::env(SYNTH_REPORT_TO)]} {
+  foreach pattern $::env(SYNTH_REPORT_TO) {
+    set pins [get_pins -quiet $pattern]
+    if {[llength $pins] == 0} {
+      set fh [open $groups a]
+      puts $fh "$pattern: no pins"
+      close $fh
+      continue
+    }
+    report_checks -to $pins -path_count 1 -format end -digits 0 >> $groups
+  }
+}
