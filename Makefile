@@ -3,7 +3,7 @@
 .DEFAULT_GOAL := all
 
 include tools/tools.mk
-include tools/arith.mk tools/decimal.mk
+include tools/arith.mk tools/decimal.mk tools/pnr.mk
 
 SEED  ?= 1
 TEST  ?=
@@ -42,14 +42,19 @@ elab:
 	$(ELAB_RUN) --top $(TOP) -f $(RTL_LIST) > $(BUILD)/elab/elab.log 2>&1 || (cat $(BUILD)/elab/elab.log; exit 1)
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
-# Full-size and smallest builds, timed at the slow corner before placement
+# Full-size and smallest builds, timed at the slow corner before placement.
+# The units keep their borders so that cells and registers count by unit.
+SYNTH_UNITS := alb_framer alb_field_decoder alb_decimal alb_lookup alb_risk alb_hold_editor alb_host
+
 synth:
 	@mkdir -p $(BUILD)/synth
 	@$(foreach b,default small,\
-	  { $(SYNTH_SCRIPT) $(TOP) $(RTL_LIST) syn/alb_ptr.sdc $(BUILD)/synth/$(b) $(subst -G,,$(PARAMS_$(b))) \
+	  { SYNTH_KEEP="$(SYNTH_UNITS)" $(SYNTH_SCRIPT) $(TOP) $(RTL_LIST) syn/alb_ptr.sdc $(BUILD)/synth/$(b) $(subst -G,,$(PARAMS_$(b))) \
 	    > $(BUILD)/synth/$(b).log 2>&1 || { tail -20 $(BUILD)/synth/$(b).log; exit 1; }; } && \
 	  echo "synth $(b): netlist as written: $$(tr '\n' ' ' < $(BUILD)/synth/$(b)/slack.rpt)" && \
-	  echo "synth $(b): estimate with layout buffering: $$(grep -h 'FLOW-040' $(BUILD)/synth/$(b).log | cut -d' ' -f3-)" && ) true
+	  echo "synth $(b): estimate with layout buffering: $$(grep -h 'FLOW-040' $(BUILD)/synth/$(b).log | cut -d' ' -f3-)" && \
+	  python3 syn/unit_cells.py $(BUILD)/synth/$(b)/$(TOP).v > $(BUILD)/synth/$(b)/units.rpt && \
+	  cat $(BUILD)/synth/$(b)/units.rpt && ) true
 
 # Line and branch coverage of the RTL with Verilator, and the cover points
 coverage:
