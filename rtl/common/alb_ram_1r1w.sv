@@ -4,8 +4,8 @@
 // every array in registers. A read of the word being written returns
 // the old word in both forms.
 module alb_ram_1r1w #(
-    parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 32,
+    parameter  int unsigned DEPTH  = 64,
+    parameter  int unsigned WIDTH  = 32,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
@@ -33,7 +33,6 @@ module alb_ram_1r1w #(
     logic [6:0] waddr;
     logic [ROW_W-1:0] rrow;
     logic [ROW_W-1:0] wrow;
-    logic [ROW_W-1:0] rrow_r;
     logic [COLS*MACRO_WIDTH-1:0] wdata_wide;
     logic [ROWS-1:0][COLS*MACRO_WIDTH-1:0] rdata_rows;
 
@@ -48,12 +47,6 @@ module alb_ram_1r1w #(
     assign raddr = 7'(i_raddr);
     assign waddr = 7'(i_waddr);
     assign wdata_wide = (COLS * MACRO_WIDTH)'(i_wdata);
-
-    always_ff @(posedge i_clk) begin
-      if (i_re) begin
-        rrow_r <= rrow;
-      end
-    end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLS; c++) begin : g_col
@@ -71,7 +64,20 @@ module alb_ram_1r1w #(
       end
     end
 
-    assign o_rdata = WIDTH'(rdata_rows[rrow_r]);
+    // A single row needs no select, and its one-bit row register would index past it
+    if (ROWS > 1) begin : g_select
+      logic [ROW_W-1:0] rrow_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_re) begin
+          rrow_r <= rrow;
+        end
+      end
+
+      assign o_rdata = WIDTH'(rdata_rows[rrow_r]);
+    end else begin : g_single
+      assign o_rdata = WIDTH'(rdata_rows[0]);
+    end
   end else begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;

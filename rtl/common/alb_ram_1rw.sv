@@ -2,8 +2,8 @@
 // built from ASAP7 fakeram7 macros (2048x39 for narrow words, 256x256
 // otherwise); smaller ones stay in registers.
 module alb_ram_1rw #(
-    parameter int unsigned DEPTH = 256,
-    parameter int unsigned WIDTH = 32,
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 32,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
@@ -30,7 +30,6 @@ module alb_ram_1rw #(
   if (USE_MACRO) begin : g_macro
     logic [MACRO_ADDR_W-1:0] macro_addr;
     logic [ROW_W-1:0] row;
-    logic [ROW_W-1:0] row_r;
     logic [COLS*MACRO_WIDTH-1:0] wdata_wide;
     logic [ROWS-1:0][COLS*MACRO_WIDTH-1:0] rdata_rows;
 
@@ -42,12 +41,6 @@ module alb_ram_1rw #(
     end
     assign macro_addr = MACRO_ADDR_W'(i_addr);
     assign wdata_wide = (COLS * MACRO_WIDTH)'(i_wdata);
-
-    always_ff @(posedge i_clk) begin
-      if (i_en && !i_we) begin
-        row_r <= row;
-      end
-    end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLS; c++) begin : g_col
@@ -75,7 +68,20 @@ module alb_ram_1rw #(
       end
     end
 
-    assign o_rdata = WIDTH'(rdata_rows[row_r]);
+    // A single row needs no select, and its one-bit row register would index past it
+    if (ROWS > 1) begin : g_select
+      logic [ROW_W-1:0] row_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_en && !i_we) begin
+          row_r <= row;
+        end
+      end
+
+      assign o_rdata = WIDTH'(rdata_rows[row_r]);
+    end else begin : g_single
+      assign o_rdata = WIDTH'(rdata_rows[0]);
+    end
   end else begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;
