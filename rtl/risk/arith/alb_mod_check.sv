@@ -30,7 +30,9 @@ module alb_mod_check
   localparam int unsigned WIDE_W = 2 * WIDTH;
   localparam int unsigned SHIFT = WIDTH - 1;
   localparam int unsigned STAGES = 8;
-  localparam int unsigned REMAINDER_STAGE = 6;
+  localparam int unsigned REMAINDER_STAGE = 7;
+  localparam int unsigned LOW_W = WIDTH / 2;
+  localparam int unsigned HIGH_W = WIDTH - LOW_W;
   localparam int unsigned LOW_TERMS = LIMBS * (LIMBS + 1) / 2;
 
   logic [STAGES-1:0] valid_r;
@@ -68,12 +70,20 @@ module alb_mod_check
   logic divisor_zero_s5_r;
 
   // Stage 6
-  logic [WIDTH-1:0] remainder_r;
+  logic [LOW_W:0] remainder_low;
+  logic [LOW_W-1:0] remainder_low_r;
+  logic borrow_r;
+  logic [HIGH_W-1:0] value_high_s6_r;
+  logic [HIGH_W-1:0] back_high_s6_r;
   logic [WIDTH-1:0] divisor_s6_r;
   logic divisor_zero_s6_r;
 
-  // Stages 7 and 8
-  logic multiple_s7_r;
+  // Stage 7
+  logic [WIDTH-1:0] remainder_r;
+  logic [WIDTH-1:0] divisor_s7_r;
+  logic divisor_zero_s7_r;
+
+  // Stage 8
   logic multiple_r;
 
   // Valid pipeline
@@ -168,21 +178,29 @@ module alb_mod_check
     divisor_zero_s5_r <= divisor_zero_s4_r;
   end
 
-  // Stage 6: remainder of the estimate
+  // Stages 6 and 7: remainder of the estimate
+  // The subtract is split in halves with the borrow registered between them,
+  // so that neither cycle holds a carry chain of the full width.
+  assign remainder_low = {1'b0, value_s5_r[LOW_W-1:0]} - {1'b0, back_r[LOW_W-1:0]};
+
   always_ff @(posedge i_clk) begin
-    remainder_r       <= value_s5_r - back_r;
+    remainder_low_r   <= remainder_low[LOW_W-1:0];
+    borrow_r          <= remainder_low[LOW_W];
+    value_high_s6_r   <= value_s5_r[WIDTH-1:LOW_W];
+    back_high_s6_r    <= back_r[WIDTH-1:LOW_W];
     divisor_s6_r      <= divisor_s5_r;
     divisor_zero_s6_r <= divisor_zero_s5_r;
   end
 
-  // Stage 7: one correction step, as a compare
   always_ff @(posedge i_clk) begin
-    multiple_s7_r <= divisor_zero_s6_r || (remainder_r == '0) || (remainder_r == divisor_s6_r);
+    remainder_r       <= {value_high_s6_r - back_high_s6_r - HIGH_W'(borrow_r), remainder_low_r};
+    divisor_s7_r      <= divisor_s6_r;
+    divisor_zero_s7_r <= divisor_zero_s6_r;
   end
 
-  // Stage 8: output register
+  // Stage 8: one correction step, as a compare
   always_ff @(posedge i_clk) begin
-    multiple_r <= multiple_s7_r;
+    multiple_r <= divisor_zero_s7_r || (remainder_r == '0) || (remainder_r == divisor_s7_r);
   end
 
   assign o_valid    = valid_r[STAGES-1];
@@ -194,7 +212,9 @@ module alb_mod_check
   logic [ WIDTH-1:0] quotient_s4_r;
   logic [ WIDTH-1:0] quotient_s5_r;
   logic [ WIDTH-1:0] quotient_s6_r;
+  logic [ WIDTH-1:0] quotient_s7_r;
   logic [ WIDTH-1:0] value_s6_r;
+  logic [ WIDTH-1:0] value_s7_r;
   logic [   WIDTH:0] reduced;
   logic [ WIDTH-1:0] corrected;
   logic [WIDE_W-1:0] rebuilt;
@@ -203,12 +223,14 @@ module alb_mod_check
     quotient_s4_r <= quotient_r;
     quotient_s5_r <= quotient_s4_r;
     quotient_s6_r <= quotient_s5_r;
+    quotient_s7_r <= quotient_s6_r;
     value_s6_r    <= value_s5_r;
+    value_s7_r    <= value_s6_r;
   end
 
-  assign reduced = {1'b0, remainder_r} - {1'b0, divisor_s6_r};
+  assign reduced = {1'b0, remainder_r} - {1'b0, divisor_s7_r};
   assign corrected = reduced[WIDTH] ? remainder_r : reduced[WIDTH-1:0];
-  assign rebuilt = (WIDE_W'(quotient_s6_r) + WIDE_W'(!reduced[WIDTH])) * WIDE_W'(divisor_s6_r)
+  assign rebuilt = (WIDE_W'(quotient_s7_r) + WIDE_W'(!reduced[WIDTH])) * WIDE_W'(divisor_s7_r)
       + WIDE_W'(corrected);
 
   // Limb split
@@ -226,12 +248,12 @@ module alb_mod_check
   // value = (q + c) x divisor + r with r < divisor makes r the true remainder,
   // and r is 0 exactly when the remainder of the estimate is 0 or divisor.
   a_one_correction :
-  assert property (@(posedge i_clk) !i_rst_n || !valid_r[REMAINDER_STAGE-1] || divisor_zero_s6_r
-                   || ({1'b0, remainder_r} < {divisor_s6_r, 1'b0}))
+  assert property (@(posedge i_clk) !i_rst_n || !valid_r[REMAINDER_STAGE-1] || divisor_zero_s7_r
+                   || ({1'b0, remainder_r} < {divisor_s7_r, 1'b0}))
   else $error("alb_mod_check: remainder needs more than one correction");
   a_true_remainder :
-  assert property (@(posedge i_clk) !i_rst_n || !valid_r[REMAINDER_STAGE-1] || divisor_zero_s6_r
-                   || (corrected < divisor_s6_r && rebuilt == WIDE_W'(value_s6_r)))
+  assert property (@(posedge i_clk) !i_rst_n || !valid_r[REMAINDER_STAGE-1] || divisor_zero_s7_r
+                   || (corrected < divisor_s7_r && rebuilt == WIDE_W'(value_s7_r)))
   else $error("alb_mod_check: corrected remainder is not value mod divisor");
 
 `ifndef FORMAL
