@@ -55,6 +55,10 @@ if {[info exists ::env(SYNTH_STAGES)]} {
 }
 
 write_netlist -flat -paths $out_dir/$top.v
+# With kept units, a second netlist keeps them as modules for gate-level tests
+if {[info exists ::env(SYNTH_KEEP)] && $::env(SYNTH_KEEP) ne ""} {
+  write_netlist $out_dir/$top.hier.v
+}
 report_worst_slack -max -digits 0 > $out_dir/slack.rpt
 report_tns -max -digits 0 >> $out_dir/slack.rpt
 report_checks -path_count 40 -group_path_count 40 -format end > $out_dir/paths.rpt
