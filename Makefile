@@ -3,7 +3,7 @@
 .DEFAULT_GOAL := all
 
 include tools/tools.mk
-include tools/arith.mk tools/decimal.mk tools/pnr.mk
+include tools/arith.mk tools/decimal.mk tools/pnr.mk tools/gates.mk
 
 SEED  ?= 1
 TEST  ?=
