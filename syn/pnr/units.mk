@@ -2,7 +2,8 @@
 # past 40,000 cells are taken at their smallest parameters or split into
 # their submodules.
 
-PNR_UNITS ?= framer collar_check token_refill recip_div notional_mul mod_check decimal field_decoder
+PNR_UNITS ?= framer collar_check token_refill recip_div notional_mul mod_check decimal field_decoder \
+             editor hold_writer hold_sched hold_egress host_regs host_reject host_tx host_admin
 
 PNR_TOP_framer        := alb_framer
 PNR_LIST_framer       := syn/front/front.f
@@ -30,3 +31,36 @@ PNR_PARAMS_decimal    := SESSIONS=8 PRICE_SCALE=4
 PNR_TOP_field_decoder    := alb_field_decoder
 PNR_LIST_field_decoder   := syn/front/front.f
 PNR_PARAMS_field_decoder := SESSIONS=8
+
+# The hold buffer and editor of one direction and the host unit are past
+# 40,000 cells even at the smallest build, so their submodules go alone.
+PNR_TOP_editor        := alb_editor
+PNR_LIST_editor       := syn/editor/editor.f
+PNR_PARAMS_editor     := SESSIONS=8 OUTPUT=1
+
+PNR_TOP_hold_writer    := alb_hold_writer
+PNR_LIST_hold_writer   := syn/hold/hold.f
+PNR_PARAMS_hold_writer := SESSIONS=8
+
+PNR_TOP_hold_sched     := alb_hold_sched
+PNR_LIST_hold_sched    := syn/hold/hold.f
+PNR_PARAMS_hold_sched  := SESSIONS=8
+
+PNR_TOP_hold_egress    := alb_hold_egress
+PNR_LIST_hold_egress   := syn/hold/hold.f
+PNR_PARAMS_hold_egress := SESSIONS=8
+
+PNR_TOP_host_regs     := alb_host_regs
+PNR_LIST_host_regs    := syn/host/host.f
+PNR_PARAMS_host_regs  := SESSIONS=8 ORDERS=1024 INSTRUMENTS=256 PRICE_SCALE=4
+
+PNR_TOP_host_reject    := alb_host_reject
+PNR_LIST_host_reject   := syn/host/host.f
+PNR_PARAMS_host_reject := SESSIONS=8
+
+PNR_TOP_host_tx       := alb_host_tx
+PNR_LIST_host_tx      := syn/host/host.f
+PNR_PARAMS_host_tx    := SESSIONS=8
+
+PNR_TOP_host_admin    := alb_host_admin
+PNR_LIST_host_admin   := syn/host/host.f
