@@ -29,6 +29,11 @@ SYNTH_STAGES=$out/eq/in/stages SYNTH_THREADS=$threads TMPDIR=/tmp \
 netlist=$out/synth/$top.v
 cells=$(grep -h '^Note: \[FLOW-040\]' "$out/synth.log" | sed 's/^Note: \[FLOW-040\] //')
 echo "synthesis $cells" >> "$summary"
+count=$(sed -n 's/^\([0-9]*\) cells.*/\1/p' <<< "$cells")
+[ -n "$count" ] || fail "no cell count in the synthesis log" "$out/synth.log"
+if [ "$count" -gt "${PNR_MAX_CELLS:-40000}" ]; then
+  fail "$count cells, past the limit of ${PNR_MAX_CELLS:-40000} for one layout" "$out/synth.log"
+fi
 macros=$(grep -oE '^ *fake[a-z0-9_]+ ' "$netlist" | tr -d ' ' | sort -u | tr '\n' ' ')
 
 # Layout
