@@ -34,5 +34,8 @@ export CORE_MARGIN       = 2
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN  = 20
 
+# Hold repair with a larger buffer budget after the clock tree
+export POST_CTS_TCL = $(ALB_ROOT)/syn/pnr/hold_repair.tcl
+
 # Timing of both corners after extraction
 export POST_FINAL_REPORT_TCL = $(ALB_ROOT)/syn/pnr/signoff.tcl
