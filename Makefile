@@ -52,7 +52,7 @@ synth:
 	  { SYNTH_KEEP="$(SYNTH_UNITS)" $(SYNTH_SCRIPT) $(TOP) $(RTL_LIST) syn/alb_ptr.sdc $(BUILD)/synth/$(b) $(subst -G,,$(PARAMS_$(b))) \
 	    > $(BUILD)/synth/$(b).log 2>&1 || { tail -20 $(BUILD)/synth/$(b).log; exit 1; }; } && \
 	  echo "synth $(b): netlist as written: $$(tr '\n' ' ' < $(BUILD)/synth/$(b)/slack.rpt)" && \
-	  echo "synth $(b): estimate with layout buffering: $$(grep -h 'FLOW-040' $(BUILD)/synth/$(b).log | cut -d' ' -f3-)" && \
+	  echo "synth $(b): estimate with layout buffering: $$(grep -h '^Note: \[FLOW-040\]' $(BUILD)/synth/$(b).log | cut -d' ' -f3-)" && \
 	  python3 syn/unit_cells.py $(BUILD)/synth/$(b)/$(TOP).v > $(BUILD)/synth/$(b)/units.rpt && \
 	  cat $(BUILD)/synth/$(b)/units.rpt && ) true
 
