@@ -23,6 +23,7 @@ export ADDITIONAL_LEFS  = $(foreach m,$(ALB_MACROS),$(PLATFORM_DIR)/lef/$(m).lef
 export ADDITIONAL_LIBS  = $(foreach m,$(ALB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
+export POST_MACRO_PLACE_TCL = $(ALB_ROOT)/syn/pnr/macro_orient.tcl
 
 # Floorplan
 export CORE_UTILIZATION ?= 40
