@@ -3,7 +3,8 @@
 # their submodules.
 
 PNR_UNITS ?= framer collar_check token_refill recip_div notional_mul mod_check decimal field_decoder \
-             editor hold_writer hold_sched hold_egress host_regs host_reject host_tx host_admin
+             editor hold_writer hold_sched hold_egress host_regs host_reject host_tx host_admin \
+             exposure free_list
 
 PNR_TOP_framer        := alb_framer
 PNR_LIST_framer       := syn/front/front.f
@@ -64,3 +65,13 @@ PNR_PARAMS_host_tx    := SESSIONS=8
 
 PNR_TOP_host_admin    := alb_host_admin
 PNR_LIST_host_admin   := syn/host/host.f
+
+# The risk engine is past 40,000 cells; its arithmetic is above, and the
+# exposure stages and the free list of order indices go alone.
+PNR_TOP_exposure      := alb_exposure
+PNR_LIST_exposure     := syn/pnr/pipe.f
+PNR_PARAMS_exposure   := INSTRUMENTS=256
+
+PNR_TOP_free_list     := alb_free_list
+PNR_LIST_free_list    := syn/pnr/pipe.f
+PNR_PARAMS_free_list  := ORDERS=1024
