@@ -46,20 +46,9 @@ module alb_ram_1r1w #(
     end
     assign raddr = 7'(i_raddr);
     assign waddr = 7'(i_waddr);
-    // Padding bits of the last column carry copies of the data, and are
-    // never read back. A macro pin tied to a constant gets a tie cell of its
-    // own at the macro edge, and a few hundred of them keep the router from
-    // the pins.
-    for (genvar b = 0; b < COLS * MACRO_WIDTH; b++) begin : g_pad
-      assign wdata_wide[b] = i_wdata[b%WIDTH];
-    end
+    assign wdata_wide = (COLS * MACRO_WIDTH)'(i_wdata);
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
-      // The mask follows the write enable for the same reason
-      logic wen;
-
-      assign wen = i_we && (wrow == ROW_W'(r));
-
       for (genvar c = 0; c < COLS; c++) begin : g_col
         fakeregfile_128x64 u_macro (
             .rdata_out(rdata_rows[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
@@ -67,9 +56,9 @@ module alb_ram_1r1w #(
             .ren_in   (i_re && (rrow == ROW_W'(r))),
             .rclk     (i_clk),
             .waddr_in (waddr),
-            .wen_in   (wen),
+            .wen_in   (i_we && (wrow == ROW_W'(r))),
             .wdata_in (wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wmask_in ({MACRO_WIDTH{wen}}),
+            .wmask_in ({MACRO_WIDTH{1'b1}}),
             .wclk     (i_clk)
         );
       end

@@ -40,13 +40,7 @@ module alb_ram_1rw #(
       assign row = '0;
     end
     assign macro_addr = MACRO_ADDR_W'(i_addr);
-    // Padding bits of the last column carry copies of the data, and are
-    // never read back. A macro pin tied to a constant gets a tie cell of its
-    // own at the macro edge, and a few hundred of them keep the router from
-    // the pins.
-    for (genvar b = 0; b < COLS * MACRO_WIDTH; b++) begin : g_pad
-      assign wdata_wide[b] = i_wdata[b%WIDTH];
-    end
+    assign wdata_wide = (COLS * MACRO_WIDTH)'(i_wdata);
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLS; c++) begin : g_col
