@@ -1,0 +1,77 @@
+# Units laid out alone, each with its top, file list and parameters. Blocks
+# past 40,000 cells are taken at their smallest parameters or split into
+# their submodules.
+
+PNR_UNITS ?= framer collar_check token_refill recip_div notional_mul mod_check decimal field_decoder \
+             editor hold_writer hold_sched hold_egress host_regs host_reject host_tx host_admin \
+             exposure free_list
+
+PNR_TOP_framer        := alb_framer
+PNR_LIST_framer       := syn/front/front.f
+PNR_PARAMS_framer     := SESSIONS=8
+
+PNR_TOP_collar_check  := alb_collar_check
+PNR_LIST_collar_check := syn/pnr/arith.f
+
+PNR_TOP_token_refill  := alb_token_refill
+PNR_LIST_token_refill := syn/pnr/arith.f
+
+PNR_TOP_recip_div     := alb_recip_div
+PNR_LIST_recip_div    := syn/pnr/arith.f
+
+PNR_TOP_notional_mul  := alb_notional_mul
+PNR_LIST_notional_mul := syn/pnr/arith.f
+
+PNR_TOP_mod_check     := alb_mod_check
+PNR_LIST_mod_check    := syn/pnr/arith.f
+
+PNR_TOP_decimal       := alb_decimal
+PNR_LIST_decimal      := syn/decimal/decimal.f
+PNR_PARAMS_decimal    := SESSIONS=8 PRICE_SCALE=4
+
+PNR_TOP_field_decoder    := alb_field_decoder
+PNR_LIST_field_decoder   := syn/front/front.f
+PNR_PARAMS_field_decoder := SESSIONS=8
+
+# The hold buffer and editor of one direction and the host unit are past
+# 40,000 cells even at the smallest build, so their submodules go alone.
+PNR_TOP_editor        := alb_editor
+PNR_LIST_editor       := syn/editor/editor.f
+PNR_PARAMS_editor     := SESSIONS=8 OUTPUT=1
+
+PNR_TOP_hold_writer    := alb_hold_writer
+PNR_LIST_hold_writer   := syn/hold/hold.f
+PNR_PARAMS_hold_writer := SESSIONS=8
+
+PNR_TOP_hold_sched     := alb_hold_sched
+PNR_LIST_hold_sched    := syn/hold/hold.f
+PNR_PARAMS_hold_sched  := SESSIONS=8
+
+PNR_TOP_hold_egress    := alb_hold_egress
+PNR_LIST_hold_egress   := syn/hold/hold.f
+PNR_PARAMS_hold_egress := SESSIONS=8
+
+PNR_TOP_host_regs     := alb_host_regs
+PNR_LIST_host_regs    := syn/host/host.f
+PNR_PARAMS_host_regs  := SESSIONS=8 ORDERS=1024 INSTRUMENTS=256 PRICE_SCALE=4
+
+PNR_TOP_host_reject    := alb_host_reject
+PNR_LIST_host_reject   := syn/host/host.f
+PNR_PARAMS_host_reject := SESSIONS=8
+
+PNR_TOP_host_tx       := alb_host_tx
+PNR_LIST_host_tx      := syn/host/host.f
+PNR_PARAMS_host_tx    := SESSIONS=8
+
+PNR_TOP_host_admin    := alb_host_admin
+PNR_LIST_host_admin   := syn/host/host.f
+
+# The risk engine is past 40,000 cells; its arithmetic is above, and the
+# exposure stages and the free list of order indices go alone.
+PNR_TOP_exposure      := alb_exposure
+PNR_LIST_exposure     := syn/pnr/pipe.f
+PNR_PARAMS_exposure   := INSTRUMENTS=256
+
+PNR_TOP_free_list     := alb_free_list
+PNR_LIST_free_list    := syn/pnr/pipe.f
+PNR_PARAMS_free_list  := ORDERS=1024
