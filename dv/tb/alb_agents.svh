@@ -216,6 +216,9 @@ class alb_admin_monitor;
   bit in_message;
   bit [63:0] header;
   string text;
+  // A record holds zero bytes, which a string drops
+  bit [63:0] first_beat;
+  int bytes;
 
   function new(virtual alb_stream_if vif, alb_scoreboard sb);
     this.vif = vif;
@@ -241,15 +244,22 @@ class alb_admin_monitor;
     if (!in_message) begin
       header = vif.tdata;
       text = "";
+      bytes = 0;
       in_message = 1;
       if (vif.tlast) alb_log::check(0, "admin: header beat with tlast");
       return;
     end
-    for (int b = 0; b < 8; b++) if (vif.tkeep[b]) text = {text, string'(vif.tdata[8*b+:8])};
+    if (bytes == 0) first_beat = vif.tdata;
+    for (int b = 0; b < 8; b++) begin
+      if (!vif.tkeep[b]) continue;
+      text = {text, string'(vif.tdata[8*b+:8])};
+      bytes++;
+    end
     if (vif.tlast) begin
       in_message = 0;
-      sb.receive_admin(header[7:0], header[8], header[21:16], header[42:32], text);
-      model.admin_used -= model.admin_size(text.len());
+      sb.receive_admin(header[7:0], header[8], header[21:16], header[42:32], text, first_beat,
+                       bytes);
+      model.admin_used -= model.admin_size(bytes);
     end
   endfunction
 endclass

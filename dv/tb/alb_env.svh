@@ -47,6 +47,11 @@ class alb_env;
   int next_session[2];
   longint next_seq[2][64];
 
+  // Segments ended per input session, and the last message that each session completed
+  int segment_count[2][64];
+  int last_message_segment[2][64];
+  int last_message_length[2][64];
+
   // Watchdog
   longint progress_cycle;
   longint cycle_limit = 2_000_000;
@@ -107,6 +112,8 @@ class alb_env;
       for (int s = 0; s < 64; s++) begin
         stream[d][s]   = "";
         next_seq[d][s] = 1;
+        segment_count[d][s] = 0;
+        last_message_segment[d][s] = -1;
       end
     end
   endfunction
@@ -159,11 +166,25 @@ class alb_env;
     // the order of their decisions on the probe.
     while (parser[dir].done.size() > 0) begin
       alb_rx_msg m = parser[dir].done.pop_front();
+      if (!m.garbled) begin
+        int s = m.session;
+        if (last_message_segment[dir][s] == segment_count[dir][s])
+          m.previous_length = last_message_length[dir][s];
+        last_message_segment[dir][s] = segment_count[dir][s];
+        last_message_length[dir][s] = m.text.len();
+      end
       if (!m.garbled) decision_pending[dir].push_back(m);
       if (m.garbled || !order_by_probe) model.process(m, g_cycle + issue_offset);
     end
     model.counters[dir_counter(CNT_DISCARD_BYTES, dir)] += parser[dir].discard_bytes;
     parser[dir].discard_bytes = 0;
+    if (vif.tlast) segment_count[dir][vif.tuser]++;
+    if (parser[dir].ties > 0) begin
+      alb_log::check(0, $sformatf(
+                     "%s: two unfinished messages had the most bytes when one was abandoned",
+                     dir == DIR_CLIENT ? "client in" : "exchange in"));
+      parser[dir].ties = 0;
+    end
   endfunction
 
   // Decision probe
@@ -459,6 +480,9 @@ class alb_env;
                    ));
   endtask
 
+  // Counters that a test checks itself, because their value depends on timing
+  bit counter_unchecked[COUNTERS];
+
   task check_counters();
     bit [31:0] low;
     bit [31:0] high;
@@ -468,7 +492,7 @@ class alb_env;
       reg_read(REG_COUNTER + 8 * c + 4, high);
       value = {high[15:0], low};
       // Stash use depends on the hash layout, not on the specified behaviour
-      if (c == CNT_STASH_INSERTS || c == CNT_STASH_MOVES) continue;
+      if (c == CNT_STASH_INSERTS || c == CNT_STASH_MOVES || counter_unchecked[c]) continue;
       alb_log::check(value == model.counters[c], $sformatf(
                      "counter %0d: %0d, model %0d", c, value, model.counters[c]));
     end

@@ -344,11 +344,31 @@ class alb_model;
     sb.expect_admin(m.dir, cause, m.session, m.text);
   endfunction
 
+  // Record of an abandoned message: its 34 (0 when it did not convert) and the two characters
+  // of its 35
+  function void admin_record(alb_rx_msg m, num_t seq_number);
+    bit [63:0] record = 0;
+    string msg_type = m.value(35);
+    hit("admin record");
+    counters[dir_counter(CNT_ADMIN_COPIES, m.dir)]++;
+    if (seq_number.present && !seq_number.bad) record[31:0] = 32'(seq_number.value);
+    if (msg_type.len() > 0) record[39:32] = msg_type[0];
+    if (msg_type.len() > 1) record[47:40] = msg_type[1];
+    if (admin_used + admin_size(8) > 4096) begin
+      hit("admin message dropped");
+      counters[CNT_ADMIN_DROPPED]++;
+      return;
+    end
+    admin_used += admin_size(8);
+    sb.expect_admin_record(m.dir, m.session, record);
+  endfunction
+
   function void forward(alb_rx_msg m, string text = "");
     last_forwarded = 1;
     counters[dir_counter(CNT_FORWARDED, m.dir)]++;
     sb.expect_out(m.dir == DIR_CLIENT ? OUT_EXCHANGE : OUT_CLIENT, m.session, SRC_FORWARD,
-                  text != "" ? text : m.text, 1, m.cycle, $sformatf("forwarded message %0d", m.id));
+                  text != "" ? text : m.text, 1, m.cycle, $sformatf("forwarded message %0d", m.id),
+                  m.previous_length);
   endfunction
 
   // An exchange refusal names our outbound 34 in 45: the client sees its own number, and a
@@ -437,6 +457,11 @@ class alb_model;
     hit($sformatf("%s 35=%s", d == DIR_CLIENT ? "client" : "exchange", msg_type));
     seq_number = number(m, 34, NUM_INT);
 
+    if (m.abandoned) begin
+      process_abandoned(m, msg_type, seq_number);
+      return;
+    end
+
     // Sequence reset is not sequence-checked
     if (msg_type == "4") begin
       num_t new_seq = number(m, 36, NUM_INT);
@@ -469,6 +494,40 @@ class alb_model;
 
     if (d == DIR_CLIENT) process_client(m, msg_type, issue_cycle);
     else process_exchange(m, msg_type);
+  endfunction
+
+  // A message that the hold buffer gave up storing has one outcome, from its fields alone
+  function void process_abandoned(alb_rx_msg m, string msg_type, num_t seq_number);
+    int d = m.dir;
+    int s = m.session;
+    bit application = !(msg_type == "0" || msg_type == "1" || msg_type == "2" || msg_type == "3" ||
+                        msg_type == "4" || msg_type == "5" || msg_type == "A");
+    counters[dir_counter(CNT_OVERFLOW, d)]++;
+    hit($sformatf("abandoned %s 35=%s", d == DIR_CLIENT ? "client" : "exchange", msg_type));
+    if (trace)
+      $display("model %0d: cycle %0d session %0d abandoned 35=%s 34=%s", m.id, m.cycle, s,
+               msg_type, m.value(34));
+
+    // A SequenceReset is not sequence-checked, so it only leaves a record
+    if (msg_type != "4") begin
+      if (!seq_number.bad && seq_number.value == expected_in[d][s]) begin
+        if (d == DIR_CLIENT && application) begin
+          expected_in[d][s]++;
+          reject(m, msg_type, RSN_OVERFLOW);
+          return;
+        end
+      end else if (!seq_number.bad && seq_number.value < expected_in[d][s] && m.value(
+              43
+          ) == "Y") begin
+        hit("abandoned PossDup dropped");
+        counters[dir_counter(CNT_POSS_DUP, d)]++;
+        return;
+      end else begin
+        counters[dir_counter(CNT_SEQ_GAP, d)]++;
+      end
+    end
+    stopped[s] = 1;
+    admin_record(m, seq_number);
   endfunction
 
   function void process_client(alb_rx_msg m, string msg_type, longint issue_cycle);

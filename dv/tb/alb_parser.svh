@@ -23,6 +23,13 @@ class alb_parser;
 
   alb_rx_msg done[$];
 
+  // Hold-buffer pages of unfinished messages
+  int pages[64];
+  int pages_used;
+  int abandoned_count;
+  // Abandonments where two messages had the most bytes, a choice left open
+  int ties;
+
   function new(int dir, int sessions);
     this.dir = dir;
     this.sessions = sessions;
@@ -32,10 +39,14 @@ class alb_parser;
   function void reset();
     discard_bytes = 0;
     done.delete();
+    pages_used = 0;
+    foreach (pages[s]) pages[s] = 0;
     for (int s = 0; s < 64; s++) flush(s);
   endfunction
 
   function void flush(int session);
+    pages_used -= pages[session];
+    pages[session] = 0;
     in_value[session] = 0;
     has_equals[session] = 0;
     tag_text[session] = "";
@@ -49,15 +60,17 @@ class alb_parser;
   function void push_byte(int session, byte data, longint cycle);
     field_bytes[session]++;
 
-    // Size limit
+    // Size limit. A field that can still turn out to be a tag-8 field keeps the message open,
+    // since such a field ends the message before itself.
     if (in_message[session]) begin
       message_bytes[session]++;
-      // The byte that passes the limit is the garbled message's last
-      if (message_bytes[session] > MAX_MSG_BYTES) begin
+      current[session].text = {current[session].text, string'(data)};
+      if (message_bytes[session] > MAX_MSG_BYTES && !may_be_tag8(session, data)) begin
+        // The byte that passes the limit is the garbled message's last
+        discard_bytes += message_bytes[session] - MAX_MSG_BYTES - 1;
+        current[session].text = current[session].text.substr(0, MAX_MSG_BYTES - 1);
         end_message(session, "over 1024 bytes", cycle);
         field_outside[session] = field_bytes[session];
-      end else begin
-        current[session].text = {current[session].text, string'(data)};
       end
     end else if (field_outside[session] > 0) begin
       discard_bytes++;
@@ -74,6 +87,44 @@ class alb_parser;
     end else begin
       tag_text[session] = {tag_text[session], string'(data)};
     end
+
+    if (in_message[session] && !current[session].abandoned) hold_pages(session);
+  endfunction
+
+  // Whether the field that this byte belongs to is or can still become a tag-8 field
+  local function bit may_be_tag8(int session, byte data);
+    if (in_value[session] || data == SOH || data == "=") return tag_text[session] == "8";
+    return tag_text[session] == "" && data == "8";
+  endfunction
+
+  // Pages of unfinished messages. Completed messages free their pages at times that the
+  // egress decides, but a message is abandoned only while every used page is unfinished, so
+  // the pages of unfinished messages alone decide when and which.
+  local function void hold_pages(int session);
+    int need = (message_bytes[session] + PAGE_BYTES - 1) / PAGE_BYTES;
+    if (need <= pages[session]) return;
+    pages_used += need - pages[session];
+    pages[session] = need;
+    while (pages_used > HOLD_PAGES - HOLD_RESERVE_PAGES) abandon_largest();
+  endfunction
+
+  local function void abandon_largest();
+    int largest = -1;
+    int tied = 0;
+    for (int s = 0; s < 64; s++) begin
+      if (!in_message[s] || current[s].abandoned) continue;
+      if (largest < 0 || message_bytes[s] > message_bytes[largest]) begin
+        largest = s;
+        tied = 0;
+      end else if (message_bytes[s] == message_bytes[largest]) begin
+        tied++;
+      end
+    end
+    if (tied > 0) ties++;
+    current[largest].abandoned = 1;
+    abandoned_count++;
+    pages_used -= pages[largest];
+    pages[largest] = 0;
   endfunction
 
   local function int tag_number(string text);
@@ -90,6 +141,8 @@ class alb_parser;
     end
     message.cycle = cycle;
     done.push_back(message);
+    pages_used -= pages[session];
+    pages[session] = 0;
     current[session] = null;
     in_message[session] = 0;
   endfunction

@@ -28,12 +28,15 @@ class alb_expected;
   bit renumber;
   longint in_cycle;
   string what;
+  int previous_length;
 endclass
 
 class alb_admin_expected;
   int cause;
   int session;
   string text;
+  bit is_record;
+  bit [63:0] record;
 endclass
 
 // Sources feeding one output session: forwarded traffic, reject reports, host messages
@@ -57,6 +60,13 @@ class alb_scoreboard;
   int admin_received;
   longint first_byte_max;
   int first_byte_count;
+  // First-byte latency against each message's own bound
+  int first_byte_target = 28;
+  int first_byte_late;
+  longint first_byte_worst_excess;
+  string first_byte_worst;
+  int followers;
+  longint follower_max;
   // Forwarded exchange-out orders seen, for the exchange model
   mailbox #(string) exchange_seen[64];
   bit watch_exchange;
@@ -81,8 +91,9 @@ class alb_scoreboard;
   endfunction
 
   function void expect_out(int out, int session, int source, string text, bit renumber,
-                           longint in_cycle, string what);
+                           longint in_cycle, string what, int previous_length = 0);
     alb_expected item = new();
+    item.previous_length = previous_length;
     item.text = text;
     item.renumber = renumber;
     item.in_cycle = in_cycle;
@@ -95,6 +106,15 @@ class alb_scoreboard;
     item.cause = cause;
     item.session = session;
     item.text = text;
+    admin_pending[dir].push_back(item);
+  endfunction
+
+  function void expect_admin_record(int dir, int session, bit [63:0] record);
+    alb_admin_expected item = new();
+    item.cause = ADM_ABANDONED;
+    item.session = session;
+    item.is_record = 1;
+    item.record = record;
     admin_pending[dir].push_back(item);
   endfunction
 
@@ -157,6 +177,7 @@ class alb_scoreboard;
                 )
             );
           first_byte_count++;
+          check_first_byte(item, latency, session, first_cycle);
         end
         if (out == OUT_EXCHANGE && source == SRC_FORWARD && item.renumber)
           sent_by_number[session][next_seq[out][session]-1] = item;
@@ -184,7 +205,39 @@ class alb_scoreboard;
       last_exec_id = field_value(text, "17").atoi();
   endfunction
 
-  function void receive_admin(int cause, int dir, int session, int length, string text);
+  // A message that follows a longer one of its session in the same segment may start
+  // (L_prev - L)/8 cycles after the target, rounded up to a whole cycle
+  function longint first_byte_bound(alb_expected item);
+    int difference = item.previous_length - item.text.len();
+    if (difference <= 0) return first_byte_target;
+    return first_byte_target + (difference + 7) / 8;
+  endfunction
+
+  function void check_first_byte(alb_expected item, longint latency, int session,
+                                 longint first_cycle);
+    longint bound = first_byte_bound(item);
+    if (bound > first_byte_target) begin
+      followers++;
+      if (latency > follower_max) follower_max = latency;
+    end
+    if (latency <= bound) return;
+    first_byte_late++;
+    if (first_byte_late == 1 || latency - bound > first_byte_worst_excess) begin
+      first_byte_worst_excess = latency - bound;
+      first_byte_worst = $sformatf(
+          "session %0d, %0d bytes after %0d, first byte at cycle %0d, %0d cycles against %0d",
+          session,
+          item.text.len(),
+          item.previous_length,
+          first_cycle,
+          latency,
+          bound
+      );
+    end
+  endfunction
+
+  function void receive_admin(int cause, int dir, int session, int length, string text,
+                              bit [63:0] first_beat = 0, int bytes = 0);
     alb_admin_expected item;
     admin_received++;
     if (dir > 1 || admin_pending[dir].size() == 0) begin
@@ -200,6 +253,14 @@ class alb_scoreboard;
       return;
     end
     item = admin_pending[dir].pop_front();
+    if (item.is_record) begin
+      alb_log::check(
+          cause == ADM_ABANDONED && item.session == session && length == 8 && bytes == 8 &&
+              first_beat == item.record, $sformatf(
+          "admin dir %0d: got cause %0d session %0d length %0d (%0d bytes) %016x\n  expected record cause 4 session %0d length 8 %016x",
+          dir, cause, session, length, bytes, first_beat, item.session, item.record));
+      return;
+    end
     alb_log::check(
         item.cause == cause && item.session == session && item.text == text && length == text.len(),
         $sformatf(

@@ -9,6 +9,11 @@ localparam int DIR_EXCHANGE = 1;
 localparam int MAX_MSG_BYTES = 1024;
 localparam int ACCOUNTS = 256;
 
+// Hold buffer of each direction
+localparam int HOLD_PAGES = 512;
+localparam int PAGE_BYTES = 64;
+localparam int HOLD_RESERVE_PAGES = 32;
+
 // Register map
 localparam int REG_ID = 'h0000;
 localparam int REG_BUILD = 'h0004;
@@ -78,12 +83,14 @@ localparam int RSN_GROSS_NOTIONAL = 16;
 localparam int RSN_TABLE_FULL = 17;
 localparam int RSN_THROTTLE = 18;
 localparam int RSN_UNSUPPORTED = 19;
-localparam int REASONS = 20;
+localparam int RSN_OVERFLOW = 20;
+localparam int REASONS = 21;
 
 // Admin causes
 localparam int ADM_SESSION_MSG = 1;
 localparam int ADM_SEQ_GAP = 2;
 localparam int ADM_EXCH_REJECT = 3;
+localparam int ADM_ABANDONED = 4;
 
 // Counters
 localparam int COUNTERS = 64;
@@ -114,7 +121,7 @@ function automatic int dir_counter(int base, int dir);
 endfunction
 
 function automatic int default_reject_code(int reason);
-  int codes[REASONS] = '{0, 2, 2, 2, 0, 11, 1, 15, 6, 5, 99, 99, 3, 99, 3, 3, 3, 99, 99, 0};
+  int codes[REASONS] = '{0, 2, 2, 2, 0, 11, 1, 15, 6, 5, 99, 99, 3, 99, 3, 3, 3, 99, 99, 0, 99};
   return codes[reason];
 endfunction
 
@@ -139,6 +146,7 @@ function automatic string reason_text(int reason);
     RSN_TABLE_FULL: return "TABLE FULL";
     RSN_THROTTLE: return "THROTTLED";
     RSN_UNSUPPORTED: return "UNSUPPORTED MSGTYPE";
+    RSN_OVERFLOW: return "BUFFER OVERFLOW";
     default: return "";
   endcase
 endfunction

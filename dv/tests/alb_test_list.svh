@@ -25,7 +25,27 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_throughput_xonly throughput_xonly;
   alb_test_throughput_same throughput_same;
   alb_test_throughput_host throughput_host;
+  alb_test_pool_exhaustion pool_exhaustion;
+  alb_test_limit_tag8 limit_tag8;
+  alb_test_flush_line_rate flush_line_rate;
+  alb_test_in_phase in_phase;
   case (name)
+    "in_phase": begin
+      in_phase = new(env);
+      return in_phase;
+    end
+    "pool_exhaustion": begin
+      pool_exhaustion = new(env);
+      return pool_exhaustion;
+    end
+    "limit_tag8": begin
+      limit_tag8 = new(env);
+      return limit_tag8;
+    end
+    "flush_line_rate": begin
+      flush_line_rate = new(env);
+      return flush_line_rate;
+    end
     "line_rate_burst": begin
       line_rate_burst = new(env);
       return line_rate_burst;

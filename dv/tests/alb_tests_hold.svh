@@ -1,0 +1,526 @@
+// Hold buffers, exchange-out scheduling, abandoned messages and front-end limits
+
+class alb_test_hold_base extends alb_test;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  // The message padded in one field (58 unless told) to exactly this many bytes
+  function string sized(alb_fix_msg m, int target, string tag = "58");
+    string text;
+    string base;
+    if (m.index_of(tag) < 0) m.add(tag, "x");
+    base = m.get(tag);
+    for (int i = 0; i < 4; i++) begin
+      int grow;
+      text = m.build();
+      if (text.len() == target) break;
+      grow = m.get(tag).len() - base.len() + target - text.len();
+      m.set(tag, grow > 0 ? {base, pad_of(grow)} : base);
+    end
+    text = m.build();
+
+    // No message has 122 or 1,023 bytes, where BodyLength gains a digit; one byte more is taken
+    if (text.len() == target - 1) begin
+      m.set(tag, {m.get(tag), "x"});
+      text = m.build();
+    end
+    alb_log::check(text.len() == target || (text.len() == target + 1 && (target == 122 ||
+                                                                          target == 1023)),
+                   $sformatf("message built with %0d bytes, wanted %0d", text.len(), target));
+    return text;
+  endfunction
+
+  // Message without 10 and padded in 58 to this many bytes, ending with the SOH of 58
+  function string unfinished(alb_fix_msg m, int length);
+    string text;
+    string prefix;
+    m.add("58", "x");
+    text = m.build();
+    prefix = text.substr(0, find_text(text, {string'(SOH), "58="}) + 3);
+    text = {prefix, pad_of(length - 1 - prefix.len()), string'(SOH)};
+    alb_log::check(text.len() == length, $sformatf(
+                   "unfinished message built with %0d bytes, wanted %0d", text.len(), length));
+    return text;
+  endfunction
+
+  function string pad_of(int count);
+    string pad = "";
+    for (int i = 0; i < count; i++) pad = {pad, string'(8'(97 + i % 26))};
+    return pad;
+  endfunction
+
+  task setup_load(int count);
+    env.instrument_write(17, price("0.25"), quantity("1"), 50, 150, price("6010.00"), quantity(
+                         "100000"), quantity("100000000"));
+    env.key_add(HT_SYMBOL, "ESZ6", 17);
+    env.key_add(HT_ACCOUNT, "ACC3", 3);
+    env.account_write(3, huge(), huge());
+    env.open_sessions(count);
+  endtask
+
+  function alb_fix_msg order(int session, string id);
+    return new_order(session, id, "ACC3", "ESZ6", "1", "1", "6012.25");
+  endfunction
+
+  function alb_fix_msg heartbeat(int dir, int session);
+    return header(dir, session, "0");
+  endfunction
+
+  task check_stopped();
+    bit [31:0] low;
+    bit [31:0] high;
+    bit [63:0] want = 0;
+    env.reg_read(REG_SESSION_STOPPED, low);
+    env.reg_read(REG_SESSION_STOPPED + 4, high);
+    for (int s = 0; s < sessions; s++) want[s] = env.model.stopped[s];
+    alb_log::check({high, low} == want, $sformatf(
+                   "SESSION_STOPPED %016x, model %016x", {high, low}, want));
+  endtask
+endclass
+
+// 64 sessions hold unfinished messages until the pool runs out. Every filler holds 7 or 8
+// pages and nothing completes, so each victim is abandoned when it takes its ninth page, as
+// the unfinished message with the most bytes.
+class alb_test_pool_exhaustion extends alb_test_hold_base;
+  localparam int VICTIM_ORDER = 60;
+  localparam int VICTIM_DUPLICATE = 61;
+  localparam int VICTIM_RESET = 62;
+  localparam int VICTIM_REPORT = 63;
+  localparam int VICTIM_BYTES = 1000;
+  // Free pages before each victim
+  localparam int FREE_BEFORE_VICTIM = 40;
+
+  string filler_tail[2][64];
+
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  // Fills the pool of one direction to 40 free pages with 7- and 8-page fillers; the last
+  // seven bytes (10=nnn and its SOH) are held back
+  task fill_pool(int dir, int victims[$]);
+    int fillers[$];
+    int long_count;
+    for (int s = 0; s < sessions; s++) begin
+      bit victim = 0;
+      foreach (victims[v]) if (victims[v] == s) victim = 1;
+      if (!victim) fillers.push_back(s);
+    end
+    long_count = HOLD_PAGES - FREE_BEFORE_VICTIM - 7 * fillers.size();
+    alb_log::check(long_count >= 0 && long_count <= fillers.size(), $sformatf(
+                   "pool fill: %0d fillers cannot hold %0d pages", fillers.size(),
+                   HOLD_PAGES - FREE_BEFORE_VICTIM));
+    foreach (fillers[k]) begin
+      int s = fillers[k];
+      int length = k < long_count ? 500 : 440;
+      alb_fix_msg m = dir == DIR_CLIENT ? order(s, $sformatf("W%0d", s)) : heartbeat(dir, s);
+      string text = sized(m, length);
+      env.send(dir, s, text.substr(0, length - 8));
+      filler_tail[dir][s] = text.substr(length - 7, length - 1);
+    end
+    env.emit(dir);
+  endtask
+
+  task send_victim(int dir, int session, alb_fix_msg m);
+    env.send(dir, session, sized(m, VICTIM_BYTES));
+    env.emit(dir);
+  endtask
+
+  task finish_fillers(int dir);
+    for (int s = 0; s < sessions; s++) begin
+      if (filler_tail[dir][s] == "") continue;
+      env.send(dir, s, filler_tail[dir][s]);
+      filler_tail[dir][s] = "";
+    end
+    env.emit(dir);
+  endtask
+
+  virtual task run();
+    alb_fix_msg m;
+    alb_fix_msg fill;
+    int victims[$];
+    longint overflow_before[2];
+    env.wait_init();
+    if (sessions < 64) begin
+      alb_log::check(0, "pool_exhaustion needs 64 sessions to fill the pool");
+      return;
+    end
+    setup_load(sessions);
+
+    // Orders that the duplicate and the fill refer to
+    send_client(VICTIM_DUPLICATE, order(VICTIM_DUPLICATE, "P61"));
+    m = new_order(VICTIM_REPORT, "F63", "ACC3", "ESZ6", "1", "10", "6012.25");
+    send_client(VICTIM_REPORT, m);
+    env.drain();
+    env.check_account(3);
+
+    // Fillers on both inputs
+    victims = '{VICTIM_ORDER, VICTIM_DUPLICATE, VICTIM_RESET};
+    fill_pool(DIR_CLIENT, victims);
+    victims = '{VICTIM_REPORT};
+    fill_pool(DIR_EXCHANGE, victims);
+    env.wait_inputs_idle();
+    repeat (200) @(posedge env.ctrl_vif.clk);
+    alb_log::check(env.parser[0].pages_used == HOLD_PAGES - FREE_BEFORE_VICTIM &&
+                       env.parser[1].pages_used == HOLD_PAGES - FREE_BEFORE_VICTIM, $sformatf(
+                   "pool model after the fillers: %0d and %0d pages, the test placed %0d",
+                   env.parser[0].pages_used,
+                   env.parser[1].pages_used,
+                   HOLD_PAGES - FREE_BEFORE_VICTIM
+                   ));
+    overflow_before[0] = env.model.counters[CNT_OVERFLOW];
+    overflow_before[1] = env.model.counters[CNT_OVERFLOW+CNT_DIR_STEP];
+
+    // An order with the expected 34 is rejected as overflow
+    send_victim(DIR_CLIENT, VICTIM_ORDER, new_order(VICTIM_ORDER, "V60", "ACC3", "ESZ6", "1", "5",
+                                                    "6012.25"));
+
+    // A resent order below the expected number is a PossDup drop
+    m = order(VICTIM_DUPLICATE, "P61");
+    m.set("34", "1");
+    m.add("43", "Y");
+    env.next_seq[DIR_CLIENT][VICTIM_DUPLICATE]--;
+    send_victim(DIR_CLIENT, VICTIM_DUPLICATE, m);
+
+    // A SequenceReset leaves a record and does not move the expected number
+    m = header(DIR_CLIENT, VICTIM_RESET, "4");
+    m.add("36", "500");
+    send_victim(DIR_CLIENT, VICTIM_RESET, m);
+    env.next_seq[DIR_CLIENT][VICTIM_RESET]--;
+
+    // A fill leaves a record and changes no exposure
+    fill = env.execution(VICTIM_REPORT, "F63", "", "F", "1", "ESZ6", "1", 6);
+    fill.set("34", "1");
+    fill.add("31", "6012.25");
+    fill.add("32", "4");
+    send_victim(DIR_EXCHANGE, VICTIM_REPORT, fill.copy());
+    env.next_seq[DIR_EXCHANGE][VICTIM_REPORT] = 1;
+
+    env.drain();
+    alb_log::check(
+        env.parser[0].abandoned_count == 3 && env.parser[1].abandoned_count == 1 &&
+            env.model.counters[CNT_OVERFLOW] - overflow_before[0] == 3 &&
+            env.model.counters[CNT_OVERFLOW+CNT_DIR_STEP] - overflow_before[1] == 1,
+        $sformatf(
+        "pool model abandoned %0d client and %0d exchange messages, the test expects 3 and 1",
+        env.parser[0].abandoned_count, env.parser[1].abandoned_count));
+    alb_log::check(
+        env.model.counters[CNT_REASON_BASE+RSN_OVERFLOW] == 1 &&
+            env.model.counters[CNT_POSS_DUP] == 1 && env.model.stopped[VICTIM_RESET] &&
+            env.model.stopped[VICTIM_REPORT] && !env.model.stopped[VICTIM_ORDER] &&
+            !env.model.stopped[VICTIM_DUPLICATE] &&
+            env.model.expected_in[DIR_CLIENT][VICTIM_RESET] == 1 &&
+            env.model.expected_in[DIR_EXCHANGE][VICTIM_REPORT] == 1,
+        "model outcome of the abandoned messages differs from the test's own");
+    check_stopped();
+    env.check_account(3);
+    env.check_position(17);
+
+    // The fillers complete and pass
+    finish_fillers(DIR_CLIENT);
+    finish_fillers(DIR_EXCHANGE);
+    env.drain();
+
+    // The client sends the rejected order again with the next number
+    send_client(VICTIM_ORDER, new_order(VICTIM_ORDER, "V60", "ACC3", "ESZ6", "1", "5", "6012.25"));
+
+    // The duplicate resent once more is dropped again, and the session goes on
+    m = order(VICTIM_DUPLICATE, "P61");
+    m.set("34", "1");
+    m.add("43", "Y");
+    env.next_seq[DIR_CLIENT][VICTIM_DUPLICATE]--;
+    send_client(VICTIM_DUPLICATE, m);
+    send_client(VICTIM_DUPLICATE, order(VICTIM_DUPLICATE, "Q61"));
+    env.drain();
+
+    // After the release the next order still carries 34=1, then the reset is replayed
+    env.release_session(VICTIM_RESET);
+    send_client(VICTIM_RESET, order(VICTIM_RESET, "Q62"));
+    m = header(DIR_CLIENT, VICTIM_RESET, "4");
+    m.add("43", "Y");
+    m.add("36", "500");
+    send_client(VICTIM_RESET, m);
+    env.drain();
+    env.release_session(VICTIM_RESET);
+    env.next_seq[DIR_CLIENT][VICTIM_RESET] = 500;
+    send_client(VICTIM_RESET, order(VICTIM_RESET, "R62"));
+
+    // The exchange resends the fill with its number; a second copy is a PossDup drop
+    env.release_session(VICTIM_REPORT);
+    fill.add("43", "Y");
+    env.send_exchange(VICTIM_REPORT, fill.copy());
+    env.send_exchange(VICTIM_REPORT, fill.copy());
+    env.next_seq[DIR_EXCHANGE][VICTIM_REPORT] = 2;
+    send_client(VICTIM_REPORT, order(VICTIM_REPORT, "Q63"));
+    env.drain();
+    alb_log::check(env.model.find_order(VICTIM_REPORT, "F63") != null &&
+                       env.model.find_order(VICTIM_REPORT, "F63").quantity == quantity("6") &&
+                       env.model.net(17) == quantity("4"),
+                   "model did not apply the replayed fill exactly once");
+    check_stopped();
+    env.check_account(3);
+    env.check_position(17);
+    order_read(VICTIM_REPORT, "F63");
+  endtask
+endclass
+
+// A message that runs into the 1,024-byte limit where the next message's tag-8 field starts.
+// The tag-8 field ends the long one, so the next message is parsed normally.
+class alb_test_limit_tag8 extends alb_test_hold_base;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  // The long message and the next one, with a first segment of lead bytes and then 256-byte
+  // segments, so that the 8 falls on every byte lane over the eight leads
+  task send_pair(int dir, int position, int lead);
+    alb_fix_msg next_message;
+    string text;
+    longint garbled = env.model.counters[dir_counter(CNT_GARBLED, dir)];
+    int started = env.parser[dir].next_id;
+    string id = $sformatf("G%0d_%0d", position, lead);
+    if (dir == DIR_CLIENT) begin
+      text = unfinished(order(3, id), position - 1);
+      env.next_seq[dir][3]--;
+      next_message = order(3, id);
+    end else begin
+      text = unfinished(heartbeat(dir, 3), position - 1);
+      env.next_seq[dir][3]--;
+      next_message = heartbeat(dir, 3);
+    end
+    text = {text, next_message.build()};
+    env.driver[dir].push_segment(3, text.substr(0, lead - 1), 0);
+    for (int start = lead; start < text.len(); start += 256)
+      env.driver[dir].push_segment(3, text.substr(start, start + 255 < text.len() ? start + 255 :
+                                                  text.len() - 1), 0);
+    env.drain(20);
+    alb_log::check(env.model.counters[dir_counter(CNT_GARBLED, dir)] == garbled + 1 &&
+                       env.parser[dir].next_id == started + 2, $sformatf(
+                   "framing model: the 8 at byte %0d gave %0d garbled of %0d messages",
+                   position,
+                   env.model.counters[dir_counter(CNT_GARBLED, dir)] - garbled,
+                   env.parser[dir].next_id - started
+                   ));
+
+    // A message that the design dropped would shift every later decision, so it is reported
+    // here and the expected number is written again
+    if (env.decision_pending[dir].size() > 0) begin
+      alb_log::check(0, $sformatf(
+                     "%s: the message after the long one, 8 at byte %0d with a %0d-byte lead, was never decided",
+                     dir == DIR_CLIENT ? "client in" : "exchange in",
+                     position,
+                     lead
+                     ));
+      env.decision_pending[dir].delete();
+      env.sb.pending[env.sb.slot(dir == DIR_CLIENT ? OUT_EXCHANGE : OUT_CLIENT, 3, SRC_FORWARD)].delete();
+      env.session_write(3, dir == DIR_CLIENT ? 1 : 2, env.next_seq[DIR_CLIENT][3],
+                        env.next_seq[DIR_EXCHANGE][3]);
+    end
+  endtask
+
+  virtual task run();
+    env.wait_init();
+    setup_example(3, 1);
+
+    // The next message's 8 falls on byte 1,021 to 1,027 of the long one's stream
+    for (int dir = 0; dir < 2; dir++)
+      for (int position = 1021; position <= 1027; position++)
+        for (int lead = 1; lead <= 8; lead++) send_pair(dir, position, lead);
+    env.check_account(3);
+  endtask
+endclass
+
+// SESSION_FLUSH while client in takes a beat every cycle: the flush must act before the
+// session's next segment arrives, without an idle input cycle
+class alb_test_flush_line_rate extends alb_test_hold_base;
+  localparam int FLUSHED = 3;
+  int burst_orders;
+
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  // Orders and heartbeats of every other session in whole 256-byte segments, a beat per cycle
+  task burst(int orders);
+    for (int n = 0; n < orders; n++) begin
+      int s = n % 16;
+      if (s == FLUSHED) continue;
+      env.send(DIR_CLIENT, s, order(s, $sformatf("B%0d", burst_orders++)).build());
+      env.send(DIR_EXCHANGE, s, sized(heartbeat(DIR_EXCHANGE, s), 100));
+    end
+    env.emit(DIR_CLIENT);
+    env.emit(DIR_EXCHANGE);
+  endtask
+
+  virtual task run();
+    string partial;
+    string partial_report;
+    longint stalled_before;
+    longint accepted_before;
+    longint write_cycle;
+    env.wait_init();
+    setup_load(16);
+
+    // Half an order of the flushed session waits in the framer
+    partial = order(FLUSHED, "N1").build();
+    env.next_seq[DIR_CLIENT][FLUSHED]--;
+    env.driver[0].push_segment(FLUSHED, partial.substr(0, 40), 0);
+    partial_report = sized(heartbeat(DIR_EXCHANGE, FLUSHED), 100);
+    env.next_seq[DIR_EXCHANGE][FLUSHED]--;
+    env.driver[1].push_segment(FLUSHED, partial_report.substr(0, 60), 0);
+    env.wait_inputs_idle();
+
+    env.driver[0].count_stalls = 1;
+    burst(240);
+    repeat (150) @(posedge env.ctrl_vif.clk);
+    alb_log::check(env.driver[0].beats.size() > 400, "flush burst too short");
+    stalled_before = env.driver[0].stalled;
+    accepted_before = env.driver[0].accepted;
+    write_cycle = g_cycle;
+    env.reg_write(REG_SESSION_FLUSH, FLUSHED);
+    env.parser[0].flush(FLUSHED);
+    env.parser[1].flush(FLUSHED);
+
+    // The rest of the flushed order is discarded, the next order passes with 34=1
+    env.send(DIR_CLIENT, FLUSHED, partial.substr(41, partial.len() - 1));
+    env.send(DIR_CLIENT, FLUSHED, order(FLUSHED, "N2").build());
+    env.send(DIR_EXCHANGE, FLUSHED, partial_report.substr(61, partial_report.len() - 1));
+    env.send(DIR_EXCHANGE, FLUSHED, heartbeat(DIR_EXCHANGE, FLUSHED).build());
+    burst(240);
+    while (env.driver[0].beats.size() > 0) @(posedge env.ctrl_vif.clk);
+    alb_log::check(env.driver[0].stalled == stalled_before &&
+                       env.driver[0].accepted - accepted_before >= g_cycle - write_cycle - 2,
+                   $sformatf(
+                   "client in was idle or stalled around the flush: %0d beats in %0d cycles, %0d stalls",
+                   env.driver[0].accepted - accepted_before,
+                   g_cycle - write_cycle,
+                   env.driver[0].stalled - stalled_before
+                   ));
+    env.drain();
+
+    // Flush while the session's own segment streams in. The partial message is dropped and
+    // the rest of the segment is discarded up to the next message, which must pass.
+    begin
+      alb_fix_msg long_order = order(FLUSHED, "N3");
+      string text = sized(long_order, 1000);
+      longint discarded_before;
+      bit [31:0] counter;
+      env.next_seq[DIR_CLIENT][FLUSHED]--;
+      env.driver[0].push_segment(FLUSHED, text.substr(0, 40), 0);
+      env.wait_inputs_idle();
+      env.reg_read(REG_COUNTER + 8 * CNT_DISCARD_BYTES, counter);
+      discarded_before = counter;
+      burst(40);
+      env.send(DIR_CLIENT, FLUSHED, {text.substr(41, text.len() - 1), order(FLUSHED, "N4").build()
+               });
+      env.emit(DIR_CLIENT);
+      burst(120);
+      while (!(env.driver[0].current != null && env.driver[0].current.user == FLUSHED))
+        @(posedge env.ctrl_vif.clk);
+      env.reg_write(REG_SESSION_FLUSH, FLUSHED);
+      env.parser[0].flush(FLUSHED);
+      env.parser[1].flush(FLUSHED);
+      env.wait_inputs_idle();
+      env.drain();
+
+      // The flush lands somewhere between the write and the end of the long order, so the
+      // discarded bytes are checked against that window rather than the model's one value
+      env.reg_read(REG_COUNTER + 8 * CNT_DISCARD_BYTES, counter);
+      alb_log::check(counter - discarded_before >= 1 &&
+                         counter - discarded_before <= text.len() - 41, $sformatf(
+                     "flush in a streaming segment: %0d bytes discarded, expected 1 to %0d",
+                     counter - discarded_before,
+                     text.len() - 41
+                     ));
+      env.counter_unchecked[CNT_DISCARD_BYTES] = 1;
+    end
+    env.check_account(3);
+  endtask
+endclass
+
+// Every session completes messages at the same point of the round robin at the target load.
+// Half the sessions send equal 100-byte orders, two or three ending in each segment, others
+// 400-byte orders, and some alternate 400 and 100 bytes, where the same-session bound applies.
+class alb_test_in_phase extends alb_test_hold_base;
+  localparam int SHORT = 0;
+  localparam int LONG = 1;
+  localparam int ALTERNATE = 2;
+
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  function int next_length(int kind, int n);
+    case (kind)
+      SHORT: return n == 0 ? $urandom_range(160, 100) : 100;
+      LONG: return n == 0 ? $urandom_range(400, 100) : 400;
+      default: return n % 2 == 0 ? 400 : 100;
+    endcase
+  endfunction
+
+  virtual task run();
+    int volume = 8000;
+    int kind[64];
+    int orders = 0;
+    void'($value$plusargs("VOLUME=%d", volume));
+    env.wait_init();
+    setup_load(sessions);
+    for (int d = 0; d < 2; d++) begin
+      env.segment_min[d] = 256;
+      env.segment_max[d] = 256;
+      env.paced[d] = 1;
+    end
+    env.exchange_out.check_quanta = 1;
+
+    for (int s = 0; s < sessions; s++) begin
+      int pick = $urandom_range(9);
+      int sent = 0;
+      kind[s] = pick < 5 ? SHORT : (pick < 8 ? LONG : ALTERNATE);
+      for (int n = 0; sent < volume; n++) begin
+        int length = next_length(kind[s], n);
+        alb_fix_msg report = header(DIR_EXCHANGE, s, "8");
+        alb_fix_msg entry = new_order(s, $sformatf("%0d_%0d", s, n), "ACC3", "ESZ6", "1", "1",
+                                      "6012");
+        // Short orders are padded in their ClOrdID, which leaves room for no 58
+        env.send(DIR_CLIENT, s, sized(entry, length, length < 110 ? "11" : "58"));
+        report.add("37", "X");
+        report.add("11", $sformatf("U%0d_%0d", s, n));
+        report.add("17", "E");
+        report.add("150", "0");
+        report.add("39", "0");
+        report.add("151", "1");
+        env.send(DIR_EXCHANGE, s, sized(report, length, "37"));
+        sent += length;
+        orders++;
+      end
+    end
+
+    @(negedge env.ctrl_vif.clk);
+    env.driver[0].count_stalls = 1;
+    env.driver[1].count_stalls = 1;
+    env.emit(DIR_CLIENT);
+    env.emit(DIR_EXCHANGE);
+    env.drain();
+    $display("in phase: %0d orders, input stall cycles %0d and %0d", orders, env.driver[0].stalled,
+             env.driver[1].stalled);
+    $display("first-byte latency: maximum %0d, %0d followers of a longer message up to %0d cycles",
+             env.sb.first_byte_max, env.sb.followers, env.sb.follower_max);
+    alb_log::check(env.driver[0].stalled == 0 && env.driver[1].stalled == 0,
+                   "an input dropped tready under the target load");
+    alb_log::check(
+        env.decision_max[0] <= 24 && env.decision_max[1] <= 24, $sformatf(
+        "decision latency %0d / %0d cycles exceeds 24", env.decision_max[0], env.decision_max[1]));
+    alb_log::check(env.sb.first_byte_late == 0, $sformatf(
+                   "first-byte latency over its bound for %0d orders, worst %s",
+                   env.sb.first_byte_late,
+                   env.sb.first_byte_worst
+                   ));
+    alb_log::check(env.sb.first_byte_count == orders && env.sb.followers > 0, $sformatf(
+                   "cover: %0d of %0d orders measured, %0d followers of a longer message",
+                   env.sb.first_byte_count,
+                   orders,
+                   env.sb.followers
+                   ));
+  endtask
+endclass
