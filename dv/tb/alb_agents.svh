@@ -110,6 +110,7 @@ class alb_output_monitor;
   alb_scoreboard sb;
   string buffer[64];
   longint first_cycle[64];
+  int message_beats[64];
   int last_session;
   bit open_segment;
   int segment_beats;
@@ -168,7 +169,11 @@ class alb_output_monitor;
     last_session = s;
     open_segment = !vif.tlast;
     segment_beats++;
-    if (buffer[s].len() == 0) first_cycle[s] = g_cycle;
+    if (buffer[s].len() == 0) begin
+      first_cycle[s] = g_cycle;
+      message_beats[s] = 0;
+    end
+    message_beats[s]++;
     for (int b = 0; b < n; b++) buffer[s] = {buffer[s], string'(vif.tdata[8*b+:8])};
     split(s, vif.tlast);
 
@@ -203,7 +208,7 @@ class alb_output_monitor;
           "%s session %0d: message does not end its segment: %s", name, s, show(buffer[s])));
     buffer[s] = buffer[s].len() > end_mark + 8 ?
         buffer[s].substr(end_mark + 8, buffer[s].len() - 1) : "";
-    sb.receive(out, s, text, first_cycle[s]);
+    sb.receive(out, s, text, first_cycle[s], message_beats[s]);
   endfunction
 endclass
 
@@ -359,4 +364,94 @@ class alb_axil_host;
     lock.put();
     alb_log::require(waited <= timeout_cycles, $sformatf("register read 0x%04x hung", address));
   endtask
+endclass
+
+// Client-out copy port: each port takes the beat under its own handshake, neither may be more
+// than one beat ahead, and the two beat sequences must be identical
+class alb_copy_monitor;
+  virtual alb_stream_if copy_vif;
+  virtual alb_stream_if client_vif;
+  int ready_percent = 100;
+  bit [78:0] client_beats[$];
+  bit [78:0] copy_beats[$];
+  longint client_count;
+  longint copy_count;
+  longint messages;
+  // Cycles in which one port had taken the beat and waited for the other
+  longint client_ahead_cycles;
+  longint copy_ahead_cycles;
+
+  function new(virtual alb_stream_if copy_vif, virtual alb_stream_if client_vif);
+    this.copy_vif = copy_vif;
+    this.client_vif = client_vif;
+  endfunction
+
+  function void reset();
+    client_beats.delete();
+    copy_beats.delete();
+    client_count = 0;
+    copy_count = 0;
+  endfunction
+
+  function bit [78:0] payload(virtual alb_stream_if vif);
+    return {vif.tdata, vif.tkeep, vif.tlast, vif.tuser};
+  endfunction
+
+  task run();
+    copy_vif.tready = 0;
+    forever begin
+      @(posedge copy_vif.clk);
+      sample();
+      @(negedge copy_vif.clk);
+      copy_vif.tready = $urandom_range(99) < ready_percent;
+    end
+  endtask
+
+  function void sample();
+    if (client_count > copy_count) begin
+      client_ahead_cycles++;
+      if (client_vif.tvalid)
+        alb_log::check(0, "client out shows a new beat before the copy port took the last one");
+    end
+    if (copy_count > client_count) begin
+      copy_ahead_cycles++;
+      if (copy_vif.tvalid)
+        alb_log::check(0, "copy port shows a new beat before client out took the last one");
+    end
+    if (client_vif.tvalid && client_vif.tready) begin
+      client_beats.push_back(payload(client_vif));
+      client_count++;
+    end
+    if (copy_vif.tvalid && copy_vif.tready) begin
+      copy_beats.push_back(payload(copy_vif));
+      copy_count++;
+      if (copy_vif.tlast) messages++;
+    end
+    while (client_beats.size() > 0 && copy_beats.size() > 0) begin
+      bit [78:0] client_beat = client_beats.pop_front();
+      bit [78:0] copy_beat = copy_beats.pop_front();
+      if (client_beat != copy_beat)
+        alb_log::check(0, $sformatf(
+                       "copy port beat %0d: %016x keep %02x last %0d session %0d, client out %016x keep %02x last %0d session %0d",
+                       copy_count - copy_beats.size(),
+                       copy_beat[78:15],
+                       copy_beat[14:7],
+                       copy_beat[6],
+                       copy_beat[5:0],
+                       client_beat[78:15],
+                       client_beat[14:7],
+                       client_beat[6],
+                       client_beat[5:0]
+                       ));
+    end
+    if (client_count > copy_count + 1 || copy_count > client_count + 1)
+      alb_log::check(0, $sformatf(
+                     "client out and the copy port are %0d and %0d beats in", client_count, copy_count
+                     ));
+  endfunction
+
+  function void final_check();
+    alb_log::check(client_count == copy_count, $sformatf(
+                   "client out took %0d beats, the copy port %0d", client_count, copy_count));
+  endfunction
 endclass

@@ -13,6 +13,7 @@ class alb_env;
   virtual alb_stream_if client_out_vif;
   virtual alb_stream_if admin_vif;
   virtual alb_stream_if host_vif;
+  virtual alb_stream_if copy_vif;
   virtual alb_axil_if axil_vif;
   virtual alb_ctrl_if ctrl_vif;
 
@@ -24,6 +25,7 @@ class alb_env;
   alb_output_monitor exchange_out;
   alb_output_monitor client_out;
   alb_admin_monitor admin;
+  alb_copy_monitor copy;
   alb_axil_host host;
 
   // Set while the design is held in reset
@@ -46,11 +48,6 @@ class alb_env;
   int pace_pending[2];
   int next_session[2];
   longint next_seq[2][64];
-
-  // Segments ended per input session, and the last message that each session completed
-  int segment_count[2][64];
-  int last_message_segment[2][64];
-  int last_message_length[2][64];
 
   // Watchdog
   longint progress_cycle;
@@ -86,6 +83,7 @@ class alb_env;
     exchange_out = new("exchange out", OUT_EXCHANGE, exchange_out_vif, sb, sessions);
     client_out = new("client out", OUT_CLIENT, client_out_vif, sb, sessions);
     admin = new(admin_vif, sb);
+    if (copy_vif != null) copy = new(copy_vif, client_out_vif);
     admin.model = model;
     host = new(axil_vif);
     for (int d = 0; d < 2; d++) begin
@@ -107,13 +105,12 @@ class alb_env;
     exchange_out.reset();
     client_out.reset();
     admin.reset();
+    if (copy != null) copy.reset();
     for (int d = 0; d < 2; d++) begin
       decision_pending[d].delete();
       for (int s = 0; s < 64; s++) begin
         stream[d][s]   = "";
         next_seq[d][s] = 1;
-        segment_count[d][s] = 0;
-        last_message_segment[d][s] = -1;
       end
     end
   endfunction
@@ -132,6 +129,10 @@ class alb_env;
       input_monitor();
       watchdog();
     join_none
+    if (copy != null)
+      fork
+        copy.run();
+      join_none
     for (int s = 0; s < 64; s++) begin
       automatic int session = s;
       fork
@@ -166,19 +167,11 @@ class alb_env;
     // the order of their decisions on the probe.
     while (parser[dir].done.size() > 0) begin
       alb_rx_msg m = parser[dir].done.pop_front();
-      if (!m.garbled) begin
-        int s = m.session;
-        if (last_message_segment[dir][s] == segment_count[dir][s])
-          m.previous_length = last_message_length[dir][s];
-        last_message_segment[dir][s] = segment_count[dir][s];
-        last_message_length[dir][s] = m.text.len();
-      end
       if (!m.garbled) decision_pending[dir].push_back(m);
       if (m.garbled || !order_by_probe) model.process(m, g_cycle + issue_offset);
     end
     model.counters[dir_counter(CNT_DISCARD_BYTES, dir)] += parser[dir].discard_bytes;
     parser[dir].discard_bytes = 0;
-    if (vif.tlast) segment_count[dir][vif.tuser]++;
     if (parser[dir].ties > 0) begin
       alb_log::check(0, $sformatf(
                      "%s: two unfinished messages had the most bytes when one was abandoned",
@@ -231,6 +224,7 @@ class alb_env;
       if (k > 0)
         alb_log::check(
             !exchange_out_vif.tvalid && !client_out_vif.tvalid && !admin_vif.tvalid &&
+                       (copy_vif == null || !copy_vif.tvalid) &&
                        !client_in_vif.tready && !exchange_in_vif.tready && !host_vif.tready,
             "a stream port is valid or ready during reset");
     end
@@ -574,7 +568,7 @@ class alb_env;
       if (sb.outstanding() == 0 && decision_pending[0].size() == 0 && driver[0].idle() &&
           driver[1].idle() && host_driver.idle() &&
           decision_pending[1].size() == 0 && !client_out_vif.tvalid && !exchange_out_vif.tvalid &&
-          !admin_vif.tvalid && exchange_quiet())
+          !admin_vif.tvalid && (copy_vif == null || !copy_vif.tvalid) && exchange_quiet())
         still++;
       else still = 0;
       if (g_cycle - progress_cycle > 100_000) break;
@@ -763,6 +757,7 @@ class alb_env;
                    decision_pending[0].size(),
                    decision_pending[1].size()
                    ));
+    if (copy != null) copy.final_check();
     if (counters) check_counters();
     finish_report();
   endtask

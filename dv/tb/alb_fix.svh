@@ -91,8 +91,6 @@ class alb_rx_msg;
   int id;
   // Set when the hold buffer gave up storing it
   bit abandoned;
-  // Length of the previous message of the session when both ended in one segment
-  int previous_length;
 
   function bit has(int tag);
     foreach (field_tags[i]) if (field_tags[i] == tag) return 1;

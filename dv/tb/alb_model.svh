@@ -367,8 +367,7 @@ class alb_model;
     last_forwarded = 1;
     counters[dir_counter(CNT_FORWARDED, m.dir)]++;
     sb.expect_out(m.dir == DIR_CLIENT ? OUT_EXCHANGE : OUT_CLIENT, m.session, SRC_FORWARD,
-                  text != "" ? text : m.text, 1, m.cycle, $sformatf("forwarded message %0d", m.id),
-                  m.previous_length);
+                  text != "" ? text : m.text, 1, m.cycle, $sformatf("forwarded message %0d", m.id));
   endfunction
 
   // An exchange refusal names our outbound 34 in 45: the client sees its own number, and a

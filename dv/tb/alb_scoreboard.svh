@@ -28,7 +28,6 @@ class alb_expected;
   bit renumber;
   longint in_cycle;
   string what;
-  int previous_length;
 endclass
 
 class alb_admin_expected;
@@ -67,6 +66,10 @@ class alb_scoreboard;
   string first_byte_worst;
   int followers;
   longint follower_max;
+  // Start and beats on exchange out of each session's last forwarded message
+  longint last_start[64];
+  int last_beats[64];
+  bit has_last[64];
   // Forwarded exchange-out orders seen, for the exchange model
   mailbox #(string) exchange_seen[64];
   bit watch_exchange;
@@ -84,6 +87,7 @@ class alb_scoreboard;
     foreach (admin_pending[d]) admin_pending[d].delete();
     for (int o = 0; o < 2; o++) for (int s = 0; s < 64; s++) next_seq[o][s] = 1;
     last_exec_id = 0;
+    foreach (has_last[s]) has_last[s] = 0;
   endfunction
 
   function int slot(int out, int session, int source);
@@ -91,9 +95,8 @@ class alb_scoreboard;
   endfunction
 
   function void expect_out(int out, int session, int source, string text, bit renumber,
-                           longint in_cycle, string what, int previous_length = 0);
+                           longint in_cycle, string what);
     alb_expected item = new();
-    item.previous_length = previous_length;
     item.text = text;
     item.renumber = renumber;
     item.in_cycle = in_cycle;
@@ -135,7 +138,7 @@ class alb_scoreboard;
 
   // A whole message arrived on an output session. It should be the oldest expected message of
   // one source; a match further back means the ones before it are missing.
-  function void receive(int out, int session, string text, longint first_cycle);
+  function void receive(int out, int session, string text, longint first_cycle, int beats = 0);
     string names[2] = '{"exchange out", "client out"};
     string candidates = "";
     received[out]++;
@@ -177,7 +180,7 @@ class alb_scoreboard;
                 )
             );
           first_byte_count++;
-          check_first_byte(item, latency, session, first_cycle);
+          check_first_byte(item, session, first_cycle, beats);
         end
         if (out == OUT_EXCHANGE && source == SRC_FORWARD && item.renumber)
           sent_by_number[session][next_seq[out][session]-1] = item;
@@ -205,35 +208,33 @@ class alb_scoreboard;
       last_exec_id = field_value(text, "17").atoi();
   endfunction
 
-  // A message that follows a longer one of its session in the same segment may start
-  // (L_prev - L)/8 cycles after the target, rounded up to a whole cycle
-  function longint first_byte_bound(alb_expected item);
-    int difference = item.previous_length - item.text.len();
-    if (difference <= 0) return first_byte_target;
-    return first_byte_target + (difference + 7) / 8;
-  endfunction
-
-  function void check_first_byte(alb_expected item, longint latency, int session,
-                                 longint first_cycle);
-    longint bound = first_byte_bound(item);
-    if (bound > first_byte_target) begin
+  // A message leaves by its own target or, when the session's previous message started at S
+  // and took N beats, by S + N + 4, whichever is later
+  function void check_first_byte(alb_expected item, int session, longint first_cycle, int beats);
+    longint bound = item.in_cycle + first_byte_target;
+    longint latency = first_cycle - item.in_cycle;
+    if (has_last[session] && last_start[session] + last_beats[session] + 4 > bound) begin
+      bound = last_start[session] + last_beats[session] + 4;
       followers++;
       if (latency > follower_max) follower_max = latency;
     end
-    if (latency <= bound) return;
-    first_byte_late++;
-    if (first_byte_late == 1 || latency - bound > first_byte_worst_excess) begin
-      first_byte_worst_excess = latency - bound;
-      first_byte_worst = $sformatf(
-          "session %0d, %0d bytes after %0d, first byte at cycle %0d, %0d cycles against %0d",
-          session,
-          item.text.len(),
-          item.previous_length,
-          first_cycle,
-          latency,
-          bound
-      );
+    if (first_cycle > bound) begin
+      first_byte_late++;
+      if (first_byte_late == 1 || first_cycle - bound > first_byte_worst_excess) begin
+        first_byte_worst_excess = first_cycle - bound;
+        first_byte_worst = $sformatf(
+            "session %0d, %0d bytes, last input beat at cycle %0d, first byte at %0d, bound %0d",
+            session,
+            item.text.len(),
+            item.in_cycle,
+            first_cycle,
+            bound
+        );
+      end
     end
+    has_last[session] = 1;
+    last_start[session] = first_cycle;
+    last_beats[session] = beats;
   endfunction
 
   function void receive_admin(int cause, int dir, int session, int length, string text,

@@ -17,6 +17,7 @@ module tb;
   alb_stream_if client_out (.clk(clk));
   alb_stream_if admin (.clk(clk));
   alb_stream_if host_in (.clk(clk));
+  alb_stream_if copy_out (.clk(clk));
   alb_axil_if axil (.clk(clk));
   alb_ctrl_if ctrl (.clk(clk));
 
@@ -52,12 +53,12 @@ module tb;
       .m_client_tkeep(client_out.tkeep),
       .m_client_tlast(client_out.tlast),
       .m_client_tuser(client_out.tuser),
-      .m_copy_tvalid(),
-      .m_copy_tready(1'b1),
-      .m_copy_tdata(),
-      .m_copy_tkeep(),
-      .m_copy_tlast(),
-      .m_copy_tuser(),
+      .m_copy_tvalid(copy_out.tvalid),
+      .m_copy_tready(copy_out.tready),
+      .m_copy_tdata(copy_out.tdata),
+      .m_copy_tkeep(copy_out.tkeep),
+      .m_copy_tlast(copy_out.tlast),
+      .m_copy_tuser(copy_out.tuser),
       .m_admin_tvalid(admin.tvalid),
       .m_admin_tready(admin.tready),
       .m_admin_tdata(admin.tdata),
@@ -130,6 +131,12 @@ module tb;
   ))
   else alb_log::check(0, "client out changed before tready");
 
+  copy_held :
+  assert property (held_until_ready(
+      copy_out.tvalid, copy_out.tready, {copy_out.tdata, copy_out.tkeep, copy_out.tlast, copy_out.tuser}
+  ))
+  else alb_log::check(0, "copy port changed before tready");
+
   admin_held :
   assert property (held_until_ready(
       admin.tvalid, admin.tready, {admin.tdata, admin.tkeep, admin.tlast}
@@ -157,6 +164,7 @@ module tb;
     env.client_out_vif = client_out;
     env.admin_vif = admin;
     env.host_vif = host_in;
+    env.copy_vif = copy_out;
     env.axil_vif = axil;
     env.ctrl_vif = ctrl;
     env.build();

@@ -29,7 +29,12 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_limit_tag8 limit_tag8;
   alb_test_flush_line_rate flush_line_rate;
   alb_test_in_phase in_phase;
+  alb_test_copy_stream copy_stream;
   case (name)
+    "copy_stream": begin
+      copy_stream = new(env);
+      return copy_stream;
+    end
     "in_phase": begin
       in_phase = new(env);
       return in_phase;

@@ -441,7 +441,8 @@ endclass
 
 // Every session completes messages at the same point of the round robin at the target load.
 // Half the sessions send equal 100-byte orders, two or three ending in each segment, others
-// 400-byte orders, and some alternate 400 and 100 bytes, where the same-session bound applies.
+// 400-byte orders, and some alternate 400 and 100 bytes, where the predecessor's emission can
+// set the bound.
 class alb_test_in_phase extends alb_test_hold_base;
   localparam int SHORT = 0;
   localparam int LONG = 1;
@@ -504,7 +505,7 @@ class alb_test_in_phase extends alb_test_hold_base;
     env.drain();
     $display("in phase: %0d orders, input stall cycles %0d and %0d", orders, env.driver[0].stalled,
              env.driver[1].stalled);
-    $display("first-byte latency: maximum %0d, %0d followers of a longer message up to %0d cycles",
+    $display("first-byte latency: maximum %0d, %0d orders bounded by their predecessor, up to %0d",
              env.sb.first_byte_max, env.sb.followers, env.sb.follower_max);
     alb_log::check(env.driver[0].stalled == 0 && env.driver[1].stalled == 0,
                    "an input dropped tready under the target load");
@@ -517,10 +518,91 @@ class alb_test_in_phase extends alb_test_hold_base;
                    env.sb.first_byte_worst
                    ));
     alb_log::check(env.sb.first_byte_count == orders && env.sb.followers > 0, $sformatf(
-                   "cover: %0d of %0d orders measured, %0d followers of a longer message",
+                   "cover: %0d of %0d orders measured, %0d bounded by their predecessor",
                    env.sb.first_byte_count,
                    orders,
                    env.sb.followers
                    ));
+  endtask
+endclass
+
+// Random order flow with rejects, reports and host messages on client out while the copy port
+// takes beats at a ready rate that changes every few hundred cycles
+class alb_test_copy_stream extends alb_test_random_base;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  task vary_copy_ready(ref bit done);
+    while (!done) begin
+      env.copy.ready_percent = $urandom_range(4) == 0 ? 100 : $urandom_range(90, 5);
+      repeat ($urandom_range(600, 100)) @(posedge env.ctrl_vif.clk);
+    end
+    env.copy.ready_percent = 100;
+  endtask
+
+  virtual task run();
+    int messages = 600;
+    bit done = 0;
+    longint beats_before;
+    void'($value$plusargs("MESSAGES=%d", messages));
+    env.wait_init();
+    if (env.copy == null) begin
+      alb_log::check(0, "the client-out copy port is not connected in this testbench");
+      return;
+    end
+    setup_universe(sessions < 16 ? sessions : 16, 6, 6);
+    env.segment_min[DIR_CLIENT] = 16;
+    env.segment_max[DIR_CLIENT] = 256;
+    env.client_out.ready_percent = 70;
+    env.exchange_out.ready_percent = 80;
+    env.sb.watch_exchange = 1;
+    env.exchange_auto = 1;
+
+    // A host that does not read the copy port holds client out after one beat
+    env.copy.ready_percent = 0;
+    for (int s = 0; s < 4; s++) begin
+      alb_fix_msg m = header(DIR_CLIENT, s, "B");
+      m.add("58", "held by the copy port");
+      send_client(s, m);
+    end
+    repeat (400) @(posedge env.ctrl_vif.clk);
+    beats_before = env.client_out.beats;
+    repeat (600) @(posedge env.ctrl_vif.clk);
+    alb_log::check(env.client_out.beats == beats_before && beats_before <= 1, $sformatf(
+                   "client out took %0d beats while the copy port was never ready",
+                   env.client_out.beats
+                   ));
+    env.copy.ready_percent = 100;
+    env.drain();
+
+    fork
+      vary_copy_ready(done);
+    join_none
+    for (int n = 0; n < messages; n += 50) begin
+      traffic(50);
+      if (n % 150 == 0) begin
+        alb_fix_msg m = new();
+        m.add("35", "0");
+        m.add("34", "1");
+        m.add("49", "GATE");
+        m.add("56", "DESK7");
+        env.send_host(0, n % session_count, 1, m.build());
+      end
+    end
+    env.drain();
+    done = 1;
+    env.drain();
+    check_all_exposure();
+    $display("copy port: %0d beats, %0d messages, client out ahead %0d cycles, copy ahead %0d cycles",
+             env.copy.copy_count, env.copy.messages, env.copy.client_ahead_cycles,
+             env.copy.copy_ahead_cycles);
+    alb_log::check(env.copy.messages == env.sb.received[OUT_CLIENT], $sformatf(
+                   "copy port carried %0d messages, client out %0d",
+                   env.copy.messages,
+                   env.sb.received[OUT_CLIENT]
+                   ));
+    alb_log::check(env.copy.client_ahead_cycles > 0 && env.copy.copy_ahead_cycles > 0,
+                   "cover: neither port waited for the other");
   endtask
 endclass
