@@ -83,6 +83,8 @@ endclass
 // pages and nothing completes, so each victim is abandoned when it takes its ninth page, as
 // the unfinished message with the most bytes.
 class alb_test_pool_exhaustion extends alb_test_hold_base;
+  localparam int VICTIM_GAP = 58;
+  localparam int VICTIM_REPLACE = 59;
   localparam int VICTIM_ORDER = 60;
   localparam int VICTIM_DUPLICATE = 61;
   localparam int VICTIM_RESET = 62;
@@ -150,13 +152,14 @@ class alb_test_pool_exhaustion extends alb_test_hold_base;
 
     // Orders that the duplicate and the fill refer to
     send_client(VICTIM_DUPLICATE, order(VICTIM_DUPLICATE, "P61"));
+    send_client(VICTIM_REPLACE, order(VICTIM_REPLACE, "P59"));
     m = new_order(VICTIM_REPORT, "F63", "ACC3", "ESZ6", "1", "10", "6012.25");
     send_client(VICTIM_REPORT, m);
     env.drain();
     env.check_account(3);
 
     // Fillers on both inputs
-    victims = '{VICTIM_ORDER, VICTIM_DUPLICATE, VICTIM_RESET};
+    victims = '{VICTIM_GAP, VICTIM_REPLACE, VICTIM_ORDER, VICTIM_DUPLICATE, VICTIM_RESET};
     fill_pool(DIR_CLIENT, victims);
     victims = '{VICTIM_REPORT};
     fill_pool(DIR_EXCHANGE, victims);
@@ -171,6 +174,16 @@ class alb_test_pool_exhaustion extends alb_test_hold_base;
                    ));
     overflow_before[0] = env.model.counters[CNT_OVERFLOW];
     overflow_before[1] = env.model.counters[CNT_OVERFLOW+CNT_DIR_STEP];
+
+    // An order with a 34 above the expected number is a sequence gap with a record
+    m = order(VICTIM_GAP, "V58");
+    m.set("34", "6");
+    env.next_seq[DIR_CLIENT][VICTIM_GAP]--;
+    send_victim(DIR_CLIENT, VICTIM_GAP, m);
+
+    // A replace with the expected 34 is rejected as overflow with a 35=9
+    send_victim(DIR_CLIENT, VICTIM_REPLACE, replace(VICTIM_REPLACE, "V59", "P59", "ACC3", "ESZ6", "1",
+                                                    "3", "6012.25"));
 
     // An order with the expected 34 is rejected as overflow
     send_victim(DIR_CLIENT, VICTIM_ORDER, new_order(VICTIM_ORDER, "V60", "ACC3", "ESZ6", "1", "5",
@@ -199,15 +212,19 @@ class alb_test_pool_exhaustion extends alb_test_hold_base;
 
     env.drain();
     alb_log::check(
-        env.parser[0].abandoned_count == 3 && env.parser[1].abandoned_count == 1 &&
-            env.model.counters[CNT_OVERFLOW] - overflow_before[0] == 3 &&
+        env.parser[0].abandoned_count == 5 && env.parser[1].abandoned_count == 1 &&
+            env.model.counters[CNT_OVERFLOW] - overflow_before[0] == 5 &&
             env.model.counters[CNT_OVERFLOW+CNT_DIR_STEP] - overflow_before[1] == 1,
         $sformatf(
-        "pool model abandoned %0d client and %0d exchange messages, the test expects 3 and 1",
+        "pool model abandoned %0d client and %0d exchange messages, the test expects 5 and 1",
         env.parser[0].abandoned_count, env.parser[1].abandoned_count));
     alb_log::check(
-        env.model.counters[CNT_REASON_BASE+RSN_OVERFLOW] == 1 &&
-            env.model.counters[CNT_POSS_DUP] == 1 && env.model.stopped[VICTIM_RESET] &&
+        env.model.counters[CNT_REASON_BASE+RSN_OVERFLOW] == 2 &&
+            env.model.counters[CNT_POSS_DUP] == 1 && env.model.counters[CNT_SEQ_GAP] == 1 &&
+            env.model.stopped[VICTIM_GAP] && !env.model.stopped[VICTIM_REPLACE] &&
+            env.model.expected_in[DIR_CLIENT][VICTIM_GAP] == 1 &&
+            env.model.expected_in[DIR_CLIENT][VICTIM_REPLACE] == 3 &&
+            env.model.stopped[VICTIM_RESET] &&
             env.model.stopped[VICTIM_REPORT] && !env.model.stopped[VICTIM_ORDER] &&
             !env.model.stopped[VICTIM_DUPLICATE] &&
             env.model.expected_in[DIR_CLIENT][VICTIM_RESET] == 1 &&
@@ -221,6 +238,14 @@ class alb_test_pool_exhaustion extends alb_test_hold_base;
     finish_fillers(DIR_CLIENT);
     finish_fillers(DIR_EXCHANGE);
     env.drain();
+
+    // The gap's sender goes on from the expected number after the release, and the refused
+    // replace is sent again
+    env.release_session(VICTIM_GAP);
+    env.next_seq[DIR_CLIENT][VICTIM_GAP] = 1;
+    send_client(VICTIM_GAP, order(VICTIM_GAP, "V58"));
+    send_client(VICTIM_REPLACE, replace(VICTIM_REPLACE, "V59", "P59", "ACC3", "ESZ6", "1", "3",
+                                        "6012.25"));
 
     // The client sends the rejected order again with the next number
     send_client(VICTIM_ORDER, new_order(VICTIM_ORDER, "V60", "ACC3", "ESZ6", "1", "5", "6012.25"));
