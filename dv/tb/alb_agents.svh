@@ -114,6 +114,7 @@ class alb_output_monitor;
   int last_session;
   bit open_segment;
   int segment_beats;
+  bit segment_started_message;
   bit check_quanta;
   longint beats;
   bit interleave_allowed;
@@ -133,6 +134,7 @@ class alb_output_monitor;
     foreach (buffer[s]) buffer[s] = "";
     open_segment  = 0;
     segment_beats = 0;
+    deferred_session = -1;
   endfunction
 
   task run();
@@ -167,6 +169,10 @@ class alb_output_monitor;
           0, $sformatf(
           "%s: session %0d interleaved into a message of session %0d", name, s, last_session));
     last_session = s;
+    if (segment_beats == 0) begin
+      segment_started_message = buffer[s].len() == 0;
+      if (check_quanta) resolve_segment(segment_started_message && vif.tlast);
+    end
     open_segment = !vif.tlast;
     segment_beats++;
     if (buffer[s].len() == 0) begin
@@ -177,15 +183,34 @@ class alb_output_monitor;
     for (int b = 0; b < n; b++) buffer[s] = {buffer[s], string'(vif.tdata[8*b+:8])};
     split(s, vif.tlast);
 
-    // A segment cut inside a message is whole quanta of four beats, one of them lengthened to
-    // five when renumbering adds bytes
     if (vif.tlast) begin
-      if (check_quanta && buffer[s].len() > 0)
-        alb_log::check(
-            segment_beats >= 4 && segment_beats % 4 <= 1, $sformatf(
-            "%s session %0d: segment of %0d beats ends inside a message", name, s, segment_beats));
+      if (check_quanta) check_segment(s, buffer[s].len() > 0);
       segment_beats = 0;
     end
+  endfunction
+
+  // Exchange-out segments. A segment that ends inside a message ends at a quantum boundary,
+  // where the message has sent 4k beats, or 4k+1 when renumbering lengthened it. The
+  // exception is a new message's first beat cutting in as a segment of its own: the segment
+  // before it may end at any beat, and the new message's next quantum is counted from its
+  // first beat.
+  int deferred_session = -1;
+  int deferred_beats;
+
+  function void check_segment(int s, bit inside_message);
+    if (!inside_message || (segment_beats == 1 && segment_started_message)) return;
+    deferred_session = s;
+    deferred_beats = message_beats[s];
+  endfunction
+
+  // At the first beat of the next segment: a lone first beat of a message is a cut-in
+  function void resolve_segment(bit cut_in);
+    if (deferred_session < 0) return;
+    if (!cut_in)
+      alb_log::check(deferred_beats >= 4 && deferred_beats % 4 <= 1, $sformatf(
+                     "%s session %0d: segment ends inside a message after %0d of its beats",
+                     name, deferred_session, deferred_beats));
+    deferred_session = -1;
   endfunction
 
   function void split(int s, bit last);

@@ -172,12 +172,6 @@ class alb_env;
     end
     model.counters[dir_counter(CNT_DISCARD_BYTES, dir)] += parser[dir].discard_bytes;
     parser[dir].discard_bytes = 0;
-    if (parser[dir].ties > 0) begin
-      alb_log::check(0, $sformatf(
-                     "%s: two unfinished messages had the most bytes when one was abandoned",
-                     dir == DIR_CLIENT ? "client in" : "exchange in"));
-      parser[dir].ties = 0;
-    end
   endfunction
 
   // Decision probe

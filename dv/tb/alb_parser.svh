@@ -27,8 +27,6 @@ class alb_parser;
   int pages[64];
   int pages_used;
   int abandoned_count;
-  // Abandonments where two messages had the most bytes, a choice left open
-  int ties;
 
   function new(int dir, int sessions);
     this.dir = dir;
@@ -108,19 +106,13 @@ class alb_parser;
     while (pages_used > HOLD_PAGES - HOLD_RESERVE_PAGES) abandon_largest();
   endfunction
 
+  // Ties go to the lowest session
   local function void abandon_largest();
     int largest = -1;
-    int tied = 0;
     for (int s = 0; s < 64; s++) begin
       if (!in_message[s] || current[s].abandoned) continue;
-      if (largest < 0 || message_bytes[s] > message_bytes[largest]) begin
-        largest = s;
-        tied = 0;
-      end else if (message_bytes[s] == message_bytes[largest]) begin
-        tied++;
-      end
+      if (largest < 0 || message_bytes[s] > message_bytes[largest]) largest = s;
     end
-    if (tied > 0) ties++;
     current[largest].abandoned = 1;
     abandoned_count++;
     pages_used -= pages[largest];
