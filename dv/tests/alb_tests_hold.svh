@@ -94,6 +94,7 @@ class alb_test_pool_exhaustion extends alb_test_hold_base;
   localparam int FREE_BEFORE_VICTIM = 40;
 
   string filler_tail[2][64];
+  int round;
 
   function new(alb_env env);
     super.new(env);
@@ -101,27 +102,36 @@ class alb_test_pool_exhaustion extends alb_test_hold_base;
 
   // Fills the pool of one direction to 40 free pages with 7- and 8-page fillers; the last
   // seven bytes (10=nnn and its SOH) are held back
-  task fill_pool(int dir, int victims[$]);
+  // A big filler, when given, holds the first 900 bytes of a 1,000-byte order (15 pages)
+  task fill_pool(int dir, int victims[$], int big = -1);
     int fillers[$];
     int long_count;
+    int big_pages = big >= 0 ? 15 : 0;
     for (int s = 0; s < sessions; s++) begin
-      bit victim = 0;
+      bit victim = s == big;
       foreach (victims[v]) if (victims[v] == s) victim = 1;
       if (!victim) fillers.push_back(s);
     end
-    long_count = HOLD_PAGES - FREE_BEFORE_VICTIM - 7 * fillers.size();
+    long_count = HOLD_PAGES - FREE_BEFORE_VICTIM - big_pages - 7 * fillers.size();
     alb_log::check(long_count >= 0 && long_count <= fillers.size(), $sformatf(
                    "pool fill: %0d fillers cannot hold %0d pages", fillers.size(),
                    HOLD_PAGES - FREE_BEFORE_VICTIM));
     foreach (fillers[k]) begin
       int s = fillers[k];
       int length = k < long_count ? 500 : 440;
-      alb_fix_msg m = dir == DIR_CLIENT ? order(s, $sformatf("W%0d", s)) : heartbeat(dir, s);
+      alb_fix_msg m = dir == DIR_CLIENT ? order(s, $sformatf("W%0d_%0d", s, round)) :
+          heartbeat(dir, s);
       string text = sized(m, length);
       env.send(dir, s, text.substr(0, length - 8));
       filler_tail[dir][s] = text.substr(length - 7, length - 1);
     end
+    if (big >= 0) begin
+      string text = sized(order(big, $sformatf("BIG%0d", round)), VICTIM_BYTES);
+      env.send(dir, big, text.substr(0, 899));
+      filler_tail[dir][big] = text.substr(900, VICTIM_BYTES - 1);
+    end
     env.emit(dir);
+    round++;
   endtask
 
   task send_victim(int dir, int session, alb_fix_msg m);
@@ -287,6 +297,28 @@ class alb_test_pool_exhaustion extends alb_test_hold_base;
     env.check_account(3);
     env.check_position(17);
     order_read(VICTIM_REPORT, "F63");
+
+    // The message that crosses the threshold is not always the one abandoned: with a filler
+    // holding 900 bytes, a 600-byte order that takes the ninth page is stored and the big one
+    // goes, and is rejected as overflow when it ends
+    begin
+      longint overflow = env.model.counters[CNT_OVERFLOW];
+      longint rejected = env.model.counters[CNT_REASON_BASE+RSN_OVERFLOW];
+      victims = '{VICTIM_GAP};
+      fill_pool(DIR_CLIENT, victims, VICTIM_REPLACE);
+      env.send(DIR_CLIENT, VICTIM_GAP, sized(order(VICTIM_GAP, "C58"), 600));
+      env.emit(DIR_CLIENT);
+      env.drain();
+      alb_log::check(env.model.counters[CNT_OVERFLOW] == overflow &&
+                         env.parser[0].current[VICTIM_REPLACE].abandoned, $sformatf(
+                     "pool model did not abandon the 900-byte filler alone"));
+      finish_fillers(DIR_CLIENT);
+      env.drain();
+      alb_log::check(env.model.counters[CNT_OVERFLOW] == overflow + 1 &&
+                         env.model.counters[CNT_REASON_BASE+RSN_OVERFLOW] == rejected + 1,
+                     "model outcome of the big filler");
+    end
+    env.check_account(3);
   endtask
 endclass
 
