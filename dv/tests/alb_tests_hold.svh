@@ -413,16 +413,19 @@ class alb_test_flush_line_rate extends alb_test_hold_base;
   virtual task run();
     string partial;
     string partial_report;
+    int cut;
     longint stalled_before;
     longint accepted_before;
     longint write_cycle;
     env.wait_init();
     setup_load(16);
 
-    // Half an order of the flushed session waits in the framer
+    // Half an order of the flushed session waits in the framer, cut inside the price so that
+    // a converter that kept its digits would misread the next price
     partial = order(FLUSHED, "N1").build();
+    cut = find_text(partial, {string'(SOH), "44="}) + 6;
     env.next_seq[DIR_CLIENT][FLUSHED]--;
-    env.driver[0].push_segment(FLUSHED, partial.substr(0, 40), 0);
+    env.driver[0].push_segment(FLUSHED, partial.substr(0, cut - 1), 0);
     partial_report = sized(heartbeat(DIR_EXCHANGE, FLUSHED), 100);
     env.next_seq[DIR_EXCHANGE][FLUSHED]--;
     env.driver[1].push_segment(FLUSHED, partial_report.substr(0, 60), 0);
@@ -440,7 +443,7 @@ class alb_test_flush_line_rate extends alb_test_hold_base;
     env.parser[1].flush(FLUSHED);
 
     // The rest of the flushed order is discarded, the next order passes with 34=1
-    env.send(DIR_CLIENT, FLUSHED, partial.substr(41, partial.len() - 1));
+    env.send(DIR_CLIENT, FLUSHED, partial.substr(cut, partial.len() - 1));
     env.send(DIR_CLIENT, FLUSHED, order(FLUSHED, "N2").build());
     env.send(DIR_EXCHANGE, FLUSHED, partial_report.substr(61, partial_report.len() - 1));
     env.send(DIR_EXCHANGE, FLUSHED, heartbeat(DIR_EXCHANGE, FLUSHED).build());
