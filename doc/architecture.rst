@@ -186,14 +186,238 @@ session does, so nothing in flight needs to be cancelled.
 Decision pipeline
 -----------------
 
-The issue stage, the cuckoo tables and the instrument entries are in
-``alb_lookup``. The order table, exposure state, checks and decisions are in
-``alb_risk``. The records between them (``issue_t`` and ``risk_feedback_t``)
-are internal to the pipeline.
+The decision pipeline takes at most one op a cycle and never stalls after
+issue. ``alb_lookup`` holds the issue stage (``alb_issue``), the cuckoo
+tables (``alb_order_index`` with its mover ``alb_order_mover``) and the
+instrument entries. ``alb_risk`` holds the number-record queues
+(``alb_risk_numbers``), the arithmetic (``alb_risk_arith``), the order table
+with its forwarding (``alb_order_forward``, ``alb_order_update``), exposure
+(``alb_exposure``), session state and the decision (``alb_risk_decide``). The
+records between the two units (``issue_t`` and ``risk_feedback_t``) are
+internal to the pipeline. An op that depends on an older op in flight takes
+the older op's result by forwarding at the stage where it needs it. Two
+exceptions remain: a report that names an order touched by an op a few
+cycles ahead of it is held at issue for at most eight cycles (see `Report
+spacing`_), and a G whose 41 names a ClOrdID that two D in flight both claim
+waits until they have decided.
 
-The number record and the overflow flag of an op are read from per-direction
-FIFOs in ``alb_risk``. The pipeline reads them no earlier than six cycles
-after the op left the decoder, which covers the converter's five.
+Stages
+~~~~~~
+
+Cycle I is the cycle in which an op is chosen. Every op passes the same
+stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - I
+     - issue
+     - choose one op, take a reject credit (client op that can be rejected)
+   * - I+1
+     - address
+     - index, Symbol and Account RAM reads
+   * - I+2
+     - probe
+     - key compares against the RAM words, the stash, the claims and the
+       window of decided index writes; an insert claims its slot
+   * - I+3
+     - entry
+     - instrument entry read
+   * - I+4
+     - R0
+     - order table read for 11
+   * - I+5
+     - R1
+     - number record and overflow flag join, order table read for 41, tick,
+       lot, collar and notional start
+   * - I+6
+     - R2
+     - entries of 11 and 41 forwarded, leaves notional of both starts
+   * - I+10
+     - R6
+     - entries of 11 and 41 forwarded again, the op's own changes
+   * - I+11
+     - R7
+     - gross change
+   * - I+12
+     - L0
+     - exposure and limit read, token bucket selected for its refill
+   * - I+13
+     - L1
+     - decided changes forwarded, candidates with and without the op ahead
+   * - I+14
+     - L2
+     - sequence check, checks, decision, key presence resolved, session
+       state read and written
+   * - I+15
+     - W
+     - decision out, index window, order table, free list and exposure writes
+
+Session state (expected numbers, stop bits, token buckets) is read and
+written in L2 as a single-cycle read-modify-write, by traffic and by
+``SESSION_WRITE`` alike, so the op behind always sees it. Every other state
+is written at W.
+
+Issue
+~~~~~
+
+Three sources feed the issue stage: the client op queue, the exchange op
+queue and the one-entry host command slot. Traffic ops are chosen round
+robin between the two directions. A client op that can be rejected waits for
+a reject credit, and the exchange queue is served meanwhile, so ops pass the
+pipeline in issue order and not always in completion order. A host command
+is an op like any other. It issues in a cycle in which no traffic op is
+ready, and once it has waited eight cycles it takes the next cycle, which
+delays a traffic op by one cycle at most.
+
+The order table has one read port. A report reads 11 at R0 and 41 at R1, so
+a report does not issue in the cycle right after another report. A G does
+not read the order table, because the target's account, instrument and side
+come with its index slot. The ClOrdID index has one copy of its RAMs per key
+(11 and 41), so both keys are probed in the same cycle.
+
+The mover of the ClOrdID index reads in an issue cycle that it asks to be
+left empty, like a background op. It gets one when no op is ready, or once it
+has waited eight cycles.
+
+Key presence and order indices
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An accepted insert takes its order index from the free list at W, and an
+ended entry returns its index at W. No index is taken or held in flight, so
+the lack of a free index is decided from committed entries only. A slot or
+stash entry claimed by an insert still in flight counts as taken, though, so
+a stash that only undecided claims fill refuses an insert as table full.
+This is listed among the known issues.
+
+A probe of a key finds its committed slot and index (RAM words after the
+decided window entries, and the stash), and the newest claim on the key by
+an insert still in flight (its tag). An insert claims a free slot, or the
+key's own slot when the key is present, because it can then only commit
+after an older op has ended the entry, and that delete lands first.
+
+Every claimer records at W, by tag, whether the key is present after it and
+at which index (``alb_order_forward``). Every decided op also leaves an event
+for each index that it inserts, updates or ends, and the last twelve cycles of
+events are kept. A probe result is resolved by starting from the claim
+owner's record (when a claim was found) or the committed index, and applying
+the events newer than the probe. This is done at R2 for the entry prices, at
+R6 for the entries a report changes, and at L2 for the duplicate check of a D
+and the target of a G. So a D that follows a fill with 151=0 on its ClOrdID
+by one cycle passes the duplicate check and inserts into the same slot.
+
+Report spacing
+~~~~~~~~~~~~~~
+
+A report reads its entries at R2 and R6, and an older op's outcome is known
+only at its W. A report therefore issues at least five cycles after a report
+on the same key (it then reads at R6 after that one's W) and at least nine
+cycles after an insert of the same key (it reads at R2 after that one's W).
+The issue stage keeps the session and way-0 hash of the 11 and 41 of the
+last eight ops for this. Reports of one session arrive at least four cycles
+apart and an order is reported by the exchange only after it left the gate,
+so the wait is at most one cycle in normal traffic.
+
+A G takes its target's account, instrument and side from the probe. When its
+41 names a key that a chain of two or more D with one ClOrdID claims in
+flight, it is not yet known which of them inserts, so the G waits at issue
+until the chain has decided. This needs a duplicate ClOrdID in flight and is
+listed among the known issues.
+
+Forwarding of exposure and tokens
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Exposure is forwarded by account and instrument in ``alb_exposure``. State is
+read at L0, the changes of ops that have decided but not landed are added at
+L1, and the op one cycle ahead is still deciding, so every sum is formed with
+and without its change and chosen at L2. A report's change is complete at
+R6, so it joins this scheme like any other.
+
+The token bucket of the op at L2 is refilled over L0 to L2 from the state
+read at L0. An op's time is its L0 cycle (issue + 12). When one of the three
+ops decided before it took a token of the same session, the op uses that
+op's count, refilled by the rate for every cycle since and capped at the
+depth, and then writes its own count and time. Orders of one session can
+thus issue back to back. A host write of the token settings fills the bucket
+at the time of an op issued in the command's cycle, and enters the same
+history.
+
+Host commands and register writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Host commands pass the same stages and forwarding as traffic. A limit write
+lands at its W, and the exposure unit forwards it to the ops that read the
+limits before that, by account. A token setting write fills the bucket in
+the same forwarding history as a take. A host read or end of an order entry
+keeps the report spacing and the table port rule. Only the gross clear needs
+more, because the exposure forwarding carries changes and not a reset of the
+filled notional, so the cycle after a clear issues nothing.
+
+The host unit takes one mailbox command at a time, and a command is busy
+until its answer at W. A kill-bit or release write is not taken while a
+command is busy, so an op that sees the kill bit or release also sees every
+command written before it. Kill bits are sampled when an op issues, and a
+release applies to ops issued after it, as before.
+
+Mover
+~~~~~
+
+The mover takes stash entries back into the table under any traffic. A move
+reads the stash key's two buckets in an empty issue cycle and decides in the
+next one: a free slot of its own buckets (level 1), or else, after a second
+read of the occupants' other buckets, an occupant that can move there (level
+2). Its window entries are pushed when it decides, so every later probe sees
+the keys in their new places. Every probe records, by tag, the slots that it
+matched, and a move never takes a key or fills a slot that an op in flight
+has matched or claimed, because that op writes back to the place it found. A
+level-2 move is also dropped when an entry of the stash key's buckets
+changed between its two reads. A move that meets such a slot is tried again
+16 cycles later.
+
+Budgets
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - input register and framer
+     - 2
+   * - decoder end of message, op queue and its head register
+     - 3
+   * - wait at issue: the other direction wins the round robin, a report
+       ahead on the table port, a host command that has waited eight cycles
+     - 0 to 3
+   * - issue to R0
+     - 4
+   * - R0 to L2
+     - 10
+   * - decision register (W)
+     - 1
+   * - decision total
+     - 20 to 23, target 24
+
+The number record and the overflow flag of an op are read from
+per-direction FIFOs in ``alb_risk`` at R1, at least six cycles after the op
+left the decoder, which covers the converter's five.
+
+Outcomes of abandoned messages
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An abandoned message's op carries the hold writer's overflow flag into R1.
+At L2 the sequence check runs first, as for a stored message, and a
+SequenceReset in reset mode has none. A lower 34 with 43=Y is dropped as
+PossDup. Any other mismatch, and every abandoned message that passes the
+check and is not a client application message, gets action ``ACT_ADMIN``
+with cause ``ADM_ABANDONED``, stops the session and leaves the expected
+number alone. A client application message with the expected 34 is rejected
+with ``RSN_OVERFLOW`` and consumes its number, and no check runs. Every
+client op whose MsgType is not 0, 1, 2, 3, 4, 5 or A takes a reject credit at
+issue, H included, because the overflow flag is known only at R1.
 
 Hold buffer, egress and editors
 -------------------------------

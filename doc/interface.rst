@@ -321,11 +321,14 @@ of its direction before anything else:
 A 34 that does not convert is neither equal nor lower, so its message is a
 sequence gap.
 
-A SequenceReset (35=4) in either direction is not checked. When its 36
-converts cleanly it sets the expected inbound number of its direction to 36,
-it is copied to the admin queue and the session is stopped. Orders behind it
-are then rejected as stopped instead of being diverted, until the host
-releases the session.
+A SequenceReset (35=4) in gap-fill mode (123=Y) is checked like any other
+message. With the expected 34 it consumes the number (expected + 1) and its
+36 is left to the host. A SequenceReset in reset mode (123 absent or N) is not
+checked, and when its 36 converts cleanly it sets the expected number to 36,
+even when that is not above the current one. Either kind that is not dropped
+or diverted as a gap is copied to the admin queue and stops the session.
+Orders behind it are then rejected as stopped instead of being diverted,
+until the host releases the session.
 
 Every session has one stop bit for both directions. All sessions are stopped
 after reset. A session stops on Logon (A), ResendRequest (2), SequenceReset
@@ -341,7 +344,9 @@ Outcomes
 Every message that is not garbled becomes one op, and ops pass the decision
 pipeline in the order in which their messages completed, across both
 directions. So each direction's decisions come out in completion order, and
-session order is kept.
+session order is kept. The one exception is a client op that waits for a
+reject credit (see `Capacity and rates`_): exchange ops that complete after
+it pass it, and their effect on exposure is seen by its checks.
 
 .. list-table::
    :header-rows: 1
@@ -387,7 +392,7 @@ exposure, and so is a report whose order is unknown.
 
 A G targets the entry found by its 41 on its own session. The new order
 keeps the target's account, instrument and side; the G's own 1, 55 and 54
-are not compared. The new ClOrdID is inserted as a pending entry with its full
+are not compared, and reasons 6 and 7 do not apply to a G. The new ClOrdID is inserted as a pending entry with its full
 new reservation, and the target keeps its own reservation until the exchange
 answers.
 
@@ -516,8 +521,10 @@ the reservations and releases of every op issued before it, even those still
 in the pipeline.
 
 The token bucket of a session holds up to ``depth`` tokens and refills by
-``rate`` / 65,536 tokens per clock cycle, computed when an op uses it. Only an
-order that passes every other check takes a token. A depth of 0, the value
+``rate`` / 65,536 tokens per clock cycle, computed when an op uses it. An op
+uses the bucket 12 cycles after it issues, so two orders of one session see
+the refill of the cycles between their issues. Only an order that passes
+every other check takes a token. A depth of 0, the value
 after reset, disables the throttle.
 
 Exposure
@@ -981,6 +988,16 @@ Requests that meet
      - applies to messages whose first byte reaches the editor after the
        answer
 
+Writes to ``SESSION_KILL``, ``ACCOUNT_KILL`` and ``SESSION_RELEASE`` and
+the commands written to ``CMD`` (``SESSION_WRITE`` among them) take effect in
+the order in which they were written. A kill-bit or release write is not
+taken while a command is busy, and its AXI4-Lite write response is sent once
+it has taken effect, so every op issued after the response sees it together
+with every command written before it. For example, a host that writes a
+lower open-notional limit and then clears an account's kill bit never lets
+an order of that account be checked against the old limit with the kill bit
+clear.
+
 Reset and init sweep
 --------------------
 
@@ -1029,7 +1046,9 @@ that turns out garbled makes no op and is counted as garbled only.
   rejected message. No risk check runs and no exposure changes.
 - Every other abandoned message, every abandoned exchange message among
   them, has no effect. The expected 34 is not advanced, the session stops,
-  and the admin queue gets a record instead of the message.
+  and the admin queue gets a record instead of the message. A SequenceReset
+  in reset mode has no sequence check to come first, so an abandoned one
+  always has this outcome, whatever its 34 and 43.
 
 So an exchange message never changes exposure without reaching the client,
 and a SequenceReset that was abandoned does not move the expected number. The

@@ -507,8 +507,8 @@ class alb_model;
       $display("model %0d: cycle %0d session %0d abandoned 35=%s 34=%s", m.id, m.cycle, s,
                msg_type, m.value(34));
 
-    // A SequenceReset is not sequence-checked, so it only leaves a record
-    if (msg_type != "4") begin
+    // A SequenceReset in reset mode is not sequence-checked, so it only leaves a record
+    if (msg_type != "4" || m.value(123) == "Y") begin
       if (!seq_number.bad && seq_number.value == expected_in[d][s]) begin
         if (d == DIR_CLIENT && application) begin
           expected_in[d][s]++;

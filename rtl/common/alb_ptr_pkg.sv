@@ -472,6 +472,13 @@ package alb_ptr_pkg;
     logic buy;
   } order_attr_t;
 
+  // One slot of the ClOrdID index RAMs
+  typedef struct packed {
+    logic valid;
+    logic [ORDER_KEY_W-1:0] key;
+    order_attr_t attr;
+  } slot_state_t;
+
   // Result of one ClOrdID probe; tentative means found only as the undecided
   // insert of the op with tag owner_tag
   typedef struct packed {
@@ -492,6 +499,7 @@ package alb_ptr_pkg;
     msg_type_e msg_type;
     logic malformed;
     logic poss_dup;
+    logic gap_fill;
     logic [7:0] side;
     logic [7:0] ord_type;
     logic [7:0] exec_type;
@@ -570,6 +578,7 @@ package alb_ptr_pkg;
     msg_type_e msg_type;
     logic malformed;
     logic poss_dup;
+    logic gap_fill;
     logic [7:0] side;
     logic [7:0] ord_type;
     logic [7:0] exec_type;
@@ -616,5 +625,28 @@ package alb_ptr_pkg;
     logic report_unknown;
     logic report_malformed;
   } risk_op_t;
+
+
+  // What the decision stage hands to W
+  typedef struct packed {
+    logic valid;
+    logic dec_valid;
+    decision_t dec;
+    dir_e dir;
+    logic reject;
+    reject_kind_e kind;
+    reason_e reason;
+    logic [SEQ_W-1:0] ref_seq;
+    logic seq_ok;
+    logic commit_insert;
+    logic present_before;
+    logic [ORDER_INDEX_W-1:0] index_before;
+    logic apply;
+    logic limit_we;
+    logic rsp_valid;
+    host_rsp_t rsp;
+    logic [COUNTERS-1:0] cnt;
+    logic credit_return;
+  } risk_decision_t;
 
 endpackage

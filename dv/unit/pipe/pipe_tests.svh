@@ -423,7 +423,18 @@ task automatic test_throttle();
   for (int n = 0; n < 12; n++) send(order(5, next_id("TH"), "ACC4", "FREE", 1, LOT, PRICE_ONE));
   wait_idle();
   command(CMD_SESSION_READ, 5, '0, rsp);
+  // Orders of one session on consecutive cycles take forwarded tokens
+  write_session(5, 4, 0, 0, 65536 / 3, 3);
+  write_session(6, 4, 0, 0, 65536 / 2, 2);
+  gap[DIR_CLIENT] = 1;
+  for (int n = 0; n < 24; n++) begin
+    send(order((n % 3 == 2) ? 6 : 5, next_id("TB"), "ACC4", "FREE", 1, LOT, PRICE_ONE));
+  end
+  wait_idle();
+  command(CMD_SESSION_READ, 5, '0, rsp);
+  command(CMD_SESSION_READ, 6, '0, rsp);
   write_session(5, 4, 0, 0, 0, 0);
+  write_session(6, 4, 0, 0, 0, 0);
   gap[DIR_CLIENT] = OP_GAP;
 endtask
 
@@ -440,13 +451,14 @@ task automatic test_sequence();
   m.op.poss_dup = 1'b1;
   next_seq[DIR_CLIENT][2]--;
   send(m);
-  // Overflowed message consumes its number
+  // Abandoned order is rejected, abandoned report leaves a record
   m = order(2, next_id("G"), "ACC1", "FREE", 1, LOT, PRICE_ONE);
   m.overflow = 1'b1;
   send(m);
   m = report(2, "NONE", "", "0", LOT, 0, 0);
   m.overflow = 1'b1;
   send(m);
+  next_seq[DIR_EXCHANGE][2]--;
   send(order(2, next_id("G"), "ACC1", "FREE", 1, LOT, PRICE_ONE));
   // Exchange session reject and business reject go to admin as well
   send(message(DIR_EXCHANGE, 2, MT_SESSION_REJ));
@@ -566,6 +578,8 @@ task automatic test_table_full();
   data[320+:48] = LOT;
   command(CMD_ORDER_INSERT, 0, data, rsp);
   check(model.counters[CNT_TABLE_FULL] >= 2, "table full was not reached");
+  check(moves_in_traffic > 0, "the mover never moved a key while ops were in flight");
+  $display("relocations while ops were in flight: %0d", moves_in_traffic);
   // Cancel them all through the exchange
   for (int n = live; n < ORDERS + 3; n++) begin
     send(report(n % SESSIONS, $sformatf("FULL%0d", n), "", "4", 0, 0, 0));
@@ -707,6 +721,306 @@ task automatic test_reset_in_traffic();
   check_counters("after reset");
 endtask
 
+// Every outcome of an abandoned message, one session per direction pair
+task automatic test_abandoned();
+  message_t m;
+  int unsigned seq;
+  msg_type_e kinds[4];
+  kinds = '{MT_STATUS_REQ, MT_EXEC_REPORT, MT_BUSINESS_REJ, MT_OTHER};
+  // Client application messages with the expected 34 are rejected
+  m = order(6, next_id("AB"), "ACC1", "FREE", 1, LOT, PRICE_ONE);
+  m.overflow = 1'b1;
+  send(m);
+  m = replace(6, next_id("AB"), "NONE", 1, LOT, PRICE_ONE);
+  m.overflow = 1'b1;
+  send(m);
+  m = cancel(6, next_id("AB"), "NONE");
+  m.overflow = 1'b1;
+  send(m);
+  for (int i = 0; i < 4; i++) begin
+    m = message(DIR_CLIENT, 6, kinds[i]);
+    m.overflow = 1'b1;
+    send(m);
+  end
+  // The numbers were consumed, so this one passes
+  send(order(6, next_id("AB"), "ACC1", "FREE", 1, LOT, PRICE_ONE));
+  // PossDup below the expected number is dropped, abandoned or not
+  m = order(6, next_id("AB"), "ACC1", "FREE", 1, LOT, PRICE_ONE);
+  m.num.seq = 2;
+  m.op.poss_dup = 1'b1;
+  m.overflow = 1'b1;
+  next_seq[DIR_CLIENT][6]--;
+  send(m);
+  // Exchange report abandoned: record only, then the replay is handled once
+  seq = next_seq[DIR_EXCHANGE][6];
+  m = report(6, "GHOST6", "", "0", LOT, 0, 0);
+  m.overflow = 1'b1;
+  send(m);
+  m = report(6, "GHOST6", "", "0", LOT, 0, 0);
+  m.num.seq = seq;
+  send(m);
+  // A session-level client message abandoned stops the session and keeps the number
+  seq = next_seq[DIR_CLIENT][6];
+  m = message(DIR_CLIENT, 6, MT_HEARTBEAT);
+  m.overflow = 1'b1;
+  send(m);
+  m = message(DIR_CLIENT, 6, MT_TEST_REQUEST);
+  m.num.seq = seq;
+  send(m);
+  send(order(6, next_id("AB"), "ACC1", "FREE", 1, LOT, PRICE_ONE));
+  // A gap of an abandoned message
+  next_seq[DIR_EXCHANGE][6] += 5;
+  m = message(DIR_EXCHANGE, 6, MT_HEARTBEAT);
+  m.overflow = 1'b1;
+  send(m);
+  // An abandoned SequenceReset in reset mode does not move the expected number
+  m = message(DIR_EXCHANGE, 7, MT_SEQ_RESET);
+  m.num.new_seq = 400;
+  m.num.status[NUM_NEW_SEQ] = good();
+  m.overflow = 1'b1;
+  send(m);
+  next_seq[DIR_EXCHANGE][7]--;
+  send(message(DIR_EXCHANGE, 7, MT_HEARTBEAT));
+  // Without a conversion the record carries 34 as 0
+  m = message(DIR_EXCHANGE, 7, MT_HEARTBEAT);
+  m.num.status[NUM_SEQ] = '0;
+  m.overflow = 1'b1;
+  send(m);
+  wait_idle();
+  write_session(6, 3, next_seq[DIR_CLIENT][6], next_seq[DIR_EXCHANGE][6], 0, 0);
+  write_session(7, 3, next_seq[DIR_CLIENT][7], next_seq[DIR_EXCHANGE][7], 0, 0);
+  release_all();
+  send(order(6, next_id("AB"), "ACC1", "FREE", 1, LOT, PRICE_ONE));
+  wait_idle();
+endtask
+
+// SequenceReset in gap-fill mode is sequence-checked
+task automatic test_gap_fill();
+  message_t m;
+  // Expected 34: the number is consumed and 36 is left to the host
+  m = message(DIR_CLIENT, 5, MT_SEQ_RESET);
+  m.op.gap_fill = 1'b1;
+  m.num.new_seq = 90;
+  m.num.status[NUM_NEW_SEQ] = good();
+  send(m);
+  send(message(DIR_CLIENT, 5, MT_HEARTBEAT));
+  // A higher 34 is a gap and leaves the expected number
+  m = message(DIR_EXCHANGE, 5, MT_SEQ_RESET);
+  m.op.gap_fill = 1'b1;
+  m.num.seq = m.num.seq + 7;
+  m.num.new_seq = 300;
+  m.num.status[NUM_NEW_SEQ] = good();
+  send(m);
+  next_seq[DIR_EXCHANGE][5]--;
+  send(message(DIR_EXCHANGE, 5, MT_HEARTBEAT));
+  // A lower 34 with PossDup is dropped
+  m = message(DIR_EXCHANGE, 5, MT_SEQ_RESET);
+  m.op.gap_fill = 1'b1;
+  m.op.poss_dup = 1'b1;
+  m.num.seq = 1;
+  m.num.new_seq = 300;
+  m.num.status[NUM_NEW_SEQ] = good();
+  next_seq[DIR_EXCHANGE][5]--;
+  send(m);
+  // Gap fill without a clean 36
+  m = message(DIR_EXCHANGE, 5, MT_SEQ_RESET);
+  m.op.gap_fill = 1'b1;
+  send(m);
+  send(message(DIR_EXCHANGE, 5, MT_HEARTBEAT));
+  // Abandoned gap fill with the expected number leaves only a record
+  m = message(DIR_EXCHANGE, 5, MT_SEQ_RESET);
+  m.op.gap_fill = 1'b1;
+  m.num.new_seq = 500;
+  m.num.status[NUM_NEW_SEQ] = good();
+  m.overflow = 1'b1;
+  send(m);
+  next_seq[DIR_EXCHANGE][5]--;
+  send(message(DIR_EXCHANGE, 5, MT_HEARTBEAT));
+  wait_idle();
+  command(CMD_SESSION_READ, 5, '0, rsp);
+  write_session(5, 3, next_seq[DIR_CLIENT][5], next_seq[DIR_EXCHANGE][5], 0, 0);
+  release_all();
+  wait_idle();
+endtask
+
+// Ops on one order in flight together: each sees the older ones' outcome
+task automatic test_forwarding();
+  string id;
+  string other;
+  string target;
+  // Fills of one order queued back to back
+  gap[DIR_EXCHANGE] = 1;
+  for (int round = 0; round < 3; round++) begin
+    id = next_id("FW");
+    send(order(4, id, "ACC2", "ESZ6", round % 2, 10 * LOT, ES_PRICE));
+    wait_idle();
+    for (int fill = 0; fill < 4; fill++) begin
+      send(report(4, id, "", "F", (8 - 2 * fill) * LOT, 2 * LOT, ES_PRICE + fill * ES_TICK));
+    end
+    send(report(4, id, "", "0", LOT, 0, 0));
+    wait_idle();
+    read_checks(2, 0);
+  end
+  // An order ended and its ClOrdID used again at once, from either side of
+  // the issue stage; a third key of the same bucket probes while the delete
+  // and the insert of one slot are both in the window. The window is a ring,
+  // so the rounds shift where the pair sits until it straddles the wrap.
+  for (int offset = 0; offset < 48 || (wrapped_slot_cycles == 0 && offset < 240); offset++) begin
+    id = next_id("RU");
+    other = key_in_bucket(4, 0, bucket_of(4, 0, id), $sformatf("RV%0d_", offset));
+    send(order(4, id, "ACC2", "FREE", 1, LOT, PRICE_ONE));
+    for (int extra = 0; extra < offset % 4; extra++) begin
+      send(order(5, next_id("RP"), "ACC2", "FREE", 1, LOT, PRICE_ONE));
+    end
+    wait_idle();
+    fork
+      send(report(4, id, "", "4", 0, 0, 0));
+      begin
+        repeat (offset % 3) @(negedge clk);
+        send(order(4, id, "ACC2", "FREE", 1, 2 * LOT, PRICE_ONE));
+      end
+      begin
+        repeat (10 + offset) @(negedge clk);
+        send(order(4, other, "ACC2", "FREE", 1, LOT, PRICE_ONE));
+      end
+    join
+    wait_idle();
+    send(report(4, id, "", "4", 0, 0, 0));
+    send(report(4, other, "", "4", 0, 0, 0));
+    wait_idle();
+    read_checks(2, 2);
+  end
+  // A replace right behind the fill that ends its target
+  for (int offset = 0; offset < 3; offset++) begin
+    target = next_id("RT");
+    send(order(4, target, "ACC2", "ESZ6", 1, 4 * LOT, ES_PRICE));
+    wait_idle();
+    fork
+      send(report(4, target, "", "F", 0, 4 * LOT, ES_PRICE));
+      begin
+        repeat (offset) @(negedge clk);
+        send(replace(4, next_id("RT"), target, 1, 2 * LOT, ES_PRICE));
+      end
+    join
+    wait_idle();
+    read_checks(2, 0);
+  end
+  // A report right behind the order it names
+  for (int offset = 0; offset < 3; offset++) begin
+    id = next_id("RB");
+    fork
+      send(order(4, id, "ACC2", "ESZ6", 0, 6 * LOT, ES_PRICE));
+      begin
+        repeat (offset) @(negedge clk);
+        send(report(4, id, "", "F", 2 * LOT, 4 * LOT, ES_PRICE));
+        send(report(4, id, "", "4", 0, 0, 0));
+      end
+    join
+    wait_idle();
+    read_checks(2, 0);
+  end
+  // A replaced report whose 11 is an order still in flight and whose 41 is
+  // live: the new order becomes live and the old one ends
+  for (int offset = 0; offset < 4; offset++) begin
+    string old_id;
+    old_id = next_id("RL");
+    id = next_id("RL");
+    send(order(4, old_id, "ACC2", "AAPL", 0, 10 * LOT, 100 * PRICE_ONE));
+    wait_idle();
+    fork
+      send(order(4, id, "ACC2", "AAPL", 1, 10 * LOT, 100 * PRICE_ONE));
+      begin
+        repeat (offset * 3) @(negedge clk);
+        send(report(4, id, old_id, "5", 10 * LOT, 0, 0));
+      end
+    join
+    wait_idle();
+    read_checks(2, 1);
+    send(report(4, id, "", "4", 0, 0, 0));
+    wait_idle();
+    read_checks(2, 1);
+  end
+  // A replace naming another account and symbol keeps the target's
+  for (int offset = 0; offset < 2; offset++) begin
+    message_t m;
+    target = next_id("RA");
+    send(order(4, target, "ACC2", "ESZ6", 1, 3 * LOT, ES_PRICE));
+    if (offset == 0) wait_idle();
+    m = replace(4, next_id("RA"), target, 0, 2 * LOT, ES_PRICE + ES_TICK);
+    m.op.account = text16("ACC1");
+    m.op.symbol = text16("AAPL");
+    for (int way = 0; way < 2; way++) begin
+      m.op.symbol_hash[way]  = h3_hash(HT_SYMBOL, 1'(way), KEY_W'(m.op.symbol));
+      m.op.account_hash[way] = h3_hash(HT_ACCOUNT, 1'(way), KEY_W'(m.op.account));
+    end
+    send(m);
+    wait_idle();
+    read_checks(2, 0);
+    read_checks(1, 1);
+  end
+  gap[DIR_EXCHANGE] = OP_GAP;
+  check(shared_slot_cycles > 0, "no cycle with two live window entries for one slot");
+  check(wrapped_slot_cycles > 0, "no two live window entries for one slot across the ring's wrap");
+  $display("window entries sharing a slot: %0d cycles, %0d across the wrap", shared_slot_cycles,
+           wrapped_slot_cycles);
+endtask
+
+// Host pipeline commands issue among traffic without draining the pipeline
+task automatic test_host_in_traffic();
+  longint start;
+  int commands;
+  bit host_done;
+  bit [CMD_DATA_W-1:0] data;
+  commands = 0;
+  host_done = 0;
+  start = cycle;
+  // Client ops queue up, so the ops right behind a command are traffic
+  gap[DIR_CLIENT] = 1;
+  fork
+    begin
+      for (int n = 0; !host_done; n++) begin
+        string id;
+        while (send_queue[DIR_CLIENT].size() > 2) @(negedge clk);
+        id = next_id("HT");
+        send(order(n % 4, id, (n % 3 == 0) ? "ACC1" : "ACC2", (n % 2) ? "AAPL" : "ESZ6", n % 2,
+                   (n % 2) ? 10 * LOT : LOT, (n % 2) ? 100 * PRICE_ONE : ES_PRICE));
+        if (n % 4 == 1) send(report(n % 4, id, "", "F", 0, 10 * LOT, 100 * PRICE_ONE));
+        if (n % 4 == 2) send(report(n % 4, id, "", "4", 0, 0, 0));
+      end
+    end
+    begin
+      for (int round = 0; round < 6; round++) begin
+        read_checks(1, 1);
+        read_checks(2, 0);
+        write_account(2, (round % 2) ? 128'(1) << 100 : 128'(40) * 128'(ES_PRICE) * 50 * LOT,
+                      128'(1) << 101);
+        command(CMD_GROSS_CLEAR, 1, '0, rsp);
+        write_session(round % 4, 4, 0, 0, 65536 / (round + 2), 3);
+        command(CMD_SESSION_READ, round % 4, '0, rsp);
+        data = '0;
+        data[0+:160] = text20($sformatf("HOSTT%0d", round));
+        data[160+:32] = 1;
+        data[192+:32] = 1;
+        data[224+:8] = "1";
+        data[256+:64] = 100 * PRICE_ONE;
+        data[320+:48] = 10 * LOT;
+        command(CMD_ORDER_INSERT, 2, data, rsp);
+        command(CMD_ORDER_READ, 2, data, rsp);
+        command(CMD_ORDER_END, 2, data, rsp);
+        commands += 12;
+      end
+      host_done = 1;
+    end
+  join
+  wait_idle();
+  gap[DIR_CLIENT] = OP_GAP;
+  for (int s = 0; s < 4; s++) write_session(s, 4, 0, 0, 0, 0);
+  write_account(2, 128'(1) << 100, 128'(1) << 101);
+  read_checks(1, 1);
+  read_checks(2, 0);
+  $display("host commands among traffic: %0d in %0d cycles", commands, cycle - start);
+endtask
+
 task automatic run_tests();
   order_number = 0;
   $display("%0d: test_init", cycle);
@@ -728,6 +1042,10 @@ task automatic run_tests();
   test_throttle();
   $display("%0d: test_sequence", cycle);
   test_sequence();
+  $display("%0d: test_abandoned", cycle);
+  test_abandoned();
+  $display("%0d: test_gap_fill", cycle);
+  test_gap_fill();
   $display("%0d: test_host_orders", cycle);
   test_host_orders();
   $display("%0d: test_kill_in_flight", cycle);
@@ -736,12 +1054,16 @@ task automatic run_tests();
   test_instrument_race();
   $display("%0d: test_latency", cycle);
   test_latency();
+  $display("%0d: test_host_in_traffic", cycle);
+  test_host_in_traffic();
+  $display("%0d: test_forwarding", cycle);
+  test_forwarding();
   $display("%0d: test_random", cycle);
   test_random(600);
   $display("%0d: test_table_full", cycle);
   test_table_full();
   check_counters("directed");
-  for (int r = RSN_SESSION_STOPPED; r <= RSN_UNSUPPORTED_MSG; r++) begin
+  for (int r = RSN_SESSION_STOPPED; r <= RSN_OVERFLOW; r++) begin
     check(model.counters[CNT_REASON_BASE+r] != 0, $sformatf("reason %0d never hit", r));
   end
   $display("%0d: test_reset_in_traffic", cycle);
