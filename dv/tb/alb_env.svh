@@ -13,6 +13,7 @@ class alb_env;
   virtual alb_stream_if client_out_vif;
   virtual alb_stream_if admin_vif;
   virtual alb_stream_if host_vif;
+  virtual alb_stream_if copy_vif;
   virtual alb_axil_if axil_vif;
   virtual alb_ctrl_if ctrl_vif;
 
@@ -24,6 +25,7 @@ class alb_env;
   alb_output_monitor exchange_out;
   alb_output_monitor client_out;
   alb_admin_monitor admin;
+  alb_copy_monitor copy;
   alb_axil_host host;
 
   // Set while the design is held in reset
@@ -81,6 +83,7 @@ class alb_env;
     exchange_out = new("exchange out", OUT_EXCHANGE, exchange_out_vif, sb, sessions);
     client_out = new("client out", OUT_CLIENT, client_out_vif, sb, sessions);
     admin = new(admin_vif, sb);
+    if (copy_vif != null) copy = new(copy_vif, client_out_vif);
     admin.model = model;
     host = new(axil_vif);
     for (int d = 0; d < 2; d++) begin
@@ -102,6 +105,7 @@ class alb_env;
     exchange_out.reset();
     client_out.reset();
     admin.reset();
+    if (copy != null) copy.reset();
     for (int d = 0; d < 2; d++) begin
       decision_pending[d].delete();
       for (int s = 0; s < 64; s++) begin
@@ -125,6 +129,10 @@ class alb_env;
       input_monitor();
       watchdog();
     join_none
+    if (copy != null)
+      fork
+        copy.run();
+      join_none
     for (int s = 0; s < 64; s++) begin
       automatic int session = s;
       fork
@@ -210,6 +218,7 @@ class alb_env;
       if (k > 0)
         alb_log::check(
             !exchange_out_vif.tvalid && !client_out_vif.tvalid && !admin_vif.tvalid &&
+                       (copy_vif == null || !copy_vif.tvalid) &&
                        !client_in_vif.tready && !exchange_in_vif.tready && !host_vif.tready,
             "a stream port is valid or ready during reset");
     end
@@ -459,6 +468,9 @@ class alb_env;
                    ));
   endtask
 
+  // Counters that a test checks itself, because their value depends on timing
+  bit counter_unchecked[COUNTERS];
+
   task check_counters();
     bit [31:0] low;
     bit [31:0] high;
@@ -468,7 +480,7 @@ class alb_env;
       reg_read(REG_COUNTER + 8 * c + 4, high);
       value = {high[15:0], low};
       // Stash use depends on the hash layout, not on the specified behaviour
-      if (c == CNT_STASH_INSERTS || c == CNT_STASH_MOVES) continue;
+      if (c == CNT_STASH_INSERTS || c == CNT_STASH_MOVES || counter_unchecked[c]) continue;
       alb_log::check(value == model.counters[c], $sformatf(
                      "counter %0d: %0d, model %0d", c, value, model.counters[c]));
     end
@@ -550,7 +562,7 @@ class alb_env;
       if (sb.outstanding() == 0 && decision_pending[0].size() == 0 && driver[0].idle() &&
           driver[1].idle() && host_driver.idle() &&
           decision_pending[1].size() == 0 && !client_out_vif.tvalid && !exchange_out_vif.tvalid &&
-          !admin_vif.tvalid && exchange_quiet())
+          !admin_vif.tvalid && (copy_vif == null || !copy_vif.tvalid) && exchange_quiet())
         still++;
       else still = 0;
       if (g_cycle - progress_cycle > 100_000) break;
@@ -739,6 +751,7 @@ class alb_env;
                    decision_pending[0].size(),
                    decision_pending[1].size()
                    ));
+    if (copy != null) copy.final_check();
     if (counters) check_counters();
     finish_report();
   endtask

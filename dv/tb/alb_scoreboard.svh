@@ -34,6 +34,8 @@ class alb_admin_expected;
   int cause;
   int session;
   string text;
+  bit is_record;
+  bit [63:0] record;
 endclass
 
 // Sources feeding one output session: forwarded traffic, reject reports, host messages
@@ -57,6 +59,17 @@ class alb_scoreboard;
   int admin_received;
   longint first_byte_max;
   int first_byte_count;
+  // First-byte latency against each message's own bound
+  int first_byte_target = 28;
+  int first_byte_late;
+  longint first_byte_worst_excess;
+  string first_byte_worst;
+  int followers;
+  longint follower_max;
+  // Start and beats on exchange out of each session's last forwarded message
+  longint last_start[64];
+  int last_beats[64];
+  bit has_last[64];
   // Forwarded exchange-out orders seen, for the exchange model
   mailbox #(string) exchange_seen[64];
   bit watch_exchange;
@@ -74,6 +87,7 @@ class alb_scoreboard;
     foreach (admin_pending[d]) admin_pending[d].delete();
     for (int o = 0; o < 2; o++) for (int s = 0; s < 64; s++) next_seq[o][s] = 1;
     last_exec_id = 0;
+    foreach (has_last[s]) has_last[s] = 0;
   endfunction
 
   function int slot(int out, int session, int source);
@@ -98,6 +112,15 @@ class alb_scoreboard;
     admin_pending[dir].push_back(item);
   endfunction
 
+  function void expect_admin_record(int dir, int session, bit [63:0] record);
+    alb_admin_expected item = new();
+    item.cause = ADM_ABANDONED;
+    item.session = session;
+    item.is_record = 1;
+    item.record = record;
+    admin_pending[dir].push_back(item);
+  endfunction
+
   function int outstanding();
     int n = 0;
     foreach (pending[i]) n += pending[i].size();
@@ -115,7 +138,7 @@ class alb_scoreboard;
 
   // A whole message arrived on an output session. It should be the oldest expected message of
   // one source; a match further back means the ones before it are missing.
-  function void receive(int out, int session, string text, longint first_cycle);
+  function void receive(int out, int session, string text, longint first_cycle, int beats = 0);
     string names[2] = '{"exchange out", "client out"};
     string candidates = "";
     received[out]++;
@@ -157,6 +180,7 @@ class alb_scoreboard;
                 )
             );
           first_byte_count++;
+          check_first_byte(item, session, first_cycle, beats);
         end
         if (out == OUT_EXCHANGE && source == SRC_FORWARD && item.renumber)
           sent_by_number[session][next_seq[out][session]-1] = item;
@@ -184,7 +208,37 @@ class alb_scoreboard;
       last_exec_id = field_value(text, "17").atoi();
   endfunction
 
-  function void receive_admin(int cause, int dir, int session, int length, string text);
+  // A message leaves by its own target or, when the session's previous message started at S
+  // and took N beats, by S + N + 4, whichever is later
+  function void check_first_byte(alb_expected item, int session, longint first_cycle, int beats);
+    longint bound = item.in_cycle + first_byte_target;
+    longint latency = first_cycle - item.in_cycle;
+    if (has_last[session] && last_start[session] + last_beats[session] + 4 > bound) begin
+      bound = last_start[session] + last_beats[session] + 4;
+      followers++;
+      if (latency > follower_max) follower_max = latency;
+    end
+    if (first_cycle > bound) begin
+      first_byte_late++;
+      if (first_byte_late == 1 || first_cycle - bound > first_byte_worst_excess) begin
+        first_byte_worst_excess = first_cycle - bound;
+        first_byte_worst = $sformatf(
+            "session %0d, %0d bytes, last input beat at cycle %0d, first byte at %0d, bound %0d",
+            session,
+            item.text.len(),
+            item.in_cycle,
+            first_cycle,
+            bound
+        );
+      end
+    end
+    has_last[session] = 1;
+    last_start[session] = first_cycle;
+    last_beats[session] = beats;
+  endfunction
+
+  function void receive_admin(int cause, int dir, int session, int length, string text,
+                              bit [63:0] first_beat = 0, int bytes = 0);
     alb_admin_expected item;
     admin_received++;
     if (dir > 1 || admin_pending[dir].size() == 0) begin
@@ -200,6 +254,14 @@ class alb_scoreboard;
       return;
     end
     item = admin_pending[dir].pop_front();
+    if (item.is_record) begin
+      alb_log::check(
+          cause == ADM_ABANDONED && item.session == session && length == 8 && bytes == 8 &&
+              first_beat == item.record, $sformatf(
+          "admin dir %0d: got cause %0d session %0d length %0d (%0d bytes) %016x\n  expected record cause 4 session %0d length 8 %016x",
+          dir, cause, session, length, bytes, first_beat, item.session, item.record));
+      return;
+    end
     alb_log::check(
         item.cause == cause && item.session == session && item.text == text && length == text.len(),
         $sformatf(
