@@ -380,7 +380,7 @@ class alb_env;
     bit [31:0] data[16];
     int want = model.find_order(
         session, cl_ord_id
-    ) != null ? CST_EXISTS : (model.order_table.num() >= orders ? CST_REFUSED : CST_OK);
+    ) != null ? CST_EXISTS : (model.table_full(session, cl_ord_id) ? CST_REFUSED : CST_OK);
     string_words(cl_ord_id, 5, data, 0);
     data[5] = account;
     data[6] = instrument_index;

@@ -10,6 +10,7 @@ class alb_order;
   s192_t quantity;
   s192_t reservation;
   bit pending;
+  int bucket[2];
 endclass
 
 class alb_instrument;
@@ -42,6 +43,10 @@ class alb_model;
   int account_slot_index[int];
   string account_slot_key[int];
   alb_order order_table[string];
+  // ClOrdID index: keys that may sit in each bucket, and keys per pair of buckets
+  int order_candidates[2][int];
+  int order_pair_count[longint];
+  bit order_crowded[longint];
 
   // Exposure
   s192_t open_limit[ACCOUNTS];
@@ -107,6 +112,10 @@ class alb_model;
     account_slot_index.delete();
     account_slot_key.delete();
     order_table.delete();
+    order_candidates[0].delete();
+    order_candidates[1].delete();
+    order_pair_count.delete();
+    order_crowded.delete();
     net_position.delete();
     open_buy.delete();
     open_sell.delete();
@@ -175,6 +184,58 @@ class alb_model;
     return $sformatf("%0d:%s", session, cl_ord_id);
   endfunction
 
+  function int order_bucket(int session, string cl_ord_id, int way);
+    bit [167:0] key = string_key(cl_ord_id);
+    key[165:160] = 6'(session);
+    return h3_hash(HT_ORDER, way, key) & (buckets(HT_ORDER) - 1);
+  endfunction
+
+  function longint bucket_pair(int bucket[2]);
+    return longint'(bucket[1]) << 32 | bucket[0];
+  endfunction
+
+  function void index_count(int bucket[2], int step);
+    longint pair = bucket_pair(bucket);
+    for (int way = 0; way < 2; way++) begin
+      if (!order_candidates[way].exists(bucket[way])) order_candidates[way][bucket[way]] = 0;
+      order_candidates[way][bucket[way]] += step;
+    end
+    if (!order_pair_count.exists(pair)) order_pair_count[pair] = 0;
+    order_pair_count[pair] += step;
+    if (order_pair_count[pair] > 4) order_crowded[pair] = 1;
+    else if (order_crowded.exists(pair)) order_crowded.delete(pair);
+    if (order_pair_count[pair] == 0) order_pair_count.delete(pair);
+  endfunction
+
+  // Keys that no placement fits must sit in the stash. The model finds them only where the
+  // keys of one bucket pair are the only keys that may use either bucket; elsewhere it
+  // expects the mover to make room.
+  function int stash_needed();
+    int total = 0;
+    foreach (order_crowded[pair]) begin
+      int count = order_pair_count[pair];
+      int bucket0 = int'(pair & 32'hFFFF_FFFF);
+      int bucket1 = int'(pair >> 32);
+      if (count > 4 && order_candidates[0][bucket0] == count &&
+          order_candidates[1][bucket1] == count)
+        total += count - 4;
+    end
+    return total;
+  endfunction
+
+  // No free order entry, or the new key would need a ninth stash entry
+  function bit table_full(int session, string cl_ord_id);
+    int bucket[2];
+    bit full;
+    if (order_table.num() >= orders) return 1;
+    for (int way = 0; way < 2; way++) bucket[way] = order_bucket(session, cl_ord_id, way);
+    index_count(bucket, 1);
+    full = stash_needed() > 8;
+    index_count(bucket, -1);
+    if (full) hit("stash full");
+    return full;
+  endfunction
+
   function alb_order find_order(int session, string cl_ord_id);
     string k = order_key(session, cl_ord_id);
     return order_table.exists(k) ? order_table[k] : null;
@@ -206,6 +267,8 @@ class alb_model;
     order.quantity = quantity;
     order.pending = pending;
     order.reservation = notional(price, quantity, instrument(instrument_index).multiplier);
+    for (int way = 0; way < 2; way++) order.bucket[way] = order_bucket(session, cl_ord_id, way);
+    index_count(order.bucket, 1);
     order_table[order_key(session, cl_ord_id)] = order;
     add_open(order, 1);
     return order;
@@ -220,6 +283,7 @@ class alb_model;
 
   function void end_order(alb_order order);
     add_open(order, -1);
+    index_count(order.bucket, -1);
     order_table.delete(order_key(order.session, order.cl_ord_id));
   endfunction
 
@@ -437,8 +501,8 @@ class alb_model;
     hit($sformatf("%s 35=%s", d == DIR_CLIENT ? "client" : "exchange", msg_type));
     seq_number = number(m, 34, NUM_INT);
 
-    // Sequence reset is not sequence-checked
-    if (msg_type == "4") begin
+    // A sequence reset in reset mode is not sequence-checked; a gap fill (123=Y) is
+    if (msg_type == "4" && m.value(123) != "Y") begin
       num_t new_seq = number(m, 36, NUM_INT);
       if (new_seq.present && !new_seq.bad && m.count(36) == 1) expected_in[d][s] = new_seq.value;
       admin_copy(m, ADM_SESSION_MSG);
@@ -461,7 +525,7 @@ class alb_model;
       return;
     end
 
-    if (msg_type == "A" || msg_type == "2" || msg_type == "5") begin
+    if (msg_type == "A" || msg_type == "2" || msg_type == "4" || msg_type == "5") begin
       admin_copy(m, ADM_SESSION_MSG);
       stopped[s] = 1;
       return;
@@ -582,7 +646,7 @@ class alb_model;
     if (open_notional[account] + order_notional > open_limit[account]) return RSN_OPEN_NOTIONAL;
     if (open_notional[account] + filled_notional[account] + order_notional > gross_limit[account])
       return RSN_GROSS_NOTIONAL;
-    if (order_table.num() >= orders) return RSN_TABLE_FULL;
+    if (table_full(s, m.value(11))) return RSN_TABLE_FULL;
     if (!take_token(s, issue_cycle)) return RSN_THROTTLE;
 
     void'(insert_order(
