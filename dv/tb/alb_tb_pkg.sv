@@ -10,5 +10,6 @@ package alb_tb_pkg;
   `include "alb_tests.svh"
   `include "alb_tests_random.svh"
   `include "alb_tests_session.svh"
+  `include "alb_tests_pipe.svh"
   `include "alb_test_list.svh"
 endpackage

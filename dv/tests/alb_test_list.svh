@@ -25,7 +25,32 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_throughput_xonly throughput_xonly;
   alb_test_throughput_same throughput_same;
   alb_test_throughput_host throughput_host;
+  alb_test_hash_match_flight hash_match_flight;
+  alb_test_order_occupancy order_occupancy;
+  alb_test_dup_replay dup_replay;
+  alb_test_register_order register_order;
+  alb_test_gap_fill gap_fill;
   case (name)
+    "hash_match_flight": begin
+      hash_match_flight = new(env);
+      return hash_match_flight;
+    end
+    "order_occupancy": begin
+      order_occupancy = new(env);
+      return order_occupancy;
+    end
+    "dup_replay": begin
+      dup_replay = new(env);
+      return dup_replay;
+    end
+    "register_order": begin
+      register_order = new(env);
+      return register_order;
+    end
+    "gap_fill": begin
+      gap_fill = new(env);
+      return gap_fill;
+    end
     "line_rate_burst": begin
       line_rate_burst = new(env);
       return line_rate_burst;

@@ -774,6 +774,8 @@ class alb_test_table_full extends alb_test;
     for (int n = 0; n < env.orders - 1; n++)
       env.order_insert(3, $sformatf("H%0d", n), 3, 17, "1", price("6012.25"), quantity("1"));
     env.check_account(3);
+    // An off-tick order just ahead of the last free entry takes nothing from it
+    send_client(3, new_order(3, "TICK", "ACC3", "ESZ6", "1", "1", "6012.30"));
     send_client(3, new_order(3, "LAST", "ACC3", "ESZ6", "1", "1", "6012.25"));
     send_client(3, new_order(3, "OVER", "ACC3", "ESZ6", "1", "1", "6012.25"));
     env.drain();

@@ -1,0 +1,657 @@
+// Decision pipeline: ClOrdID matches in flight, table occupancy, command order, gap fill
+
+class alb_test_pipe_base extends alb_test;
+  // ClOrdID hash rows of both ways, one per key bit
+  bit [15:0] hash_row[2][168];
+  int bucket_mask;
+
+  // Background load
+  bit load_on;
+  bit load_orders = 1;
+  bit load_recycle;
+  int load_first_session;
+  int load_order_limit = -1;
+  int load_orders_sent;
+  int load_id;
+  string load_account = "LOADACC";
+  string load_symbol = "LOAD";
+  string load_keys[64][$];
+  bit excluded[2][int];
+
+  function new(alb_env env);
+    super.new(env);
+    // The hash is linear in the key, so row i is the hash of key bit i alone
+    for (int way = 0; way < 2; way++)
+      for (int i = 0; i < 168; i++)
+        hash_row[way][i] = alb_ptr_pkg::h3_hash(alb_ptr_pkg::HT_ORDER, way, 168'(1) << i);
+    bucket_mask = env.orders / 2 - 1;
+  endfunction
+
+  // Both buckets of a ClOrdID as one number, way 1 in the upper half
+  function int text_buckets(string text, int first_position);
+    bit [15:0] hash[2] = '{16'd0, 16'd0};
+    for (int way = 0; way < 2; way++)
+      for (int i = 0; i < text.len(); i++) begin
+        byte character = text[i];
+        for (int b = 0; b < 8; b++)
+          if (character[b]) hash[way] ^= hash_row[way][8*(first_position+i)+b];
+      end
+    return ((hash[1] & bucket_mask) << 16) | (hash[0] & bucket_mask);
+  endfunction
+
+  function int session_buckets(int session);
+    bit [15:0] hash[2] = '{16'd0, 16'd0};
+    for (int way = 0; way < 2; way++)
+      for (int b = 0; b < 6; b++) if (session[b]) hash[way] ^= hash_row[way][160+b];
+    return ((hash[1] & bucket_mask) << 16) | (hash[0] & bucket_mask);
+  endfunction
+
+  function int key_buckets(int session, string id);
+    return text_buckets(id, 0) ^ session_buckets(session);
+  endfunction
+
+  function bit key_excluded(int session, string id);
+    int pair = key_buckets(session, id);
+    return excluded[0].exists(pair & 16'hFFFF) || excluded[1].exists(pair >> 16);
+  endfunction
+
+  function string half_key(int index);
+    string alphabet = "ABCDEFGHJKLMNPQRSTUVWXYZ23456789";
+    string text = "";
+    for (int i = 0; i < 4; i++) text = {text, string'(alphabet[(index>>(5*i))&31])};
+    return text;
+  endfunction
+
+  // Groups of eight-character ClOrdIDs of one session that share both buckets. Keys are a
+  // four-character prefix and suffix, so a group is every prefix and suffix whose hashes XOR
+  // to one target (a meet in the middle over the linear hash).
+  function void colliding_groups(int session, int groups, int per_group, ref string keys[$]);
+    int bits = 2 * $clog2(env.orders / 2);
+    int halves = 1 << ((bits + 5) / 2);
+    int prefix_hash[];
+    int suffix_index[int][$];
+    int used[2][int];
+    int tries = 0;
+    keys.delete();
+    prefix_hash = new[halves];
+    for (int i = 0; i < halves; i++) begin
+      prefix_hash[i] = text_buckets(half_key(i), 0) ^ session_buckets(session);
+      suffix_index[text_buckets(half_key(i), 4)].push_back(i);
+    end
+    while (keys.size() < groups * per_group && tries < 1000) begin
+      int target = prefix_hash[0] ^ text_buckets(half_key(tries * 7919 % halves), 4);
+      string found[$];
+      tries++;
+      if (used[0].exists(target & 16'hFFFF) || used[1].exists(target >> 16)) continue;
+      for (int p = 0; p < halves && found.size() < per_group; p++) begin
+        int want = target ^ prefix_hash[p];
+        if (!suffix_index.exists(want)) continue;
+        for (int k = 0; k < suffix_index[want].size() && found.size() < per_group; k++)
+          found.push_back({half_key(p), half_key(suffix_index[want][k])});
+      end
+      if (found.size() < per_group) continue;
+      used[0][target&16'hFFFF] = 1;
+      used[1][target>>16] = 1;
+      excluded[0][target&16'hFFFF] = 1;
+      excluded[1][target>>16] = 1;
+      foreach (found[k]) keys.push_back(found[k]);
+    end
+    alb_log::check(keys.size() == groups * per_group, $sformatf(
+                   "found %0d colliding ClOrdIDs, wanted %0d", keys.size(), groups * per_group));
+
+    // The model's own hash must agree that each group shares its buckets
+    foreach (keys[k]) begin
+      string first = keys[k-k%per_group];
+      bit same = 1;
+      for (int way = 0; way < 2; way++)
+        same &= env.model.order_bucket(session, keys[k], way) ==
+            env.model.order_bucket(session, first, way);
+      alb_log::check(same, $sformatf("%s and %s do not share their buckets", keys[k], first));
+    end
+  endfunction
+
+  // Short messages, so that ops follow each other as closely as a session allows
+  function alb_fix_msg short_header(int dir, int session, string msg_type);
+    alb_fix_msg m = new();
+    m.add("35", msg_type);
+    m.add("34", $sformatf("%0d", env.next_seq[dir][session]++));
+    return m;
+  endfunction
+
+  function alb_fix_msg short_order(int session, string id, string side, string qty, string px);
+    alb_fix_msg m = short_header(DIR_CLIENT, session, "D");
+    m.add("11", id);
+    m.add("1", "ACC3");
+    m.add("55", "ESZ6");
+    m.add("54", side);
+    m.add("38", qty);
+    m.add("40", "2");
+    m.add("44", px);
+    return m;
+  endfunction
+
+  function alb_fix_msg short_replace(int session, string id, string orig, string qty, string px);
+    alb_fix_msg m = short_header(DIR_CLIENT, session, "G");
+    m.add("11", id);
+    m.add("41", orig);
+    m.add("1", "ACC3");
+    m.add("55", "ESZ6");
+    m.add("54", "1");
+    m.add("38", qty);
+    m.add("40", "2");
+    m.add("44", px);
+    return m;
+  endfunction
+
+  function alb_fix_msg short_cancel(int session, string id, string orig);
+    alb_fix_msg m = short_header(DIR_CLIENT, session, "F");
+    m.add("11", id);
+    m.add("41", orig);
+    m.add("55", "ESZ6");
+    m.add("54", "1");
+    return m;
+  endfunction
+
+  function alb_fix_msg short_report(int session, string id, string orig, string exec_type,
+                                    string leaves);
+    alb_fix_msg m = short_header(DIR_EXCHANGE, session, "8");
+    m.add("11", id);
+    if (orig != "") m.add("41", orig);
+    m.add("150", exec_type);
+    m.add("39", exec_type == "F" ? "1" : exec_type);
+    m.add("151", leaves);
+    return m;
+  endfunction
+
+  // Instrument and account of the background load
+  task setup_load();
+    env.instrument_write(9, price("0.01"), quantity("1"), 1, 0, price("50"), quantity("1000000"),
+                         quantity("100000000"));
+    env.key_add(HT_SYMBOL, load_symbol, 9);
+    env.key_add(HT_ACCOUNT, load_account, 7);
+    env.account_write(7, huge(), huge());
+  endtask
+
+  function void pace_inputs();
+    for (int d = 0; d < 2; d++) begin
+      env.segment_min[d] = 256;
+      env.segment_max[d] = 256;
+      env.paced[d] = 1;
+    end
+  endfunction
+
+  // The target load from load_first_session up: an order and an exchange report of 100 to 200
+  // bytes per session in round robin, segments of 256 bytes with link overhead. With
+  // load_recycle, each report cancels the session's oldest load order, so occupancy holds.
+  task load();
+    load_on = 1;
+    while (load_on) begin
+      for (int s = load_first_session; s < sessions && load_on; s++) begin
+        alb_fix_msg order;
+        alb_fix_msg report;
+        while (load_on && (env.driver[0].beats.size() > 48 || env.driver[1].beats.size() > 48))
+          @(posedge env.ctrl_vif.clk);
+        if (load_orders && (load_order_limit < 0 || load_orders_sent < load_order_limit)) begin
+          string id;
+          do id = $sformatf("F%0d", load_id++); while (key_excluded(s, id));
+          order = new_order(s, id, load_account, load_symbol, "1", "1", "50.25");
+          order.add("58", "x");
+          order.set("58", pad_to(order, $urandom_range(200, 100)));
+          env.send(DIR_CLIENT, s, order.build());
+          load_keys[s].push_back(id);
+          load_orders_sent++;
+        end
+        if (load_recycle && load_keys[s].size() > 1) begin
+          string oldest = load_keys[s].pop_front();
+          report = env.execution(s, oldest, "", "4", "4", load_symbol, "1", 0);
+        end else begin
+          report = env.execution(s, $sformatf("U%0d", load_id++), "", "0", "0", load_symbol, "1", 1);
+        end
+        report.add("58", "x");
+        report.set("58", pad_to(report, $urandom_range(200, 100)));
+        env.send(DIR_EXCHANGE, s, report.build());
+        env.emit(DIR_CLIENT);
+        env.emit(DIR_EXCHANGE);
+      end
+    end
+  endtask
+
+  // Every message of the session sent and decided
+  task wait_decided(int dir, int session);
+    int quiet = 0;
+    while (quiet < 4) begin
+      bit busy = env.stream[dir][session] != "" ||
+          (env.driver[dir].current != null && env.driver[dir].current.user == session);
+      foreach (env.driver[dir].beats[k]) if (env.driver[dir].beats[k].user == session) busy = 1;
+      for (int k = 0; k < env.decision_pending[dir].size(); k++)
+        if (env.decision_pending[dir][k].session == session) busy = 1;
+      quiet = busy ? 0 : quiet + 1;
+      @(posedge env.ctrl_vif.clk);
+    end
+  endtask
+
+  task check_latency();
+    alb_log::check(
+        env.decision_max[0] <= 24 && env.decision_max[1] <= 24, $sformatf(
+        "decision latency %0d / %0d cycles exceeds 24", env.decision_max[0], env.decision_max[1]));
+  endtask
+
+  task read_counter(int index, output longint value);
+    bit [31:0] low;
+    bit [31:0] high;
+    env.reg_read(REG_COUNTER + 8 * index, low);
+    env.reg_read(REG_COUNTER + 8 * index + 4, high);
+    value = {high[15:0], low};
+  endtask
+endclass
+
+// ClOrdID hash matches in flight on one session, ops as close as the streams allow
+class alb_test_hash_match_flight extends alb_test_pipe_base;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  function string pick(string pool[$]);
+    return pool[$urandom_range(pool.size()-1)];
+  endfunction
+
+  virtual task run();
+    int s = 5;
+    int rounds = 60;
+    int drain_every = 10;
+    bit serial = $test$plusargs("SERIAL");
+    string keys[$];
+    string pool[$];
+    void'($value$plusargs("MESSAGES=%d", rounds));
+    void'($value$plusargs("DRAIN_EVERY=%d", drain_every));
+    env.wait_init();
+    setup_example(s, 1);
+    colliding_groups(s, 1, 8, keys);
+    $display("ClOrdIDs sharing both buckets on session %0d: %p", s, keys);
+    for (int d = 0; d < 2; d++) begin
+      env.segment_min[d] = 1024;
+      env.segment_max[d] = 1024;
+    end
+
+    // Directed: one ClOrdID twice, two keys of one bucket, rejected then valid, replace chain
+    env.send(DIR_CLIENT, s, short_order(s, keys[0], "1", "2", "6010").build());
+    env.send(DIR_CLIENT, s, short_order(s, keys[0], "1", "2", "6010").build());
+    env.send(DIR_CLIENT, s, short_order(s, keys[1], "2", "3", "6010.25").build());
+    env.send(DIR_CLIENT, s, short_order(s, keys[2], "1", "1", "6010.10").build());
+    env.send(DIR_CLIENT, s, short_order(s, keys[2], "1", "1", "6010.50").build());
+    env.send(DIR_CLIENT, s, short_replace(s, keys[3], keys[0], "4", "6010").build());
+    env.send(DIR_CLIENT, s, short_order(s, keys[3], "1", "1", "6010").build());
+    env.send(DIR_CLIENT, s, short_cancel(s, keys[4], keys[1]).build());
+    env.send(DIR_CLIENT, s, short_order(s, keys[4], "2", "1", "6010").build());
+    env.send(DIR_CLIENT, s, short_replace(s, keys[5], keys[3], "5", "6010").build());
+    env.send(DIR_EXCHANGE, s, short_report(s, keys[0], "", "0", "2").build());
+    env.send(DIR_EXCHANGE, s, short_report(s, keys[3], keys[0], "5", "4").build());
+    env.send(DIR_EXCHANGE, s, short_report(s, keys[4], keys[1], "4", "0").build());
+    env.emit(DIR_CLIENT);
+    env.emit(DIR_EXCHANGE);
+    env.drain();
+    env.check_account(3);
+    env.check_position(17);
+    foreach (keys[k]) order_read(s, keys[k]);
+
+    // Random mix over the colliding keys and two ordinary ones, both inputs at once
+    pool = keys;
+    pool.push_back("PLAIN1");
+    pool.push_back("PLAIN2");
+    for (int round = 0; round < rounds; round++) begin
+      int count = $urandom_range(12, 4);
+      for (int n = 0; n < count; n++) begin
+        int kind = $urandom_range(99);
+        string id = pick(pool);
+        string orig = pick(pool);
+        string px = $urandom_range(9) == 0 ? "6010.10" : "6010";
+        if (kind < 40) env.send(DIR_CLIENT, s, short_order(s, id, "1", "1", px).build());
+        else if (kind < 60)
+          env.send(DIR_CLIENT, s, short_replace(s, id, orig, $sformatf(
+                   "%0d", $urandom_range(3, 1)), px).build());
+        else if (kind < 75) env.send(DIR_CLIENT, s, short_cancel(s, id, orig).build());
+        else begin
+          alb_fix_msg m;
+          case ($urandom_range(5))
+            0: begin
+              m = short_report(s, id, "", "F", "0");
+              m.add("31", "6010");
+              m.add("32", "1");
+            end
+            1: m = short_report(s, id, orig, "4", "0");
+            2: m = short_report(s, id, orig, "5", "1");
+            3: m = short_report(s, id, orig, "E", "1");
+            4: m = short_report(s, id, "", "0", "1");
+            default: begin
+              m = short_header(DIR_EXCHANGE, s, "9");
+              m.add("11", id);
+              m.add("41", orig);
+              m.add("39", "0");
+              m.add("434", $urandom_range(1) ? "2" : "1");
+            end
+          endcase
+          env.send(DIR_EXCHANGE, s, m.build());
+        end
+        // One message at a time, to tell a fault of ops in flight from one of the sequence
+        if (serial) begin
+          env.emit(DIR_CLIENT);
+          env.emit(DIR_EXCHANGE);
+          env.drain(20);
+        end
+      end
+      env.emit(DIR_CLIENT);
+      env.emit(DIR_EXCHANGE);
+      if (round % drain_every == drain_every - 1) begin
+        env.drain();
+        env.check_account(3);
+        env.check_position(17);
+      end
+    end
+    env.drain();
+    env.check_account(3);
+    env.check_position(17);
+    foreach (pool[k]) order_read(s, pool[k]);
+    check_latency();
+  endtask
+endclass
+
+// Order table at 90% occupancy under the target load, then the stash filled and drained
+class alb_test_order_occupancy extends alb_test_pipe_base;
+  localparam int GROUPS = 8;
+  localparam int PER_GROUP = 7;
+
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  task end_by_report(int session, string id);
+    env.send_exchange(session, env.execution(session, id, "", "4", "4", "ESZ6", "1", 0));
+  endtask
+
+  virtual task run();
+    int s = 0;
+    int fill;
+    string keys[$];
+    longint stash_inserts;
+    longint relocations;
+    env.wait_init();
+    setup_example(s, 1);
+    setup_load();
+    for (int k = 1; k < sessions; k++) begin
+      env.session_write(k, 3, 1, 1);
+      env.release_session(k);
+    end
+    colliding_groups(s, GROUPS, PER_GROUP, keys);
+    pace_inputs();
+
+    // Fill to 90% with the load's own orders; the mover runs as it needs to
+    fill = env.orders * 9 / 10 - GROUPS * 5;
+    load_first_session = 1;
+    load_order_limit = fill;
+    fork
+      load();
+    join_none
+    while (load_orders_sent < fill) @(posedge env.ctrl_vif.clk);
+    load_order_limit = -1;
+    load_recycle = 1;
+    repeat (2000) @(posedge env.ctrl_vif.clk);
+    $display("load orders %0d, model entries %0d of %0d at cycle %0d", load_orders_sent,
+             env.model.order_table.num(), env.orders, g_cycle);
+
+    // Five keys per bucket pair: four slots and one stash entry each, so the stash is full
+    for (int g = 0; g < GROUPS; g++)
+      for (int k = 0; k < 5; k++)
+        send_client(s, new_order(s, keys[g*PER_GROUP+k], "ACC3", "ESZ6", "1", "1", "6010"));
+    wait_decided(DIR_CLIENT, s);
+    send_client(s, new_order(s, keys[5], "ACC3", "ESZ6", "1", "1", "6010"));
+    wait_decided(DIR_CLIENT, s);
+
+    // One slot per pair freed, then time for the stash to drain
+    for (int g = 0; g < GROUPS; g++) end_by_report(s, keys[g*PER_GROUP]);
+    wait_decided(DIR_EXCHANGE, s);
+    repeat (3000) @(posedge env.ctrl_vif.clk);
+
+    // A drained stash takes eight more, and refuses the ninth
+    for (int g = 0; g < GROUPS; g++)
+      send_client(s, new_order(s, keys[g*PER_GROUP+6], "ACC3", "ESZ6", "1", "1", "6010"));
+    wait_decided(DIR_CLIENT, s);
+    send_client(s, new_order(s, keys[PER_GROUP+5], "ACC3", "ESZ6", "1", "1", "6010"));
+    wait_decided(DIR_CLIENT, s);
+    repeat (500) @(posedge env.ctrl_vif.clk);
+    load_on = 0;
+    env.drain();
+
+    alb_log::check(env.model.counters[CNT_REASON_BASE+RSN_TABLE_FULL] == 2, $sformatf(
+                   "model refused %0d orders as table full, the test expects the two stash overflows",
+                   env.model.counters[CNT_REASON_BASE+RSN_TABLE_FULL]));
+    read_counter(CNT_STASH_INSERTS, stash_inserts);
+    read_counter(CNT_STASH_MOVES, relocations);
+    $display("stash inserts %0d, relocations %0d", stash_inserts, relocations);
+    alb_log::check(stash_inserts >= 2 * GROUPS, $sformatf(
+                   "stash inserts %0d, at least %0d keys had no free slot",
+                   stash_inserts, 2 * GROUPS));
+    env.check_account(3);
+    env.check_account(7);
+    check_latency();
+  endtask
+endclass
+
+// A replay of ORDERS duplicates leaves every order index free
+class alb_test_dup_replay extends alb_test_pipe_base;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    int s = 2;
+    int first = 8;
+    env.wait_init();
+    setup_example(s, 1);
+    env.segment_min[DIR_CLIENT] = 1024;
+    env.segment_max[DIR_CLIENT] = 1024;
+    for (int n = 0; n < first; n++)
+      env.send(DIR_CLIENT, s, short_order(s, $sformatf("A%0d", n), "1", "1", "6010").build());
+    env.emit(DIR_CLIENT);
+    env.drain();
+
+    // The client replays its orders with PossDupFlag, all below the expected number
+    for (int n = 0; n < env.orders; n++) begin
+      alb_fix_msg m = new_order(s, $sformatf("A%0d", n % first), "ACC3", "ESZ6", "1", "1", "6010");
+      m.set("34", $sformatf("%0d", 1 + n % first));
+      m.add("43", "Y");
+      env.next_seq[DIR_CLIENT][s]--;
+      env.send(DIR_CLIENT, s, m.build());
+      if (n % 64 == 63) env.emit(DIR_CLIENT);
+    end
+    env.emit(DIR_CLIENT);
+    send_client(s, new_order(s, "AFTER", "ACC3", "ESZ6", "1", "1", "6010"));
+    env.drain();
+    alb_log::check(
+        env.model.counters[CNT_POSS_DUP] == env.orders && env.model.find_order(s, "AFTER") != null,
+        "model disagrees with the test's own outcome of the replay");
+    order_read(s, "AFTER");
+    env.check_account(3);
+  endtask
+endclass
+
+// Register writes take effect in order under full traffic
+class alb_test_register_order extends alb_test_pipe_base;
+  localparam int KILL_ACCOUNT = 20;
+
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  task poll_command();
+    bit [31:0] result;
+    int polls = 0;
+    do begin
+      env.reg_read(REG_CMD_RESULT, result);
+      polls++;
+    end while (result[0] && polls < 5000);
+    alb_log::check(!result[0] && result[2:1] == CST_OK, $sformatf(
+                   "command result %0d after %0d polls", result, polls));
+  endtask
+
+  virtual task run();
+    int order_session = 1;
+    int stopped_session = 2;
+    int rounds = 8;
+    void'($value$plusargs("MESSAGES=%d", rounds));
+    env.wait_init();
+    setup_example(order_session, 1);
+    setup_load();
+    env.key_add(HT_ACCOUNT, "KILLACC", KILL_ACCOUNT);
+    env.account_write(KILL_ACCOUNT, huge(), huge());
+    env.session_write(stopped_session, 3, 1, 1);
+    for (int k = 3; k < sessions; k++) begin
+      env.session_write(k, 3, 1, 1);
+      env.release_session(k);
+    end
+    pace_inputs();
+    load_first_session = 3;
+    load_recycle = 1;
+    fork
+      load();
+    join_none
+    repeat (500) @(posedge env.ctrl_vif.clk);
+
+    // Limit lowered, then the kill cleared at once: orders after the clear see the new limit
+    for (int round = 0; round < rounds; round++) begin
+      bit [31:0] kill_word;
+      env.set_account_kill(KILL_ACCOUNT, 1);
+      env.account_write(KILL_ACCOUNT, huge(), huge());
+      send_client(order_session, new_order(
+                  order_session, $sformatf("K%0d", round), "KILLACC", "ESZ6", "1", "1", "6010"));
+      wait_decided(DIR_CLIENT, order_session);
+      repeat ($urandom_range(40)) @(posedge env.ctrl_vif.clk);
+
+      env.reg_write(REG_CMD_INDEX, KILL_ACCOUNT);
+      for (int k = 0; k < 8; k++) env.reg_write(REG_CMD_DATA + 4 * k, k < 4 ? 0 : huge() >> (32 * (k - 4)));
+      env.reg_write(REG_CMD, CMD_ACCOUNT_WRITE);
+      env.model.account_kill[KILL_ACCOUNT] = 0;
+      for (int a = 0; a < 32; a++) kill_word[a] = env.model.account_kill[32*(KILL_ACCOUNT/32)+a];
+      env.reg_write(REG_ACCOUNT_KILL + 4 * (KILL_ACCOUNT / 32), kill_word);
+      env.model.open_limit[KILL_ACCOUNT] = 0;
+      for (int n = 0; n < 3; n++)
+        send_client(order_session, new_order(order_session, $sformatf("L%0d_%0d", round, n),
+                                             "KILLACC", "ESZ6", "1", "1", "6010"));
+      poll_command();
+      wait_decided(DIR_CLIENT, order_session);
+    end
+
+    // Expected number written, then the session released at once
+    for (int round = 0; round < rounds; round++) begin
+      longint expected = 100 * (round + 1) + $urandom_range(50);
+      alb_fix_msg logout;
+      repeat ($urandom_range(40)) @(posedge env.ctrl_vif.clk);
+      env.reg_write(REG_CMD_INDEX, stopped_session);
+      env.reg_write(REG_CMD_DATA, 1);
+      env.reg_write(REG_CMD_DATA + 4, 32'(expected));
+      env.reg_write(REG_CMD, CMD_SESSION_WRITE);
+      env.reg_write(REG_SESSION_RELEASE, stopped_session);
+      env.model.expected_in[DIR_CLIENT][stopped_session] = expected;
+      env.model.stopped[stopped_session] = 0;
+      env.next_seq[DIR_CLIENT][stopped_session] = expected;
+      for (int n = 0; n < 2; n++)
+        send_client(stopped_session, new_order(stopped_session, $sformatf("S%0d_%0d", round, n),
+                                               "ACC3", "ESZ6", "2", "1", "6010"));
+      logout = header(DIR_CLIENT, stopped_session, "5");
+      send_client(stopped_session, logout);
+      poll_command();
+      wait_decided(DIR_CLIENT, stopped_session);
+    end
+
+    load_on = 0;
+    env.drain();
+    alb_log::check(
+        env.model.counters[CNT_REASON_BASE+RSN_OPEN_NOTIONAL] == 3 * rounds &&
+            env.model.counters[CNT_REASON_BASE+RSN_ACCOUNT_KILL] == rounds &&
+            env.model.counters[CNT_SEQ_GAP] == 0,
+        "model disagrees with the test's own outcome of the register order");
+    env.check_account(KILL_ACCOUNT);
+    env.check_account(3);
+    check_latency();
+  endtask
+endclass
+
+// SequenceReset in gap-fill mode is sequence-checked; reset mode sets the expected number
+class alb_test_gap_fill extends alb_test_pipe_base;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  task check_stopped();
+    bit [31:0] low;
+    bit [31:0] high;
+    bit [63:0] want = 0;
+    env.reg_read(REG_SESSION_STOPPED, low);
+    env.reg_read(REG_SESSION_STOPPED + 4, high);
+    for (int k = 0; k < sessions; k++) want[k] = env.model.stopped[k];
+    alb_log::check({high, low} == want, $sformatf(
+                   "SESSION_STOPPED %016x, model %016x", {high, low}, want));
+  endtask
+
+  function alb_fix_msg sequence_reset(int dir, int session, longint number, longint new_number,
+                                      string mode, bit poss_dup = 0);
+    alb_fix_msg m = header(dir, session, "4");
+    m.set("34", $sformatf("%0d", number));
+    if (poss_dup) m.add("43", "Y");
+    if (mode != "") m.add("123", mode);
+    m.add("36", $sformatf("%0d", new_number));
+    return m;
+  endfunction
+
+  // A message of the direction that must be accepted once the session runs
+  function string probe_message(int dir, int session, string id);
+    if (dir == DIR_CLIENT) return new_order(session, id, "ACC3", "ESZ6", "1", "1", "6010").build();
+    return env.execution(session, id, "", "0", "0", "ESZ6", "1", 1).build();
+  endfunction
+
+  // One SequenceReset, then a release and a probe with the model's expected number
+  task step(int dir, int session, alb_fix_msg m, string id, longint want_expected);
+    env.send(dir, session, m.build());
+    env.emit(dir);
+    env.drain();
+    alb_log::check(env.model.expected_in[dir][session] == want_expected, $sformatf(
+                   "direction %0d: model expects 34=%0d, the test %0d", dir,
+                   env.model.expected_in[dir][session], want_expected));
+    check_stopped();
+    env.release_session(session);
+    env.next_seq[dir][session] = env.model.expected_in[dir][session];
+    env.send(dir, session, probe_message(dir, session, id));
+    env.emit(dir);
+    env.drain();
+  endtask
+
+  virtual task run();
+    int s = 3;
+    env.wait_init();
+    setup_example(s, 1);
+    for (int dir = 0; dir < 2; dir++) begin
+      string tag = dir == DIR_CLIENT ? "C" : "X";
+      env.send(dir, s, probe_message(dir, s, {tag, "0"}));
+      env.emit(dir);
+      env.drain();
+
+      // Lower without PossDupFlag: a gap, the number stays
+      step(dir, s, sequence_reset(dir, s, 1, 10, "Y"), {tag, "1"}, 2);
+      // Lower with PossDupFlag: dropped
+      step(dir, s, sequence_reset(dir, s, 1, 10, "Y", 1), {tag, "2"}, 3);
+      // Equal: consumed, copied to the admin queue, session stopped
+      step(dir, s, sequence_reset(dir, s, 4, 20, "Y"), {tag, "3"}, 5);
+      // Higher: a gap, the number stays
+      step(dir, s, sequence_reset(dir, s, 9, 30, "Y"), {tag, "4"}, 6);
+      // Reset mode, explicit and by default: 36 becomes the expected number
+      step(dir, s, sequence_reset(dir, s, 999, 40, "N"), {tag, "5"}, 40);
+      step(dir, s, sequence_reset(dir, s, 1, 60, ""), {tag, "6"}, 60);
+      // Reset mode lowering the number
+      step(dir, s, sequence_reset(dir, s, 61, 12, "N"), {tag, "7"}, 12);
+    end
+    env.check_account(3);
+    alb_log::check(
+        env.model.counters[CNT_POSS_DUP] == 1 && env.model.counters[CNT_POSS_DUP+CNT_DIR_STEP] == 1 &&
+            env.model.counters[CNT_SEQ_GAP] == 2 && env.model.counters[CNT_SEQ_GAP+CNT_DIR_STEP] == 2,
+        "model disagrees with the test's own count of gaps and duplicates");
+  endtask
+endclass
