@@ -506,8 +506,9 @@ class alb_env;
     stream[dir][session] = {stream[dir][session], text};
   endfunction
 
-  // Cuts the pending bytes of every session into segments, sessions in round robin
-  function void emit(int dir);
+  // Cuts the pending bytes of every session into segments, sessions in round robin. With
+  // whole_only, a session's last piece shorter than segment_max waits for more bytes.
+  function void emit(int dir, bit whole_only = 0);
     bit any;
     do begin
       any = 0;
@@ -516,6 +517,7 @@ class alb_env;
         int size;
         string piece;
         if (stream[dir][s].len() == 0) continue;
+        if (whole_only && stream[dir][s].len() < segment_max[dir]) continue;
         size = $urandom_range(segment_max[dir], segment_min[dir]);
         if (size > stream[dir][s].len()) size = stream[dir][s].len();
         piece = stream[dir][s].substr(0, size - 1);

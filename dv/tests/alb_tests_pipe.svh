@@ -7,6 +7,7 @@ class alb_test_pipe_base extends alb_test;
 
   // Background load
   bit load_on;
+  bit load_done;
   bit load_orders = 1;
   bit load_recycle;
   int load_first_session;
@@ -181,10 +182,13 @@ class alb_test_pipe_base extends alb_test;
   endfunction
 
   // The target load from load_first_session up: an order and an exchange report of 100 to 200
-  // bytes per session in round robin, segments of 256 bytes with link overhead. With
+  // bytes per session in round robin, cut into 256-byte segments with link overhead. With
   // load_recycle, each report cancels the session's oldest load order, so occupancy holds.
   task load();
+    longint start = g_cycle;
+    int reports = 0;
     load_on = 1;
+    load_done = 0;
     while (load_on) begin
       for (int s = load_first_session; s < sessions && load_on; s++) begin
         alb_fix_msg order;
@@ -210,10 +214,21 @@ class alb_test_pipe_base extends alb_test;
         report.add("58", "x");
         report.set("58", pad_to(report, $urandom_range(200, 100)));
         env.send(DIR_EXCHANGE, s, report.build());
-        env.emit(DIR_CLIENT);
-        env.emit(DIR_EXCHANGE);
+        reports++;
+        env.emit(DIR_CLIENT, 1);
+        env.emit(DIR_EXCHANGE, 1);
       end
     end
+    env.emit(DIR_CLIENT);
+    env.emit(DIR_EXCHANGE);
+    $display("load: %0d orders and %0d reports in %0d cycles", load_orders_sent, reports,
+             g_cycle - start);
+    load_done = 1;
+  endtask
+
+  task stop_load();
+    load_on = 0;
+    wait (load_done);
   endtask
 
   // Every message of the session sent and decided
@@ -418,7 +433,7 @@ class alb_test_order_occupancy extends alb_test_pipe_base;
     send_client(s, new_order(s, keys[PER_GROUP+5], "ACC3", "ESZ6", "1", "1", "6010"));
     wait_decided(DIR_CLIENT, s);
     repeat (500) @(posedge env.ctrl_vif.clk);
-    load_on = 0;
+    stop_load();
     env.drain();
 
     alb_log::check(env.model.counters[CNT_REASON_BASE+RSN_TABLE_FULL] == 2, $sformatf(
@@ -453,6 +468,8 @@ class alb_test_dup_replay extends alb_test_pipe_base;
       env.send(DIR_CLIENT, s, short_order(s, $sformatf("A%0d", n), "1", "1", "6010").build());
     env.emit(DIR_CLIENT);
     env.drain();
+    for (int n = first; n < env.orders - 1; n++)
+      env.order_insert(s, $sformatf("H%0d", n), 3, 17, "1", price("6010"), quantity("1"));
 
     // The client replays its orders with PossDupFlag, all below the expected number
     for (int n = 0; n < env.orders; n++) begin
@@ -464,10 +481,13 @@ class alb_test_dup_replay extends alb_test_pipe_base;
       if (n % 64 == 63) env.emit(DIR_CLIENT);
     end
     env.emit(DIR_CLIENT);
+    // With ORDERS-1 entries open, the next order takes the last one and the one after is refused
     send_client(s, new_order(s, "AFTER", "ACC3", "ESZ6", "1", "1", "6010"));
+    send_client(s, new_order(s, "OVER", "ACC3", "ESZ6", "1", "1", "6010"));
     env.drain();
     alb_log::check(
-        env.model.counters[CNT_POSS_DUP] == env.orders && env.model.find_order(s, "AFTER") != null,
+        env.model.counters[CNT_POSS_DUP] == env.orders && env.model.find_order(s, "AFTER") != null &&
+            env.model.counters[CNT_REASON_BASE+RSN_TABLE_FULL] == 1,
         "model disagrees with the test's own outcome of the replay");
     order_read(s, "AFTER");
     env.check_account(3);
@@ -562,7 +582,7 @@ class alb_test_register_order extends alb_test_pipe_base;
       wait_decided(DIR_CLIENT, stopped_session);
     end
 
-    load_on = 0;
+    stop_load();
     env.drain();
     alb_log::check(
         env.model.counters[CNT_REASON_BASE+RSN_OPEN_NOTIONAL] == 3 * rounds &&
