@@ -612,13 +612,13 @@ class alb_test_gap_fill extends alb_test_pipe_base;
                    "SESSION_STOPPED %016x, model %016x", {high, low}, want));
   endtask
 
-  function alb_fix_msg sequence_reset(int dir, int session, longint number, longint new_number,
+  function alb_fix_msg sequence_reset(int dir, int session, longint number, string new_number,
                                       string mode, bit poss_dup = 0);
     alb_fix_msg m = header(dir, session, "4");
     m.set("34", $sformatf("%0d", number));
     if (poss_dup) m.add("43", "Y");
     if (mode != "") m.add("123", mode);
-    m.add("36", $sformatf("%0d", new_number));
+    m.add("36", new_number);
     return m;
   endfunction
 
@@ -655,18 +655,20 @@ class alb_test_gap_fill extends alb_test_pipe_base;
       env.drain();
 
       // Lower without PossDupFlag: a gap, the number stays
-      step(dir, s, sequence_reset(dir, s, 1, 10, "Y"), {tag, "1"}, 2);
+      step(dir, s, sequence_reset(dir, s, 1, "10", "Y"), {tag, "1"}, 2);
       // Lower with PossDupFlag: dropped
-      step(dir, s, sequence_reset(dir, s, 1, 10, "Y", 1), {tag, "2"}, 3);
-      // Equal: consumed, copied to the admin queue, session stopped
-      step(dir, s, sequence_reset(dir, s, 4, 20, "Y"), {tag, "3"}, 5);
+      step(dir, s, sequence_reset(dir, s, 1, "10", "Y", 1), {tag, "2"}, 3);
+      // Equal: consumed, 36 taken, copied to the admin queue, session stopped
+      step(dir, s, sequence_reset(dir, s, 4, "20", "Y"), {tag, "3"}, 20);
+      // Equal with a 36 that does not convert: the number only advances
+      step(dir, s, sequence_reset(dir, s, 21, "2x", "Y"), {tag, "4"}, 22);
       // Higher: a gap, the number stays
-      step(dir, s, sequence_reset(dir, s, 9, 30, "Y"), {tag, "4"}, 6);
+      step(dir, s, sequence_reset(dir, s, 30, "35", "Y"), {tag, "5"}, 23);
       // Reset mode, explicit and by default: 36 becomes the expected number
-      step(dir, s, sequence_reset(dir, s, 999, 40, "N"), {tag, "5"}, 40);
-      step(dir, s, sequence_reset(dir, s, 1, 60, ""), {tag, "6"}, 60);
+      step(dir, s, sequence_reset(dir, s, 999, "40", "N"), {tag, "6"}, 40);
+      step(dir, s, sequence_reset(dir, s, 1, "60", ""), {tag, "7"}, 60);
       // Reset mode lowering the number
-      step(dir, s, sequence_reset(dir, s, 61, 12, "N"), {tag, "7"}, 12);
+      step(dir, s, sequence_reset(dir, s, 61, "12", "N"), {tag, "8"}, 12);
     end
     env.check_account(3);
     alb_log::check(
