@@ -231,6 +231,11 @@ class alb_test_pipe_base extends alb_test;
     wait (load_done);
   endtask
 
+  // A message of the test's own session as one segment, so the load's partial segments wait
+  function void send_own(int dir, int session, alb_fix_msg m);
+    env.driver[dir].push_segment(session, m.build(), 10);
+  endfunction
+
   // Every message of the session sent and decided
   task wait_decided(int dir, int session);
     int quiet = 0;
@@ -380,7 +385,7 @@ class alb_test_order_occupancy extends alb_test_pipe_base;
   endfunction
 
   task end_by_report(int session, string id);
-    env.send_exchange(session, env.execution(session, id, "", "4", "4", "ESZ6", "1", 0));
+    send_own(DIR_EXCHANGE, session, env.execution(session, id, "", "4", "4", "ESZ6", "1", 0));
   endtask
 
   virtual task run();
@@ -416,9 +421,9 @@ class alb_test_order_occupancy extends alb_test_pipe_base;
     // Five keys per bucket pair: four slots and one stash entry each, so the stash is full
     for (int g = 0; g < GROUPS; g++)
       for (int k = 0; k < 5; k++)
-        send_client(s, new_order(s, keys[g*PER_GROUP+k], "ACC3", "ESZ6", "1", "1", "6010"));
+        send_own(DIR_CLIENT, s, new_order(s, keys[g*PER_GROUP+k], "ACC3", "ESZ6", "1", "1", "6010"));
     wait_decided(DIR_CLIENT, s);
-    send_client(s, new_order(s, keys[5], "ACC3", "ESZ6", "1", "1", "6010"));
+    send_own(DIR_CLIENT, s, new_order(s, keys[5], "ACC3", "ESZ6", "1", "1", "6010"));
     wait_decided(DIR_CLIENT, s);
 
     // One slot per pair freed, then time for the stash to drain
@@ -428,9 +433,9 @@ class alb_test_order_occupancy extends alb_test_pipe_base;
 
     // A drained stash takes eight more, and refuses the ninth
     for (int g = 0; g < GROUPS; g++)
-      send_client(s, new_order(s, keys[g*PER_GROUP+6], "ACC3", "ESZ6", "1", "1", "6010"));
+      send_own(DIR_CLIENT, s, new_order(s, keys[g*PER_GROUP+6], "ACC3", "ESZ6", "1", "1", "6010"));
     wait_decided(DIR_CLIENT, s);
-    send_client(s, new_order(s, keys[PER_GROUP+5], "ACC3", "ESZ6", "1", "1", "6010"));
+    send_own(DIR_CLIENT, s, new_order(s, keys[PER_GROUP+5], "ACC3", "ESZ6", "1", "1", "6010"));
     wait_decided(DIR_CLIENT, s);
     repeat (500) @(posedge env.ctrl_vif.clk);
     stop_load();
@@ -541,7 +546,7 @@ class alb_test_register_order extends alb_test_pipe_base;
       bit [31:0] kill_word;
       env.set_account_kill(KILL_ACCOUNT, 1);
       env.account_write(KILL_ACCOUNT, huge(), huge());
-      send_client(order_session, new_order(
+      send_own(DIR_CLIENT, order_session, new_order(
                   order_session, $sformatf("K%0d", round), "KILLACC", "ESZ6", "1", "1", "6010"));
       wait_decided(DIR_CLIENT, order_session);
       repeat ($urandom_range(40)) @(posedge env.ctrl_vif.clk);
@@ -554,7 +559,7 @@ class alb_test_register_order extends alb_test_pipe_base;
       env.reg_write(REG_ACCOUNT_KILL + 4 * (KILL_ACCOUNT / 32), kill_word);
       env.model.open_limit[KILL_ACCOUNT] = 0;
       for (int n = 0; n < 3; n++)
-        send_client(order_session, new_order(order_session, $sformatf("L%0d_%0d", round, n),
+        send_own(DIR_CLIENT, order_session, new_order(order_session, $sformatf("L%0d_%0d", round, n),
                                              "KILLACC", "ESZ6", "1", "1", "6010"));
       poll_command();
       wait_decided(DIR_CLIENT, order_session);
@@ -574,10 +579,10 @@ class alb_test_register_order extends alb_test_pipe_base;
       env.model.stopped[stopped_session] = 0;
       env.next_seq[DIR_CLIENT][stopped_session] = expected;
       for (int n = 0; n < 2; n++)
-        send_client(stopped_session, new_order(stopped_session, $sformatf("S%0d_%0d", round, n),
+        send_own(DIR_CLIENT, stopped_session, new_order(stopped_session, $sformatf("S%0d_%0d", round, n),
                                                "ACC3", "ESZ6", "2", "1", "6010"));
       logout = header(DIR_CLIENT, stopped_session, "5");
-      send_client(stopped_session, logout);
+      send_own(DIR_CLIENT, stopped_session, logout);
       poll_command();
       wait_decided(DIR_CLIENT, stopped_session);
     end
