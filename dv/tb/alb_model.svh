@@ -526,11 +526,6 @@ class alb_model;
     end
 
     if (msg_type == "A" || msg_type == "2" || msg_type == "4" || msg_type == "5") begin
-      // A gap fill with the expected number moves it on to its 36
-      if (msg_type == "4") begin
-        num_t new_seq = number(m, 36, NUM_INT);
-        if (new_seq.present && !new_seq.bad && m.count(36) == 1) expected_in[d][s] = new_seq.value;
-      end
       admin_copy(m, ADM_SESSION_MSG);
       stopped[s] = 1;
       return;

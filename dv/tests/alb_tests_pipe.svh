@@ -663,12 +663,11 @@ class alb_test_gap_fill extends alb_test_pipe_base;
       step(dir, s, sequence_reset(dir, s, 1, "10", "Y"), {tag, "1"}, 2);
       // Lower with PossDupFlag: dropped
       step(dir, s, sequence_reset(dir, s, 1, "10", "Y", 1), {tag, "2"}, 3);
-      // Equal: consumed, 36 taken, copied to the admin queue, session stopped
-      step(dir, s, sequence_reset(dir, s, 4, "20", "Y"), {tag, "3"}, 20);
-      // Equal with a 36 that does not convert: the number only advances
-      step(dir, s, sequence_reset(dir, s, 21, "2x", "Y"), {tag, "4"}, 22);
+      // Equal: consumed, its 36 left to the host, copied to the admin queue, session stopped
+      step(dir, s, sequence_reset(dir, s, 4, "20", "Y"), {tag, "3"}, 5);
+      step(dir, s, sequence_reset(dir, s, 6, "2x", "Y"), {tag, "4"}, 7);
       // Higher: a gap, the number stays
-      step(dir, s, sequence_reset(dir, s, 30, "35", "Y"), {tag, "5"}, 23);
+      step(dir, s, sequence_reset(dir, s, 30, "35", "Y"), {tag, "5"}, 8);
       // Reset mode, explicit and by default: 36 becomes the expected number
       step(dir, s, sequence_reset(dir, s, 999, "40", "N"), {tag, "6"}, 40);
       step(dir, s, sequence_reset(dir, s, 1, "60", ""), {tag, "7"}, 60);
