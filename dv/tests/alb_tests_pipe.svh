@@ -250,6 +250,22 @@ class alb_test_pipe_base extends alb_test;
     end
   endtask
 
+  // Like drain, but gives up after limit cycles, so that a design that loses messages costs one
+  // long wait at the end of the test instead of one per step
+  task settle(int limit = 5000);
+    longint start = g_cycle;
+    int quiet = 0;
+    env.wait_inputs_idle();
+    while (quiet < 50 && g_cycle - start < limit) begin
+      @(posedge env.ctrl_vif.clk);
+      if (env.sb.outstanding() == 0 && env.decision_pending[0].size() == 0 &&
+          env.decision_pending[1].size() == 0 && !env.client_out_vif.tvalid &&
+          !env.exchange_out_vif.tvalid && !env.admin_vif.tvalid)
+        quiet++;
+      else quiet = 0;
+    end
+  endtask
+
   task check_latency();
     alb_log::check(
         env.decision_max[0] <= 24 && env.decision_max[1] <= 24, $sformatf(
@@ -637,7 +653,7 @@ class alb_test_gap_fill extends alb_test_pipe_base;
   task step(int dir, int session, alb_fix_msg m, string id, longint want_expected);
     env.send(dir, session, m.build());
     env.emit(dir);
-    env.drain();
+    settle();
     alb_log::check(env.model.expected_in[dir][session] == want_expected, $sformatf(
                    "direction %0d: model expects 34=%0d, the test %0d", dir,
                    env.model.expected_in[dir][session], want_expected));
@@ -646,7 +662,7 @@ class alb_test_gap_fill extends alb_test_pipe_base;
     env.next_seq[dir][session] = env.model.expected_in[dir][session];
     env.send(dir, session, probe_message(dir, session, id));
     env.emit(dir);
-    env.drain();
+    settle();
   endtask
 
   virtual task run();
@@ -657,7 +673,7 @@ class alb_test_gap_fill extends alb_test_pipe_base;
       string tag = dir == DIR_CLIENT ? "C" : "X";
       env.send(dir, s, probe_message(dir, s, {tag, "0"}));
       env.emit(dir);
-      env.drain();
+      settle();
 
       // Lower without PossDupFlag: a gap, the number stays
       step(dir, s, sequence_reset(dir, s, 1, "10", "Y"), {tag, "1"}, 2);
