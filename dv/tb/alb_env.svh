@@ -177,11 +177,26 @@ class alb_env;
       return;
     end
     m = decision_pending[dir].pop_front();
+    if (key_in_flight(m)) model.hit("ClOrdID match in flight");
     if (order_by_probe) model.process(m, g_cycle);
     latency = g_cycle - m.cycle;
     if (latency > decision_max[dir]) decision_max[dir] = latency;
     if (sb.trace_latency > 0 && latency > 24)
       $display("decision latency %0d in direction %0d at cycle %0d", latency, dir, g_cycle);
+  endfunction
+
+  // An undecided op of the same session names one of this op's ClOrdIDs
+  function bit key_in_flight(alb_rx_msg m);
+    string keys[$];
+    if (m.has(11)) keys.push_back(m.value(11));
+    if (m.has(41)) keys.push_back(m.value(41));
+    for (int d = 0; d < 2; d++)
+      for (int k = 0; k < decision_pending[d].size(); k++) begin
+        alb_rx_msg other = decision_pending[d][k];
+        if (other.session != m.session) continue;
+        foreach (keys[i]) if (other.value(11) == keys[i] || other.value(41) == keys[i]) return 1;
+      end
+    return 0;
   endfunction
 
   task watchdog();
