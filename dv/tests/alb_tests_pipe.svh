@@ -184,6 +184,7 @@ class alb_test_pipe_base extends alb_test;
   // The target load from load_first_session up: an order and an exchange report of 100 to 200
   // bytes per session in round robin, cut into 256-byte segments with link overhead. With
   // load_recycle, each report cancels the session's oldest load order, so occupancy holds.
+  // Without load_orders, or past load_order_limit, heartbeats take the orders' place.
   task load();
     longint start = g_cycle;
     int reports = 0;
@@ -204,6 +205,11 @@ class alb_test_pipe_base extends alb_test;
           env.send(DIR_CLIENT, s, order.build());
           load_keys[s].push_back(id);
           load_orders_sent++;
+        end else begin
+          order = header(DIR_CLIENT, s, "0");
+          order.add("58", "x");
+          order.set("58", pad_to(order, $urandom_range(200, 100)));
+          env.send(DIR_CLIENT, s, order.build());
         end
         if (load_recycle && load_keys[s].size() > 1) begin
           string oldest = load_keys[s].pop_front();
@@ -438,6 +444,12 @@ class alb_test_order_occupancy extends alb_test_pipe_base;
     repeat (2000) @(posedge env.ctrl_vif.clk);
     $display("load orders %0d, model entries %0d of %0d at cycle %0d", load_orders_sent,
              env.model.order_table.num(), env.orders, g_cycle);
+
+    // The load stops inserting while the test fills the stash. A load key that met a full
+    // stash would be refused as the specification says, at a time that the model cannot know.
+    load_orders = 0;
+    load_recycle = 0;
+    repeat (1000) @(posedge env.ctrl_vif.clk);
 
     // Five keys per bucket pair: four slots and one stash entry each, so the stash is full
     for (int g = 0; g < GROUPS; g++)
