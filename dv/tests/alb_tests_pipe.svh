@@ -393,7 +393,8 @@ class alb_test_hash_match_flight extends alb_test_pipe_base;
     env.check_account(3);
     env.check_position(17);
     foreach (pool[k]) order_read(s, pool[k]);
-    alb_log::check(env.model.cover_count.exists("ClOrdID match in flight") &&
+    if (!serial)
+      alb_log::check(env.model.cover_count.exists("ClOrdID match in flight") &&
                    env.model.cover_count["ClOrdID match in flight"] >= rounds, $sformatf(
                    "only %0d ops met an undecided op with one of their ClOrdIDs",
                    env.model.cover_count.exists("ClOrdID match in flight") ?
