@@ -308,6 +308,8 @@ class alb_test_hash_match_flight extends alb_test_pipe_base;
     void'($value$plusargs("DRAIN_EVERY=%d", drain_every));
     env.wait_init();
     setup_example(s, 1);
+    env.key_add(HT_ACCOUNT, "ACC4", 4);
+    env.account_write(4, huge(), huge());
     colliding_groups(s, 1, 8, keys);
     $display("ClOrdIDs sharing both buckets on session %0d: %p", s, keys);
     for (int d = 0; d < 2; d++) begin
@@ -335,6 +337,24 @@ class alb_test_hash_match_flight extends alb_test_pipe_base;
     env.check_account(3);
     env.check_position(17);
     foreach (keys[k]) order_read(s, keys[k]);
+
+    // A replace report whose 11 and 41 entries differ in side and account
+    begin
+      alb_fix_msg buy = short_order(s, "SIDEB", "1", "2", "6010");
+      buy.set("1", "ACC4");
+      env.send(DIR_CLIENT, s, buy.build());
+      env.send(DIR_CLIENT, s, short_order(s, "SIDES", "2", "3", "6010").build());
+      env.emit(DIR_CLIENT);
+      env.drain();
+      env.send(DIR_EXCHANGE, s, short_report(s, "SIDEB", "SIDES", "5", "2").build());
+      env.emit(DIR_EXCHANGE);
+      env.drain();
+      env.check_account(3);
+      env.check_account(4);
+      env.check_position(17);
+      order_read(s, "SIDEB");
+      order_read(s, "SIDES");
+    end
 
     // Random mix over the colliding keys and two ordinary ones, both inputs at once
     pool = keys;
