@@ -44,7 +44,6 @@ module alb_risk
 
   localparam int unsigned ORDER_W = $clog2(ORDERS);
   localparam int unsigned INSTR_W = $clog2(INSTRUMENTS);
-  localparam int unsigned NUM_DEPTH = 16;
   localparam int unsigned TAGS = 2 ** PIPE_TAG_W;
   localparam int unsigned EXPOSURE_W = NOTIONAL_W + 2;
   localparam int unsigned QUANTITY_W = POSITION_W + 2;
@@ -62,7 +61,6 @@ module alb_risk
   // Release follows every op issued up to its own cycle: issue to the
   // decision stage is four lookup cycles plus ten here
   localparam int unsigned RELEASE_DELAY = KILL_DELAY + STAGE_L2;
-  localparam logic [31:0] ONE_TOKEN = 32'h0001_0000;
 
   // Reject fields, parked by tag until the decision
   typedef struct packed {
@@ -75,27 +73,9 @@ module alb_risk
 
   risk_op_t stage_r[STAGES];
 
-  // L2: the decision
-  typedef struct packed {
-    logic valid;
-    logic dec_valid;
-    decision_t dec;
-    dir_e dir;
-    logic reject;
-    reject_kind_e kind;
-    reason_e reason;
-    logic [SEQ_W-1:0] ref_seq;
-    logic commit_insert;
-    logic apply;
-    logic limit_we;
-    logic rsp_valid;
-    host_rsp_t rsp;
-    logic [COUNTERS-1:0] cnt;
-    logic credit_return;
-  } decision_out_t;
 
-  decision_out_t out_nxt;
-  decision_out_t out_r;
+  risk_decision_t out_nxt;
+  risk_decision_t out_r;
 
   // Host command, latched for the op that carries it
   host_cmd_t cmd_r;
@@ -108,19 +88,29 @@ module alb_risk
     end
   end
 
-  // Init sweep, as long as the lookup's
+  // Init sweep, as long as the lookup's. The flags are registers, so the
+  // selects of the RAM write ports hang off a flop and not off a compare.
   logic [SWEEP_W-1:0] sweep_count_r;
   logic sweep_valid;
+  logic sweep_valid_r;
+  logic sweep_orders_r;
+  logic sweep_instruments_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sweep_count_r <= '0;
-    end else if (sweep_valid) begin
-      sweep_count_r <= sweep_count_r + 1'b1;
+      sweep_count_r       <= '0;
+      sweep_valid_r       <= 1'b1;
+      sweep_orders_r      <= 1'b1;
+      sweep_instruments_r <= 1'b1;
+    end else if (sweep_valid_r) begin
+      sweep_count_r       <= sweep_count_r + 1'b1;
+      sweep_valid_r       <= (sweep_count_r != SWEEP_W'(SWEEP_LEN - 1));
+      sweep_orders_r      <= (sweep_count_r + 1'b1 < SWEEP_W'(ORDERS));
+      sweep_instruments_r <= (sweep_count_r + 1'b1 < SWEEP_W'(INSTRUMENTS));
     end
   end
 
-  assign sweep_valid = (sweep_count_r != SWEEP_W'(SWEEP_LEN));
+  assign sweep_valid = sweep_valid_r;
 
   // Number records and overflow flags, per direction
   logic [1:0] num_pop;
@@ -129,102 +119,19 @@ module alb_risk
   risk_num_t [1:0] num_head;
   logic [1:0] overflow_head;
 
-  function automatic risk_num_t to_num(input num_record_t rec);
-    risk_num_t num;
-    logic unused_session;
-    unused_session = ^rec.session;
-    num.seq = rec.seq;
-    num.seq_ok = rec.status[NUM_SEQ].present && !rec.status[NUM_SEQ].bad;
-    num.new_seq = rec.new_seq;
-    num.new_seq_ok = rec.status[NUM_NEW_SEQ].present && !rec.status[NUM_NEW_SEQ].bad;
-    num.price = rec.price;
-    num.price_abs = rec.price[PRICE_W-1] ? PRICE_W'(-rec.price) : PRICE_W'(rec.price);
-    num.price_status = rec.status[NUM_PRICE];
-    num.qty = rec.order_qty;
-    num.qty_status = rec.status[NUM_ORDER_QTY];
-    num.last_px_abs = rec.last_px[PRICE_W-1] ? PRICE_W'(-rec.last_px) : PRICE_W'(rec.last_px);
-    num.last_px_status = rec.status[NUM_LAST_PX];
-    num.last_qty = rec.last_qty;
-    num.last_qty_status = rec.status[NUM_LAST_QTY];
-    num.leaves = rec.leaves_qty;
-    num.leaves_status = rec.status[NUM_LEAVES_QTY];
-    return num;
-  endfunction
-
-  for (genvar dir = 0; dir < 2; dir++) begin : g_num
-    logic num_full;
-    logic flag_full;
-    logic [$clog2(NUM_DEPTH+1)-1:0] num_count;
-    logic [$clog2(NUM_DEPTH+1)-1:0] flag_count;
-    logic head_valid_r;
-    risk_num_t head_r;
-    risk_num_t queue_out;
-    logic queue_empty;
-    logic take;
-
-    // The head record waits in a register, so the arithmetic units see a
-    // flop and a two-way select instead of the queue's read mux.
-    assign take = !head_valid_r || num_pop[dir];
-
-    alb_fifo #(
-        .DEPTH(NUM_DEPTH),
-        .WIDTH($bits(risk_num_t))
-    ) u_num (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_push (i_num_valid[dir] && !(take && queue_empty)),
-        .i_data (to_num(i_num[dir])),
-        .o_full (num_full),
-        .i_pop  (take && !queue_empty),
-        .o_data (queue_out),
-        .o_empty(queue_empty),
-        .o_count(num_count)
-    );
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        head_valid_r <= 1'b0;
-        head_r <= '0;
-      end else if (take) begin
-        head_valid_r <= !queue_empty || i_num_valid[dir];
-        if (!queue_empty) begin
-          head_r <= queue_out;
-        end else if (i_num_valid[dir]) begin
-          head_r <= to_num(i_num[dir]);
-        end
-      end
-    end
-
-    assign num_head[dir]  = head_r;
-    assign num_empty[dir] = !head_valid_r;
-
-    alb_fifo #(
-        .DEPTH(NUM_DEPTH),
-        .WIDTH(1)
-    ) u_flag (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_push (i_msg_flag_valid[dir]),
-        .i_data (i_msg_overflow[dir]),
-        .o_full (flag_full),
-        .i_pop  (num_pop[dir]),
-        .o_data (overflow_head[dir]),
-        .o_empty(flag_empty[dir]),
-        .o_count(flag_count)
-    );
-
-`ifndef SYNTHESIS
-    // Records never outrun their ops by more than the queue holds
-    a_num_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_num_valid[dir] |-> (!num_full && 32'(num_count) < NUM_DEPTH))
-    else $error("alb_risk: number record queue overflow");
-    a_flag_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_msg_flag_valid[dir] |-> (!flag_full && 32'(flag_count) < NUM_DEPTH))
-    else $error("alb_risk: overflow flag queue overflow");
-`endif
-  end
+  alb_risk_numbers u_numbers (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_num_valid     (i_num_valid),
+      .i_num           (i_num),
+      .i_msg_flag_valid(i_msg_flag_valid),
+      .i_msg_overflow  (i_msg_overflow),
+      .i_pop           (num_pop),
+      .o_head          (num_head),
+      .o_overflow      (overflow_head),
+      .o_empty         (num_empty),
+      .o_flag_empty    (flag_empty)
+  );
 
   // Kill bits as they were when each op issued
   logic [SESSIONS-1:0] session_kill_r[KILL_DELAY];
@@ -260,6 +167,7 @@ module alb_risk
     r0.msg_type = i_issue.msg_type;
     r0.malformed = i_issue.malformed;
     r0.poss_dup = i_issue.poss_dup;
+    r0.gap_fill = i_issue.gap_fill;
     r0.side = i_issue.side;
     r0.ord_type = i_issue.ord_type;
     r0.exec_type = i_issue.exec_type;
@@ -369,7 +277,7 @@ module alb_risk
       .i_re   (table_re),
       .i_raddr(table_raddr),
       .o_rdata(table_q),
-      .i_we   (table_we || (sweep_valid && sweep_count_r < SWEEP_W'(ORDERS))),
+      .i_we   (table_we || sweep_orders_r),
       .i_waddr(sweep_valid ? sweep_count_r[ORDER_W-1:0] : table_waddr),
       .i_wdata(sweep_valid ? '0 : table_wdata)
   );
@@ -420,83 +328,55 @@ module alb_risk
   logic collar_within;
   logic mul0_valid;
   logic [NOTIONAL_W-1:0] mul0_product;
-  logic mul1_valid;
-  logic [NOTIONAL_W-1:0] mul1_product;
-  logic r1_fill_product;
-
-  assign r1_fill_product = is_report(r1.host, r1.dir, r1.msg_type);
-
-  alb_mod_check u_tick (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_valid   (r1.valid),
-      .i_value   (r1.num.price_abs),
-      .i_divisor (r1_entry.tick),
-      .i_recip   (r1_tick_recip),
-      .o_valid   (tick_valid),
-      .o_multiple(tick_multiple)
-  );
-
-  alb_mod_check u_lot (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_valid   (r1.valid),
-      .i_value   (PRICE_W'(r1.num.qty)),
-      .i_divisor (PRICE_W'(r1_entry.lot)),
-      .i_recip   (r1_lot_recip),
-      .o_valid   (lot_valid),
-      .o_multiple(lot_multiple)
-  );
-
-  alb_collar_check u_collar (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (r1.valid),
-      .i_price (r1.num.price),
-      .i_ref   (r1_entry.ref_price),
-      .i_band  (r1_entry.band),
-      .o_valid (collar_valid),
-      .o_within(collar_within)
-  );
-
-  alb_notional_mul u_mul_order (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_valid    (r1.valid),
-      .i_price_abs(r1_fill_product ? r1.num.last_px_abs : r1.num.price_abs),
-      .i_qty      (r1_fill_product ? r1.num.last_qty : r1.num.qty),
-      .i_mult     (r1.multiplier),
-      .o_valid    (mul0_valid),
-      .o_product  (mul0_product)
-  );
-
-  // R2: entry of 41; the report's new reservation starts
+  logic [1:0] mul_leaves_valid;
+  logic [1:0][NOTIONAL_W-1:0] leaves_product;
+  logic [1:0][PRICE_W-1:0] leaves_price_abs;
   risk_op_t r2;
-  order_entry_t acting_entry;
-  logic [PRICE_W-1:0] acting_price_abs;
+
+  alb_risk_arith u_arith (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_r1_valid       (r1.valid),
+      .i_r1_num         (r1.num),
+      .i_r1_fill        (is_report(r1.host, r1.dir, r1.msg_type)),
+      .i_r1_multiplier  (r1.multiplier),
+      .i_r1_entry       (r1_entry),
+      .i_tick_recip     (r1_tick_recip),
+      .i_lot_recip      (r1_lot_recip),
+      .i_r2_valid       (r2.valid),
+      .i_leaves_price   (leaves_price_abs),
+      .i_leaves         (r2.num.leaves),
+      .i_r2_multiplier  (r2.multiplier),
+      .o_tick_valid     (tick_valid),
+      .o_tick_multiple  (tick_multiple),
+      .o_lot_valid      (lot_valid),
+      .o_lot_multiple   (lot_multiple),
+      .o_collar_valid   (collar_valid),
+      .o_collar_within  (collar_within),
+      .o_notional_valid (mul0_valid),
+      .o_notional       (mul0_product),
+      .o_leaves_valid   (mul_leaves_valid),
+      .o_leaves_notional(leaves_product)
+  );
+
+  // R2: entry of 41; the leaves notional of both entries starts, because
+  // which of them the report acts on is known only at R6
+  order_entry_t [1:0] r2_entry;
+  order_entry_t r2_table_orig;
+
+  assign r2_table_orig = is_report(
+      stage_r[STAGE_ENTRY41-1].host, stage_r[STAGE_ENTRY41-1].dir, stage_r[STAGE_ENTRY41-1].msg_type
+  ) ? table_q : '0;
 
   always_comb begin
     r2 = stage_r[STAGE_ENTRY41-1];
-    r2.entry_orig = is_report(r2.host, r2.dir, r2.msg_type) ? table_q : '0;
-    if (r2.exec_type == "E" || !r2.ord.found) begin
-      acting_entry = r2.entry_orig;
-    end else begin
-      acting_entry = r2.entry_ord;
+    r2.entry_ord = r2_entry[0];
+    r2.entry_orig = r2_entry[1];
+    for (int key = 0; key < 2; key++) begin
+      leaves_price_abs[key] = r2_entry[key].price[PRICE_W-1] ?
+          PRICE_W'(-r2_entry[key].price) : PRICE_W'(r2_entry[key].price);
     end
-    acting_price_abs = acting_entry.price[PRICE_W-1] ? PRICE_W'(-acting_entry.price) :
-                                                       PRICE_W'(acting_entry.price);
   end
-
-  alb_notional_mul u_mul_leaves (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_valid    (r2.valid),
-      .i_price_abs(acting_price_abs),
-      .i_qty      (r2.num.leaves),
-      .i_mult     (r2.multiplier),
-      .o_valid    (mul1_valid),
-      .o_product  (mul1_product)
-  );
 
   // R5: order notional and collar
   risk_op_t r5;
@@ -507,12 +387,29 @@ module alb_risk
     r5.collar_ok = collar_within || (r5.band == '0);
   end
 
-  // R6: what the op changes if it commits
+  // R6: entries as every older op left them, then what the op changes if it commits
+  risk_op_t r6_in;
   risk_op_t r6;
+  logic [1:0] r6_present;
+  order_entry_t [1:0] r6_entry;
+  logic [1:0][ORDER_INDEX_W-1:0] r6_index;
+  logic [NOTIONAL_W-1:0] r6_leaves_notional;
+
+  always_comb begin
+    r6_in = stage_r[STAGE_DELTA-1];
+    r6_in.ord.found = r6_present[0];
+    r6_in.orig.found = r6_present[1];
+    r6_in.entry_ord = r6_entry[0];
+    r6_in.entry_orig = r6_entry[1];
+    r6_in.ord.attr.order_index = r6_index[0];
+    r6_in.orig.attr.order_index = r6_index[1];
+    r6_leaves_notional = (r6_in.exec_type == "E" || !r6_present[0]) ? leaves_product[1] :
+                                                                      leaves_product[0];
+  end
 
   alb_order_update u_update (
-      .i_op             (stage_r[STAGE_DELTA-1]),
-      .i_leaves_notional(mul1_product),
+      .i_op             (r6_in),
+      .i_leaves_notional(r6_leaves_notional),
       .i_host_side      (cmd_r.data[224+:8]),
       .o_op             (r6)
   );
@@ -556,7 +453,7 @@ module alb_risk
   ) u_exposure (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_sweep_valid   (sweep_valid && sweep_count_r < SWEEP_W'(INSTRUMENTS)),
+      .i_sweep_valid   (sweep_instruments_r),
       .i_sweep_index   (sweep_count_r[INSTR_W-1:0]),
       .i_valid         (l0.valid),
       .i_touch         (l0.touch),
@@ -602,9 +499,6 @@ module alb_risk
   logic stop_set;
   logic take_token;
   logic session_write;
-  logic session_ok;
-
-  assign session_ok = (32'(cmd_r.index) < SESSIONS);
 
   alb_session_state #(
       .SESSIONS     (SESSIONS),
@@ -652,7 +546,7 @@ module alb_risk
   ) u_free (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_sweep_valid(sweep_valid && sweep_count_r < SWEEP_W'(ORDERS)),
+      .i_sweep_valid(sweep_orders_r),
       .i_sweep_index(sweep_count_r[ORDER_W-1:0]),
       .i_pop        (free_pop),
       .o_head       (free_head),
@@ -662,253 +556,45 @@ module alb_risk
       .i_push_index (free_push_index)
   );
 
-  // Whether the key claimed by each recent op is inserted once that op has
-  // decided, by the op itself or by an earlier op whose claim it joined. A
-  // duplicate or a replace whose target was still in flight reads it here.
-  logic [TAGS-1:0] accepted_r;
-  logic ord_pending;
-  logic inserted;
+  // Order entries and keys as older ops left them
+  logic [1:0] l2_present;
+  logic [1:0][ORDER_INDEX_W-1:0] l2_index;
 
 
-  function automatic logic is_session_msg(input msg_type_e msg_type);
-    return msg_type inside {MT_LOGON, MT_RESEND, MT_SEQ_RESET, MT_LOGOUT};
-  endfunction
-
-  always_comb begin
-    logic dg;
-    logic replace;
-    logic target_exists;
-    logic price_needed;
-    logic malformed;
-    reason_e reason;
-    logic seq_pass;
-    action_e action;
-    admin_cause_e cause;
-
-    out_nxt = '0;
-    out_nxt.valid = l2.valid;
-    price_needed = 1'b0;
-    malformed = 1'b0;
-    out_nxt.dir = l2.dir;
-    commit = 1'b0;
-    seq_write = 1'b0;
-    seq_value = '0;
-    stop_set = 1'b0;
-    take_token = 1'b0;
-    session_write = 1'b0;
-    action = ACT_FORWARD;
-    cause = ADM_SESSION_MSG;
-    seq_pass = 1'b0;
-    reason = RSN_NONE;
-
-    dg = !l2.host && l2.dir == DIR_CLIENT && l2.msg_type inside {MT_NEW_ORDER, MT_REPLACE};
-    replace = l2.msg_type == MT_REPLACE;
-    target_exists = l2.orig.found || (l2.orig.tentative && accepted_r[l2.orig.owner_tag]);
-    ord_pending = l2.ord.tentative && accepted_r[l2.ord.owner_tag];
-
-    if (l2.valid && !l2.host) begin
-      // Sequence check first
-      if (l2.msg_type == MT_SEQ_RESET) begin
-        seq_pass = 1'b1;
-        if (l2.num.new_seq_ok) begin
-          seq_write = 1'b1;
-          seq_value = l2.num.new_seq;
-        end
-      end else if (l2.num.seq_ok && l2.num.seq == expected) begin
-        seq_pass  = 1'b1;
-        seq_write = 1'b1;
-        seq_value = expected + 1'b1;
-      end else if (l2.num.seq_ok && l2.num.seq < expected && l2.poss_dup) begin
-        action = ACT_DISCARD;
-        out_nxt.cnt |= counter_bit((l2.dir == DIR_CLIENT) ? CNT_C_POSS_DUP : CNT_X_POSS_DUP);
-      end else begin
-        action = ACT_ADMIN;
-        cause = ADM_SEQ_GAP;
-        stop_set = 1'b1;
-        out_nxt.cnt |= counter_bit((l2.dir == DIR_CLIENT) ? CNT_C_SEQ_GAP : CNT_X_SEQ_GAP);
-      end
-
-      if (seq_pass && l2.overflow) begin
-        seq_pass = 1'b0;
-        action   = ACT_DISCARD;
-        out_nxt.cnt |= counter_bit((l2.dir == DIR_CLIENT) ? CNT_C_OVERFLOW : CNT_X_OVERFLOW);
-      end
-
-      if (seq_pass) begin
-        if (is_session_msg(l2.msg_type)) begin
-          action = ACT_ADMIN;
-          cause = ADM_SESSION_MSG;
-          stop_set = 1'b1;
-        end else if (l2.dir == DIR_EXCHANGE) begin
-          if (l2.msg_type inside {MT_SESSION_REJ, MT_BUSINESS_REJ}) begin
-            action = ACT_FORWARD_ADMIN;
-            cause  = ADM_EXCH_REJECT;
-          end
-          commit = l2.touch;
-          if (l2.report_unknown) out_nxt.cnt |= counter_bit(CNT_X_UNKNOWN_ORDER);
-          if (l2.report_malformed) out_nxt.cnt |= counter_bit(CNT_MALFORMED_REPORT);
-        end else if (dg) begin
-          price_needed = (l2.ord_type == "2");
-          malformed = l2.malformed || !l2.num.qty_status.present || l2.num.qty_status.bad ||
-              (price_needed && (!l2.num.price_status.present || l2.num.price_status.bad));
-          if (stopped) reason = RSN_SESSION_STOPPED;
-          else if (l2.session_kill) reason = RSN_SESSION_KILL;
-          else if (l2.account_kill) reason = RSN_ACCOUNT_KILL;
-          else if (malformed) reason = RSN_MALFORMED;
-          else if (l2.ord_type != "2") reason = RSN_ORD_TYPE;
-          else if (!replace && !l2.instr_found) reason = RSN_UNKNOWN_SYMBOL;
-          else if (!replace && !l2.account_found) reason = RSN_UNKNOWN_ACCOUNT;
-          else if (l2.ord.found || ord_pending) reason = RSN_DUP_CL_ORD_ID;
-          else if (replace && !target_exists) reason = RSN_UNKNOWN_TARGET;
-          else if (l2.num.price_status.off_scale || !l2.tick_ok) reason = RSN_OFF_TICK;
-          else if (l2.num.qty_status.off_scale || !l2.lot_ok) reason = RSN_OFF_LOT;
-          else if (l2.num.qty > l2.max_qty) reason = RSN_MAX_QTY;
-          else if (!l2.collar_ok) reason = RSN_COLLAR;
-          else if (!exp_position_ok) reason = RSN_POSITION;
-          else if (!exp_open_ok) reason = RSN_OPEN_NOTIONAL;
-          else if (!exp_gross_ok) reason = RSN_GROSS_NOTIONAL;
-          else if (l2.no_slot || !free_avail_next) reason = RSN_TABLE_FULL;
-          else if (token_depth != '0 && tokens < ONE_TOKEN) reason = RSN_THROTTLE;
-          if (reason == RSN_NONE) begin
-            commit = 1'b1;
-            out_nxt.commit_insert = 1'b1;
-            take_token = (token_depth != '0);
-          end else begin
-            out_nxt.reject = 1'b1;
-            out_nxt.kind   = replace ? REJ_CANCEL_REJ : REJ_EXEC_REPORT;
-          end
-        end else if (l2.msg_type == MT_CANCEL) begin
-          if (stopped) reason = RSN_SESSION_STOPPED;
-          else if (l2.malformed) reason = RSN_MALFORMED;
-          if (reason != RSN_NONE) begin
-            out_nxt.reject = 1'b1;
-            out_nxt.kind   = REJ_CANCEL_REJ;
-          end
-        end else if (!(l2.msg_type inside {MT_HEARTBEAT, MT_TEST_REQUEST, MT_SESSION_REJ,
-                                            MT_STATUS_REQ})) begin
-          reason = RSN_UNSUPPORTED_MSG;
-          out_nxt.reject = 1'b1;
-          out_nxt.kind = REJ_BUSINESS_REJ;
-        end
-      end
-
-      if (out_nxt.reject) begin
-        action = ACT_DISCARD;
-        out_nxt.cnt |= counter_bit(CNT_C_REJECTED);
-        out_nxt.cnt |= counter_bit(counter_e'(CNT_REASON_BASE + 7'(reason)));
-        if (reason == RSN_TABLE_FULL) out_nxt.cnt |= counter_bit(CNT_TABLE_FULL);
-      end
-      if (action inside {ACT_ADMIN, ACT_FORWARD_ADMIN}) begin
-        out_nxt.cnt |= counter_bit((l2.dir == DIR_CLIENT) ? CNT_C_ADMIN : CNT_X_ADMIN);
-      end
-      if (action inside {ACT_FORWARD, ACT_FORWARD_ADMIN}) begin
-        out_nxt.cnt |= counter_bit((l2.dir == DIR_CLIENT) ? CNT_C_FORWARDED : CNT_X_FORWARDED);
-      end
-      out_nxt.cnt |= counter_bit((l2.dir == DIR_CLIENT) ? CNT_C_MESSAGES : CNT_X_MESSAGES);
-      out_nxt.dec_valid = 1'b1;
-      out_nxt.dec.session = l2.session;
-      out_nxt.dec.action = action;
-      out_nxt.dec.cause = cause;
-      out_nxt.reason = reason;
-      out_nxt.ref_seq = l2.num.seq;
-      out_nxt.credit_return = l2.credit && !out_nxt.reject;
-    end
-
-    // Host commands that run through the pipeline
-    if (l2.valid && l2.host) begin
-      out_nxt.rsp_valid  = 1'b1;
-      out_nxt.rsp.status = CST_OK;
-      case (l2.cmd)
-        CMD_ACCOUNT_WRITE: begin
-          if (cmd_r.index >= CMD_INDEX_W'(ACCOUNTS)) out_nxt.rsp.status = CST_REFUSED;
-          else out_nxt.limit_we = 1'b1;
-        end
-        CMD_ACCOUNT_READ: begin
-          if (cmd_r.index >= CMD_INDEX_W'(ACCOUNTS)) begin
-            out_nxt.rsp.status = CST_REFUSED;
-          end else begin
-            out_nxt.rsp.data[0+:NOTIONAL_W]   = exp_open_limit;
-            out_nxt.rsp.data[128+:NOTIONAL_W] = exp_gross_limit;
-            out_nxt.rsp.data[256+:NOTIONAL_W] = NOTIONAL_W'(exp_open);
-            out_nxt.rsp.data[384+:NOTIONAL_W] = NOTIONAL_W'(exp_gross);
-          end
-        end
-        CMD_GROSS_CLEAR: begin
-          if (cmd_r.index >= CMD_INDEX_W'(ACCOUNTS)) out_nxt.rsp.status = CST_REFUSED;
-          else commit = 1'b1;
-        end
-        CMD_POSITION_READ: begin
-          if (cmd_r.index >= CMD_INDEX_W'(INSTRUMENTS)) begin
-            out_nxt.rsp.status = CST_REFUSED;
-          end else begin
-            out_nxt.rsp.data[0+:64]   = 64'(exp_net);
-            out_nxt.rsp.data[64+:64]  = 64'(exp_open_buy);
-            out_nxt.rsp.data[128+:64] = 64'(exp_open_sell);
-          end
-        end
-        CMD_ORDER_INSERT: begin
-          if (!session_ok || !l2.instr_found || !l2.account_found) begin
-            out_nxt.rsp.status = CST_REFUSED;
-          end else if (l2.ord.found || l2.ord.tentative) begin
-            out_nxt.rsp.status = CST_EXISTS;
-          end else if (l2.no_slot || !free_avail_next) begin
-            out_nxt.rsp.status = CST_REFUSED;
-            out_nxt.cnt |= counter_bit(CNT_TABLE_FULL);
-          end else begin
-            commit = 1'b1;
-            out_nxt.commit_insert = 1'b1;
-          end
-        end
-        CMD_ORDER_READ: begin
-          if (!session_ok) begin
-            out_nxt.rsp.status = CST_REFUSED;
-          end else if (!l2.ord.found) begin
-            out_nxt.rsp.status = CST_NOT_FOUND;
-          end else begin
-            out_nxt.rsp.data[160+:32] = 32'(l2.entry_ord.account);
-            out_nxt.rsp.data[192+:32] = 32'(l2.entry_ord.instrument);
-            out_nxt.rsp.data[224+:8] = l2.entry_ord.side;
-            out_nxt.rsp.data[232] = l2.entry_ord.pending;
-            out_nxt.rsp.data[256+:PRICE_W] = l2.entry_ord.price;
-            out_nxt.rsp.data[320+:QTY_W] = l2.entry_ord.open_qty;
-            out_nxt.rsp.data[384+:32] = 32'(l2.ord.attr.order_index);
-          end
-        end
-        CMD_ORDER_END: begin
-          if (!session_ok) out_nxt.rsp.status = CST_REFUSED;
-          else if (!l2.ord.found) out_nxt.rsp.status = CST_NOT_FOUND;
-          else commit = 1'b1;
-        end
-        CMD_SESSION_WRITE: begin
-          if (!session_ok) out_nxt.rsp.status = CST_REFUSED;
-          else session_write = 1'b1;
-        end
-        CMD_SESSION_READ: begin
-          if (!session_ok) begin
-            out_nxt.rsp.status = CST_REFUSED;
-          end else begin
-            out_nxt.rsp.data[32+:32]  = expected_client;
-            out_nxt.rsp.data[64+:32]  = expected_exchange;
-            out_nxt.rsp.data[96+:16]  = token_rate;
-            out_nxt.rsp.data[128+:16] = token_depth;
-            out_nxt.rsp.data[160+:16] = tokens[31:16];
-          end
-        end
-        default: out_nxt.rsp.status = CST_REFUSED;
-      endcase
-    end
-    out_nxt.apply = commit && l2.touch;
-  end
-
-  assign inserted = out_nxt.commit_insert || (l2.claim && ord_pending);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      accepted_r <= '0;
-    end else if (l2.valid) begin
-      accepted_r[l2.tag] <= inserted;
-    end
-  end
+  alb_risk_decide #(
+      .SESSIONS   (SESSIONS),
+      .INSTRUMENTS(INSTRUMENTS)
+  ) u_decide (
+      .i_op               (l2),
+      .i_present          (l2_present),
+      .i_index            (l2_index),
+      .i_cmd              (cmd_r),
+      .i_expected         (expected),
+      .i_expected_client  (expected_client),
+      .i_expected_exchange(expected_exchange),
+      .i_stopped          (stopped),
+      .i_tokens           (tokens),
+      .i_token_rate       (token_rate),
+      .i_token_depth      (token_depth),
+      .i_open_ok          (exp_open_ok),
+      .i_gross_ok         (exp_gross_ok),
+      .i_position_ok      (exp_position_ok),
+      .i_open             (exp_open),
+      .i_gross            (exp_gross),
+      .i_net              (exp_net),
+      .i_open_buy         (exp_open_buy),
+      .i_open_sell        (exp_open_sell),
+      .i_open_limit       (exp_open_limit),
+      .i_gross_limit      (exp_gross_limit),
+      .i_free_avail_next  (free_avail_next),
+      .o_out              (out_nxt),
+      .o_commit           (commit),
+      .o_seq_write        (seq_write),
+      .o_seq_value        (seq_value),
+      .o_stop             (stop_set),
+      .o_take_token       (take_token),
+      .o_session_write    (session_write)
+  );
 
   // Stage registers
   always_ff @(posedge i_clk) begin
@@ -978,10 +664,41 @@ module alb_risk
     if (out_r.valid && out_r.dec_valid) begin
       o_dec_valid[out_r.dir] = 1'b1;
       o_dec[out_r.dir] = out_r.dec;
-      o_dec[out_r.dir].seq = out_r.ref_seq;
+      o_dec[out_r.dir].seq = out_r.seq_ok ? out_r.ref_seq : '0;
       o_dec[out_r.dir].msg_type_str = reject_info_q.msg_type_str;
     end
   end
+
+  // Order entries and keys as older ops left them
+  alb_order_forward #(
+      .ORDERS(ORDERS)
+  ) u_forward (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_w_valid         (out_r.valid),
+      .i_w_tag           (w.tag),
+      .i_w_claim         (w.claim),
+      .i_w_insert        (free_pop),
+      .i_w_present_before(out_r.present_before),
+      .i_w_index_before  (out_r.index_before),
+      .i_w_insert_index  (free_head),
+      .i_w_write         (out_r.apply && w.entry_write),
+      .i_w_write_index   (w.entry_index),
+      .i_w_entry         (w.entry_new),
+      .i_w_del           (free_push),
+      .i_w_del_index     (w.free_index),
+      .i_r2_probe        ({stage_r[STAGE_ENTRY41-1].orig, stage_r[STAGE_ENTRY41-1].ord}),
+      .i_r2_table        ({r2_table_orig, stage_r[STAGE_ENTRY41-1].entry_ord}),
+      .o_r2_entry        (r2_entry),
+      .i_r6_probe        ({stage_r[STAGE_DELTA-1].orig, stage_r[STAGE_DELTA-1].ord}),
+      .i_r6_table        ({stage_r[STAGE_DELTA-1].entry_orig, stage_r[STAGE_DELTA-1].entry_ord}),
+      .o_r6_present      (r6_present),
+      .o_r6_entry        (r6_entry),
+      .o_r6_index        (r6_index),
+      .i_l2_probe        ({l2.orig, l2.ord}),
+      .o_l2_present      (l2_present),
+      .o_l2_index        (l2_index)
+  );
 
   assign o_rej_valid = out_r.valid && out_r.reject;
 
@@ -1006,8 +723,7 @@ module alb_risk
   // mailbox fields
   logic unused_fields;
 
-  assign unused_fields = ^{l0, w, cmd_r.op, r1_entry, acting_entry, exp_open[129:128], exp_gross[129:128], exp_net[65:64],
-                           exp_open_buy[65:64], exp_open_sell[65:64]};
+  assign unused_fields = ^{l0, w, r1_entry};
 
 `ifndef SYNTHESIS
   initial begin
@@ -1031,7 +747,7 @@ module alb_risk
   a_arith_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (tick_valid == l1.valid) && (lot_valid == l1.valid) && (mul0_valid == r5.valid) &&
-    (collar_valid == r5.valid) && (mul1_valid == stage_r[STAGE_DELTA-1].valid))
+    (collar_valid == r5.valid) && (mul_leaves_valid == {2{stage_r[STAGE_DELTA-1].valid}}))
   else $error("alb_risk: arithmetic result out of step with its op");
   a_host_num_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1046,11 +762,6 @@ module alb_risk
   a_pop_available :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_pop |-> free_avail)
   else $error("alb_risk: no free order index for an accepted order");
-  a_report_not_tentative :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_issue_valid && i_issue.dir == DIR_EXCHANGE) |->
-      !(i_issue.ord.tentative || i_issue.orig.tentative))
-  else $error("alb_risk: report matched an undecided insert");
   a_no_op_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_valid |-> !sweep_valid)
   else $error("alb_risk: op issued during the init sweep");
