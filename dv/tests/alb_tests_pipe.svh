@@ -356,12 +356,44 @@ class alb_test_hash_match_flight extends alb_test_pipe_base;
       order_read(s, "SIDES");
     end
 
-    // Random mix over the colliding keys and two ordinary ones, both inputs at once
+    // Rounds over the colliding keys and two ordinary ones, both inputs at once. A round is a
+    // chain on free keys that mostly passes (D, D, a G and an F on them, and the exchange's
+    // answers), then a few random messages. Rounds are drained, so that rejects stay within
+    // what client out carries and the 24-cycle bound applies.
     pool = keys;
     pool.push_back("PLAIN1");
     pool.push_back("PLAIN2");
     for (int round = 0; round < rounds; round++) begin
-      int count = $urandom_range(12, 4);
+      string free_keys[$];
+      int count = $urandom_range(3);
+      foreach (pool[k]) if (env.model.find_order(s, pool[k]) == null) free_keys.push_back(pool[k]);
+      free_keys.shuffle();
+      if (free_keys.size() < 4) begin
+        foreach (pool[k])
+        if (env.model.find_order(s, pool[k]) != null)
+          env.send(DIR_EXCHANGE, s, short_report(s, pool[k], "", "4", "0").build());
+        env.emit(DIR_EXCHANGE);
+        env.drain(20);
+        continue;
+      end
+      begin
+        string first = free_keys[0];
+        string second = free_keys[1];
+        string third = free_keys[2];
+        alb_fix_msg fill;
+        env.send(DIR_CLIENT, s, short_order(s, first, "1", "2", "6010").build());
+        env.send(DIR_CLIENT, s, short_order(s, second, "1", "1", "6010").build());
+        env.send(DIR_CLIENT, s, short_replace(s, third, first, "3", "6010").build());
+        env.send(DIR_CLIENT, s, short_cancel(s, free_keys[3], second).build());
+        if ($urandom_range(3) == 0)
+          env.send(DIR_CLIENT, s, short_order(s, first, "1", "1", "6010").build());
+        env.send(DIR_EXCHANGE, s, short_report(s, first, "", "0", "2").build());
+        fill = short_report(s, second, "", "F", "0");
+        fill.add("31", "6010");
+        fill.add("32", "1");
+        env.send(DIR_EXCHANGE, s, fill.build());
+        env.send(DIR_EXCHANGE, s, short_report(s, third, first, "5", "3").build());
+      end
       for (int n = 0; n < count; n++) begin
         int kind = $urandom_range(99);
         string id = pick(pool);
@@ -403,8 +435,8 @@ class alb_test_hash_match_flight extends alb_test_pipe_base;
       end
       env.emit(DIR_CLIENT);
       env.emit(DIR_EXCHANGE);
+      env.drain(20);
       if (round % drain_every == drain_every - 1) begin
-        env.drain();
         env.check_account(3);
         env.check_position(17);
       end
