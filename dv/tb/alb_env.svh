@@ -185,11 +185,26 @@ class alb_env;
       return;
     end
     m = decision_pending[dir].pop_front();
+    if (key_in_flight(m)) model.hit("ClOrdID match in flight");
     if (order_by_probe) model.process(m, g_cycle);
     latency = g_cycle - m.cycle;
     if (latency > decision_max[dir]) decision_max[dir] = latency;
     if (sb.trace_latency > 0 && latency > 24)
       $display("decision latency %0d in direction %0d at cycle %0d", latency, dir, g_cycle);
+  endfunction
+
+  // An undecided op of the same session names one of this op's ClOrdIDs
+  function bit key_in_flight(alb_rx_msg m);
+    string keys[$];
+    if (m.has(11)) keys.push_back(m.value(11));
+    if (m.has(41)) keys.push_back(m.value(41));
+    for (int d = 0; d < 2; d++)
+      for (int k = 0; k < decision_pending[d].size(); k++) begin
+        alb_rx_msg other = decision_pending[d][k];
+        if (other.session != m.session) continue;
+        foreach (keys[i]) if (other.value(11) == keys[i] || other.value(41) == keys[i]) return 1;
+      end
+    return 0;
   endfunction
 
   task watchdog();
@@ -389,7 +404,7 @@ class alb_env;
     bit [31:0] data[16];
     int want = model.find_order(
         session, cl_ord_id
-    ) != null ? CST_EXISTS : (model.order_table.num() >= orders ? CST_REFUSED : CST_OK);
+    ) != null ? CST_EXISTS : (model.table_full(session, cl_ord_id) ? CST_REFUSED : CST_OK);
     string_words(cl_ord_id, 5, data, 0);
     data[5] = account;
     data[6] = instrument_index;
@@ -518,8 +533,9 @@ class alb_env;
     stream[dir][session] = {stream[dir][session], text};
   endfunction
 
-  // Cuts the pending bytes of every session into segments, sessions in round robin
-  function void emit(int dir);
+  // Cuts the pending bytes of every session into segments, sessions in round robin. With
+  // whole_only, a session's last piece shorter than segment_max waits for more bytes.
+  function void emit(int dir, bit whole_only = 0);
     bit any;
     do begin
       any = 0;
@@ -528,6 +544,7 @@ class alb_env;
         int size;
         string piece;
         if (stream[dir][s].len() == 0) continue;
+        if (whole_only && stream[dir][s].len() < segment_max[dir]) continue;
         size = $urandom_range(segment_max[dir], segment_min[dir]);
         if (size > stream[dir][s].len()) size = stream[dir][s].len();
         piece = stream[dir][s].substr(0, size - 1);

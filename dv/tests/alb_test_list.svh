@@ -30,6 +30,11 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_flush_line_rate flush_line_rate;
   alb_test_in_phase in_phase;
   alb_test_copy_stream copy_stream;
+  alb_test_hash_match_flight hash_match_flight;
+  alb_test_order_occupancy order_occupancy;
+  alb_test_dup_replay dup_replay;
+  alb_test_register_order register_order;
+  alb_test_gap_fill gap_fill;
   case (name)
     "copy_stream": begin
       copy_stream = new(env);
@@ -50,6 +55,26 @@ function automatic alb_test create_test(string name, alb_env env);
     "flush_line_rate": begin
       flush_line_rate = new(env);
       return flush_line_rate;
+    end
+    "hash_match_flight": begin
+      hash_match_flight = new(env);
+      return hash_match_flight;
+    end
+    "order_occupancy": begin
+      order_occupancy = new(env);
+      return order_occupancy;
+    end
+    "dup_replay": begin
+      dup_replay = new(env);
+      return dup_replay;
+    end
+    "register_order": begin
+      register_order = new(env);
+      return register_order;
+    end
+    "gap_fill": begin
+      gap_fill = new(env);
+      return gap_fill;
     end
     "line_rate_burst": begin
       line_rate_burst = new(env);
