@@ -202,6 +202,71 @@ starts a message. These changes were reviewed the same way.
      - front unit test, ``limit_eight`` phase (every alignment, segments cut
        after the ``8``, near-miss tags)
 
+Review of the revised plan
+--------------------------
+
+The plan was revised after the first build (ops that never wait at issue,
+exchange out by deadline, outcomes of abandoned messages, session recovery),
+and the revision was reviewed the same way before its RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - At high occupancy the mover issues in most free cycles. If its moves
+       held index RAM cycles ahead of them, a client D ready now would find
+       no free read cycle for about 14 cycles and decide at about 31.
+     - high
+     - Moves issue only in cycles with no traffic op ready, every op writes
+       the index and state RAMs at one fixed stage, and the 1R1W index RAMs
+       keep reads and writes apart.
+     - ``order_occupancy`` (decision latency 21 at 90% occupancy with the
+       stash filled, at 1,024 and 8,192 orders); the test is a listed known
+       issue for table-full refusals from about 80% occupancy
+   * - Session A's segment completes two 100-byte messages 12 beats apart.
+       The first gets its first quantum, an older 400-byte message of another
+       session takes the spare cycles, and the second is decided at about 31
+       and leaves at 42 to 46.
+     - high
+     - Every descriptor carries its deadline from the message's end, a
+       started message with a follower takes the follower's deadline less its
+       remaining beats and runs to its end, and a new message cuts in at a
+       beat boundary when waiting would miss its deadline.
+     - ``throughput_same`` (first byte 28 over 3,072 orders on two seeds);
+       hold unit test, ``pairs`` phase; ``in_phase``, a listed known issue
+   * - Order indices taken at issue leak on outcomes that are not rejects,
+       so a replay of 1,024 duplicates empties the free list at the smallest
+       build, and an off-tick D that takes the last index makes the valid D
+       behind it table full.
+     - high
+     - An order index is taken only when an insert commits, so no op in
+       flight holds one and nothing leaks, and table full counts committed
+       entries against ORDERS.
+     - ``dup_replay``; ``table_full`` (off-tick D just ahead of the last
+       valid D)
+   * - A client replays accepted order X with 43=Y. Dropped as a duplicate
+       when stored, it would get an overflow 35=8 if abandoned, and an
+       abandoned SequenceReset would get 35=j and never move the number.
+     - high
+     - The sequence check, the PossDup drop and session-level routing come
+       first, only a client application message gets an overflow reject, and
+       every other abandoned message leaves an admin record and stops the
+       session without advancing its number.
+     - ``pool_exhaustion``; pipeline unit test, ``test_abandoned``; hold unit
+       test, ``exhaust`` phase
+   * - The host sets account 7's kill bit, lowers its open limit by command
+       and clears the kill bit three cycles later. Traffic keeps issue busy,
+       and a D issues between the clear and the limit against the old limit.
+     - medium
+     - Commands issue in order as ops, and a kill-bit or release write is not
+       taken while a command is busy, so it takes effect only after the
+       command has issued.
+     - ``register_order``
+
 Review of the abandoned-message records and the client-out copy
 ---------------------------------------------------------------
 
