@@ -12,13 +12,16 @@ first_seed=${4:-1}
 drain_every=${DRAIN_EVERY:-10000}
 mkdir -p "$out"
 
-# Seeds share the messages; the first takes the remainder
+# Seeds share the messages; the first takes the remainder. A message takes
+# about 28 cycles, so the watchdog's end is moved to 100 cycles a message; its
+# no-progress check still ends a run that hangs.
 list="$out/runs.list"
 : > "$list"
 for i in $(seq 0 $((seeds - 1))); do
   count=$((messages / seeds))
   [ "$i" -eq 0 ] && count=$((count + messages % seeds))
-  echo "random_orders $((first_seed + i)) +MESSAGES=$count +DRAIN_EVERY=$drain_every" >> "$list"
+  echo "random_orders $((first_seed + i)) +MESSAGES=$count +DRAIN_EVERY=$drain_every" \
+    "+CYCLE_LIMIT=$((count * 100 + 1000000))" >> "$list"
 done
 
 TEST_TIMEOUT=${TEST_TIMEOUT:-0} UNIT_LIST=/dev/null TEST_LIST="$list" bash dv/regress.sh "" 1 "$out/runs"

@@ -29,8 +29,9 @@ run_one() {
   log="$build/$tag.$name.s$run_seed.log"
   timeout "${TEST_TIMEOUT:-1200}" $SIM_RUN -f "$list" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$run_seed" "$@" > "$log" 2>&1
   rc=$?
-  # A pass needs exit 0 and the testbench's closing line with no failure
-  if [ $rc -eq 0 ] && grep -qE '^[0-9]+ passed, 0 failed' "$log"; then
+  # A pass needs exit 0, the testbench's closing line with no failure and no
+  # failure line of the simulator
+  if [ $rc -eq 0 ] && grep -qE '^[0-9]+ passed, 0 failed' "$log" && ! grep -qE -- "$SIM_FAIL_LINE" "$log"; then
     status=PASS
   else
     status=FAIL
@@ -38,7 +39,7 @@ run_one() {
   echo "$status $name $run_seed $rc $log $*" > "$build/$tag.result"
 }
 export -f run_one
-export build SIM_RUN SIM_TOP_OPT SIM_SEED_OPT TEST_TIMEOUT
+export build SIM_RUN SIM_TOP_OPT SIM_SEED_OPT SIM_FAIL_LINE TEST_TIMEOUT
 
 # Job list; a job that a seed override makes identical to an earlier one runs once
 index=0
