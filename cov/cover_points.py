@@ -49,8 +49,9 @@ def main():
                 for line in log_handle:
                     if line.startswith("cover:"):
                         found = True
+                        # Verilator pads some names where the simulator does not
                         for name, count in re.findall(r"\[([^\]]*)\] (\d+)", line):
-                            counts[name] += int(count)
+                            counts[name.strip()] += int(count)
             if not found and status in ("PASS", "KNOWN"):
                 missing_cover_line.append(log)
 

@@ -9,7 +9,7 @@ mkdir -p "$out"
 out=$(cd "$out" && pwd)
 jobs=${JOBS:-$(nproc)}
 run_timeout=${RUN_TIMEOUT:-1800}
-top_params=${COV_TOP_PARAMS:-0}
+top_params=${COV_TOP_PARAMS:-1}
 opt=${COV_OPT:--O1}
 verilator=${VERILATOR:-verilator}
 known_list=dv/known_issues.list
@@ -55,8 +55,8 @@ while read -r name seed rest; do
   # shellcheck disable=SC2086
   add_run unit "$name" "$seed" "dv/unit/$name/files.f" "tb_$name" $rest
 done < "${UNIT_LIST:-dv/unit.list}"
-# A top-level build takes most of the run's time, so top-level runs with
-# parameters of their own are left out unless COV_TOP_PARAMS is 1
+# COV_TOP_PARAMS=0 leaves out the top-level runs with parameters of their
+# own, and with them two top-level builds
 skipped=0
 while read -r name seed rest; do
   case "$name" in ''|'#'*) continue ;; esac
@@ -71,9 +71,10 @@ done < "${TEST_LIST:-dv/tests/regress.list}"
 echo "coverage: $(wc -l < "$out/builds.txt") builds, $(wc -l < "$out/runs.txt") runs, $skipped top-level runs left out, $jobs jobs"
 
 # Builds share one make, so that the C++ compiles of all of them share its
-# jobs, and the top level's long front end starts first. The C++ is compiled
-# at -O1, because the top level's 1.4 GB of it took four times longer at
-# Verilator's -Os.
+# jobs. Loops are not unrolled: with Verilator's default the top level came to
+# 1.4 GB of C++ and took about 20 minutes to build, and without it to a few
+# tens of MB. The C++ is compiled at -O1, which took a quarter of the time
+# of Verilator's -Os on a large file.
 {
   echo "all: $(awk '$3 == "tb" { printf "%s ", $1 }' "$out/builds.txt")"
   echo "all: $(awk '$3 != "tb" { printf "%s ", $1 }' "$out/builds.txt")"
@@ -81,7 +82,7 @@ echo "coverage: $(wc -l < "$out/builds.txt") builds, $(wc -l < "$out/runs.txt") 
     echo "$key:"
     # shellcheck disable=SC2016
     printf '\t@rm -rf %s\n' "$out/$key"
-    printf '\t@%s --cc --exe --main --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style --top-module %s -f %s %s --Mdir %s --prefix V%s -o V%s > %s 2>&1\n' \
+    printf '\t@%s --cc --exe --main --timing --assert --coverage-line --coverage-user --unroll-count 1 -Wno-fatal -Wno-lint -Wno-style --top-module %s -f %s %s --Mdir %s --prefix V%s -o V%s > %s 2>&1\n' \
       "$verilator" "$top" "$list" "$params" "$out/$key" "$key" "$key" "$out/logs/build.$key.log"
     printf '\t@$(MAKE) -C %s -f V%s.mk V%s OPT_FAST=%s OPT_GLOBAL=%s >> %s 2>&1\n' \
       "$out/$key" "$key" "$key" "$opt" "$opt" "$out/logs/build.$key.log"
