@@ -55,10 +55,11 @@ def main():
             if not found and status in ("PASS", "KNOWN"):
                 missing_cover_line.append(log)
 
-    failed = False
+    broken = False
     for log in missing_cover_line:
         print(f"cover points: no cover line in {log}")
-        failed = True
+        broken = True
+    missed = False
     hit = 0
     for kind, test, point in plan:
         if kind == "counted":
@@ -76,7 +77,7 @@ def main():
                 detail = "test failed" if test in run_tests else "test not run"
         hit += ok
         if not ok:
-            failed = True
+            missed = True
         print(f"{'HIT ' if ok else 'MISS'} {kind:7} {test:20} {point} ({detail})")
     print(f"cover points of the test plan: {hit} of {len(plan)} met")
 
@@ -84,7 +85,8 @@ def main():
     others = sorted(name for name in counts if name not in planned)
     if others:
         print("other model cover points: " + ", ".join(f"[{name}] {counts[name]}" for name in others))
-    return 1 if failed else 0
+    # 2 for a log without its cover line, 1 for missed points alone
+    return 2 if broken else (1 if missed else 0)
 
 
 if __name__ == "__main__":

@@ -14,6 +14,9 @@ opt=${COV_OPT:--O1}
 verilator=${VERILATOR:-verilator}
 known_list=dv/known_issues.list
 fail_line='%(Error|Fatal)'
+# The testbench's closing $fatal only restates the count of failed checks,
+# and Verilator's $stop line follows every $fatal
+fail_ignore='%Fatal: .*: [0-9]+ checks failed$|%Error: .*: Verilog \$stop$'
 start=$(date +%s)
 
 elapsed() {
@@ -71,10 +74,11 @@ done < "${TEST_LIST:-dv/tests/regress.list}"
 echo "coverage: $(wc -l < "$out/builds.txt") builds, $(wc -l < "$out/runs.txt") runs, $skipped top-level runs left out, $jobs jobs"
 
 # Builds share one make, so that the C++ compiles of all of them share its
-# jobs. Loops are not unrolled: with Verilator's default the top level came to
-# 1.4 GB of C++ and took about 20 minutes to build, and without it to a few
-# tens of MB. The C++ is compiled at -O1, which took a quarter of the time
-# of Verilator's -Os on a large file.
+# jobs. Loops of more than 8 passes are not unrolled: with Verilator's limit
+# of 64 the top level came to 1.4 GB of C++, and with 8 to 64 MB. With a limit
+# of 1 the host and pipeline unit tests failed, where the simulator passes
+# them. The C++ is compiled at -O1, which took a quarter of the time of
+# Verilator's -Os on a large file.
 {
   echo "all: $(awk '$3 == "tb" { printf "%s ", $1 }' "$out/builds.txt")"
   echo "all: $(awk '$3 != "tb" { printf "%s ", $1 }' "$out/builds.txt")"
@@ -82,7 +86,7 @@ echo "coverage: $(wc -l < "$out/builds.txt") builds, $(wc -l < "$out/runs.txt") 
     echo "$key:"
     # shellcheck disable=SC2016
     printf '\t@rm -rf %s\n' "$out/$key"
-    printf '\t@%s --cc --exe --main --timing --assert --coverage-line --coverage-user --unroll-count 1 -Wno-fatal -Wno-lint -Wno-style --top-module %s -f %s %s --Mdir %s --prefix V%s -o V%s > %s 2>&1\n' \
+    printf '\t@%s --cc --exe --main --timing --assert --coverage-line --coverage-user --unroll-count 8 -Wno-fatal -Wno-lint -Wno-style --top-module %s -f %s %s --Mdir %s --prefix V%s -o V%s > %s 2>&1\n' \
       "$verilator" "$top" "$list" "$params" "$out/$key" "$key" "$key" "$out/logs/build.$key.log"
     printf '\t@$(MAKE) -C %s -f V%s.mk V%s OPT_FAST=%s OPT_GLOBAL=%s >> %s 2>&1\n' \
       "$out/$key" "$key" "$key" "$opt" "$opt" "$out/logs/build.$key.log"
@@ -103,27 +107,31 @@ echo "coverage: builds done after $(elapsed)"
 run_one() {
   local tag=$1 kind=$2 name=$3 seed=$4 key=$5
   shift 5
-  local log="$out/logs/$tag.$name.s$seed.log" rc verdict
+  local log="$out/logs/$tag.$name.s$seed.log" rc verdict status reason started
   if [ ! -x "$out/$key/V$key" ]; then
     echo "FAIL $kind $name $log build $key failed" > "$out/$tag.result"
     return
   fi
+  started=$(date +%s)
   timeout "$run_timeout" "$out/$key/V$key" "+verilator+seed+$seed" +verilator+error+limit+100000 \
     "+verilator+coverage+file+$out/dat/$tag.dat" "$@" > "$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ] && grep -qE '^[0-9]+ passed, 0 failed' "$log" && ! grep -qE "$fail_line" "$log"; then
     verdict="PASS"
   else
-    verdict=$(bash dv/triage.sh "$known_list" "$name" "$log" "$rc" "$fail_line")
+    verdict=$(bash dv/triage.sh "$known_list" "$name" "$log" "$rc" "$fail_line" "$fail_ignore")
   fi
   # A run's coverage counts only with its coverage file
   if [ ! -s "$out/dat/$tag.dat" ] && [ "${verdict%% *}" != FAIL ]; then
     verdict="FAIL no coverage file"
   fi
-  echo "${verdict%% *} $kind $name $log seed $seed, $key${*:+, $*}${verdict#PASS}" > "$out/$tag.result"
+  status=${verdict%% *}
+  reason=""
+  [ "$status" = PASS ] || reason=", ${verdict#* }"
+  echo "$status $kind $name $log seed $seed, $key${*:+, $*}, $(($(date +%s) - started)) s$reason" > "$out/$tag.result"
 }
 export -f run_one
-export out run_timeout known_list fail_line
+export out run_timeout known_list fail_line fail_ignore
 
 # shellcheck disable=SC2016
 xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$out/runs.txt"
@@ -180,9 +188,27 @@ for kind in line branch; do
   fi
 done
 
+# A missed point fails the run unless dv/known_issues.list names it under
+# "coverage", with an ERE for its MISS line
 python3 cov/cover_points.py --plan cov/cover_points.txt --results "$out/results.txt" \
-  > "$out/cover_points.txt" || status=1
-grep -E '^MISS|met$|^cover points' "$out/cover_points.txt"
+  > "$out/cover_points.txt"
+points_rc=$?
+grep -E '^cover points' "$out/cover_points.txt"
+[ $points_rc -le 1 ] || status=1
+listed_misses="$out/listed_misses.txt"
+bash dv/triage.sh --entries "$known_list" coverage > "$listed_misses"
+while read -r miss; do
+  if [ -s "$listed_misses" ] && echo "$miss" | grep -qE -f "$listed_misses"; then
+    echo "KNOWN $miss, a listed known issue"
+  else
+    echo "$miss"
+    status=1
+  fi
+done < <(grep '^MISS' "$out/cover_points.txt")
+while read -r ere; do
+  grep '^MISS' "$out/cover_points.txt" | grep -qE -- "$ere" ||
+    echo "known issues: 'coverage | $ere' matched no missed cover point, so it can leave $known_list"
+done < "$listed_misses"
 
 echo "coverage: uncovered points are the lines marked %00 in $out/annotated, exclusions in $out/excluded.txt"
 if [ $failed -gt 0 ]; then

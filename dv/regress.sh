@@ -119,7 +119,8 @@ for name in "${!known_name[@]}"; do
 done
 if [ -z "$test_filter$UNIT_LIST$TEST_LIST" ]; then
   while read -r name; do
-    [ -n "${ran_name[$name]:-}" ] || echo "known issues: $name is listed but no run has that name"
+    [ -n "${ran_name[$name]:-}" ] || [ "$name" = coverage ] ||
+      echo "known issues: $name is listed but no run has that name"
   done < <(bash dv/triage.sh --names "$known_list")
 fi
 echo "known issues failing: $known"

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Sorts a failed run into a listed known issue or a failure.
-# Usage: triage.sh LIST NAME LOG RC FAIL_LINE_ERE    (prints KNOWN or FAIL and a reason)
+# Usage: triage.sh LIST NAME LOG RC FAIL_LINE_ERE [IGNORE_ERE]  (prints KNOWN or FAIL and a reason)
 #        triage.sh --check LIST                      (fails on a malformed entry)
 #        triage.sh --entries LIST NAME               (the test's EREs, one a line)
 #        triage.sh --names LIST                      (the listed tests)
@@ -55,7 +55,7 @@ if [ "${1:-}" = --entries ]; then
   exit 0
 fi
 
-list=$1 name=$2 log=$3 rc=$4 fail_line=$5
+list=$1 name=$2 log=$3 rc=$4 fail_line=$5 ignore=${6:-}
 fail() {
   echo "FAIL $*"
   exit 0
@@ -68,6 +68,7 @@ fail() {
 grep -qE '^[0-9]+ passed, [0-9]+ failed' "$log" || fail "no closing line 'N passed, N failed'"
 
 failures=$(grep -E -- "$fail_line" "$log")
+[ -n "$ignore" ] && failures=$(echo "$failures" | grep -vE -- "$ignore")
 [ -n "$failures" ] || fail "no failure line, exit status $rc"
 
 patterns=$(mktemp)
