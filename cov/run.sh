@@ -69,7 +69,7 @@ while read -r name seed rest; do
     continue
   fi
   # shellcheck disable=SC2086
-  add_run top "$name" "$seed" dv/tb/tb.f tb "+TEST=$name" $rest
+  add_run top "$name" "$seed" dv/tb/tb.f tb "+TEST=$name" +EXIT_ZERO $rest
 done < "${TEST_LIST:-dv/tests/regress.list}"
 echo "coverage: $(wc -l < "$out/builds.txt") builds, $(wc -l < "$out/runs.txt") runs, $skipped top-level runs left out, $jobs jobs"
 
