@@ -725,8 +725,10 @@ class alb_env;
     $display("%0d passed, %0d failed", alb_log::passed, alb_log::failed);
 `ifdef VERILATOR
     // With +verilator+error+limit+N every failure is counted and the run goes on, and the exit
-    // status stays 0, so a failed run ends here
-    if (alb_log::failed > 0) $fatal(1, "%0d checks failed", alb_log::failed);
+    // status stays 0, so a failed run ends here. A coverage run passes +EXIT_ZERO and is judged
+    // by its log, because Verilator writes no coverage file after $fatal.
+    if (alb_log::failed > 0 && !$test$plusargs("EXIT_ZERO"))
+      $fatal(1, "%0d checks failed", alb_log::failed);
 `endif
     $finish;
   endfunction
