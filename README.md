@@ -24,15 +24,17 @@ per-account and per-session limits. It then leaves toward the exchange with
                                   |                                                  |      |<-- s_host
                                   v                  decisions                       |      |<-> s_axil
                          +-------------+<------------------------------------------+ |      |
-                         | hold buffer |--> egress --> merger (host) --> editor --> m_client
-                         +-------------+
+                         | hold buffer |--> egress --> merger (host) --> editor --+--> m_client
+                         +-------------+                                            |
+                                                                                    +--> m_copy
 ```
 
 Each input has its own framer, field decoder, decimal converter and 32 KiB
 hold buffer. One decision pipeline (lookup and risk) serves both directions
 in completion order. The host unit holds the AXI4-Lite registers and table
 mailbox, formats reject reports, merges them into client out, and runs the
-admin queue and the host transmit queue.
+admin queue and the host transmit queue. Everything that leaves on client out
+is copied, with its final 34, 9 and 10, to the host on ``m_copy``.
 
 ## Documents
 
@@ -53,16 +55,26 @@ admin queue and the host transmit queue.
   and quantities (unsigned 48-bit at 10^-4), with off-tick and off-lot
   detection of nonzero digits beyond the scale.
 - Symbol, Account and ClOrdID lookups in two-way cuckoo tables with two-slot
-  buckets, an eight-entry stash and a background mover.
+  buckets, an eight-entry stash and a background mover that runs under
+  traffic.
+- A decision pipeline in which host commands and mover moves issue as ops in
+  free cycles, ClOrdID matches in flight and the token bucket are resolved by
+  forwarding, and kill, release and sequence writes take effect in order
+  with table commands.
 - Every check of the specification in its priority order: stop and kill bits,
   malformed messages, OrdType, unknown symbol, account and target, duplicate
   ClOrdID, tick, lot, maximum quantity, collar, position, open and gross
-  notional, table full and throttle.
+  notional, table full, throttle and buffer overflow.
 - Exposure with forwarding between ops in flight, and execution-report
   handling by 11 and 41, including replaces, pending replaces and cancel
   rejects.
+- Exchange out served by deadline, with single-beat cut-ins where a new
+  order would otherwise miss its first-byte budget.
+- Exactly one outcome for a message that the hold buffer abandons: an
+  overflow reject for a client application message, or an admin record.
 - Renumbering of 34 with 9 and 10 recomputed on both outputs, reject reports
-  (35=8, 35=9, 35=j), admin queue, host transmit queue, 64 counters.
+  (35=8, 35=9, 35=j), admin queue, host transmit queue, a lossless copy of
+  client out for the host, 64 counters.
 
 ## Building and testing
 
@@ -71,16 +83,27 @@ make lint        # Verilator -Wall and slang, at the default build and both para
 make test        # every unit and top-level test on its fixed seed
 make test TEST=split_fields SEED=19
 make elab        # synthesis reads the design: no latch, loop, undriven or multiply driven net
-make coverage    # line and branch coverage and cover points; outside CI, see the known issues
+make coverage    # line and branch coverage of the RTL and the test plan's cover points
 make formal      # proofs at small sizes
 make mutants     # deliberate test bugs, each run on a copy against its test
 make synth       # synthesis of the default and smallest builds at the slow ASAP7 corner
-make exposure-long  # exposure at every drained point of 2 million messages (hours)
+make pnr         # layout of each unit at the smallest build, both corners, with equivalence
+make gates       # one top-level test on the synthesized smallest build, from X
+make exposure-long  # exposure at every drained point of 2 million messages
 ```
 
-`bash .ci/run` runs what CI runs: lint, test, elab, formal and mutants. The simulator and synthesis commands are
-defined in `tools/tools.mk`. The top-level testbench is described in
-`dv/tb/README.rst`, with its test plan.
+`bash .ci/run` runs what CI runs: lint, test, elab, coverage, formal and
+mutants. The commands of the simulator, synthesis, the router and the
+equivalence checker are defined in `tools/`, whose README says which tool runs
+each step. The top-level testbench is described in `dv/tb/README.rst`, with
+its test plan.
+
+The whole gate is about 750,000 cells even at the smallest build, far past
+what one layout run takes, so `make pnr` lays out units alone at the smallest
+parameters (8 sessions, 1,024 orders, 256 instruments, PRICE_SCALE 4) from
+one configuration and SDC in `syn/pnr/`. Units that are still past 40,000
+cells there (the hold buffers, the host unit, lookup and the risk engine) are
+laid out by their submodules.
 
 ## Measured results
 
@@ -90,59 +113,39 @@ requirements' figures.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | input tready under the target load (64 sessions, 256-byte segments, link pacing, both directions) | never drops | never dropped | `make test TEST=throughput` |
-| decision latency, maximum under the target load | 24 cycles | 21 client in, 27 exchange in | `make test TEST=throughput` |
-| first forwarded byte, maximum under the target load | 28 cycles | 40 (34 at 8 sessions) | `make test TEST=throughput` |
-| input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 316 cycles | `make test TEST=line_rate_burst` |
-| synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -487 ps; with the layout buffering that synthesis estimates, met by 14 ps | `make synth` |
-| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -485 ps; estimate missed by 93 ps (tick check) | `make synth` |
-| cells and area, default build | | 951,389 cells, 184,280 registers, 725,938 um2 with macros | `make synth` |
-| proofs | all pass | all pass (forwarding, tick check, merger), unbounded | `make formal` |
-| mutants | all killed or proved equal, at most two waived | 28 of 30 killed, 2 waived | `make mutants` |
-| line and branch coverage of the RTL | 90% | 94.7% lines, 93.0% branches over the top-level tests on an earlier tree; no clean run yet | `make coverage` |
+| decision latency, maximum under the target load, 3,008 orders per direction on two seeds | 24 cycles | 21 client in, 21 exchange in (24 exchange in at 8 sessions); 21 with host polling | `make test TEST=throughput`, `TEST=throughput_host` |
+| first forwarded byte, maximum under the target load | 28 cycles | 28 with equal 100-byte orders (3,072 orders, two seeds); 33 to 35 with mixed lengths, every order past 28 following a longer order of its own session within the specification's same-session bound | `make test TEST=throughput_same`, `TEST=throughput` |
+| first forwarded byte with all sessions completing in phase | 28 cycles or the same-session bound | up to 166 cycles (known issue 1) | `make test TEST=in_phase` |
+| input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 42 cycles | `make test TEST=line_rate_burst` |
+| synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -507 ps; with the layout buffering that synthesis estimates, met by 74 ps | `make synth` |
+| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -301 ps; estimate met by 105 ps | `make synth` |
+| cells, default build | | 961,596 cells (2,072 macros), 185,297 registers, 727,184 um2 | `make synth` |
+| cells, smallest build | | 752,721 cells (300 macros), 152,637 registers, 210,957 um2 | `make synth` |
+| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | 14 of 18 units clean; 4 units with register-file macros keep router DRC violations (known issue 6) | `make pnr` |
+| equivalence of each routed netlist with its RTL | proven | proven for the 14 clean units and the field decoder | `make pnr` |
+| gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes; every control output known after reset | `make gates` |
+| proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
+| mutants | all killed or proved equal, at most two waived | MUTANTS_RESULT | `make mutants` |
+| line and branch coverage of the RTL | 90% | COVERAGE_RESULT | `make coverage` |
+| exposure against the model over 2 million messages | equal at every drained point | EXPOSURE_RESULT | `make exposure-long` |
+
+Cells and registers by unit, from `make synth`:
+
+| Unit | Cells, default | Registers, default | Macros, default | Cells, smallest | Registers, smallest | Macros, smallest |
+|---|---|---|---|---|---|---|
+| lookup | 252,521 | 36,563 | 1,452 | 211,506 | 35,898 | 166 |
+| risk | 219,260 | 50,365 | 542 | 168,986 | 40,126 | 86 |
+| hold, exchange direction | 171,733 | 38,124 | 8 | 99,630 | 21,858 | 4 |
+| hold, client direction | 170,047 | 38,076 | 8 | 102,010 | 21,822 | 4 |
+| host | 54,463 | 10,786 | 16 | 61,107 | 12,979 | 12 |
+| decimal (each) | 23,570 | 2,902 | 9 | 32,866 | 7,303 | 0 |
+| field decoder (each) | 20,862 | 2,531 | 14 | 20,418 | 2,472 | 14 |
+| framer (each) | 1,303 | 260 | 0 | 841 | 204 | 0 |
 
 ## Known issues
 
 Each failing test named here runs in every regression and is listed in
-`dv/known_issues.list`, so that it does not fail CI.
+`dv/known_issues.list` with the failure lines it is expected to print, so
+that it does not fail CI while any other failure does.
 
-1. Decision latency under the target load reaches 27 cycles on exchange in
-   against 24 (`throughput`, `throughput_xonly`). Reports wait at issue for an
-   earlier op of their session with a matching ClOrdID hash.
-2. The first forwarded byte reaches 40 cycles against 28 after two attempts
-   (`throughput`), and 42 with equal 100-byte orders (`throughput_same`). A
-   message waits for the whole emission of the earlier message of its
-   session, with quanta of other sessions cut into it.
-3. Exchange in drops tready for 316 cycles in a line-rate burst
-   (`line_rate_burst`); client in holds.
-4. Host pipeline commands (ACCOUNT_*, POSITION_READ, SESSION_*, ORDER_*,
-   GROSS_CLEAR) hold issue for about 15 cycles. Polling them under load
-   raises the decision latency to 36 and 46 cycles (`throughput_host`).
-5. RefSeqNum translation and the client-out copy stream are specified but not
-   built (`refseq_translation`).
-6. A message that the hold buffer abandons gets no outcome: a client order is
-   neither forwarded nor rejected, and an execution report's fill does not
-   reach exposure, although its op and numbers are complete. The top-level
-   model does not follow hold-buffer overflow yet.
-7. A SequenceReset in gap-fill mode is not sequence-checked, so a resent gap
-   fill can move the expected inbound number backwards.
-8. When the 1,024-byte limit falls on the `8` of a following tag-8 field, the
-   valid message after it is discarded.
-9. Synthesis slack as written is negative on high-fanout nets (the init-sweep
-   data into the order-table macros, -487 ps) and in the risk multipliers,
-   and the smallest build misses the clock by 93 ps in the tick check even
-   with estimated layout buffering. Layout has not been run (there is no
-   `make pnr` yet), nor equivalence checking of a netlist.
-10. Coverage is not in CI: the Verilator build of the top-level testbench
-    takes about 20 minutes, and the front-end unit testbench runs out of
-    memory when built with coverage. Six cover points of the test plan were
-    not met in the last run, among them reasons 5 and 16 in
-    `random_orders`.
-11. The exposure run over 2 million messages (`make exposure-long`) has not
-    been run; the longest runs so far are 4,000 messages on four seeds.
-12. The background mover runs only while no order op is in flight, at most
-    once every 256 cycles, and holds issue for 5 cycles when it runs.
-13. No test makes two live window entries name one index slot, so a fault in
-    the window's newest flags would go unseen (waived mutant M26).
-14. A flush waits in the decimal converter for an input cycle without a beat.
-15. The order table of the 8,192-entry build is filled only by `table_full`;
-    no test fills the stash.
+KNOWN_ISSUES
