@@ -371,6 +371,20 @@ class alb_test_bad_checksum extends alb_test;
     send_client(3, good);
   endtask
 
+  // 35 ahead of 9, with 9 and 10 still matching the bytes
+  function string type_before_length(alb_fix_msg m);
+    alb_fix_msg rest = m.copy();
+    string body = "";
+    string head;
+    rest.remove("35");
+    foreach (rest.tags[i]) body = {body, rest.tags[i], "=", rest.values[i], string'(SOH)};
+    head = {
+      "8=FIX.4.4", string'(SOH), "35=", m.get("35"), string'(SOH),
+      $sformatf("9=%0d", body.len()), string'(SOH), body
+    };
+    return {head, $sformatf("10=%03d", checksum(head, head.len())), string'(SOH)};
+  endfunction
+
   // +CASE=<name> runs one case alone
   function bit chosen(string name);
     string only;
@@ -433,6 +447,18 @@ class alb_test_bad_checksum extends alb_test;
       m.values[2] = "D";
       env.next_seq[DIR_CLIENT][3]--;
       garbled_then_good("C7", m);
+    end
+
+    // 35 ahead of 9, and a second 35 in the body
+    if (chosen("header_order")) begin
+      m = new_order(3, "C17", "ACC3", "ESZ6", "1", "1", "6012.25");
+      env.next_seq[DIR_CLIENT][3]--;
+      send_raw(type_before_length(m));
+      send_client(3, new_order(3, "C17", "ACC3", "ESZ6", "1", "1", "6012.25"));
+      m = new_order(3, "C18", "ACC3", "ESZ6", "1", "1", "6012.25");
+      m.add("35", "D");
+      env.next_seq[DIR_CLIENT][3]--;
+      garbled_then_good("C18", m);
     end
 
     // Bad tags and an empty value
@@ -509,6 +535,20 @@ class alb_test_bad_checksum extends alb_test;
       env.send(DIR_EXCHANGE, 3, {"junk=1", string'(SOH)});
       env.emit(DIR_EXCHANGE);
       env.driver[1].push_beat(64'h0101010101010101, 8'h03, 0, 3);
+      env.send_exchange(3, env.execution(3, "C1", "", "0", "0", "ESZ6", "1", 1));
+    end
+
+    // Exchange in: 35 ahead of 9 and a second 35, each followed by a good report
+    if (chosen("exchange_header_order")) begin
+      alb_fix_msg report = env.execution(3, "C1", "", "0", "0", "ESZ6", "1", 1);
+      env.next_seq[DIR_EXCHANGE][3]--;
+      env.send(DIR_EXCHANGE, 3, type_before_length(report));
+      env.emit(DIR_EXCHANGE);
+      env.send_exchange(3, env.execution(3, "C1", "", "0", "0", "ESZ6", "1", 1));
+      report = env.execution(3, "C1", "", "0", "0", "ESZ6", "1", 1);
+      report.add("35", "8");
+      env.next_seq[DIR_EXCHANGE][3]--;
+      env.send_exchange(3, report);
       env.send_exchange(3, env.execution(3, "C1", "", "0", "0", "ESZ6", "1", 1));
     end
     env.drain();
