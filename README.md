@@ -148,4 +148,56 @@ Each failing test named here runs in every regression and is listed in
 `dv/known_issues.list` with the failure lines it is expected to print, so
 that it does not fail CI while any other failure does.
 
-KNOWN_ISSUES
+1. The first forwarded byte misses 28 cycles when sessions complete in
+   phase (`in_phase`): with sessions alternating 400 and 100-byte orders some
+   order is late under any schedule (at least 14 cycles past its bound at
+   seed 1), but the scheduler makes it 102 cycles past (166 cycles from the
+   last input beat), because a cut-in during a run strands its message after
+   one beat and the urgency keys ignore the bound counted from the earlier
+   message's start.
+2. Under the mixed target load the first byte reaches 33 to 35 cycles
+   (`throughput`, `throughput_host`). Every such order follows a longer order
+   of its own session in the same segment and leaves within the
+   specification's same-session bound, but the tests check a flat 28.
+3. Exchange in drops tready for 42 cycles in a line-rate burst of 64 sessions
+   x 8 segments (`line_rate_burst`): client out is saturated and the backlog
+   of decided messages outgrows the egress slots and the descriptor queue.
+4. With ClOrdID matches in flight, an exchange report whose 41 names a key
+   that a G inserted three cycles earlier is decided in 26 to 27 cycles
+   (`hash_match_flight`). Two small interlocks remain at issue: a report waits
+   until it is 5 cycles behind a report on the same key (9 behind an insert of
+   it), and a G whose 41 names a ClOrdID claimed by two D in flight waits for
+   them to decide.
+5. A 150=5 whose 11 and 41 name orders of different accounts releases the
+   entry of 41 from the account and instrument of 11 (`hash_match_flight`).
+   A G keeps its target's account and instrument, so only an exchange that
+   pairs unrelated orders reaches this.
+6. Orders are refused as table full from about 80% occupancy of the order
+   table (33 of the load orders at ORDERS 8,192, 2 at 1,024), because stash
+   entries are not relocated fast enough (`order_occupancy`). A stash entry
+   held by the claim of a D that is later rejected can also refuse the next
+   D; no test shows that case yet.
+7. Layout: units with register-file macros keep router DRC violations at the
+   macro pins (field decoder 4, host reject generator 500, free list 867,
+   exposure 2,245) after attempts with larger halos, lower utilization, pin
+   orientation and untied pins. The lookup unit, the order index, the key
+   table, the session state, the order update and the risk engine's glue have
+   not been laid out. Equivalence runs per unit, with registers matched
+   freely rather than one to one, and not on the whole gate.
+8. Synthesis of the default build as written misses 2,560 ps by 840 ps, and
+   the estimate with layout buffering misses it by 1 ps (`make synth`). The
+   worst path is the exposure forwarding sum in the risk engine
+   (`l1_addend`), a 133-bit add after an unbuffered fan-out of 26.
+9. RefSeqNum translation is specified but not built (`refseq_translation`).
+10. A kill-bit write that waits behind a busy command, and an INSTR_WRITE
+    waiting for its reciprocals, have no test yet.
+11. The per-session state of the editors is still held in registers rather
+    than in register files behind the RAM wrapper, so area is unchanged.
+12. The copy port has no enable bit. A host that does not read `m_copy` while
+    it writes `s_host` stalls client out.
+13. The risk unit alone is below 90% line and branch coverage (86.6% and
+    89.1% on the last measured tree); the block as a whole is above.
+14. With loop unrolling fully off, Verilator fails the host unit test on a
+    header length and the pipeline unit test with a time-out in
+    `test_replace_races`, where the simulator passes both. Coverage builds
+    unroll up to 8 passes, with which both pass. The cause is not known.
