@@ -92,7 +92,8 @@ def main():
         with open(TABLE) as fh:
             existing = [line.rstrip("\n").split("\t") for line in fh if line.strip() and not line.startswith("#")]
     taken = {(row[2], row[3]) for row in existing}
-    next_id = len(existing) + 1
+    # Numbers of rows that left the table are not given out again
+    next_id = max((int(row[0][1:]) for row in existing), default=0) + 1
     added = []
     for spec in sys.argv[1:]:
         unit, count = spec.split(":")
