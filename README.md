@@ -98,7 +98,7 @@ equivalence checker are defined in `tools/`, whose README says which tool runs
 each step. The top-level testbench is described in `dv/tb/README.rst`, with
 its test plan.
 
-The whole gate is about 750,000 cells even at the smallest build, far past
+The whole gate is about 820,000 cells even at the smallest build, far past
 what one layout run takes, so `make pnr` lays out units alone at the smallest
 parameters (8 sessions, 1,024 orders, 256 instruments, PRICE_SCALE 4) from
 one configuration and SDC in `syn/pnr/`. Units that are still past 40,000
@@ -117,10 +117,10 @@ requirements' figures.
 | first forwarded byte, maximum under the target load | 28 cycles | 28 with equal 100-byte orders (3,072 orders, two seeds); 33 to 35 with mixed lengths, every order past 28 following a longer order of its own session within the specification's same-session bound | `make test TEST=throughput_same`, `TEST=throughput` |
 | first forwarded byte with all sessions completing in phase | 28 cycles or the same-session bound | up to 166 cycles (known issue 1) | `make test TEST=in_phase` |
 | input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 42 cycles | `make test TEST=line_rate_burst` |
-| synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -507 ps; with the layout buffering that synthesis estimates, met by 74 ps | `make synth` |
-| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -301 ps; estimate met by 105 ps | `make synth` |
-| cells, default build | | 961,596 cells (2,072 macros), 185,297 registers, 727,184 um2 | `make synth` |
-| cells, smallest build | | 752,721 cells (300 macros), 152,637 registers, 210,957 um2 | `make synth` |
+| synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -840 ps; with the layout buffering that synthesis estimates, missed by 1 ps (known issue 8) | `make synth` |
+| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -283 ps; estimate missed by 22 ps, in the risk engine's stage 6 to 7 (known issue 8) | `make synth` |
+| cells, default build | | 1,054,984 cells (2,072 macros), 199,798 registers, 740,871 um2 | `make synth` |
+| cells, smallest build | | 819,385 cells (300 macros), 165,672 registers, 220,646 um2 | `make synth` |
 | layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | 14 of 18 units clean; 4 units with register-file macros keep router DRC violations (known issue 6) | `make pnr` |
 | equivalence of each routed netlist with its RTL | proven | proven for the 14 clean units and the field decoder | `make pnr` |
 | gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes; every control output known after reset | `make gates` |
@@ -133,14 +133,14 @@ Cells and registers by unit, from `make synth`:
 
 | Unit | Cells, default | Registers, default | Macros, default | Cells, smallest | Registers, smallest | Macros, smallest |
 |---|---|---|---|---|---|---|
-| lookup | 252,521 | 36,563 | 1,452 | 211,506 | 35,898 | 166 |
-| risk | 219,260 | 50,365 | 542 | 168,986 | 40,126 | 86 |
-| hold, exchange direction | 171,733 | 38,124 | 8 | 99,630 | 21,858 | 4 |
-| hold, client direction | 170,047 | 38,076 | 8 | 102,010 | 21,822 | 4 |
-| host | 54,463 | 10,786 | 16 | 61,107 | 12,979 | 12 |
-| decimal (each) | 23,570 | 2,902 | 9 | 32,866 | 7,303 | 0 |
-| field decoder (each) | 20,862 | 2,531 | 14 | 20,418 | 2,472 | 14 |
-| framer (each) | 1,303 | 260 | 0 | 841 | 204 | 0 |
+| lookup | 268,702 | 37,458 | 1,452 | 218,197 | 36,793 | 166 |
+| risk | 255,944 | 54,679 | 542 | 199,636 | 44,483 | 86 |
+| hold, client direction | 194,267 | 42,938 | 8 | 117,411 | 25,950 | 4 |
+| hold, exchange direction | 190,999 | 42,463 | 8 | 115,598 | 25,537 | 4 |
+| host | 52,903 | 10,786 | 16 | 61,531 | 12,979 | 12 |
+| decimal (each) | 23,366 | 2,946 | 9 | 31,968 | 7,289 | 0 |
+| field decoder (each) | 21,057 | 2,531 | 14 | 20,236 | 2,472 | 14 |
+| framer (each) | 1,289 | 260 | 0 | 830 | 204 | 0 |
 
 ## Known issues
 
@@ -184,10 +184,12 @@ that it does not fail CI while any other failure does.
    table, the session state, the order update and the risk engine's glue have
    not been laid out. Equivalence runs per unit, with registers matched
    freely rather than one to one, and not on the whole gate.
-8. Synthesis of the default build as written misses 2,560 ps by 840 ps, and
-   the estimate with layout buffering misses it by 1 ps (`make synth`). The
-   worst path is the exposure forwarding sum in the risk engine
-   (`l1_addend`), a 133-bit add after an unbuffered fan-out of 26.
+8. Synthesis as written misses 2,560 ps by 840 ps at the default build and
+   283 ps at the smallest, and the estimate with layout buffering misses it
+   by 1 ps and 22 ps (`make synth`). The worst paths are in the rebuilt risk
+   engine: the exposure forwarding sum (`l1_addend`, a 133-bit add after an
+   unbuffered fan-out of 26) and its stage 6 to 7. The units laid out alone
+   meet the clock; the risk engine's exposure stage has not routed clean.
 9. RefSeqNum translation is specified but not built (`refseq_translation`).
 10. A kill-bit write that waits behind a busy command, and an INSTR_WRITE
     waiting for its reciprocals, have no test yet.
