@@ -121,13 +121,13 @@ requirements' figures.
 | synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -283 ps; estimate missed by 22 ps, in the risk engine's stage 6 to 7 (known issue 8) | `make synth` |
 | cells, default build | | 1,054,984 cells (2,072 macros), 199,798 registers, 740,871 um2 | `make synth` |
 | cells, smallest build | | 819,385 cells (300 macros), 165,672 registers, 220,646 um2 | `make synth` |
-| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | 14 of 18 units clean; 4 units with register-file macros keep router DRC violations (known issue 6) | `make pnr` |
-| equivalence of each routed netlist with its RTL | proven | proven for the 14 clean units and the field decoder | `make pnr` |
+| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | 14 of 18 units clean; 4 units with register-file macros keep router DRC violations (known issue 7); run on the units before this build's pipeline, scheduler and hold-buffer changes, which have not been laid out again | `make pnr` |
+| equivalence of each routed netlist with its RTL | proven | proven for the 14 clean units and the field decoder, on the same tree as the layout | `make pnr` |
 | gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes; every control output known after reset | `make gates` |
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
-| mutants | all killed or proved equal, at most two waived | MUTANTS_RESULT | `make mutants` |
+| mutants | all killed or proved equal, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
 | line and branch coverage of the RTL | 90% | COVERAGE_RESULT | `make coverage` |
-| exposure against the model over 2 million messages | equal at every drained point | EXPOSURE_RESULT | `make exposure-long` |
+| exposure against the model over 2 million messages | equal at every drained point | equal at all 204 drained points, 2,000,000 messages split over 6 parallel seeds (101 to 106) | `make exposure-long EXPOSURE_SEEDS=6 SEED=101` |
 
 Cells and registers by unit, from `make synth`:
 
