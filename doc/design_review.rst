@@ -26,7 +26,7 @@ Review of the plan
        drops the one with the most bytes, flags its op as overflowed and
        counts it. The specification states the capacity.
      - hold unit test, ``exhaust`` phase (64 unfinished 1,000-byte
-       messages); no top-level test yet
+       messages); ``pool_exhaustion``
    * - A value split A, B, A with a one-beat B segment: the context
        write-back of A lands after its next read, so the converter checks a
        different number than the editor forwards.
@@ -89,7 +89,8 @@ Review of the plan
      - Two-slot buckets in both ways, an eight-entry stash and a two-level
        mover.
      - ``table_full`` (1,024 orders); pipeline unit test, ``test_table_full``
-       (1,024 orders); the 8,192 build is not filled by any test yet
+       (1,024 orders); ``order_occupancy`` (1,024 and 8,192 orders), a listed
+       known issue because orders are refused from about 80% occupancy
 
 Second reading of the plan
 --------------------------
@@ -133,8 +134,10 @@ Second reading of the plan
    * - A client loses client-out messages and asks for a resend, but the host
        never received the gate's own reports and rejects.
      - medium
-     - Specified (client-out copy) but not built.
-     - none yet, a listed known issue
+     - Every client-out message is copied with its final 34, 9 and 10 to the
+       host on ``m_copy``, and client out waits for that port.
+     - ``copy_stream``; host unit test, ``test_copy_fork``; the resend by the
+       host is a planned test
    * - 64 sessions send 400-byte orders in phase: with four open messages the
        backlog grows and a new order waits hundreds of cycles for a place.
      - high
@@ -167,7 +170,7 @@ starts a message. These changes were reviewed the same way.
        application message with the expected 34 is rejected for overflow,
        and anything else stops the session with an admin record and leaves
        the expected number, so the host asks for a resend.
-     - pipeline unit test, ``test_abandoned``
+     - ``pool_exhaustion``; pipeline unit test, ``test_abandoned``
    * - The host polls POSITION_READ during the target load. Each pipeline
        command holds issue for about 15 cycles and decisions reach 36 and 46
        cycles.
@@ -182,16 +185,15 @@ starts a message. These changes were reviewed the same way.
      - medium
      - Exchange out by deadline: a message whose follower has ended runs to
        its end, and new messages cut in with single beats.
-     - ``throughput_same`` (first byte 28 cycles; listed for the decision
-       latency and for the segment check that predates cut-ins); hold unit
-       test, ``pairs`` phase
+     - ``throughput_same`` (first byte 28 cycles over 3,072 orders on two
+       seeds); hold unit test, ``pairs`` phase
    * - A resent gap fill (35=4, 34=120, 43=Y, 123=Y, 36=125) while 150 is
        expected moves the expected number back to 125, and the duplicates
        behind it are rejected instead of dropped.
      - medium
      - In gap-fill mode 34 is checked like any other message, so the resent
        gap fill is dropped as PossDup. Reset mode still sets 36 as sent.
-     - pipeline unit test, ``test_gap_fill``
+     - ``gap_fill``; pipeline unit test, ``test_gap_fill``
    * - The 1,024-byte limit falls on the ``8`` of a following tag-8 field, so
        the valid message after it is discarded.
      - low
@@ -420,7 +422,7 @@ index-at-commit scheme and the one-command mailbox.
        the D behind it is refused as table full.
      - medium
      - Not fixed: a place held by an undecided claim counts as taken.
-     - none yet, a listed known issue
+     - none yet; in the README's known issues
    * - An abandoned H is rejected without a reject credit.
      - medium
      - Every client op whose MsgType is not 0, 1, 2, 3, 4, 5 or A takes a
@@ -441,7 +443,7 @@ index-at-commit scheme and the one-command mailbox.
        later kill-bit write.
      - low
      - The kill-bit write is not taken while the command is busy.
-     - none yet
+     - none yet; in the README's known issues
    * - The budget omits the round-robin loss, so the worst case is three
        cycles of wait and not two.
      - low
