@@ -20,7 +20,7 @@ gates:
 	@grep -q '^module $(TOP) #(' $(GATES_BUILD)/$(TOP)_gates.v || { echo "gates: no module $(TOP) in the netlist"; exit 1; }
 	@{ ls $(ASAP7_CELLS)/*RVT*.v | sed 's/^/-v /'; echo "-v $(ASAP7_CELLS)/empty.v"; \
 	   echo "-f rtl/common/asap7/models.f"; echo "$(GATES_BUILD)/$(TOP)_gates.v"; \
-	   echo "dv/gates/alb_gates_known.sv"; echo "+incdir+dv/tb"; echo "+incdir+dv/tests"; \
+	   echo "dv/gates/alb_gates_known.sv"; echo "rtl/common/alb_ptr_pkg.sv"; echo "+incdir+dv/tb"; echo "+incdir+dv/tests"; \
 	   echo "dv/tb/alb_tb_if.sv"; echo "dv/tb/alb_tb_pkg.sv"; echo "dv/tb/tb.sv"; } > $(GATES_BUILD)/gates.f
 	@$(SIM) sim -f $(GATES_BUILD)/gates.f --top tb --seed $(GATES_SEED) -nospecify +TEST=$(GATES_TEST) \
 	  $(addprefix -G,$(GATES_PARAMS)) > $(GATES_BUILD)/sim.log 2>&1; rc=$$?; \
