@@ -123,7 +123,7 @@ requirements' figures.
 | cells, smallest build | | 819,385 cells (300 macros), 165,672 registers, 220,646 um2 | `make synth` |
 | layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | 14 of 18 units clean; 4 units with register-file macros keep router DRC violations (known issue 7); run on the units before this build's pipeline, scheduler and hold-buffer changes, which have not been laid out again | `make pnr` |
 | equivalence of each routed netlist with its RTL | proven | proven for the 14 clean units and the field decoder, on the same tree as the layout | `make pnr` |
-| gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes; every control output known after reset | `make gates` |
+| gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes on the netlist (104 checks); every control output known in the 2,747 cycles after reset | `make gates` |
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
 | mutants | all killed or proved equal, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
 | line and branch coverage of the RTL | 90% | COVERAGE_RESULT | `make coverage` |
