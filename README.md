@@ -92,8 +92,11 @@ make gates       # one top-level test on the synthesized smallest build, from X
 make exposure-long  # exposure at every drained point of 2 million messages
 ```
 
-`bash .ci/run` runs what CI runs: lint, test, elab, coverage, formal and
-mutants. The commands of the simulator, synthesis, the router and the
+`bash .ci/run` runs what CI runs: lint, test, elab, coverage with the proofs
+beside it, and mutants, and prints each step's time. On 8 cores a clean run
+took 1,092 s: lint 57 s, test 132 s, elab 2 s, coverage 799 s with the proofs
+beside it (799 s), mutants 102 s. Known issues live in `dv/known_issues.list`,
+one line per expected failure line (`name | ERE | reason`). The commands of the simulator, synthesis, the router and the
 equivalence checker are defined in `tools/`, whose README says which tool runs
 each step. The top-level testbench is described in `dv/tb/README.rst`, with
 its test plan.
