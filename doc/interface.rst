@@ -582,10 +582,44 @@ not found (a cancel's own ClOrdID is never in the table).
 - 35=9 with 434=2 ends the pending entry found by 11 and touches nothing
   else. With 434=1 it changes nothing.
 
-An exchange refusal with 35=3 or 35=j reaches the host through the admin
-queue. It names the refused message by RefSeqNum (45), the outbound number
-that the gate gave it. See `Rules not yet built`_ for how the gate will map
-that number back to the order.
+An exchange refusal with 35=3 or 35=j names the refused message by
+RefSeqNum (45), the outbound number that the gate gave it on exchange out. The
+gate maps that number back to the client's own number and to the order, as
+described next. The copy on the admin queue keeps the exchange's 45.
+
+RefSeqNum translation
+~~~~~~~~~~~~~~~~~~~~~
+
+Each session keeps a map of the last 16 numbers it sent on exchange out. The
+entry for outbound number n sits in slot n mod 16 of the session and holds n,
+whether the message came from the client or the host, the client's original
+34 and, for a forwarded D or G, the order entry that the message inserted.
+Every message renumbered on exchange out writes its slot when its first byte
+leaves, forwarded client messages and host messages sent with the renumber
+bit alike. Host messages sent without the renumber bit write nothing.
+
+An exchange 35=3 or 35=j whose 45 is a valid sequence number looks up slot
+45 mod 16 of its session when the op is issued. It is found when the slot
+holds exactly that number and a client message.
+
+- Found: the forwarded refusal has its 45 replaced by the client's original
+  34, in decimal without leading zeros, and its 9 and 10 recomputed with the
+  rest of the outbound editing. When the named message was a D or G and the
+  entry it inserted is still open, that entry ends as for a 35=8 with 150=8:
+  its reservation is released and its index entry removed. For a G this is
+  the new order of its 11; the order named by its 41 is untouched. An entry
+  that has already ended, or a later order that reuses its index or ClOrdID,
+  is never touched.
+- Not found (a number older than the last 16 of the session, a number never
+  sent, a host message, a 45 missing or not a valid number): the refusal is
+  forwarded with its 45 unchanged and counted in counter 28.
+
+Only the first 45 of a message is translated. The refusal is otherwise handled
+as in `Outcomes`_: forwarded, copied to the admin queue, and the session keeps
+running. A refusal changes no other exposure, and it never stops the session.
+For example, when the client sends a D with 34=12 that leaves as 34=7000, and
+the exchange answers 35=3 with 45=7000, the client receives 45=12, the D's
+order entry ends and its reservation is released.
 
 Outbound editing
 ----------------
@@ -818,6 +852,8 @@ Counters are 48 bits and zero after reset.
      - ClOrdID inserts into the stash, relocations
    * - 26
      - malformed execution reports
+   * - 28
+     - exchange refusals (35=3, 35=j) whose 45 is not in the map
    * - 32 + r
      - rejects for reason r
 
@@ -1122,9 +1158,5 @@ Rules not yet built
 These rules are part of the specification but the current design does not
 implement them yet. The project's known-issues list carries each one.
 
-- RefSeqNum translation. Each session keeps a map of its recent outbound 34
-  values on exchange out to the client's original 34 and order entry. A
-  forwarded 35=3 or 35=j has its 45 replaced by the client's original number,
-  and when it refers to a D or G, the refused order's entry is ended and its
-  exposure released, as a 35=8 with 150=8 would. A number that has left the
-  map passes unchanged and is counted.
+- `RefSeqNum translation`_.
+
