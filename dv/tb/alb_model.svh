@@ -75,6 +75,7 @@ class alb_model;
   bit trace;
   int last_reason;
   bit last_forwarded;
+  alb_order last_inserted;
 
   function new(int sessions, int orders, int instruments, int price_scale, alb_scoreboard sb);
     this.sessions = sessions;
@@ -427,32 +428,48 @@ class alb_model;
     sb.expect_admin_record(m.dir, m.session, record);
   endfunction
 
-  function void forward(alb_rx_msg m, string text = "");
+  function void forward(alb_rx_msg m, string text = "", alb_order order = null);
     last_forwarded = 1;
     counters[dir_counter(CNT_FORWARDED, m.dir)]++;
     sb.expect_out(m.dir == DIR_CLIENT ? OUT_EXCHANGE : OUT_CLIENT, m.session, SRC_FORWARD,
-                  text != "" ? text : m.text, 1, m.cycle, $sformatf("forwarded message %0d", m.id));
+                  text != "" ? text : m.text, 1, m.cycle, $sformatf("forwarded message %0d", m.id),
+                  order);
   endfunction
 
-  // An exchange refusal names our outbound 34 in 45: the client sees its own number, and a
-  // refused D or G ends its entry as a 35=8 with 150=8 would
+  // An exchange refusal names our outbound 34 in its first 45. When the session's map holds
+  // that number for a client message, the client sees its own 34, and the entry that a refused
+  // D or G inserted ends, unless it has ended already or its ClOrdID was entered again.
   function string translate_refusal(alb_rx_msg m);
-    longint number;
-    alb_expected sent;
-    string original;
-    string sent_type;
-    if (!m.has(45)) return "";
-    number = m.value(45).atoi();
-    if (!sb.sent_by_number[m.session].exists(number)) return "";
-    sent = sb.sent_by_number[m.session][number];
-    original = field_value(sent.text, "34");
-    sent_type = field_value(sent.text, "35");
-    hit("refusal of a forwarded message");
-    if (sent_type == "D" || sent_type == "G") begin
-      alb_order order = find_order(m.session, field_value(sent.text, "11"));
-      if (order != null) end_order(order);
+    num_t named;
+    alb_sent_entry sent;
+    num_t client_seq;
+    if (find_text(m.text, {string'(SOH), "45="}) >= 0)
+      named = convert_number(field_value(m.text, "45"), NUM_INT, price_scale);
+    if (find_text(m.text, {string'(SOH), "45="}) < 0 || named.bad) begin
+      hit("refusal without a valid 45");
+      counters[CNT_REFSEQ_MISSES]++;
+      return "";
     end
-    return frame_message(replace_field(m.text, "45", original));
+    sent = sb.sent_map[m.session][named.value%16];
+    if (sent == null || sent.number != named.value || !sent.from_client) begin
+      hit(sent != null && sent.number == named.value ? "refusal of a host message" :
+              "refusal of a number not in the map");
+      counters[CNT_REFSEQ_MISSES]++;
+      return "";
+    end
+    hit("refusal of a forwarded message");
+    if (sent.order != null) begin
+      alb_order order = sent.order;
+      string key = order_key(order.session, order.cl_ord_id);
+      if (order_table.exists(key) && order_table[key] == order) begin
+        hit("refusal ends an open entry");
+        end_order(order);
+      end else begin
+        hit("refusal of an order already ended");
+      end
+    end
+    client_seq = convert_number(sent.client_seq, NUM_INT, price_scale);
+    return frame_message(replace_field(m.text, "45", $sformatf("%0d", client_seq.value)));
   endfunction
 
   function void reject(alb_rx_msg m, string msg_type, int reason);
@@ -613,7 +630,7 @@ class alb_model;
             reason
         );
       if (reason != 0) reject(m, msg_type, reason);
-      else forward(m);
+      else forward(m, "", last_inserted);
     end else if (msg_type == "F") begin
       if (stopped[s]) reject(m, msg_type, RSN_STOPPED);
       else if (malformed(m, msg_type)) reject(m, msg_type, RSN_MALFORMED);
@@ -707,9 +724,9 @@ class alb_model;
     if (table_full(s, m.value(11))) return RSN_TABLE_FULL;
     if (!take_token(s, issue_cycle)) return RSN_THROTTLE;
 
-    void'(insert_order(
+    last_inserted = insert_order(
         s, m.value(11), account, instrument_index, side, price.value, quantity.value, is_replace
-    ));
+    );
     return 0;
   endfunction
 

@@ -22,12 +22,24 @@ class alb_log;
   endfunction
 endclass
 
+typedef class alb_order;
+
 class alb_expected;
   string text;
   int session;
   bit renumber;
   longint in_cycle;
   string what;
+  // Order entry that a forwarded D or G inserted
+  alb_order order;
+endclass
+
+// One slot of a session's RefSeqNum map
+class alb_sent_entry;
+  longint unsigned number;
+  bit from_client;
+  string client_seq;
+  alb_order order;
 endclass
 
 class alb_admin_expected;
@@ -52,8 +64,10 @@ class alb_scoreboard;
   alb_admin_expected admin_pending[2][$];
   int received[2];
   string last_text[2][64];
-  // Outbound 34 on exchange out to the forwarded message, for RefSeqNum translation
-  alb_expected sent_by_number[64][longint];
+  // RefSeqNum map: the last 16 renumbered messages of each session on exchange out, in slot
+  // n mod 16. The design writes a slot when the first byte leaves and the scoreboard when the
+  // last byte arrives, so tests let a message leave before the exchange names it.
+  alb_sent_entry sent_map[64][16];
   longint last_exec_id;
   int trace_latency;
   int admin_received;
@@ -83,7 +97,7 @@ class alb_scoreboard;
 
   function void reset();
     foreach (pending[i]) pending[i].delete();
-    foreach (sent_by_number[s]) sent_by_number[s].delete();
+    foreach (sent_map[s, n]) sent_map[s][n] = null;
     foreach (admin_pending[d]) admin_pending[d].delete();
     for (int o = 0; o < 2; o++) for (int s = 0; s < 64; s++) next_seq[o][s] = 1;
     last_exec_id = 0;
@@ -95,9 +109,10 @@ class alb_scoreboard;
   endfunction
 
   function void expect_out(int out, int session, int source, string text, bit renumber,
-                           longint in_cycle, string what);
+                           longint in_cycle, string what, alb_order order = null);
     alb_expected item = new();
     item.text = text;
+    item.order = order;
     item.renumber = renumber;
     item.in_cycle = in_cycle;
     item.what = what;
@@ -182,8 +197,14 @@ class alb_scoreboard;
           first_byte_count++;
           check_first_byte(item, session, first_cycle, beats);
         end
-        if (out == OUT_EXCHANGE && source == SRC_FORWARD && item.renumber)
-          sent_by_number[session][next_seq[out][session]-1] = item;
+        if (out == OUT_EXCHANGE && item.renumber) begin
+          alb_sent_entry entry = new();
+          entry.number = next_seq[out][session] - 1;
+          entry.from_client = source == SRC_FORWARD;
+          entry.client_seq = field_value(item.text, "34");
+          entry.order = item.order;
+          sent_map[session][entry.number%16] = entry;
+        end
         if (out == OUT_EXCHANGE && watch_exchange) void'(exchange_seen[session].try_put(text));
         return;
       end

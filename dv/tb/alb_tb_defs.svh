@@ -113,6 +113,7 @@ localparam int CNT_TABLE_FULL = 23;
 localparam int CNT_STASH_INSERTS = 24;
 localparam int CNT_STASH_MOVES = 25;
 localparam int CNT_MALFORMED_REPORT = 26;
+localparam int CNT_REFSEQ_MISSES = 28;
 localparam int CNT_HOST_DROPPED = 27;
 localparam int CNT_REASON_BASE = 32;
 

@@ -569,40 +569,158 @@ endclass
 // Exchange refusals name the gate's outbound 34; the client sees its own number and the
 // refused order ends
 class alb_test_refseq_translation extends alb_test;
+  int s = 3;
+  string ids[$];
+
   function new(alb_env env);
     super.new(env);
   endfunction
 
-  virtual task run();
-    bit [31:0] data[16];
-    alb_fix_msg m;
-    env.wait_init();
-    setup_example(3, 500);
-    data[0] = 0;
-    data[1] = 7000;
-    env.command_expect(CMD_OUT_SEQ_WRITE, 3, data, 2, CST_OK, "exchange-out number");
-    env.sb.next_seq[OUT_EXCHANGE][3] = 7000;
-    send_client(3, new_order(3, "Q1", "ACC3", "ESZ6", "1", "10", "6012.25"));
-    send_client(3, new_order(3, "Q2", "ACC3", "ESZ6", "2", "10", "6012.25"));
-    send_client(3, replace(3, "Q3", "Q2", "ACC3", "ESZ6", "2", "20", "6012.25"));
+  // A client message that must leave on exchange out, and the number it left with
+  task forward_client(alb_fix_msg m, output longint unsigned number);
+    longint unsigned previous = env.sb.next_seq[OUT_EXCHANGE][s];
+    send_client(s, m);
     env.drain();
-    env.check_account(3);
+    number = env.sb.next_seq[OUT_EXCHANGE][s] - 1;
+    alb_log::check(env.sb.next_seq[OUT_EXCHANGE][s] == previous + 1, $sformatf(
+                   "35=%s 11=%s did not leave on exchange out", m.get("35"), m.get("11")));
+  endtask
 
-    // 35=3 for the D sent as 7000, 35=j for the G sent as 7002
-    m = header(DIR_EXCHANGE, 3, "3");
-    m.add("45", "7000");
-    m.add("373", "5");
-    env.send_exchange(3, m);
-    m = header(DIR_EXCHANGE, 3, "j");
-    m.add("45", "7002");
-    m.add("372", "G");
-    m.add("380", "3");
-    env.send_exchange(3, m);
+  // 35=3 or 35=j naming a number, or without 45 when it is empty
+  task refuse(string msg_type, string ref_seq);
+    alb_fix_msg m = header(DIR_EXCHANGE, s, msg_type);
+    if (ref_seq != "") m.add("45", ref_seq);
+    if (msg_type == "3") begin
+      m.add("373", "5");
+    end else begin
+      m.add("372", "D");
+      m.add("380", "3");
+    end
+    env.send_exchange(s, m);
     env.drain();
-    alb_log::check(env.model.find_order(3, "Q1") == null && env.model.find_order(3, "Q3"
-                   ) == null && env.model.find_order(3, "Q2") != null,
-                   "model disagrees with the test's own view of the refused orders");
+  endtask
+
+  function string number_text(longint unsigned number);
+    return $sformatf("%0d", number);
+  endfunction
+
+  task check_exposure();
     env.check_account(3);
     env.check_position(17);
+    foreach (ids[k]) order_read(s, ids[k]);
+  endtask
+
+  // The model's own outcome against the rule, so that a model fault is not taken for the design's
+  function void expect_model(string id, bit open, longint misses, string what);
+    alb_log::check((env.model.find_order(s, id) != null) == open &&
+                       env.model.counters[CNT_REFSEQ_MISSES] == misses, $sformatf(
+                   "model after %s: %s %s, counter 28 %0d, expected %0d", what, id,
+                   env.model.find_order(s, id) != null ? "open" : "ended",
+                   env.model.counters[CNT_REFSEQ_MISSES], misses));
+  endfunction
+
+  function string gate_heartbeat(longint unsigned number);
+    alb_fix_msg m = new();
+    m.add("35", "0");
+    m.add("34", number_text(number));
+    m.add("49", "GATE");
+    m.add("56", "XCHG");
+    return m.build();
+  endfunction
+
+  virtual task run();
+    bit [31:0] data[16];
+    longint unsigned sent_d;
+    longint unsigned sent_target;
+    longint unsigned sent_g;
+    longint unsigned sent_f;
+    longint unsigned sent_heartbeat;
+    longint unsigned sent_host;
+    longint unsigned kept;
+    longint unsigned sent_ended;
+    longint unsigned sent_other;
+    longint unsigned sent_first;
+    longint unsigned sent_again;
+    longint unsigned number;
+    env.wait_init();
+    setup_example(s, 500);
+    data[0] = 0;
+    data[1] = 7000;
+    env.command_expect(CMD_OUT_SEQ_WRITE, s, data, 2, CST_OK, "exchange-out number");
+    env.sb.next_seq[OUT_EXCHANGE][s] = 7000;
+    ids = '{"Q1", "Q2", "Q3", "Q5", "Q6", "Q7"};
+
+    // Refused D and G: their entries end, the G's target stays
+    forward_client(new_order(s, "Q1", "ACC3", "ESZ6", "1", "10", "6012.25"), sent_d);
+    forward_client(new_order(s, "Q2", "ACC3", "ESZ6", "2", "10", "6012.25"), sent_target);
+    forward_client(replace(s, "Q3", "Q2", "ACC3", "ESZ6", "2", "20", "6012.25"), sent_g);
+    check_exposure();
+    refuse("3", number_text(sent_d));
+    expect_model("Q1", 0, 0, "35=3 of the D");
+    refuse("j", number_text(sent_g));
+    expect_model("Q3", 0, 0, "35=j of the G");
+    expect_model("Q2", 1, 0, "35=j of the G");
+    check_exposure();
+
+    // Refused F and heartbeat: 45 translated, exposure unchanged
+    forward_client(cancel(s, "Q4", "Q2", "ESZ6", "2"), sent_f);
+    forward_client(header(DIR_CLIENT, s, "0"), sent_heartbeat);
+    refuse("3", number_text(sent_f));
+    refuse("j", number_text(sent_heartbeat));
+    expect_model("Q2", 1, 0, "refusals of an F and a heartbeat");
+    check_exposure();
+
+    // Sixteen sends later the D of Q2 is out of the map: 45 unchanged, Q2 stays open
+    for (int k = 0; k < 16; k++) send_client(s, header(DIR_CLIENT, s, "0"));
+    env.drain();
+    refuse("3", number_text(sent_target));
+    expect_model("Q2", 1, 1, "a 35=3 older than 16 sends");
+    refuse("j", number_text(env.sb.next_seq[OUT_EXCHANGE][s] + 3));
+    expect_model("Q2", 1, 2, "a 35=j of a number never sent");
+    check_exposure();
+
+    // A host message with the renumber bit is in the map but never found. One without it writes
+    // nothing, so the oldest client number stays in the slot that its 34 would take.
+    env.send_host(1, s, 1, gate_heartbeat(1));
+    env.drain();
+    sent_host = env.sb.next_seq[OUT_EXCHANGE][s] - 1;
+    refuse("j", number_text(sent_host));
+    expect_model("Q2", 1, 3, "a 35=j of a renumbered host message");
+    kept = env.sb.next_seq[OUT_EXCHANGE][s] - 16;
+    env.send_host(1, s, 0, gate_heartbeat(env.sb.next_seq[OUT_EXCHANGE][s]));
+    env.drain();
+    refuse("3", number_text(kept));
+    expect_model("Q2", 1, 3, "a 35=3 after a host message without the renumber bit");
+
+    // 45 missing, not a number, past 32 bits; leading zeros do not count
+    refuse("3", "");
+    refuse("j", "7O01");
+    number = (longint'(1) << 32) + kept + 1;
+    refuse("3", number_text(number));
+    expect_model("Q2", 1, 6, "refusals without a valid 45");
+    refuse("j", {"00", number_text(kept + 2)});
+    expect_model("Q2", 1, 6, "a 35=j with leading zeros in 45");
+    check_exposure();
+
+    // An order that a 150=4 has ended, with a new order behind it that may take its entry
+    forward_client(new_order(s, "Q5", "ACC3", "ESZ6", "1", "4", "6012.25"), sent_ended);
+    env.send_exchange(s, env.execution(s, "Q5", "", "4", "4", "ESZ6", "1", 0));
+    env.drain();
+    forward_client(new_order(s, "Q6", "ACC3", "ESZ6", "1", "6", "6012.25"), sent_other);
+    refuse("3", number_text(sent_ended));
+    expect_model("Q6", 1, 6, "a 35=3 of an order already canceled");
+    check_exposure();
+
+    // The same ClOrdID entered again by a later D: only the later D's own refusal ends it
+    forward_client(new_order(s, "Q7", "ACC3", "ESZ6", "1", "3", "6012.25"), sent_first);
+    env.send_exchange(s, env.execution(s, "Q7", "", "4", "4", "ESZ6", "1", 0));
+    env.drain();
+    forward_client(new_order(s, "Q7", "ACC3", "ESZ6", "1", "7", "6012.25"), sent_again);
+    refuse("j", number_text(sent_first));
+    expect_model("Q7", 1, 6, "a 35=j of the first Q7");
+    check_exposure();
+    refuse("3", number_text(sent_again));
+    expect_model("Q7", 0, 6, "a 35=3 of the second Q7");
+    check_exposure();
   endtask
 endclass
