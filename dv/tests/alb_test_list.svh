@@ -35,6 +35,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_dup_replay dup_replay;
   alb_test_register_order register_order;
   alb_test_gap_fill gap_fill;
+  alb_test_rejected_claim rejected_claim;
   case (name)
     "copy_stream": begin
       copy_stream = new(env);
@@ -163,6 +164,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "replace_race": begin
       replace_race = new(env);
       return replace_race;
+    end
+    "rejected_claim": begin
+      rejected_claim = new(env);
+      return rejected_claim;
     end
     "refseq_translation": begin
       refseq_translation = new(env);

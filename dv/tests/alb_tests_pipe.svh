@@ -767,3 +767,81 @@ class alb_test_gap_fill extends alb_test_pipe_base;
         "model disagrees with the test's own count of gaps and duplicates");
   endtask
 endclass
+
+// A D that is rejected while the stash has one entry left must leave it to the D behind it
+class alb_test_rejected_claim extends alb_test_pipe_base;
+  localparam int GROUPS = 8;
+  localparam int PER_GROUP = 12;
+  localparam int ROUNDS = 4;
+
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    int s = 1;
+    string keys[$];
+    string reasons[ROUNDS] = '{"open notional", "collar", "off-tick", "maximum quantity"};
+    longint stash_inserts;
+    env.wait_init();
+    setup_example(s, 1);
+    env.key_add(HT_ACCOUNT, "ACC4", 4);
+    env.account_write(4, 0, huge());
+    colliding_groups(s, GROUPS, PER_GROUP, keys);
+    env.segment_min[DIR_CLIENT] = 1024;
+    env.segment_max[DIR_CLIENT] = 1024;
+
+    // Seven bucket pairs with five keys take seven stash entries, the eighth pair fills its slots
+    for (int g = 0; g < GROUPS; g++)
+      for (int k = 0; k < (g < GROUPS - 1 ? 5 : 4); k++)
+        env.send(DIR_CLIENT, s, short_order(s, keys[g*PER_GROUP+k], "1", "1", "6010").build());
+    env.emit(DIR_CLIENT);
+    env.drain();
+    read_counter(CNT_STASH_INSERTS, stash_inserts);
+    alb_log::check(stash_inserts >= GROUPS - 1, $sformatf(
+                   "stash inserts %0d, at least %0d keys had no free slot", stash_inserts,
+                   GROUPS - 1));
+
+    // Each round: a D of the eighth pair that a check rejects, a valid D of that pair right
+    // behind it, which must take the last stash entry, and a key of a full pair, refused
+    for (int round = 0; round < ROUNDS; round++) begin
+      string rejected = keys[(GROUPS-1)*PER_GROUP+4+2*round];
+      string accepted = keys[(GROUPS-1)*PER_GROUP+5+2*round];
+      string refused = keys[round*PER_GROUP+5];
+      alb_fix_msg first = short_order(s, rejected, "1", "1", "6010");
+      longint full_before = env.model.counters[CNT_REASON_BASE+RSN_TABLE_FULL];
+      case (round)
+        0: first.set("1", "ACC4");
+        1: first.set("44", "6200");
+        2: first.set("44", "6010.10");
+        default: first.set("38", "200000");
+      endcase
+      env.send(DIR_CLIENT, s, first.build());
+      env.send(DIR_CLIENT, s, short_order(s, accepted, "1", "2", "6010").build());
+      env.send(DIR_CLIENT, s, short_order(s, refused, "1", "1", "6010").build());
+      env.emit(DIR_CLIENT);
+      settle();
+      alb_log::check(env.model.find_order(s, rejected) == null &&
+                         env.model.find_order(s, accepted) != null &&
+                         env.model.find_order(s, refused) == null &&
+                         env.model.counters[CNT_REASON_BASE+RSN_TABLE_FULL] == full_before + 1,
+                     $sformatf("model after the %s round: %s %s, %s %s, %s %s", reasons[round],
+                               rejected, env.model.find_order(s, rejected) == null ? "out" : "in",
+                               accepted, env.model.find_order(s, accepted) == null ? "out" : "in",
+                               refused, env.model.find_order(s, refused) == null ? "out" : "in"));
+      order_read(s, accepted);
+      env.check_account(3);
+
+      // Both of the last two keys end, so that the next round starts from one free stash entry
+      // whichever of them the design took
+      env.send(DIR_EXCHANGE, s, short_report(s, accepted, "", "4", "0").build());
+      env.send(DIR_EXCHANGE, s, short_report(s, refused, "", "4", "0").build());
+      env.emit(DIR_EXCHANGE);
+      settle();
+    end
+    env.check_account(3);
+    env.check_account(4);
+    env.check_position(17);
+    foreach (keys[k]) order_read(s, keys[k]);
+  endtask
+endclass
