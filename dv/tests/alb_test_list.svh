@@ -36,6 +36,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_register_order register_order;
   alb_test_gap_fill gap_fill;
   alb_test_rejected_claim rejected_claim;
+  alb_test_report_rules report_rules;
   case (name)
     "copy_stream": begin
       copy_stream = new(env);
@@ -164,6 +165,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "replace_race": begin
       replace_race = new(env);
       return replace_race;
+    end
+    "report_rules": begin
+      report_rules = new(env);
+      return report_rules;
     end
     "rejected_claim": begin
       rejected_claim = new(env);

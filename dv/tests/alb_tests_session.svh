@@ -724,3 +724,157 @@ class alb_test_refseq_translation extends alb_test;
     check_exposure();
   endtask
 endclass
+
+// Outcomes and exposure rules one report at a time: a G on its target's account, instrument and
+// side, pending replace, replace and cancel rejects, done for day, LeavesQty 0, a report found by
+// 41 alone, fills on a stopped session, and the MsgTypes that are forwarded as they are
+class alb_test_report_rules extends alb_test;
+  int s = 6;
+  string ids[$];
+
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  task check_state(string what);
+    $display("report_rules: %s", what);
+    env.drain();
+    env.check_account(3);
+    env.check_position(17);
+    env.check_position(18);
+    foreach (ids[k]) order_read(s, ids[k]);
+  endtask
+
+  task report(string id, string orig, string exec_type, string symbol, string side, longint leaves);
+    env.send_exchange(s, env.execution(s, id, orig, exec_type, exec_type, symbol, side, leaves));
+  endtask
+
+  task fill(string id, string orig, string symbol, string side, longint leaves, string last_qty,
+            string last_px);
+    alb_fix_msg m = env.execution(s, id, orig, "F", "1", symbol, side, leaves);
+    m.add("31", last_px);
+    m.add("32", last_qty);
+    env.send_exchange(s, m);
+  endtask
+
+  task replace_reject(string id, string orig, string response_to);
+    alb_fix_msg m = header(DIR_EXCHANGE, s, "9");
+    m.add("37", "X");
+    m.add("11", id);
+    m.add("41", orig);
+    m.add("39", "0");
+    m.add("434", response_to);
+    env.send_exchange(s, m);
+  endtask
+
+  // The model's outcome against the rule, so that a model fault is not taken for the design's
+  function void expect_entry(string id, bit open, string what);
+    alb_log::check((env.model.find_order(s, id) != null) == open, $sformatf(
+                   "model after %s: %s is %s", what, id, open ? "missing" : "still open"));
+  endfunction
+
+  virtual task run();
+    alb_fix_msg m;
+    env.wait_init();
+    setup_example(s, 1);
+    env.instrument_write(18, price("0.25"), quantity("1"), 20, 0, price("21000"), quantity("1000"),
+                         quantity("20"));
+    env.key_add(HT_SYMBOL, "NQZ6", 18);
+    ids = '{"A1", "A2", "A3", "P1", "P2", "P3", "B1", "C1", "D1", "D2", "E1", "S1"};
+
+    // A G keeps its target's account, instrument and side, whatever its own 1, 55 and 54 say
+    send_client(s, new_order(s, "A1", "ACC3", "ESZ6", "1", "10", "6010"));
+    send_client(s, replace(s, "A2", "A1", "NOACC", "NOSYM", "2", "12", "6010.25"));
+    check_state("G with unknown 1 and 55 and the other side");
+    expect_entry("A2", 1, "a G with unknown 1 and 55");
+
+    // On NQZ6 (position limit 20) a buy of 10 is open; a G of 15 that says sell is checked as a
+    // buy (10 + 15 > 20) and rejected, one of 10 passes
+    send_client(s, new_order(s, "P1", "ACC3", "NQZ6", "1", "10", "21000"));
+    send_client(s, replace(s, "P2", "P1", "ACC3", "NQZ6", "2", "15", "21000"));
+    send_client(s, replace(s, "P3", "P1", "ACC3", "NQZ6", "2", "10", "21000"));
+    check_state("G checked on its target's side");
+    expect_entry("P2", 0, "a G over the position limit on its target's side");
+    expect_entry("P3", 1, "a G within the position limit on its target's side");
+
+    // Pending replace: LeavesQty moves the target only, the new entry keeps its reservation
+    report("A2", "A1", "E", "ESZ6", "1", 7);
+    check_state("150=E");
+    // A cancel reject (434=1) changes nothing
+    replace_reject("A2", "A1", "1");
+    check_state("35=9 with 434=1");
+    expect_entry("A2", 1, "35=9 with 434=1");
+    // Replace confirmed: the new entry lives with its LeavesQty and the target ends
+    report("A2", "A1", "5", "ESZ6", "1", 11);
+    check_state("150=5");
+    expect_entry("A1", 0, "150=5");
+
+    // A replace reject (434=2) ends the pending entry of 11 and leaves its target
+    send_client(s, replace(s, "A3", "A2", "ACC3", "ESZ6", "1", "4", "6010"));
+    check_state("G A3");
+    replace_reject("A3", "A2", "2");
+    check_state("35=9 with 434=2");
+    expect_entry("A3", 0, "35=9 with 434=2");
+    expect_entry("A2", 1, "35=9 with 434=2");
+    report("P3", "P1", "5", "NQZ6", "1", 10);
+    check_state("150=5 on NQZ6");
+
+    // Done for day ends the entry even with LeavesQty left, and LeavesQty 0 ends it on an ack
+    send_client(s, new_order(s, "B1", "ACC3", "ESZ6", "2", "8", "6010.50"));
+    send_client(s, new_order(s, "C1", "ACC3", "ESZ6", "1", "5", "6009.75"));
+    check_state("B1 and C1");
+    report("B1", "", "3", "ESZ6", "2", 8);
+    report("C1", "", "0", "ESZ6", "1", 0);
+    check_state("150=3 with LeavesQty, 150=0 with LeavesQty 0");
+    expect_entry("B1", 0, "150=3");
+    expect_entry("C1", 0, "150=0 with LeavesQty 0");
+
+    // A cancel's own ClOrdID is never in the table, so its report acts on the entry of 41
+    send_client(s, new_order(s, "D1", "ACC3", "ESZ6", "2", "6", "6010"));
+    send_client(s, cancel(s, "D2", "D1", "ESZ6", "2"));
+    send_client(s, new_order(s, "E1", "ACC3", "ESZ6", "1", "9", "6010"));
+    check_state("D1, a cancel of it, E1");
+    fill("X9", "E1", "ESZ6", "1", 5, "4", "6010");
+    report("D2", "D1", "4", "ESZ6", "2", 0);
+    check_state("a fill and a cancel found by 41");
+    expect_entry("D1", 0, "a cancel found by 41");
+    expect_entry("E1", 1, "a fill found by 41");
+
+    // A stopped session still takes its fills; its orders are rejected as stopped
+    send_client(s, new_order(s, "S1", "ACC3", "ESZ6", "1", "3", "6010"));
+    check_state("S1");
+    send_client(s, header(DIR_CLIENT, s, "5"));
+    env.drain();
+    fill("S1", "", "ESZ6", "1", 1, "2", "6010.25");
+    send_client(s, new_order(s, "S2", "ACC3", "ESZ6", "1", "1", "6010"));
+    check_state("a fill and an order on a stopped session");
+    env.release_session(s);
+
+    // Client 1, 3 and H and exchange MsgTypes other than 8, 9, 3, j and the session messages
+    // are forwarded; client 8 and j are unsupported
+    m = header(DIR_CLIENT, s, "1");
+    m.add("112", "T1");
+    send_client(s, m);
+    m = header(DIR_CLIENT, s, "3");
+    m.add("45", "4");
+    send_client(s, m);
+    m = header(DIR_CLIENT, s, "H");
+    m.add("11", "E1");
+    m.add("55", "ESZ6");
+    m.add("54", "1");
+    send_client(s, m);
+    m = header(DIR_CLIENT, s, "8");
+    m.add("11", "E1");
+    send_client(s, m);
+    m = header(DIR_CLIENT, s, "j");
+    m.add("45", "2");
+    send_client(s, m);
+    m = header(DIR_EXCHANGE, s, "h");
+    m.add("340", "2");
+    env.send_exchange(s, m);
+    m = header(DIR_EXCHANGE, s, "1");
+    m.add("112", "T2");
+    env.send_exchange(s, m);
+    check_state("forwarded and unsupported MsgTypes");
+  endtask
+endclass
