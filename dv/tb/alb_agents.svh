@@ -111,6 +111,11 @@ class alb_output_monitor;
   string buffer[64];
   longint first_cycle[64];
   int message_beats[64];
+  // Cut-ins, and other beats or idle cycles, while each session's message is open
+  int open_cut_ins[64];
+  int open_breaks[64];
+  // A message that cut in goes on after the rest of the quantum that it split, at most five beats
+  int resume_allowance[64];
   int last_session;
   bit open_segment;
   int segment_beats;
@@ -142,10 +147,22 @@ class alb_output_monitor;
     forever begin
       @(posedge vif.clk);
       if (vif.tvalid && vif.tready) take_beat();
+      else if (!vif.tvalid && out == OUT_EXCHANGE) note_cycle(-1, 0);
       @(negedge vif.clk);
       vif.tready = $urandom_range(99) < ready_percent;
     end
   endtask
+
+  // A cycle that does not carry a beat of an open message breaks its run, unless it carries the
+  // lone first beat of another message. Cycles that the consumer stalls count as neither.
+  function void note_cycle(int beat_session, bit cut_in);
+    for (int x = 0; x < sessions; x++) begin
+      if (buffer[x].len() == 0 || x == beat_session) continue;
+      if (cut_in) open_cut_ins[x]++;
+      else if (resume_allowance[x] > 0) resume_allowance[x]--;
+      else open_breaks[x]++;
+    end
+  endfunction
 
   function void take_beat();
     int s = vif.tuser;
@@ -175,9 +192,14 @@ class alb_output_monitor;
     end
     open_segment = !vif.tlast;
     segment_beats++;
+    if (out == OUT_EXCHANGE) note_cycle(s, buffer[s].len() == 0 && vif.tlast);
+    resume_allowance[s] = 0;
     if (buffer[s].len() == 0) begin
       first_cycle[s] = g_cycle;
       message_beats[s] = 0;
+      open_cut_ins[s] = 0;
+      open_breaks[s] = 0;
+      if (vif.tlast) resume_allowance[s] = 5;
     end
     message_beats[s]++;
     for (int b = 0; b < n; b++) buffer[s] = {buffer[s], string'(vif.tdata[8*b+:8])};
@@ -233,7 +255,7 @@ class alb_output_monitor;
           "%s session %0d: message does not end its segment: %s", name, s, show(buffer[s])));
     buffer[s] = buffer[s].len() > end_mark + 8 ?
         buffer[s].substr(end_mark + 8, buffer[s].len() - 1) : "";
-    sb.receive(out, s, text, first_cycle[s], message_beats[s]);
+    sb.receive(out, s, text, first_cycle[s], message_beats[s], open_cut_ins[s], open_breaks[s]);
   endfunction
 endclass
 

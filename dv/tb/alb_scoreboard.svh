@@ -80,10 +80,18 @@ class alb_scoreboard;
   string first_byte_worst;
   int followers;
   longint follower_max;
-  // Start and beats on exchange out of each session's last forwarded message
+  // Start, last beat and breaks on exchange out of each session's last forwarded message
   longint last_start[64];
+  longint last_end[64];
   int last_beats[64];
+  int last_cut_ins[64];
+  int last_breaks[64];
   bit has_last[64];
+  // Messages that broke their run although their follower had ended before they started
+  int runs_broken;
+  int runs_checked;
+  string run_worst;
+  int run_worst_breaks;
   // Forwarded exchange-out orders seen, for the exchange model
   mailbox #(string) exchange_seen[64];
   bit watch_exchange;
@@ -153,7 +161,8 @@ class alb_scoreboard;
 
   // A whole message arrived on an output session. It should be the oldest expected message of
   // one source; a match further back means the ones before it are missing.
-  function void receive(int out, int session, string text, longint first_cycle, int beats = 0);
+  function void receive(int out, int session, string text, longint first_cycle, int beats = 0,
+                        int cut_ins = 0, int breaks = 0);
     string names[2] = '{"exchange out", "client out"};
     string candidates = "";
     received[out]++;
@@ -195,7 +204,7 @@ class alb_scoreboard;
                 )
             );
           first_byte_count++;
-          check_first_byte(item, session, first_cycle, beats);
+          check_first_byte(item, session, first_cycle, beats, cut_ins, breaks);
         end
         if (out == OUT_EXCHANGE && item.renumber) begin
           alb_sent_entry entry = new();
@@ -229,15 +238,32 @@ class alb_scoreboard;
       last_exec_id = field_value(text, "17").atoi();
   endfunction
 
-  // A message leaves by its own target or, when the session's previous message started at S
-  // and took N beats, by S + N + 4, whichever is later
-  function void check_first_byte(alb_expected item, int session, longint first_cycle, int beats);
+  // A message leaves by the later of its own target and five cycles after the last beat of its
+  // session's previous message. That message must have run without a break, apart from cut-ins,
+  // when this one had ended before it started, which makes the second bound S + N + C + 4.
+  function void check_first_byte(alb_expected item, int session, longint first_cycle, int beats,
+                                 int cut_ins, int breaks);
     longint bound = item.in_cycle + first_byte_target;
     longint latency = first_cycle - item.in_cycle;
-    if (has_last[session] && last_start[session] + last_beats[session] + 4 > bound) begin
-      bound = last_start[session] + last_beats[session] + 4;
-      followers++;
-      if (latency > follower_max) follower_max = latency;
+    if (has_last[session]) begin
+      if (item.in_cycle < last_start[session]) begin
+        runs_checked++;
+        if (last_breaks[session] > 0) begin
+          runs_broken++;
+          if (last_breaks[session] > run_worst_breaks) begin
+            run_worst_breaks = last_breaks[session];
+            run_worst = $sformatf(
+                "session %0d: started at cycle %0d, %0d beats, %0d cut-ins, %0d other beats or idle cycles, last beat at %0d, follower's last input beat at %0d",
+                session, last_start[session], last_beats[session], last_cut_ins[session],
+                last_breaks[session], last_end[session], item.in_cycle);
+          end
+        end
+      end
+      if (last_end[session] + 5 > bound) begin
+        bound = last_end[session] + 5;
+        followers++;
+        if (latency > follower_max) follower_max = latency;
+      end
     end
     if (first_cycle > bound) begin
       first_byte_late++;
@@ -255,7 +281,10 @@ class alb_scoreboard;
     end
     has_last[session] = 1;
     last_start[session] = first_cycle;
+    last_end[session] = g_cycle;
     last_beats[session] = beats;
+    last_cut_ins[session] = cut_ins;
+    last_breaks[session] = breaks;
   endfunction
 
   function void receive_admin(int cause, int dir, int session, int length, string text,

@@ -567,6 +567,8 @@ class alb_test_in_phase extends alb_test_hold_base;
              env.driver[1].stalled);
     $display("first-byte latency: maximum %0d, %0d orders bounded by their predecessor, up to %0d",
              env.sb.first_byte_max, env.sb.followers, env.sb.follower_max);
+    $display("runs: %0d messages with a follower that had ended, %0d of them broken",
+             env.sb.runs_checked, env.sb.runs_broken);
     alb_log::check(env.driver[0].stalled == 0 && env.driver[1].stalled == 0,
                    "an input dropped tready under the target load");
     alb_log::check(
@@ -577,11 +579,16 @@ class alb_test_in_phase extends alb_test_hold_base;
                    env.sb.first_byte_late,
                    env.sb.first_byte_worst
                    ));
-    alb_log::check(env.sb.first_byte_count == orders && env.sb.followers > 0, $sformatf(
-                   "cover: %0d of %0d orders measured, %0d bounded by their predecessor",
+    alb_log::check(env.sb.runs_broken == 0, $sformatf(
+                   "%0d of %0d messages broke their run although their follower had ended, worst %s",
+                   env.sb.runs_broken, env.sb.runs_checked, env.sb.run_worst));
+    alb_log::check(env.sb.first_byte_count == orders && env.sb.followers > 0 &&
+                       env.sb.runs_checked > 0, $sformatf(
+                   "cover: %0d of %0d orders measured, %0d bounded by their predecessor, %0d runs checked",
                    env.sb.first_byte_count,
                    orders,
-                   env.sb.followers
+                   env.sb.followers,
+                   env.sb.runs_checked
                    ));
   endtask
 endclass
