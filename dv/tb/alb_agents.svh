@@ -111,6 +111,7 @@ class alb_output_monitor;
   string buffer[64];
   longint first_cycle[64];
   int message_beats[64];
+  int message_cuts[64];
   int last_session;
   bit open_segment;
   int segment_beats;
@@ -178,10 +179,15 @@ class alb_output_monitor;
     if (buffer[s].len() == 0) begin
       first_cycle[s] = g_cycle;
       message_beats[s] = 0;
+      message_cuts[s] = 0;
     end
     message_beats[s]++;
     for (int b = 0; b < n; b++) buffer[s] = {buffer[s], string'(vif.tdata[8*b+:8])};
     split(s, vif.tlast);
+
+    // A lone first beat of an unfinished message cut into every message in progress
+    if (vif.tlast && segment_beats == 1 && segment_started_message && buffer[s].len() > 0)
+      foreach (buffer[other]) if (other != s && buffer[other].len() > 0) message_cuts[other]++;
 
     if (vif.tlast) begin
       if (check_quanta) check_segment(s, buffer[s].len() > 0);
@@ -233,7 +239,7 @@ class alb_output_monitor;
           "%s session %0d: message does not end its segment: %s", name, s, show(buffer[s])));
     buffer[s] = buffer[s].len() > end_mark + 8 ?
         buffer[s].substr(end_mark + 8, buffer[s].len() - 1) : "";
-    sb.receive(out, s, text, first_cycle[s], message_beats[s]);
+    sb.receive(out, s, text, first_cycle[s], message_beats[s], message_cuts[s]);
   endfunction
 endclass
 

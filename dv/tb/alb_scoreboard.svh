@@ -66,9 +66,13 @@ class alb_scoreboard;
   string first_byte_worst;
   int followers;
   longint follower_max;
-  // Start and beats on exchange out of each session's last forwarded message
+  // Each session's last forwarded message: its last input beat, its start,
+  // last beat, beats and the cut-in first beats on exchange out
+  longint last_in[64];
   longint last_start[64];
+  longint last_end[64];
   int last_beats[64];
+  int last_cuts[64];
   bit has_last[64];
   // Forwarded exchange-out orders seen, for the exchange model
   mailbox #(string) exchange_seen[64];
@@ -138,7 +142,8 @@ class alb_scoreboard;
 
   // A whole message arrived on an output session. It should be the oldest expected message of
   // one source; a match further back means the ones before it are missing.
-  function void receive(int out, int session, string text, longint first_cycle, int beats = 0);
+  function void receive(int out, int session, string text, longint first_cycle, int beats = 0,
+                        int cuts = 0);
     string names[2] = '{"exchange out", "client out"};
     string candidates = "";
     received[out]++;
@@ -180,7 +185,7 @@ class alb_scoreboard;
                 )
             );
           first_byte_count++;
-          check_first_byte(item, session, first_cycle, beats);
+          check_first_byte(item, session, first_cycle, beats, cuts);
         end
         if (out == OUT_EXCHANGE && source == SRC_FORWARD && item.renumber)
           sent_by_number[session][next_seq[out][session]-1] = item;
@@ -208,13 +213,23 @@ class alb_scoreboard;
       last_exec_id = field_value(text, "17").atoi();
   endfunction
 
-  // A message leaves by its own target or, when the session's previous message started at S
-  // and took N beats, by S + N + 4, whichever is later
-  function void check_first_byte(alb_expected item, int session, longint first_cycle, int beats);
+  // A message leaves by its own target, or later by the bound that its session's previous
+  // message A sets. When this message ended before A started, that is A's own target plus
+  // A's beats and the first beats that cut into A, plus 4; otherwise it is A's last beat
+  // plus 5.
+  function void check_first_byte(alb_expected item, int session, longint first_cycle, int beats,
+                                 int cuts);
     longint bound = item.in_cycle + first_byte_target;
     longint latency = first_cycle - item.in_cycle;
-    if (has_last[session] && last_start[session] + last_beats[session] + 4 > bound) begin
-      bound = last_start[session] + last_beats[session] + 4;
+    longint session_bound = 0;
+    if (has_last[session]) begin
+      if (item.in_cycle < last_start[session])
+        session_bound = last_in[session] + first_byte_target + last_beats[session]
+            + last_cuts[session] + 4;
+      else session_bound = last_end[session] + 5;
+    end
+    if (has_last[session] && session_bound > bound) begin
+      bound = session_bound;
       followers++;
       if (latency > follower_max) follower_max = latency;
     end
@@ -233,8 +248,11 @@ class alb_scoreboard;
       end
     end
     has_last[session] = 1;
+    last_in[session] = item.in_cycle;
     last_start[session] = first_cycle;
+    last_end[session] = g_cycle;
     last_beats[session] = beats;
+    last_cuts[session] = cuts;
   endfunction
 
   function void receive_admin(int cause, int dir, int session, int length, string text,
