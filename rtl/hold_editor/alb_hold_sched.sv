@@ -325,12 +325,15 @@ module alb_hold_sched
     end
   end
 
-  // The offer's deadline takes a waiting follower into account
+  // The offer's deadline takes a waiting follower into account. A message
+  // already past it gains nothing by cutting in, and would only split the
+  // quantum in progress, so it waits for the quantum's end.
   assign new_slack = i_new_deadline - i_now;
   assign new_late = new_slack[TIME_W-1] || ({1'b0, new_slack} < wait_cycles);
   assign patch_needed = out_valid_r && !out_r.seg_end;
   assign cut_want = INTERLEAVE && i_new_valid && (i_new_desc.length > MSG_LEN_W'(KEEP_W))
-      && (q_active_r || run_valid_r) && new_late && !(patch_needed && stalled_r)
+      && (q_active_r || run_valid_r) && new_late && !new_slack[TIME_W-1]
+      && !(patch_needed && stalled_r)
       && !(q_active_r && CTX_W'(q_r.session) == new_session);
   assign cut_now = cut_want && can_load;
 
