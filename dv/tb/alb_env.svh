@@ -35,6 +35,9 @@ class alb_env;
   alb_rx_msg decision_pending[2][$];
   bit order_by_probe = 1;
   longint decision_max[2];
+  // Last input beat and length of every complete message, for output bounds
+  longint done_cycle[2][$];
+  int done_length[2][$];
   int decisions[2];
   // Completion to issue, used only in completion order
   longint issue_offset = 6;
@@ -167,7 +170,11 @@ class alb_env;
     // the order of their decisions on the probe.
     while (parser[dir].done.size() > 0) begin
       alb_rx_msg m = parser[dir].done.pop_front();
-      if (!m.garbled) decision_pending[dir].push_back(m);
+      if (!m.garbled) begin
+        decision_pending[dir].push_back(m);
+        done_cycle[dir].push_back(m.cycle);
+        done_length[dir].push_back(m.text.len());
+      end
       if (m.garbled || !order_by_probe) model.process(m, g_cycle + issue_offset);
     end
     model.counters[dir_counter(CNT_DISCARD_BYTES, dir)] += parser[dir].discard_bytes;

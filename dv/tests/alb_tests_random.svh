@@ -420,6 +420,35 @@ class alb_test_line_rate_burst extends alb_test_throughput;
     check_latency = 0;
     per_session = 8;
   endfunction
+
+  // An output that sends every message from its last input beat on, one beat per cycle and
+  // each message in whole beats, still owes this many beats when its input's last beat
+  // arrives, so at least that many beats over the longest message are complete and waiting.
+  // The input may drop tready once more than 24 complete messages wait for the output.
+  function void print_output_bound(int dir, string output_name);
+    longint free_cycle = 0;
+    longint last_in = 0;
+    longint owed;
+    int longest = 1;
+    foreach (env.done_cycle[dir][i]) begin
+      longint start = env.done_cycle[dir][i] + 1;
+      int beats = (env.done_length[dir][i] + 7) / 8;
+      if (free_cycle > start) start = free_cycle;
+      free_cycle = start + beats;
+      if (env.done_cycle[dir][i] > last_in) last_in = env.done_cycle[dir][i];
+      if (beats > longest) longest = beats;
+    end
+    owed = free_cycle > last_in + 1 ? free_cycle - last_in - 1 : 0;
+    $display("%s", $sformatf(
+             "output bound, %s: %0d beats still owed at the input's last beat, so at least %0d complete messages of at most %0d beats are not yet sent, against 24 for tready",
+             output_name, owed, (owed + longest - 1) / longest, longest));
+  endfunction
+
+  virtual task run();
+    super.run();
+    print_output_bound(DIR_CLIENT, "exchange out");
+    print_output_bound(DIR_EXCHANGE, "client out");
+  endtask
 endclass
 
 // A replace that meets a fill of its target still in the reverse pipeline, at offsets of
