@@ -570,7 +570,9 @@ that is a first quantum (where 9 or 34 may gain a digit and the editor holds
 the scheduler for a cycle), and a whole quantum plus one when a run waits for
 its next line. When waiting would miss the effective deadline, the new
 message's first beat leaves in the same cycle as the offer, in place of the
-current quantum's next beat, even when that was its last. The beat in the
+current quantum's next beat, even when that was its last. A message already
+past its effective deadline does not cut in, because that would only split
+the quantum in progress, so it waits for the next quantum boundary. The beat in the
 output register then ends its segment. A stalled beat is never changed, so a
 cut that needs to end a stalled beat's segment waits a cycle. The rest of the
 new message's first line goes into the line buffer, in place of whatever was

@@ -538,3 +538,98 @@ its RTL, by a reviewer who had the requirements, the plan and the note.
      - None. The order is blurred for a while and nothing is lost.
      - hold unit test, ``stall`` phase (outputs held 8,000 cycles, every
        message delivered)
+
+Review of the second scheduler note
+-----------------------------------
+
+A second note proposed due cycles for every open message (first beat plus
+beats, or the follower's deadline when later), earliest due first, a run for
+every started message, and a cut-in that takes over a run when it is due
+first. It was reviewed against the requirements and the specification. In
+the cases below, layout L is session 1's segment ending a 400-byte order A at
+cycle 17 and its 100-byte follower B at 30, and session 2's segment ending a
+100-byte order X at 54 and its follower Y at 66, with decisions at 24 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Layout L: A and X need 63 beats from cycle 45, so B or Y is late
+       under any schedule, and the bound from A's start rewards holding A
+       back.
+     - high
+     - The specification counts the follower's bound from the earlier
+       message's own target, T_A + 28 + N_A + C_A + 4, and gives layout L as
+       a case that cannot be met (at least 8 cycles late).
+     - ``in_phase`` (bound per order, listed as a known issue)
+   * - A follower behind a 400-byte order cannot meet the requirement's 28
+       cycles whatever the design does.
+     - medium
+     - The specification calls the same-session bound the design's own and
+       keeps 28 as the target, so followers past 28 count as misses.
+     - ``throughput``, ``throughput_host`` (flat 28, listed)
+   * - Earliest due first, rules 3 to 6 and the worked cases of the note.
+     - medium
+     - Not built. The rules were tried in simulation one by one and
+       together, and each made ``in_phase`` worse (below), so the built
+       scheduler keeps runs for messages with a known follower only.
+     - ``in_phase``, ``throughput_same``
+   * - A message whose follower has not ended is treated as protected.
+     - medium
+     - Not built, as above. The testbench applies the run bound only when
+       the follower ended before its predecessor's first beat.
+     - scoreboard bound per order
+   * - A follower starts ahead of its predecessor's remainder.
+     - high
+     - Already excluded: the egress offers only messages of sessions with
+       nothing open.
+     - assertion ``a_new_not_busy``
+   * - A decision at T+24 must be picked in its own cycle, which a deep tree
+       cannot do.
+     - medium
+     - The built design takes the offer from the egress registers beside
+       the tree, and a cut-in leaves in the offer's cycle. The tree stays
+       registered after its third level.
+     - hold unit test, ``load_21`` phase; synthesis timing
+   * - A 10-digit outbound 34 against a one-digit 34 adds two beats to a
+       first quantum, and a 34 with leading zeros shrinks a message.
+     - medium
+     - Not fixed. The scheduler counts one grown beat, so a message decided
+       at 21 behind such a quantum can be a cycle late. Shrinkage only makes
+       the stored count an overestimate, which is the safe side.
+     - none (needs an outbound counter above 10^9)
+   * - The follower register must hold the next message, not the latest.
+     - medium
+     - Already so: it holds the session's oldest waiting slot.
+     - hold unit test, ``pairs`` phase
+   * - Only the head of the waiting messages is tested for lateness.
+     - medium
+     - Rejected. The offer is taken at the next quantum boundary or cuts
+       in, so a message waits at most a quantum for each one offered ahead
+       of it, and a follower of a busy session is never offered.
+     - ``throughput_same`` (first byte 28)
+   * - Bounds under backpressure, modular dues after long stalls, and late
+       messages that cut in for nothing.
+     - low
+     - The bounds hold with every output ready. A message already past its
+       effective deadline no longer cuts in. Wrapped dues stay as in the
+       first review.
+     - ``in_phase``; hold unit test, ``stall`` phase
+   * - The testbench's bound omits C and counts from the earlier message's
+       start.
+     - low
+     - The scoreboard uses T_A + 28 + N_A + C_A + 4 with N_A and C_A as seen
+       on exchange out, and E + 5 when the follower ended after A started.
+     - ``in_phase``
+
+The rules of the note were run against the built scheduler on ``in_phase``
+(seeds 1 and 2, bound per order as now specified) and ``throughput_same``.
+The built scheduler without the late cut-in gave 95 and 31 cycles past the
+bound. Due-cycle keys with earliest due first gave 118 and 68, and broke
+``throughput_same`` (30). The same keys with the old pick order gave 97 and
+70. A cut-in for every message of the session streaming in gave 118 and 70.
+Stopping late messages from cutting in gave 91 and 31 and was kept.

@@ -146,7 +146,8 @@ On exchange out, messages of different sessions interleave in quanta of 32
 stored bytes (four beats before editing). Renumbering can lengthen a quantum,
 so a segment that ends inside a message holds four or five beats, except
 around a cut-in. A new message whose first beat could not wait for the end of
-the current quantum within its first-byte target cuts in: its first beat
+the current quantum within its first-byte target, and is not past that target
+already, cuts in: its first beat
 leaves as a segment of its own, in place of the next beat of the quantum in
 progress. That quantum is split into two segments, and the new message goes
 on later with the rest of its first 32 bytes, so a segment that ends inside a
@@ -176,7 +177,9 @@ Flow control
 
 The inputs drop ``tready`` only while their hold buffer is nearly full, while
 the op queue of that direction is nearly full, or while client ops wait for
-reject credits (see `Capacity and rates`_). Outputs honour ``tready`` with the
+reject credits (see `Capacity and rates`_). Note that a line-rate burst that
+starts on an idle link leaves its output behind by more than 24 messages near
+its end, so the input drops ``tready`` there (see `Capacity and rates`_). Outputs honour ``tready`` with the
 usual AXI4-Stream rules. The admin queue never pushes back into the data path.
 During reset and the init sweep every input is not ready and every output is
 idle.
@@ -1121,6 +1124,14 @@ the unfinished orders of the 64 sessions always hold about 1,000 beats, the
 output idles about 1,250 cycles in the first round of segments, before the
 first orders complete, and each order adds 0.44 beats. By this count W stays
 near 15 and passes 24 only after about 1,100 orders (35,000 cycles).
+
+A burst that ends drains its unfinished bytes while the input still runs at
+line rate, so W rises towards (idle output cycles + rounding beats) / beats per
+message in its last round. For example, when each of 64 sessions sends eight
+such orders back to back, an output that sent every message from its last
+input beat on, in whole beats, would still owe about 1,500 beats at the
+input's last beat. That is at least 29 messages of at most 51 beats, so the
+input drops ``tready`` for some cycles near the end of such a burst.
 The target load, whose idle cycles of link overhead leave the output about a
 fifth of its cycles spare, never backs up.
 
@@ -1142,15 +1153,26 @@ each followed by the idle cycles of 78 bytes of link overhead, orders of 100
 to 400 bytes, both directions at once.
 
 A message also waits for the earlier messages of its own session, which share
-its byte stream. Its first beat leaves exchange out by the later of its own
-target (its last input beat plus 28) and five cycles after the earlier
-message's last beat there. An earlier message whose follower had ended before
-it started runs to its end without a break, apart from single first beats of
-other messages that cut in. If it starts at cycle S and takes N beats with C
-such beats cut into it, that second bound is S + N + C + 4. For example, a
-400-byte order that starts 24 cycles after its last input beat, followed in
-the same segment by a 352-byte order, lets the second start up to 34 cycles
-after its own last input beat.
+its byte stream, so the 28 cycles cannot hold for every order. For such a
+follower the design has a bound of its own, which is not the requirement. Take
+A as the session's previous forwarded message, with its last input beat at
+T_A, N_A beats on exchange out (after the 34 and 9 edits) and C_A first beats
+of other messages cutting into it there. When the follower ended before A's
+first beat left, it starts on exchange out by the later of its own target
+and T_A + 28 + N_A + C_A + 4. Otherwise it starts by the later of its own
+target and five cycles after A's last beat. For example, a 400-byte order A
+followed in the same segment by a 352-byte order, which ends 44 cycles after
+A, lets the follower start up to 28 + 50 + 4 - 44 = 38 cycles after its own
+last input beat when nothing cuts into A. These bounds hold with every output
+ready.
+
+The bound cannot always be met at the target load. Suppose session 1's
+segment ends a 400-byte order A at cycle 17 and its 100-byte follower B at 30,
+and session 2's next segment ends a 100-byte order X at 54 and its follower Y
+at 66. With decisions at 24 cycles, A cannot start before 45 and X must cut
+in by 82. From cycle 45 A and X need 63 beats, so whichever ends last ends at
+107 or later, while B and Y must start by 100 (one cut-in each). One
+of the two followers is at least 8 cycles late under any schedule.
 
 Rules not yet built
 -------------------
