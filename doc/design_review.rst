@@ -632,4 +632,9 @@ The built scheduler without the late cut-in gave 95 and 31 cycles past the
 bound. Due-cycle keys with earliest due first gave 118 and 68, and broke
 ``throughput_same`` (30). The same keys with the old pick order gave 97 and
 70. A cut-in for every message of the session streaming in gave 118 and 70.
-Stopping late messages from cutting in gave 91 and 31 and was kept.
+Stopping late messages from cutting in gave 91 and 31 and was kept. On top
+of that, keys by the earlier message's own target with a cut-in that takes
+over a run due later gave 91 and 32 with fewer late orders (494 and 144
+against 505 and 182), and marking only messages whose follower ended before
+they started as urgent gave 91 and 31 but held other messages back for up to
+2,077 cycles in ``line_rate_burst``. Neither was kept.
