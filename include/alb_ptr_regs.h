@@ -168,6 +168,7 @@
 #define ALB_CNT_RELOCATIONS      25u
 #define ALB_CNT_MALFORMED_REPORT 26u
 #define ALB_CNT_HOST_DROPPED     27u
+#define ALB_CNT_REF_NOT_FOUND    28u
 #define ALB_CNT_REASON(r)        (32u + (r))
 
 /* Admin queue header beat (64 bits) */

@@ -6,4 +6,5 @@
 -f rtl/risk/risk.f
 -f rtl/hold_editor/hold_editor.f
 -f rtl/host/host.f
+-f rtl/refseq/refseq.f
 rtl/top/alb_ptr.sv

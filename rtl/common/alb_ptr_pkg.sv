@@ -39,6 +39,14 @@ package alb_ptr_pkg;
   localparam int unsigned CMD_DATA_W = CMD_WORDS * 32;
   localparam int unsigned CMD_INDEX_W = 16;
 
+  // RefSeqNum map: outbound numbers kept per session, digits of a number,
+  // and the per-direction op numbers that tie a message to its map lookup
+  localparam int unsigned REF_SLOTS = 16;
+  localparam int unsigned REF_SLOT_W = 4;
+  localparam int unsigned SEQ_TEXT_DIGITS = 10;
+  localparam int unsigned SEQ_TEXT_W = 4 * SEQ_TEXT_DIGITS;
+  localparam int unsigned OP_NUMBER_W = 16;
+
   // Reject queue credits held by the issue stage
   localparam int unsigned REJECT_CREDITS = 16;
 
@@ -91,6 +99,7 @@ package alb_ptr_pkg;
     FLD_NEW_SEQ_NO    = 5'd20,  // 36
     FLD_CHECKSUM      = 5'd21,  // 10
     FLD_GAP_FILL      = 5'd22,  // 123
+    FLD_REF_SEQ_NUM   = 5'd23,  // 45
     FLD_OTHER         = 5'd31
   } field_e;
 
@@ -217,6 +226,7 @@ package alb_ptr_pkg;
     CNT_RELOCATIONS     = 7'd25,
     CNT_MALFORMED_REPORT = 7'd26,
     CNT_HOST_DROPPED    = 7'd27,
+    CNT_REF_NOT_FOUND   = 7'd28,
     CNT_REASON_BASE     = 7'd32   // 32 + reason, one per reject reason
   } counter_e;
   localparam int unsigned COUNTERS = 64;
@@ -282,6 +292,16 @@ package alb_ptr_pkg;
     logic [FIELD_LEN_W-1:0] seq_len;
     logic [OFFSET_W-1:0] checksum_offset;
     logic [MSG_LEN_W-1:0] msg_len;
+    // Decoded messages only: the op made of it, and its own 34 in BCD
+    logic from_client;
+    logic [OP_NUMBER_W-1:0] op_number;
+    logic [SEQ_TEXT_W-1:0] seq_text;
+    // Exchange 3 or j, its first 45, and the client's 34 that replaces it
+    logic refusal;
+    logic [OFFSET_W-1:0] ref_offset;
+    logic [FIELD_LEN_W-1:0] ref_len;
+    logic ref_found;
+    logic [SEQ_TEXT_W-1:0] ref_text;
   } edit_marks_t;
 
   typedef struct packed {
@@ -323,6 +343,16 @@ package alb_ptr_pkg;
     logic [1:0][HASH_W-1:0] symbol_hash;
     logic [1:0][HASH_W-1:0] account_hash;
   } op_t;
+
+  // Decoder to RefSeqNum map, beside each op: the op's number in its
+  // direction and its first 45 as ten BCD digits. ref_ok means a refusal
+  // whose 45 is digits only, follows 34 and converts below 2^32.
+  typedef struct packed {
+    logic [OP_NUMBER_W-1:0] op_number;
+    logic [SESSION_W-1:0] session;
+    logic ref_ok;
+    logic [SEQ_TEXT_W-1:0] ref_text;
+  } ref_op_t;
 
   // Risk to egress, one decision per held message, in order per direction
   typedef struct packed {

@@ -82,6 +82,8 @@ package alb_decoder_pkg;
     logic [FIELD_LEN_W-1:0] body_length_len;
     logic [OFFSET_W-1:0] seq_offset;
     logic [FIELD_LEN_W-1:0] seq_len;
+    logic [OFFSET_W-1:0] ref_offset;
+    logic [VALUE_LEN_W-1:0] ref_len;
     // Field in progress
     logic in_value;
     logic [TAG_LEN_W-1:0] tag_len;
@@ -108,6 +110,11 @@ package alb_decoder_pkg;
     logic [CLORDID_CHARS-1:0][7:0] orig_cl_ord_id;
     logic [SYMBOL_CHARS-1:0][7:0] symbol;
     logic [ACCOUNT_CHARS-1:0][7:0] account;
+    // Low ten digits of 34 and of the first 45, and what makes a 45 unusable
+    logic [SEQ_TEXT_W-1:0] seq_text;
+    logic [SEQ_TEXT_W-1:0] ref_text;
+    logic ref_lost;
+    logic ref_nondigit;
   } context_t;
 
   // One field that ends in the current beat
@@ -141,6 +148,7 @@ package alb_decoder_pkg;
       20'h00041: tag_code = FLD_ORIG_CL_ORD;
       20'h00043: tag_code = FLD_POSS_DUP;
       20'h00044: tag_code = FLD_PRICE;
+      20'h00045: tag_code = FLD_REF_SEQ_NUM;
       20'h00054: tag_code = FLD_SIDE;
       20'h00055: tag_code = FLD_SYMBOL;
       20'h00123: tag_code = FLD_GAP_FILL;

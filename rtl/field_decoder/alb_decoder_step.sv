@@ -81,6 +81,33 @@ module alb_decoder_step
     return {bad, value};
   endfunction
 
+  // Low ten digits of a number, each new character shifted in as BCD
+  function automatic logic [SEQ_TEXT_W-1:0] shift_digits(input logic [SEQ_TEXT_W-1:0] text,
+                                                         input logic [KEEP_W-1:0][7:0] chars,
+                                                         input logic [COUNT_W-1:0] count);
+    for (int r = 0; r < KEEP_W; r++) begin
+      if (COUNT_W'(r) < count) text = {text[SEQ_TEXT_W-5:0], chars[r][3:0]};
+    end
+    return text;
+  endfunction
+
+  // A nonzero digit leaves the top of the ten kept
+  function automatic logic digits_lost(input logic [SEQ_TEXT_W-1:0] text,
+                                       input logic [COUNT_W-1:0] count);
+    digits_lost = 1'b0;
+    for (int r = 0; r < KEEP_W; r++) begin
+      if ((COUNT_W'(r) < count) && (text[SEQ_TEXT_W-4*r-1-:4] != '0)) digits_lost = 1'b1;
+    end
+  endfunction
+
+  function automatic logic all_digits(input logic [KEEP_W-1:0][7:0] chars,
+                                      input logic [COUNT_W-1:0] count);
+    all_digits = 1'b1;
+    for (int r = 0; r < KEEP_W; r++) begin
+      if ((COUNT_W'(r) < count) && !is_digit(chars[r])) all_digits = 1'b0;
+    end
+  endfunction
+
   // The helpers below take whole records and each reads only some fields
   /* verilator lint_off UNUSEDSIGNAL */
 
@@ -122,6 +149,13 @@ module alb_decoder_step
         if (first) begin
           next.seq_offset = OFFSET_W'(f.start_pos + MSG_LEN_W'(f.tag_len) + 1'b1);
           next.seq_len    = FIELD_LEN_W'(f.value_len);
+        end
+      end
+      // Only the first 45 is translated, and a repeat is not malformed
+      FLD_REF_SEQ_NUM: begin
+        if (first) begin
+          next.ref_offset = OFFSET_W'(f.start_pos + MSG_LEN_W'(f.tag_len) + 1'b1);
+          next.ref_len    = f.value_len;
         end
       end
       default: begin
@@ -201,6 +235,8 @@ module alb_decoder_step
     next.body_length_len    = '0;
     next.seq_offset         = '0;
     next.seq_len            = '0;
+    next.ref_offset         = '0;
+    next.ref_len            = '0;
     next.msg_type_str       = '0;
     next.msg_type_long      = 1'b0;
     next.side               = '0;
@@ -234,6 +270,12 @@ module alb_decoder_step
         FLD_ACCOUNT:
         next.account =
             ACCOUNT_TEXT_W'(write_text(first ? '0 : TEXT_W'(ctx.account), chars, count, base));
+        FLD_MSG_SEQ_NUM: next.seq_text = shift_digits(first ? '0 : ctx.seq_text, chars, count);
+        FLD_REF_SEQ_NUM: begin
+          next.ref_text = shift_digits(first ? '0 : ctx.ref_text, chars, count);
+          next.ref_lost = (!first && ctx.ref_lost) || digits_lost(first ? '0 : ctx.ref_text, count);
+          next.ref_nondigit = (!first && ctx.ref_nondigit) || !all_digits(chars, count);
+        end
         default: ;
       endcase
     end
@@ -594,6 +636,10 @@ module alb_decoder_step
     o_hold.marks.seq_len            = ctx_c.seq_len;
     o_hold.marks.checksum_offset    = OFFSET_W'(end_on_a ? end_a.start_pos : end_b.start_pos);
     o_hold.marks.msg_len            = i_ctx.pos + MSG_LEN_W'(end_pos) + 1'b1;
+    o_hold.marks.from_client        = 1'b1;
+    o_hold.marks.seq_text           = ctx_c.seq_text;
+    o_hold.marks.ref_offset         = ctx_c.ref_offset;
+    o_hold.marks.ref_len            = FIELD_LEN_W'(ctx_c.ref_len);
   end
 
   // Numeric pieces, in byte order

@@ -27,6 +27,7 @@ module alb_field_decoder
     output hold_beat_t                o_hold,
     output logic                      o_op_valid,
     output op_t                       o_op,
+    output ref_op_t                   o_ref,
     output logic       [         3:0] o_discard_bytes,
     output logic       [COUNTERS-1:0] o_cnt_inc
 );
@@ -170,6 +171,28 @@ module alb_field_decoder
       .o_garbled   (garbled_next)
   );
 
+  // Ops are numbered in each direction, and the number rides in the marks of
+  // the message end, so the client-out patch finds the op's map lookup
+  logic       [OP_NUMBER_W-1:0] op_number_r;
+  hold_beat_t                   hold_marked;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      op_number_r <= '0;
+    end else if (s1_valid_r && op_valid_next) begin
+      op_number_r <= op_number_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    msg_type_e msg_type;
+    msg_type = msg_type_of(msg_next.msg_type_str[7:0], msg_next.msg_type_long);
+    hold_marked = hold_next;
+    hold_marked.marks.op_number = op_number_r;
+    hold_marked.marks.refusal = (DIR == 1) &&
+        ((msg_type == MT_SESSION_REJ) || (msg_type == MT_BUSINESS_REJ));
+  end
+
   // Output registers
   context_t                 msg_r;
   logic     [SESSION_W-1:0] msg_session_r;
@@ -203,7 +226,7 @@ module alb_field_decoder
 
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) begin
-      o_hold        <= hold_next;
+      o_hold        <= hold_marked;
       o_num         <= num_next;
       keep_r        <= s1_scan_r.keep;
       abort_prior_r <= abort_prior_next;
@@ -285,6 +308,19 @@ module alb_field_decoder
       o_op.symbol_hash[way]         = h3_hash(HT_SYMBOL, way[0], symbol_key);
       o_op.account_hash[way]        = h3_hash(HT_ACCOUNT, way[0], account_key);
     end
+  end
+
+  // Beside the op, its number and first 45 for the RefSeqNum map
+  localparam logic [SEQ_TEXT_W-1:0] SEQ_TEXT_MAX = 40'h42_9496_7295;
+
+  always_comb begin
+    o_ref = '0;
+    o_ref.op_number = o_hold.marks.op_number;
+    o_ref.session = msg_session_r;
+    o_ref.ref_text = msg_r.ref_text;
+    o_ref.ref_ok    = o_hold.marks.refusal && msg_r.seen[FLD_REF_SEQ_NUM] && !msg_r.ref_lost &&
+        !msg_r.ref_nondigit && (msg_r.ref_len <= VALUE_LEN_W'(NUM_MAX_CHARS)) &&
+        (msg_r.ref_text <= SEQ_TEXT_MAX);
   end
 
 `ifndef SYNTHESIS

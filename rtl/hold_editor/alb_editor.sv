@@ -1,9 +1,9 @@
-// Field editor for 34, 9 and 10 on one output stream.
+// Field editor for 34, 9 and 10, and a translated 45, on one output stream.
 // The first stage looks up the session's message context, drops the old
 // digits of the rewritten values, squeezes the beat and adds its bytes to the
 // running checksum. On a message's first beat it also takes the session's BCD
-// counter, and a two-cycle side pipeline prepares the new digits of 34 and 9
-// before any beat needs them. The packer inserts the digits and packs beats.
+// counter, and a two-cycle side pipeline prepares the new digits of 34, 45 and
+// 9 before any beat needs them. The packer inserts the digits and packs beats.
 module alb_editor
   import alb_ptr_pkg::*;
   import alb_editor_pkg::*;
@@ -25,7 +25,14 @@ module alb_editor
     input  logic              i_cmd_valid,
     input  host_cmd_t         i_cmd,
     output logic              o_rsp_valid,
-    output host_rsp_t         o_rsp
+    output host_rsp_t         o_rsp,
+
+    // Number given to each renumbered message, for the RefSeqNum map
+    output logic                  o_sent_valid,
+    output logic [ SESSION_W-1:0] o_sent_session,
+    output logic [SEQ_TEXT_W-1:0] o_sent_number,
+    output logic                  o_sent_client,
+    output logic [SEQ_TEXT_W-1:0] o_sent_seq_text
 );
 
   localparam int unsigned SESSION_INDEX_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
@@ -43,8 +50,11 @@ module alb_editor
   logic [SEQ_LEN_W-1:0] seq_len_r[SESSIONS];
   logic [BODY_BCD_W-1:0] body_digits_r[SESSIONS];
   logic [BODY_LEN_W-1:0] body_len_r[SESSIONS];
+  logic [SEQ_BCD_W-1:0] ref_digits_r[SESSIONS];
+  logic [SEQ_LEN_W-1:0] ref_len_r[SESSIONS];
 
   // First stage
+  edit_marks_t marks;
   logic accept;
   logic packer_ready;
   logic [SESSION_INDEX_W-1:0] session;
@@ -70,6 +80,10 @@ module alb_editor
   logic [SEQ_BCD_W-1:0] counter_value;
   logic [SEQ_LEN_W-1:0] counter_len;
   logic start_renumber;
+  logic translate;
+  logic swap;
+  logic [SEQ_LEN_W-1:0] ref_new_len;
+  logic [BODY_BIN_W-1:0] ref_growth;
 
   logic prep1_valid_r;
   logic [SESSION_INDEX_W-1:0] prep1_session_r;
@@ -78,6 +92,8 @@ module alb_editor
   logic [BODY_BIN_W-1:0] prep1_body_r;
   logic [BODY_BCD_W-1:0] prep1_body_bcd;
   logic [BODY_LEN_W-1:0] prep1_body_len;
+  logic [SEQ_BCD_W-1:0] prep1_ref_r;
+  logic [SEQ_LEN_W-1:0] prep1_ref_len_r;
 
   logic prep2_valid_r;
   logic [SESSION_INDEX_W-1:0] prep2_session_r;
@@ -86,6 +102,11 @@ module alb_editor
   logic [BODY_BCD_W-1:0] prep2_body_r;
   logic [BODY_LEN_W-1:0] prep2_body_len_r;
   logic [7:0] prep2_digit_sum;
+  logic [SEQ_BCD_W-1:0] prep2_ref_r;
+  logic [SEQ_LEN_W-1:0] prep2_ref_len_r;
+  logic [SEQ_BCD_W-1:0] prep2_ref_next;
+  logic [SEQ_BCD_W-1:0] packer_ref_digits_r;
+  logic [SEQ_LEN_W-1:0] packer_ref_len_r;
 
   logic [SEQ_BCD_W-1:0] prep2_seq_next;
   logic [BODY_BCD_W-1:0] prep2_body_next;
@@ -99,12 +120,18 @@ module alb_editor
   assign session = i_beat.desc.session[SESSION_INDEX_W-1:0];
   assign start_renumber = accept && i_beat.first && i_beat.desc.renumber;
 
+  // Only client out translates 45
+  always_comb begin
+    marks = i_beat.desc.marks;
+    marks.ref_found = OUTPUT && i_beat.desc.marks.ref_found;
+  end
+
   // Context of this beat
   always_comb begin
     if (i_beat.first) begin
       renumber = i_beat.desc.renumber;
       beat_index = '0;
-      positions = positions_from_marks(i_beat.desc.marks);
+      positions = positions_from_marks(marks);
       running = '0;
     end else begin
       renumber = renumber_r[session];
@@ -247,6 +274,21 @@ module alb_editor
 
   assign counter_len = seq_digit_count(counter_value);
 
+  // The new digits of a translated 45 replace the old ones, so BodyLength
+  // grows by the difference, which may be negative
+  assign translate = marks.ref_found;
+  assign swap = translate && (marks.ref_offset < marks.seq_offset);
+  assign ref_new_len = translate ? seq_digit_count(marks.ref_text) : '0;
+  assign ref_growth  = translate ?
+      BODY_BIN_W'(ref_new_len) - BODY_BIN_W'(i_beat.desc.marks.ref_len) : '0;
+
+  // Map write of exchange out
+  assign o_sent_valid = start_renumber;
+  assign o_sent_session = i_beat.desc.session;
+  assign o_sent_number = counter_value;
+  assign o_sent_client = i_beat.desc.marks.from_client;
+  assign o_sent_seq_text = i_beat.desc.marks.seq_text;
+
   // First preparation cycle, new BodyLength in BCD
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -259,10 +301,12 @@ module alb_editor
   always_ff @(posedge i_clk) begin
     if (start_renumber) begin
       prep1_session_r <= session;
-      prep1_seq_r <= counter_value;
-      prep1_seq_len_r <= counter_len;
+      prep1_seq_r <= swap ? marks.ref_text : counter_value;
+      prep1_seq_len_r <= swap ? ref_new_len : counter_len;
       prep1_body_r <= BODY_BIN_W'(i_beat.desc.marks.body_length) + BODY_BIN_W'(counter_len) -
-          BODY_BIN_W'(i_beat.desc.marks.seq_len);
+          BODY_BIN_W'(i_beat.desc.marks.seq_len) + ref_growth;
+      prep1_ref_r <= swap ? counter_value : (translate ? marks.ref_text : '0);
+      prep1_ref_len_r <= swap ? counter_len : ref_new_len;
     end
   end
 
@@ -281,6 +325,7 @@ module alb_editor
 
   assign prep2_seq_next  = prep1_seq_r << (BCD_W * (SEQ_DIGITS - int'(prep1_seq_len_r)));
   assign prep2_body_next = prep1_body_bcd << (BCD_W * (BODY_DIGITS - int'(prep1_body_len)));
+  assign prep2_ref_next  = prep1_ref_r << (BCD_W * (SEQ_DIGITS - int'(prep1_ref_len_r)));
 
   always_ff @(posedge i_clk) begin
     if (prep1_valid_r) begin
@@ -289,11 +334,15 @@ module alb_editor
       prep2_seq_len_r <= prep1_seq_len_r;
       prep2_body_r <= prep2_body_next;
       prep2_body_len_r <= prep1_body_len;
+      prep2_ref_r <= prep2_ref_next;
+      prep2_ref_len_r <= prep1_ref_len_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (prep2_valid_r) begin
+      ref_digits_r[prep2_session_r] <= prep2_ref_r;
+      ref_len_r[prep2_session_r] <= prep2_ref_len_r;
       seq_digits_r[prep2_session_r] <= prep2_seq_r;
       seq_len_r[prep2_session_r] <= prep2_seq_len_r;
       body_digits_r[prep2_session_r] <= prep2_body_r;
@@ -305,9 +354,9 @@ module alb_editor
   // their sum (0x9E) is taken off here in advance
   always_comb begin
     logic [7:0] digit_count;
-    digit_count = 8'(prep2_seq_len_r) + 8'(prep2_body_len_r);
+    digit_count = 8'(prep2_seq_len_r) + 8'(prep2_body_len_r) + 8'(prep2_ref_len_r);
     prep2_digit_sum = bcd_digit_sum(prep2_seq_r) + bcd_digit_sum(SEQ_BCD_W'(prep2_body_r)) +
-        (digit_count << 5) + (digit_count << 4) - CHECKSUM_TAG_SUM;
+        bcd_digit_sum(prep2_ref_r) + (digit_count << 5) + (digit_count << 4) - CHECKSUM_TAG_SUM;
   end
 
   always_ff @(posedge i_clk) begin
@@ -327,16 +376,22 @@ module alb_editor
         packer_seq_len_r <= prep1_seq_len_r;
         packer_body_digits_r <= prep2_body_next;
         packer_body_len_r <= prep1_body_len;
+        packer_ref_digits_r <= prep2_ref_next;
+        packer_ref_len_r <= prep1_ref_len_r;
       end else if (prep2_valid_r && (prep2_session_r == session)) begin
         packer_seq_digits_r <= prep2_seq_r;
         packer_seq_len_r <= prep2_seq_len_r;
         packer_body_digits_r <= prep2_body_r;
         packer_body_len_r <= prep2_body_len_r;
+        packer_ref_digits_r <= prep2_ref_r;
+        packer_ref_len_r <= prep2_ref_len_r;
       end else begin
         packer_seq_digits_r <= seq_digits_r[session];
         packer_seq_len_r <= seq_len_r[session];
         packer_body_digits_r <= body_digits_r[session];
         packer_body_len_r <= body_len_r[session];
+        packer_ref_digits_r <= ref_digits_r[session];
+        packer_ref_len_r <= ref_len_r[session];
       end
     end
   end
@@ -350,6 +405,8 @@ module alb_editor
       .i_beat       (compact),
       .i_seq_digits (packer_seq_digits_r),
       .i_seq_len    (packer_seq_len_r),
+      .i_ref_digits (packer_ref_digits_r),
+      .i_ref_len    (packer_ref_len_r),
       .i_body_digits(packer_body_digits_r),
       .i_body_len   (packer_body_len_r),
       .m_tvalid     (m_tvalid),
@@ -426,6 +483,9 @@ module alb_editor
       (positions.seq_end + POS_W'(3) < positions.checksum_start) &&
       (positions.checksum_start < positions.checksum_end) &&
       (positions.checksum_start >= POS_W'(3 * KEEP_W)) &&
+      ((positions.ref_end == positions.ref_start) ||
+       ((positions.seq_end < positions.ref_start) && (positions.ref_start < positions.ref_end) &&
+        (positions.ref_end + POS_W'(3) < positions.checksum_start))) &&
       (i_beat.desc.marks.msg_len <= MSG_LEN_W'(MAX_MSG_BYTES)))
   else $error("alb_editor: edit marks out of order for session %0d: %p", session, positions);
 `endif

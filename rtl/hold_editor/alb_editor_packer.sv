@@ -14,6 +14,8 @@ module alb_editor_packer
     input  compact_beat_t                  i_beat,
     input  logic          [ SEQ_BCD_W-1:0] i_seq_digits,
     input  logic          [ SEQ_LEN_W-1:0] i_seq_len,
+    input  logic          [ SEQ_BCD_W-1:0] i_ref_digits,
+    input  logic          [ SEQ_LEN_W-1:0] i_ref_len,
     input  logic          [BODY_BCD_W-1:0] i_body_digits,
     input  logic          [BODY_LEN_W-1:0] i_body_len,
     output logic                           m_tvalid,
@@ -120,6 +122,8 @@ module alb_editor_packer
       insert_len = SEQ_LEN_W'(i_body_len);
     end else if (current_r[EDIT_SEQ]) begin
       insert_len = i_seq_len;
+    end else if (current_r[EDIT_REF]) begin
+      insert_len = i_ref_len;
     end else if (current_r[EDIT_CHECKSUM]) begin
       insert_len = SEQ_LEN_W'(CHECKSUM_DIGITS);
     end
@@ -133,6 +137,9 @@ module alb_editor_packer
   always_comb begin
     for (int digit = 0; digit < SEQ_DIGITS; digit++) begin
       digit_bytes[digit] = ASCII_ZERO | 8'(i_seq_digits[SEQ_BCD_W-1-digit*BCD_W-:BCD_W]);
+      if (current_r[EDIT_REF]) begin
+        digit_bytes[digit] = ASCII_ZERO | 8'(i_ref_digits[SEQ_BCD_W-1-digit*BCD_W-:BCD_W]);
+      end
       if (current_r[EDIT_BODY_LENGTH] && (digit < BODY_DIGITS)) begin
         digit_bytes[digit] = ASCII_ZERO | 8'(i_body_digits[BODY_BCD_W-1-digit*BCD_W-:BCD_W]);
       end

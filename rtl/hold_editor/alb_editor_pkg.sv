@@ -28,13 +28,15 @@ package alb_editor_pkg;
 
   localparam logic [7:0] ASCII_ZERO = 8'h30;
 
-  // Fields whose value is rewritten, in message order
+  // Fields whose value is rewritten, in message order. EDIT_SEQ and EDIT_REF
+  // name the first and second of 34 and a translated 45.
   typedef enum logic [1:0] {
     EDIT_BODY_LENGTH = 2'd0,
     EDIT_SEQ         = 2'd1,
-    EDIT_CHECKSUM    = 2'd2
+    EDIT_REF         = 2'd2,
+    EDIT_CHECKSUM    = 2'd3
   } edit_field_e;
-  localparam int unsigned EDIT_FIELDS = 3;
+  localparam int unsigned EDIT_FIELDS = 4;
 
   // Positions of the rewritten values in a message of at most 1,024 bytes.
   // Each range runs from the first digit to the SOH after the last.
@@ -43,6 +45,8 @@ package alb_editor_pkg;
     logic [POS_W-1:0] body_end;
     logic [POS_W-1:0] seq_start;
     logic [POS_W-1:0] seq_end;
+    logic [POS_W-1:0] ref_start;
+    logic [POS_W-1:0] ref_end;
     logic [POS_W-1:0] checksum_start;
     logic [POS_W-1:0] checksum_end;
   } edit_positions_t;
@@ -79,6 +83,18 @@ package alb_editor_pkg;
     positions.body_end = POS_W'(marks.body_length_offset) + POS_W'(marks.body_length_len);
     positions.seq_start = POS_W'(marks.seq_offset);
     positions.seq_end = POS_W'(marks.seq_offset) + POS_W'(marks.seq_len);
+    positions.ref_start = '0;
+    positions.ref_end = '0;
+    if (marks.ref_found) begin
+      positions.ref_start = POS_W'(marks.ref_offset);
+      positions.ref_end = POS_W'(marks.ref_offset) + POS_W'(marks.ref_len);
+    end
+    // The packer fills anchors in field order, so a 45 ahead of 34 takes the
+    // first of the two middle anchors, and the editor swaps the digits to match
+    if (marks.ref_found && (marks.ref_offset < marks.seq_offset)) begin
+      {positions.seq_start, positions.ref_start} = {positions.ref_start, positions.seq_start};
+      {positions.seq_end, positions.ref_end} = {positions.ref_end, positions.seq_end};
+    end
     positions.checksum_start = POS_W'(marks.checksum_offset) + POS_W'(3);
     positions.checksum_end = POS_W'(marks.msg_len - MSG_LEN_W'(1));
     return positions;
@@ -118,10 +134,15 @@ package alb_editor_pkg;
       classes.removed = (lanes_below(positions.body_end, beat_index) & ~lanes_below(
                          positions.body_start, beat_index)) | (
           lanes_below(positions.seq_end, beat_index) & ~lanes_below(positions.seq_start, beat_index)
-          ) | (lanes_below(positions.checksum_end,
-                           beat_index) & ~lanes_below(positions.checksum_start, beat_index));
+          ) | (lanes_below(positions.ref_end, beat_index) & ~lanes_below(
+          positions.ref_start, beat_index)) | (lanes_below(positions.checksum_end,
+                                                          beat_index) & ~lanes_below(
+          positions.checksum_start, beat_index));
       classes.anchor[EDIT_BODY_LENGTH] = lane_at(positions.body_start, beat_index);
       classes.anchor[EDIT_SEQ] = lane_at(positions.seq_start, beat_index);
+      if (positions.ref_end != positions.ref_start) begin
+        classes.anchor[EDIT_REF] = lane_at(positions.ref_start, beat_index);
+      end
       classes.anchor[EDIT_CHECKSUM] = lane_at(positions.checksum_start, beat_index);
     end
     classes.summed = classes.summed & ~classes.removed;

@@ -111,6 +111,7 @@ module alb_ptr
   hold_beat_t [DIRS-1:0] hold_beat;
   logic [DIRS-1:0] op_valid;
   op_t [DIRS-1:0] op;
+  ref_op_t [DIRS-1:0] ref_op;
   logic [DIRS-1:0] num_rec_valid;
   num_record_t [DIRS-1:0] num_rec;
   logic [DIRS-1:0][3:0] discard_bytes;
@@ -166,6 +167,17 @@ module alb_ptr
   logic merged_valid;
   logic merged_ready;
   edit_beat_t merged_beat;
+  logic patched_valid;
+  logic patched_ready;
+  edit_beat_t patched_beat;
+
+  // Numbers given on each output, and the RefSeqNum map
+  logic [DIRS-1:0] sent_valid;
+  logic [DIRS-1:0][SESSION_W-1:0] sent_session;
+  logic [DIRS-1:0][SEQ_TEXT_W-1:0] sent_number;
+  logic [DIRS-1:0] sent_client;
+  logic [DIRS-1:0][SEQ_TEXT_W-1:0] sent_seq_text;
+  logic [COUNTERS-1:0] cnt_map;
 
   // Client out before the copy fork
   logic client_out_valid;
@@ -236,6 +248,7 @@ module alb_ptr
         .o_hold         (hold_beat[dir]),
         .o_op_valid     (op_valid[dir]),
         .o_op           (op[dir]),
+        .o_ref          (ref_op[dir]),
         .o_discard_bytes(discard_bytes[dir]),
         .o_cnt_inc      (cnt_decoder[dir])
     );
@@ -315,39 +328,44 @@ module alb_ptr
       .SESSIONS(SESSIONS),
       .DIR     (DIR_CLIENT)
   ) u_hold_client (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_hold_valid     (hold_beat_valid[DIR_CLIENT]),
-      .i_hold           (hold_beat[DIR_CLIENT]),
-      .o_space_ok       (hold_space_ok[DIR_CLIENT]),
-      .o_msg_flag_valid (msg_flag_valid[DIR_CLIENT]),
-      .o_msg_overflow   (msg_overflow[DIR_CLIENT]),
-      .i_dec_valid      (dec_valid[DIR_CLIENT]),
-      .i_dec            (dec[DIR_CLIENT]),
-      .i_src_valid      (host_x_valid),
-      .o_src_ready      (host_x_ready),
-      .i_src            (host_x_beat),
-      .o_egress_valid   (),
-      .i_egress_ready   (1'b0),
-      .o_egress         (),
-      .m_tvalid         (m_exchange_tvalid),
-      .m_tready         (m_exchange_tready),
-      .m_tdata          (m_exchange_tdata),
-      .m_tkeep          (m_exchange_tkeep),
-      .m_tlast          (m_exchange_tlast),
-      .m_tuser          (m_exchange_tuser),
-      .o_admin_valid    (admin_valid[DIR_CLIENT]),
-      .i_admin_ready    (admin_ready[DIR_CLIENT]),
-      .o_admin_data     (admin_data[DIR_CLIENT]),
-      .o_admin_keep     (admin_keep[DIR_CLIENT]),
-      .o_admin_last     (admin_last[DIR_CLIENT]),
-      .i_flush_valid    (flush_valid),
-      .i_flush_session  (flush_session),
-      .i_cmd_valid      (cmd_valid),
-      .i_cmd            (cmd),
-      .o_rsp_valid      (rsp_valid_hold[DIR_CLIENT]),
-      .o_rsp            (rsp_hold[DIR_CLIENT]),
-      .o_cnt_inc        (cnt_hold[DIR_CLIENT])
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_hold_valid    (hold_beat_valid[DIR_CLIENT]),
+      .i_hold          (hold_beat[DIR_CLIENT]),
+      .o_space_ok      (hold_space_ok[DIR_CLIENT]),
+      .o_msg_flag_valid(msg_flag_valid[DIR_CLIENT]),
+      .o_msg_overflow  (msg_overflow[DIR_CLIENT]),
+      .i_dec_valid     (dec_valid[DIR_CLIENT]),
+      .i_dec           (dec[DIR_CLIENT]),
+      .i_src_valid     (host_x_valid),
+      .o_src_ready     (host_x_ready),
+      .i_src           (host_x_beat),
+      .o_egress_valid  (),
+      .i_egress_ready  (1'b0),
+      .o_egress        (),
+      .m_tvalid        (m_exchange_tvalid),
+      .m_tready        (m_exchange_tready),
+      .m_tdata         (m_exchange_tdata),
+      .m_tkeep         (m_exchange_tkeep),
+      .m_tlast         (m_exchange_tlast),
+      .m_tuser         (m_exchange_tuser),
+      .o_admin_valid   (admin_valid[DIR_CLIENT]),
+      .i_admin_ready   (admin_ready[DIR_CLIENT]),
+      .o_admin_data    (admin_data[DIR_CLIENT]),
+      .o_admin_keep    (admin_keep[DIR_CLIENT]),
+      .o_admin_last    (admin_last[DIR_CLIENT]),
+      .i_flush_valid   (flush_valid),
+      .i_flush_session (flush_session),
+      .i_cmd_valid     (cmd_valid),
+      .i_cmd           (cmd),
+      .o_rsp_valid     (rsp_valid_hold[DIR_CLIENT]),
+      .o_rsp           (rsp_hold[DIR_CLIENT]),
+      .o_sent_valid    (sent_valid[DIR_CLIENT]),
+      .o_sent_session  (sent_session[DIR_CLIENT]),
+      .o_sent_number   (sent_number[DIR_CLIENT]),
+      .o_sent_client   (sent_client[DIR_CLIENT]),
+      .o_sent_seq_text (sent_seq_text[DIR_CLIENT]),
+      .o_cnt_inc       (cnt_hold[DIR_CLIENT])
   );
 
   // The exchange direction sends its egress through the host unit's merger,
@@ -356,40 +374,74 @@ module alb_ptr
       .SESSIONS(SESSIONS),
       .DIR     (DIR_EXCHANGE)
   ) u_hold_exchange (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_hold_valid     (hold_beat_valid[DIR_EXCHANGE]),
-      .i_hold           (hold_beat[DIR_EXCHANGE]),
-      .o_space_ok       (hold_space_ok[DIR_EXCHANGE]),
-      .o_msg_flag_valid (msg_flag_valid[DIR_EXCHANGE]),
-      .o_msg_overflow   (msg_overflow[DIR_EXCHANGE]),
-      .i_dec_valid      (dec_valid[DIR_EXCHANGE]),
-      .i_dec            (dec[DIR_EXCHANGE]),
-      .i_src_valid      (merged_valid),
-      .o_src_ready      (merged_ready),
-      .i_src            (merged_beat),
-      .o_egress_valid   (egress_valid),
-      .i_egress_ready   (egress_ready),
-      .o_egress         (egress_beat),
-      .m_tvalid         (client_out_valid),
-      .m_tready         (client_out_ready),
-      .m_tdata          (client_out_data),
-      .m_tkeep          (client_out_keep),
-      .m_tlast          (client_out_last),
-      .m_tuser          (client_out_user),
-      .o_admin_valid    (admin_valid[DIR_EXCHANGE]),
-      .i_admin_ready    (admin_ready[DIR_EXCHANGE]),
-      .o_admin_data     (admin_data[DIR_EXCHANGE]),
-      .o_admin_keep     (admin_keep[DIR_EXCHANGE]),
-      .o_admin_last     (admin_last[DIR_EXCHANGE]),
-      .i_flush_valid    (flush_valid),
-      .i_flush_session  (flush_session),
-      .i_cmd_valid      (cmd_valid),
-      .i_cmd            (cmd),
-      .o_rsp_valid      (rsp_valid_hold[DIR_EXCHANGE]),
-      .o_rsp            (rsp_hold[DIR_EXCHANGE]),
-      .o_cnt_inc        (cnt_hold[DIR_EXCHANGE])
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_hold_valid    (hold_beat_valid[DIR_EXCHANGE]),
+      .i_hold          (hold_beat[DIR_EXCHANGE]),
+      .o_space_ok      (hold_space_ok[DIR_EXCHANGE]),
+      .o_msg_flag_valid(msg_flag_valid[DIR_EXCHANGE]),
+      .o_msg_overflow  (msg_overflow[DIR_EXCHANGE]),
+      .i_dec_valid     (dec_valid[DIR_EXCHANGE]),
+      .i_dec           (dec[DIR_EXCHANGE]),
+      .i_src_valid     (merged_valid),
+      .o_src_ready     (merged_ready),
+      .i_src           (merged_beat),
+      .o_egress_valid  (egress_valid),
+      .i_egress_ready  (egress_ready),
+      .o_egress        (egress_beat),
+      .m_tvalid        (client_out_valid),
+      .m_tready        (client_out_ready),
+      .m_tdata         (client_out_data),
+      .m_tkeep         (client_out_keep),
+      .m_tlast         (client_out_last),
+      .m_tuser         (client_out_user),
+      .o_admin_valid   (admin_valid[DIR_EXCHANGE]),
+      .i_admin_ready   (admin_ready[DIR_EXCHANGE]),
+      .o_admin_data    (admin_data[DIR_EXCHANGE]),
+      .o_admin_keep    (admin_keep[DIR_EXCHANGE]),
+      .o_admin_last    (admin_last[DIR_EXCHANGE]),
+      .i_flush_valid   (flush_valid),
+      .i_flush_session (flush_session),
+      .i_cmd_valid     (cmd_valid),
+      .i_cmd           (cmd),
+      .o_rsp_valid     (rsp_valid_hold[DIR_EXCHANGE]),
+      .o_rsp           (rsp_hold[DIR_EXCHANGE]),
+      .o_sent_valid    (sent_valid[DIR_EXCHANGE]),
+      .o_sent_session  (sent_session[DIR_EXCHANGE]),
+      .o_sent_number   (sent_number[DIR_EXCHANGE]),
+      .o_sent_client   (sent_client[DIR_EXCHANGE]),
+      .o_sent_seq_text (sent_seq_text[DIR_EXCHANGE]),
+      .o_cnt_inc       (cnt_hold[DIR_EXCHANGE])
   );
+
+  // Exchange out writes the map, exchange ops read it, and forwarded exchange
+  // messages take the result on their way to the merger
+  alb_refseq_map #(
+      .SESSIONS(SESSIONS)
+  ) u_refseq_map (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_sent_valid   (sent_valid[DIR_CLIENT]),
+      .i_sent_session (sent_session[DIR_CLIENT]),
+      .i_sent_number  (sent_number[DIR_CLIENT]),
+      .i_sent_client  (sent_client[DIR_CLIENT]),
+      .i_sent_seq_text(sent_seq_text[DIR_CLIENT]),
+      .i_op_valid     (op_valid[DIR_EXCHANGE]),
+      .i_op           (ref_op[DIR_EXCHANGE]),
+      .s_valid        (egress_valid),
+      .s_ready        (egress_ready),
+      .s_beat         (egress_beat),
+      .m_valid        (patched_valid),
+      .m_ready        (patched_ready),
+      .m_beat         (patched_beat),
+      .o_cnt_inc      (cnt_map)
+  );
+
+  // Client out numbers nothing for the map, and client ops look nothing up
+  logic unused_refseq;
+  assign unused_refseq = ^{sent_valid[DIR_EXCHANGE], sent_session[DIR_EXCHANGE],
+                           sent_number[DIR_EXCHANGE], sent_client[DIR_EXCHANGE],
+                           sent_seq_text[DIR_EXCHANGE], ref_op[DIR_CLIENT]};
 
   // Client out and its copy leave together
   alb_host_copy u_copy (
@@ -462,9 +514,9 @@ module alb_ptr
       .o_host_x_valid     (host_x_valid),
       .i_host_x_ready     (host_x_ready),
       .o_host_x           (host_x_beat),
-      .i_egress_valid     (egress_valid),
-      .o_egress_ready     (egress_ready),
-      .i_egress           (egress_beat),
+      .i_egress_valid     (patched_valid),
+      .o_egress_ready     (patched_ready),
+      .i_egress           (patched_beat),
       .o_merged_valid     (merged_valid),
       .i_merged_ready     (merged_ready),
       .o_merged           (merged_beat),
@@ -501,7 +553,7 @@ module alb_ptr
 
   // Each counter has one owner, so the event vectors are merged by OR
   always_comb begin
-    cnt_all = cnt_lookup | cnt_risk;
+    cnt_all = cnt_lookup | cnt_risk | cnt_map;
     for (int dir = 0; dir < DIRS; dir++) begin
       cnt_all = cnt_all | cnt_framer[dir] | cnt_decoder[dir] | cnt_hold[dir];
     end
@@ -510,8 +562,9 @@ module alb_ptr
 `ifndef SYNTHESIS
   // One response per command
   a_one_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({rsp_valid_lookup, rsp_valid_risk, rsp_valid_hold}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {rsp_valid_lookup, rsp_valid_risk, rsp_valid_hold}
+  ))
   else $error("alb_ptr: two units answered one command");
 `endif
 

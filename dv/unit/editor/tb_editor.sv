@@ -1,7 +1,9 @@
 // Unit testbench of the field editor
 
 module tb_editor #(
-    parameter int SESSIONS = 64
+    parameter int SESSIONS = 64,
+    // Output of the editor that carries the stream: 0 exchange out, 1 client out
+    parameter bit OUT = 1'b0
 );
   import alb_ptr_pkg::*;
 
@@ -16,8 +18,8 @@ module tb_editor #(
   logic rst_n;
   always #1 clk = ~clk;
 
-  // Editor under test on exchange out, and a second on client out that only
-  // sees commands
+  // Editor under test on output OUT, and a second on the other output that
+  // only sees commands
   logic in_valid;
   logic in_ready;
   edit_beat_t in_beat;
@@ -43,46 +45,64 @@ module tb_editor #(
 
   assign idle_beat = '0;
 
+  // Numbers given to renumbered messages, for the RefSeqNum map
+  logic sent_valid;
+  logic [SESSION_W-1:0] sent_session;
+  logic [SEQ_TEXT_W-1:0] sent_number;
+  logic sent_client;
+  logic [SEQ_TEXT_W-1:0] sent_seq_text;
+  logic idle_sent_valid;
+
   alb_editor #(
       .SESSIONS(SESSIONS),
-      .OUTPUT  (1'b0)
+      .OUTPUT  (OUT)
   ) u_exchange (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_valid    (in_valid),
-      .o_ready    (in_ready),
-      .i_beat     (in_beat),
-      .m_tvalid   (out_valid),
-      .m_tready   (out_ready),
-      .m_tdata    (out_data),
-      .m_tkeep    (out_keep),
-      .m_tlast    (out_last),
-      .m_tuser    (out_user),
-      .i_cmd_valid(cmd_valid),
-      .i_cmd      (cmd),
-      .o_rsp_valid(rsp_valid[0]),
-      .o_rsp      (rsp[0])
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_valid        (in_valid),
+      .o_ready        (in_ready),
+      .i_beat         (in_beat),
+      .m_tvalid       (out_valid),
+      .m_tready       (out_ready),
+      .m_tdata        (out_data),
+      .m_tkeep        (out_keep),
+      .m_tlast        (out_last),
+      .m_tuser        (out_user),
+      .i_cmd_valid    (cmd_valid),
+      .i_cmd          (cmd),
+      .o_rsp_valid    (rsp_valid[0]),
+      .o_rsp          (rsp[0]),
+      .o_sent_valid   (sent_valid),
+      .o_sent_session (sent_session),
+      .o_sent_number  (sent_number),
+      .o_sent_client  (sent_client),
+      .o_sent_seq_text(sent_seq_text)
   );
 
   alb_editor #(
       .SESSIONS(SESSIONS),
-      .OUTPUT  (1'b1)
+      .OUTPUT  (!OUT)
   ) u_client (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_valid    (1'b0),
-      .o_ready    (idle_ready),
-      .i_beat     (idle_beat),
-      .m_tvalid   (idle_valid),
-      .m_tready   (1'b1),
-      .m_tdata    (idle_data),
-      .m_tkeep    (idle_keep),
-      .m_tlast    (idle_last),
-      .m_tuser    (idle_user),
-      .i_cmd_valid(cmd_valid),
-      .i_cmd      (cmd),
-      .o_rsp_valid(rsp_valid[1]),
-      .o_rsp      (rsp[1])
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_valid        (1'b0),
+      .o_ready        (idle_ready),
+      .i_beat         (idle_beat),
+      .m_tvalid       (idle_valid),
+      .m_tready       (1'b1),
+      .m_tdata        (idle_data),
+      .m_tkeep        (idle_keep),
+      .m_tlast        (idle_last),
+      .m_tuser        (idle_user),
+      .i_cmd_valid    (cmd_valid),
+      .i_cmd          (cmd),
+      .o_rsp_valid    (rsp_valid[1]),
+      .o_rsp          (rsp[1]),
+      .o_sent_valid   (idle_sent_valid),
+      .o_sent_session (),
+      .o_sent_number  (),
+      .o_sent_client  (),
+      .o_sent_seq_text()
   );
 
   // Test bookkeeping
@@ -92,6 +112,13 @@ module tb_editor #(
   longint cycle = 0;
   int ready_percent = 100;
   int seq_last_percent = 0;
+  // A 45 field for the next built message, and how often a message with one
+  // has it translated
+  string ref_field_text = "";
+  int translate_percent = 0;
+  int translated_count = 0;
+  int ref_before_seq = 0;
+  int sent_checked = 0;
   bit abort_drive = 1'b0;
 
   // Scoreboard, per session
@@ -100,6 +127,8 @@ module tb_editor #(
   bytes_t actual_stream[SESSIONS];
   ints_t actual_bounds[SESSIONS];
   int unsigned model_seq[SESSIONS];
+  // Map writes expected from each session: number, origin and 34 digits
+  logic [SEQ_TEXT_W+SEQ_TEXT_W:0] sent_expected[SESSIONS][$];
 
   // Beats of each session waiting to be scheduled
   edit_beat_t session_beats[SESSIONS][$];
@@ -186,6 +215,7 @@ module tb_editor #(
     seq_last = ($urandom_range(99) < seq_last_percent);
     if (!seq_last) header.insert($urandom_range(header.size()), {"34=", seq_text});
 
+    if (ref_field_text != "") body.push_back({"45=", ref_field_text});
     body.push_back({"11=A", random_digits(1 + $urandom_range(8))});
     body.push_back("1=ACC3");
     body.push_back("55=ESZ6");
@@ -285,6 +315,9 @@ module tb_editor #(
       end else if (tags[field] == 34) begin
         marks.seq_offset = OFFSET_W'(value_start);
         marks.seq_len = FIELD_LEN_W'(value_len);
+      end else if ((tags[field] == 45) && (marks.ref_len == 0)) begin
+        marks.ref_offset = OFFSET_W'(value_start);
+        marks.ref_len = FIELD_LEN_W'(value_len);
       end else if (tags[field] == 10) begin
         marks.checksum_offset = OFFSET_W'(starts[field]);
         marks.msg_len = MSG_LEN_W'(ends[field] + 1);
@@ -300,7 +333,8 @@ module tb_editor #(
   // leaves with the first digit of the old one.
 
   function automatic bytes_t model_edit(input bytes_t message, input bit renumber,
-                                        input int unsigned seq, output ints_t owners);
+                                        input int unsigned seq, input string ref_text,
+                                        output ints_t owners);
     bytes_t result;
     ints_t starts;
     ints_t equals;
@@ -310,6 +344,7 @@ module tb_editor #(
     string body_text;
     int body_field;
     int body_length;
+    bit ref_done;
     owners = {};
     if (!renumber) begin
       foreach (message[index]) begin
@@ -321,6 +356,7 @@ module tb_editor #(
 
     split_fields(message, starts, equals, ends, tags);
     seq_text = decimal(seq);
+    ref_done = 1'b0;
     body_field = -1;
     body_length = 0;
     foreach (tags[field]) begin
@@ -329,6 +365,9 @@ module tb_editor #(
       end else if ((body_field >= 0) && (tags[field] != 10)) begin
         if (tags[field] == 34) begin
           body_length += equals[field] - starts[field] + 2 + seq_text.len();
+        end else if ((tags[field] == 45) && (ref_text != "") && !ref_done) begin
+          body_length += equals[field] - starts[field] + 2 + ref_text.len();
+          ref_done = 1'b1;
         end else begin
           body_length += ends[field] - starts[field] + 1;
         end
@@ -336,6 +375,7 @@ module tb_editor #(
     end
     body_text = decimal(body_length);
 
+    ref_done  = 1'b0;
     foreach (tags[field]) begin
       string value_text;
       bit replaced;
@@ -344,6 +384,9 @@ module tb_editor #(
         value_text = body_text;
       end else if (tags[field] == 34) begin
         value_text = seq_text;
+      end else if ((tags[field] == 45) && (ref_text != "") && !ref_done) begin
+        value_text = ref_text;
+        ref_done   = 1'b1;
       end else if (tags[field] == 10) begin
         int sum;
         sum = 0;
@@ -383,9 +426,47 @@ module tb_editor #(
     ints_t owners;
     int base;
     int beats;
-    marks  = find_marks(message);
-    edited = model_edit(message, renumber, model_seq[session], owners);
-    if (renumber) model_seq[session]++;
+    string ref_text;
+    logic [SEQ_TEXT_W-1:0] client_seq;
+    marks = find_marks(message);
+    // The map's fields carry noise except where the editor must act on them:
+    // client out translates a found 45 that follows 34, and exchange out
+    // never translates
+    client_seq = '0;
+    for (int digit = 0; digit < SEQ_TEXT_DIGITS; digit++) begin
+      client_seq[4*digit+:4] = 4'($urandom_range(9));
+    end
+    if ($urandom_range(1)) client_seq = client_seq >> (4 * $urandom_range(SEQ_TEXT_DIGITS - 1));
+    marks.from_client = 1'($urandom);
+    marks.op_number = OP_NUMBER_W'($urandom);
+    marks.seq_text = {$urandom, $urandom};
+    marks.refusal = 1'($urandom);
+    marks.ref_text = client_seq;
+    marks.ref_found = (marks.ref_len != 0) && ($urandom_range(99) < translate_percent);
+    if (!OUT && (marks.ref_len != 0)) marks.ref_found = 1'($urandom);
+    if (OUT && marks.ref_found && (marks.ref_offset < marks.seq_offset)) ref_before_seq++;
+    ref_text = "";
+    if (OUT && renumber && marks.ref_found) begin
+      longint unsigned value;
+      value = 0;
+      for (int digit = SEQ_TEXT_DIGITS - 1; digit >= 0; digit--) begin
+        value = value * 10 + longint'(client_seq[4*digit+:4]);
+      end
+      ref_text = decimal(value);
+      translated_count++;
+    end
+    edited = model_edit(message, renumber, model_seq[session], ref_text, owners);
+    if (renumber) begin
+      logic [SEQ_TEXT_W-1:0] number;
+      longint unsigned value;
+      value = model_seq[session];
+      for (int digit = 0; digit < SEQ_TEXT_DIGITS; digit++) begin
+        number[4*digit+:4] = 4'(value % 10);
+        value = value / 10;
+      end
+      sent_expected[session].push_back({number, marks.from_client, marks.seq_text});
+      model_seq[session]++;
+    end
     base = expected_stream[session].size();
     foreach (edited[index]) expected_stream[session].push_back(edited[index]);
 
@@ -496,6 +577,33 @@ module tb_editor #(
     if (rst_n && u_exchange.u_packer.take && u_exchange.u_packer.pass_final &&
         u_exchange.u_packer.beat_r.flush && (u_exchange.u_packer.chunk_count == 0)) begin
       removed_ends++;
+    end
+  end
+
+  // Map writes: one per renumbered message, in its session's order, with the
+  // number that the message took
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (idle_sent_valid) fail("the idle editor gave a number");
+      if (sent_valid) begin
+        if (sent_expected[sent_session].size() == 0) begin
+          fail($sformatf(
+               "session %0d: number %h given to no renumbered message", sent_session, sent_number));
+        end else if (sent_expected[sent_session][0] != {sent_number, sent_client, sent_seq_text}) begin
+          fail($sformatf(
+               "session %0d: map write %h, expected %h",
+               sent_session,
+               {
+                 sent_number, sent_client, sent_seq_text
+               },
+               sent_expected[sent_session][0]
+               ));
+          void'(sent_expected[sent_session].pop_front());
+        end else begin
+          void'(sent_expected[sent_session].pop_front());
+          sent_checked++;
+        end
+      end
     end
   end
 
@@ -618,6 +726,11 @@ module tb_editor #(
         end
         fail($sformatf("session %0d: tlast after bytes%s, expected%s", session, got, want));
       end
+      if (sent_expected[session].size() != 0) begin
+        fail($sformatf("session %0d: %0d map writes missing", session, sent_expected[session].size()
+             ));
+        sent_expected[session] = {};
+      end
       expected_stream[session] = {};
       actual_stream[session]   = {};
       expected_bounds[session] = {};
@@ -688,7 +801,7 @@ module tb_editor #(
     host_rsp_t answer;
     int which;
     host_command(CMD_OUT_SEQ_WRITE, session, output_select, value, answered, answer, which);
-    if (!answered || (which != int'(output_select)) || (answer.status != CST_OK)) begin
+    if (!answered || (which != int'(output_select ^ OUT)) || (answer.status != CST_OK)) begin
       fail($sformatf(
            "counter write of session %0d output %0d: answered %0d by %0d status %0d",
            session,
@@ -698,7 +811,7 @@ module tb_editor #(
            answer.status
            ));
     end
-    if (output_select == 1'b0) model_seq[session] = value;
+    if (output_select == OUT) model_seq[session] = value;
   endtask
 
   task automatic check_counter(input int session, input bit output_select,
@@ -707,7 +820,7 @@ module tb_editor #(
     host_rsp_t answer;
     int which;
     host_command(CMD_OUT_SEQ_READ, session, output_select, 0, answered, answer, which);
-    if (!answered || (which != int'(output_select)) || (answer.status != CST_OK) ||
+    if (!answered || (which != int'(output_select ^ OUT)) || (answer.status != CST_OK) ||
         (answer.data[63:32] != value)) begin
       fail($sformatf(
            "counter read of session %0d output %0d: answered %0d by %0d status %0d value %0d, expected %0d",
@@ -747,7 +860,7 @@ module tb_editor #(
     if (first_output_cycle - first_accept_cycle != 2) begin
       fail($sformatf("latency %0d cycles, expected 2", first_output_cycle - first_accept_cycle));
     end
-    check_counter(5, 1'b0, 1);
+    check_counter(5, OUT, 1);
     finish_test("passthrough", errors_before);
   endtask
 
@@ -763,25 +876,25 @@ module tb_editor #(
       int session;
       session = (index == 0) ? 0 : ((index == 1) ? SESSIONS - 1 : $urandom_range(SESSIONS - 1));
       values[index] = (index == 2) ? 32'hFFFF_FFFF : value_with_digits(1 + $urandom_range(9));
-      write_counter(session, 1'b0, values[index]);
-      check_counter(session, 1'b0, values[index]);
-      write_counter(session, 1'b1, ~values[index]);
-      check_counter(session, 1'b1, ~values[index]);
-      check_counter(session, 1'b0, values[index]);
-      write_counter(session, 1'b0, 1);
-      write_counter(session, 1'b1, 1);
+      write_counter(session, OUT, values[index]);
+      check_counter(session, OUT, values[index]);
+      write_counter(session, !OUT, ~values[index]);
+      check_counter(session, !OUT, ~values[index]);
+      check_counter(session, OUT, values[index]);
+      write_counter(session, OUT, 1);
+      write_counter(session, !OUT, 1);
     end
-    host_command(CMD_OUT_SEQ_WRITE, SESSIONS, 1'b0, 7, answered, answer, which);
+    host_command(CMD_OUT_SEQ_WRITE, SESSIONS, OUT, 7, answered, answer, which);
     if (!answered || which != 0 || answer.status != CST_REFUSED) begin
       fail("counter write out of range not refused");
     end
-    host_command(CMD_OUT_SEQ_READ, 1000, 1'b1, 0, answered, answer, which);
+    host_command(CMD_OUT_SEQ_READ, 1000, !OUT, 0, answered, answer, which);
     if (!answered || which != 1 || answer.status != CST_REFUSED) begin
       fail("counter read out of range not refused");
     end
-    host_command(CMD_SESSION_WRITE, 3, 1'b0, 7, answered, answer, which);
+    host_command(CMD_SESSION_WRITE, 3, OUT, 7, answered, answer, which);
     if (answered) fail("an editor answered a command it does not own");
-    check_counter(3, 1'b0, 1);
+    check_counter(3, OUT, 1);
     finish_test("counters", errors_before);
   endtask
 
@@ -825,11 +938,11 @@ module tb_editor #(
     received.push_back("12");
     bodies.push_back(300);
     foreach (counters[index]) begin
-      write_counter(7, 1'b0, counters[index]);
+      write_counter(7, OUT, counters[index]);
       add_message(7, build_message(bodies[index], received[index]), 1'b1);
       add_message(7, build_message(bodies[index], received[index]), 1'b1);
       run_schedule(1 + $urandom_range(3), 0);
-      check_counter(7, 1'b0, counters[index] + 2);
+      check_counter(7, OUT, counters[index] + 2);
     end
     finish_test("digit_edges", errors_before);
   endtask
@@ -842,7 +955,7 @@ module tb_editor #(
     ready_percent = 100;
     seq_last_percent = 100;
     passes_before = split_passes;
-    write_counter(4, 1'b0, 9);
+    write_counter(4, OUT, 9);
     for (int body = 120; body < 136; body++) begin
       add_message(4, build_message(body, "5"), 1'b1);
       add_message(4, build_message(body, "123"), 1'b1);
@@ -890,7 +1003,7 @@ module tb_editor #(
     int errors_before = errors;
     edit_beat_t tail[$];
     ready_percent = 100;
-    write_counter(6, 1'b0, 41);
+    write_counter(6, OUT, 41);
     add_message(6, build_message(300, "41"), 1'b1);
     model_seq[6] = 5000;
     add_message(6, build_message(200, "42"), 1'b1);
@@ -901,13 +1014,13 @@ module tb_editor #(
     first_accept_cycle = -1;
     first_output_cycle = -1;
     drive_schedule(0);
-    write_counter(6, 1'b0, 5000);
+    write_counter(6, OUT, 5000);
     model_seq[6] = 5001;
     schedule = tail;
     drive_schedule(0);
     wait_drained();
     check_streams();
-    check_counter(6, 1'b0, 5001);
+    check_counter(6, OUT, 5001);
     finish_test("write_mid_message", errors_before);
   endtask
 
@@ -920,10 +1033,11 @@ module tb_editor #(
     ready_percent = 100;
     sessions_used = 1 + $urandom_range(SESSIONS - 1);
     seq_last_percent = 15;
+    translate_percent = 75;
     for (int index = 0; index < sessions_used; index++) begin
       int session;
       session = $urandom_range(SESSIONS - 1);
-      if ($urandom_range(1)) write_counter(session, 1'b0, value_with_digits(1 + $urandom_range(9)));
+      if ($urandom_range(1)) write_counter(session, OUT, value_with_digits(1 + $urandom_range(9)));
     end
     for (int index = 0; index < messages; index++) begin
       int session;
@@ -938,11 +1052,15 @@ module tb_editor #(
         default: body = 40 + $urandom_range(950);
       endcase
       received = random_digits(1 + $urandom_range(9));
+      ref_field_text = "";
+      if ($urandom_range(2) == 0) ref_field_text = random_digits(1 + $urandom_range(11));
       add_message(session, build_message(body, received), ($urandom_range(3) != 0));
+      ref_field_text = "";
     end
     ready_percent = ready;
     run_schedule(quantum_max, idle_percent);
     seq_last_percent = 0;
+    translate_percent = 0;
     ready_percent = 100;
     finish_test(name, errors_before);
   endtask
@@ -953,7 +1071,7 @@ module tb_editor #(
     int errors_before = errors;
     int segments;
     ready_percent = 100;
-    for (int session = 0; session < 8; session++) write_counter(session, 1'b0, 100);
+    for (int session = 0; session < 8; session++) write_counter(session, OUT, 100);
     for (int index = 0; index < 200; index++) begin
       add_message(index % 8, build_message(100 + $urandom_range(300), "555"), 1'b1);
     end
@@ -962,7 +1080,7 @@ module tb_editor #(
       fail($sformatf("%0d stall cycles with no change of length", stall_cycles));
     end
 
-    for (int session = 0; session < 8; session++) write_counter(session, 1'b0, 10);
+    for (int session = 0; session < 8; session++) write_counter(session, OUT, 10);
     for (int index = 0; index < 200; index++) begin
       add_message(index % 8, build_message(100 + $urandom_range(300), "5"), 1'b1);
     end
@@ -1010,6 +1128,7 @@ module tb_editor #(
     abort_drive = 1'b0;
     for (int session = 0; session < SESSIONS; session++) begin
       model_seq[session] = 1;
+      sent_expected[session] = {};
       session_beats[session] = {};
       session_beat_bounds[session] = {};
       expected_stream[session] = {};
@@ -1028,6 +1147,7 @@ module tb_editor #(
     cmd <= '0;
     cmd.op <= CMD_OUT_SEQ_READ;
     cmd.index <= CMD_INDEX_W'(4);
+    cmd.data[0] <= OUT;
     @(posedge clk);
     cmd_valid <= 1'b0;
     if (!in_ready) fail("first beat after reset not taken");
@@ -1050,9 +1170,9 @@ module tb_editor #(
     wait_drained();
     ready_percent = 100;
     check_streams();
-    check_counter(2, 1'b0, 2);
-    check_counter(3, 1'b0, 2);
-    check_counter(4, 1'b0, 1);
+    check_counter(2, OUT, 2);
+    check_counter(3, OUT, 2);
+    check_counter(4, OUT, 1);
     finish_test("reset", errors_before);
   endtask
 
@@ -1080,6 +1200,16 @@ module tb_editor #(
     test_reset();
     test_random("random_after_reset", 150, 3, 80, 5);
 
+    begin
+      int errors_before = errors;
+      $display("map writes checked %0d, messages with 45 translated %0d (%0d of them before 34)",
+               sent_checked, translated_count, ref_before_seq);
+      if (sent_checked == 0) fail("no map write was checked");
+      if (OUT && ((translated_count == 0) || (ref_before_seq == 0))) begin
+        fail("client out translated no 45, or none ahead of 34");
+      end
+      finish_test("map_writes_and_45", errors_before);
+    end
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -77,6 +77,22 @@ class fix_gen;
     endcase
   endfunction
 
+  // RefSeqNum values, valid and not, around the limits of an integer
+  static function string ref_text();
+    case ($urandom % 12)
+      0, 1, 2: return $sformatf("%0d", 1 + $urandom % 100000);
+      3: return $sformatf("%0d", $urandom);
+      4: return "4294967295";
+      5: return "4294967296";
+      6: return $sformatf("000000000000%0d", $urandom % 10000);
+      7: return "000000000000000000000000000000007";
+      8: return "0000000000000000000000000000000007";
+      9: return $sformatf("%0dX", $urandom % 1000);
+      10: return "0";
+      default: return $sformatf("%0d%0d", 1 + $urandom % 1000, $urandom);
+    endcase
+  endfunction
+
   // Optional fields that the decoder passes over
   function void extras(ref bytes_t q);
     int count;
@@ -152,7 +168,12 @@ class fix_gen;
         field(q, "98", "0");
         field(q, "108", "30");
       end
-      default: ;
+      "3", "j": begin
+        if ($urandom % 8 != 0) field(q, "45", ref_text());
+        field(q, "58", word(1, 20));
+        if ($urandom % 4 == 0) field(q, "45", ref_text());
+      end
+      default: if ($urandom % 8 == 0) field(q, "45", ref_text());
     endcase
     case (damage)
       DMG_DUP_CAPTURED:
@@ -207,6 +228,7 @@ class fix_gen;
     msg_type = pick_type();
     if (damage == DMG_LONG_TYPE) msg_type = "XYZ";
     if (damage != DMG_ORDER) field(rest, "35", msg_type);
+    if ($urandom % 32 == 0) field(rest, "45", ref_text());
     if (damage != DMG_NO_SEQ) field(rest, "34", $sformatf("%0d", seq++));
     if (damage == DMG_DUP_SEQ) field(rest, "34", $sformatf("%0d", seq));
     field(rest, "49", "DESK7");

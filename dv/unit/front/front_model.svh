@@ -20,6 +20,7 @@ localparam int TAG_ORD_TYPE = 40;
 localparam int TAG_ORIG = 41;
 localparam int TAG_POSS_DUP = 43;
 localparam int TAG_PRICE = 44;
+localparam int TAG_REF_SEQ = 45;
 localparam int TAG_SIDE = 54;
 localparam int TAG_SYMBOL = 55;
 localparam int TAG_GAP_FILL = 123;
@@ -133,6 +134,13 @@ class expected_msg;
   bit [127:0] account;
   // numeric fields: code, length, characters, repeated
   int numbers[$];
+  // 34 as BCD, and the first 45 of a refusal
+  bit [39:0] seq_text;
+  bit refusal;
+  int ref_offset;
+  int ref_len;
+  bit ref_ok;
+  bit [39:0] ref_text;
 endclass
 
 class front_model;
@@ -404,6 +412,11 @@ class front_model;
     e.account = 0;
     e.seq_offset = 0;
     e.seq_len = 0;
+    e.seq_text = 0;
+    e.ref_offset = 0;
+    e.ref_len = 0;
+    e.ref_ok = 0;
+    e.ref_text = 0;
     e.body_length_offset = 0;
     e.body_length_len = 0;
 
@@ -445,6 +458,27 @@ class front_model;
         else begin
           e.seq_offset = starts[k] + t.size() + 1;
           e.seq_len = v.size();
+          foreach (v[j]) e.seq_text = {e.seq_text[35:0], v[j][3:0]};
+        end
+      end else if (number == TAG_REF_SEQ) begin
+        // The first 45 counts, a repeat is passed over
+        if (!seen.exists(TAG_REF_SEQ)) begin
+          longint value;
+          bit digits;
+          seen[TAG_REF_SEQ] = 1;
+          e.ref_offset = starts[k] + t.size() + 1;
+          e.ref_len = (v.size() > 63) ? 63 : v.size();
+          value = 0;
+          digits = (v.size() >= 1) && (v.size() <= 32);
+          foreach (v[j]) begin
+            if (v[j] < "0" || v[j] > "9") digits = 0;
+            else if (value < 64'h1_0000_0000) value = value * 10 + (v[j] & 15);
+          end
+          e.ref_ok = digits && (value < 64'h1_0000_0000);
+          for (int j = 0; j < 10; j++) begin
+            e.ref_text[4*j+:4] = 4'(value % 10);
+            value = value / 10;
+          end
         end
       end else if (is_captured_tag(number) && seen.exists(number)) begin
         malformed = 1;
@@ -494,6 +528,8 @@ class front_model;
 
     // Required tags of the message type
     e.msg_type = (type_len == 1) ? msg_type_code(type_str[7:0]) : 0;
+    e.refusal = (dir == 1) && (type_len == 1) && (type_str[7:0] inside {"3", "j"});
+    e.ref_ok = e.ref_ok && e.refusal;
     e.msg_type_str = type_str;
     if (first_char.exists(TAG_SIDE)) e.side = first_char[TAG_SIDE];
     if (first_char.exists(TAG_ORD_TYPE)) e.ord_type = first_char[TAG_ORD_TYPE];

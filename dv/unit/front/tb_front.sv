@@ -58,6 +58,7 @@ module tb_front #(
   hold_beat_t [DIRS-1:0] hold;
   logic [DIRS-1:0] op_valid;
   op_t [DIRS-1:0] op;
+  ref_op_t [DIRS-1:0] ref_op;
   logic [DIRS-1:0][3:0] discard;
   logic [DIRS-1:0][COUNTERS-1:0] decoder_cnt;
 
@@ -99,6 +100,7 @@ module tb_front #(
         .o_hold         (hold[d]),
         .o_op_valid     (op_valid[d]),
         .o_op           (op[d]),
+        .o_ref          (ref_op[d]),
         .o_discard_bytes(discard[d]),
         .o_cnt_inc      (decoder_cnt[d])
     );
@@ -136,6 +138,10 @@ module tb_front #(
   int cover_eight_split;
   int cover_eight_first;
   int ops_seen[DIRS];
+  // Ops numbered since reset, and refusals whose 45 the map may look up
+  int op_numbers[DIRS];
+  int refs_ok;
+  int refs_bad;
 
   // Message reassembly from the hold stream
   bit open[DIRS][MAX_SESSIONS_TB];
@@ -350,7 +356,52 @@ module tb_front #(
     if (op_here) begin
       ops_seen[d]++;
       compare_op(d, e, o);
+      compare_ref(d, e, h.marks, ref_op[d]);
     end
+  endfunction
+
+  // Fields for the RefSeqNum map: marks of the message end and the record
+  // beside the op
+  function automatic void compare_ref(int d, expected_msg e, edit_marks_t m, ref_op_t r);
+    check(
+        m.from_client && (m.op_number == 16'(op_numbers[d])) && (r.op_number == m.op_number) &&
+          (r.session == 6'(e.session)),
+        $sformatf(
+        "dir %0d session %0d: op number %0d/%0d, expected %0d",
+        d,
+        e.session,
+        m.op_number,
+        r.op_number,
+        op_numbers[d]
+        ));
+    op_numbers[d]++;
+    check(m.seq_text == e.seq_text, $sformatf(
+          "dir %0d session %0d: 34 digits %h, expected %h", d, e.session, m.seq_text, e.seq_text));
+    check(
+        (m.refusal == e.refusal) && (m.ref_offset == 10'(e.ref_offset)) &&
+          (m.ref_len == 6'(e.ref_len)) && !m.ref_found,
+        $sformatf(
+        "dir %0d session %0d: 45 marks refusal %0d at %0d len %0d, expected %0d at %0d len %0d",
+        d,
+        e.session,
+        m.refusal,
+        m.ref_offset,
+        m.ref_len,
+        e.refusal,
+        e.ref_offset,
+        e.ref_len
+        ));
+    check((r.ref_ok == e.ref_ok) && (!e.ref_ok || (r.ref_text == e.ref_text)), $sformatf(
+          "dir %0d session %0d: 45 ok %0d value %h, expected ok %0d value %h",
+          d,
+          e.session,
+          r.ref_ok,
+          r.ref_text,
+          e.ref_ok,
+          e.ref_text
+          ));
+    if (e.refusal && e.ref_ok) refs_ok++;
+    if (e.refusal && !e.ref_ok && (e.ref_len != 0)) refs_bad++;
   endfunction
 
   function automatic void on_lanes(int d, int s, num_beat_t n);
@@ -633,6 +684,7 @@ module tb_front #(
         rst_n  <= 1'b1;
         enable <= 1'b1;
         restart_expectations();
+        op_numbers = '{default: 0};
         reset_count++;
       end
     join
@@ -893,8 +945,11 @@ module tb_front #(
     check_totals("tag-8 field at the size limit");
     for (int d = 0; d < DIRS; d++) begin
       check(models[d].limit_eights > 0 && models[d].limit_waits > 0, $sformatf(
-            "dir %0d: no tag-8 field met the size limit (%0d waits, %0d tag-8 fields)", d,
-            models[d].limit_waits, models[d].limit_eights));
+            "dir %0d: no tag-8 field met the size limit (%0d waits, %0d tag-8 fields)",
+            d,
+            models[d].limit_waits,
+            models[d].limit_eights
+            ));
     end
   endtask
 
@@ -986,8 +1041,11 @@ module tb_front #(
       discard_counted[d] = 0;
       clean_seen[d] = 0;
       ops_seen[d] = 0;
+      op_numbers[d] = 0;
     end
-    enable = 1'b0;
+    refs_ok  = 0;
+    refs_bad = 0;
+    enable   = 1'b0;
     for (int d = 0; d < DIRS; d++) begin
       tvalid[d] = 1'b0;
       tdata[d] = '0;
@@ -1031,6 +1089,8 @@ module tb_front #(
         cover_soh_first > 0 && cover_two_ends > 0 && cover_two_lanes > 0 &&
           cover_end_and_start > 0 && cover_eight_split > 0 && cover_eight_first > 0,
         "a beat-level corner case was never exercised");
+    $display("covered: refusals with a usable 45 %0d, with an unusable 45 %0d", refs_ok, refs_bad);
+    check(refs_ok > 0 && refs_bad > 0, "no refusal 45 of one kind or the other");
     for (int d = 0; d < DIRS; d++) begin
       $display(
           "dir %0d model events: restarts %0d, restarts at a beat edge %0d, crowded %0d, limit %0d, spanning aborts %0d",

@@ -559,6 +559,7 @@ module tb_host;
     int start_34;
     int end_34;
     int mark_10;
+    marks = '0;
     start_9 = find(data, "|9=", 0) + 3;
     end_9 = find(data, "|", start_9);
     start_34 = find(data, "|34=", 0) + 4;

@@ -1,0 +1,1 @@
+rtl/refseq/alb_refseq_map.sv
