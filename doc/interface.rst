@@ -228,6 +228,10 @@ The gate reads these tags. Every other tag passes through untouched.
    * - 34, 36
      - MsgSeqNum, NewSeqNo
      - integer
+   * - 45
+     - RefSeqNum
+     - integer, first occurrence only, never malformed (see `RefSeqNum
+       translation`_)
    * - 43, 123
      - PossDupFlag, GapFillFlag
      - one character
@@ -594,13 +598,18 @@ Each session keeps a map of the last 16 numbers it sent on exchange out. The
 entry for outbound number n sits in slot n mod 16 of the session and holds n,
 whether the message came from the client or the host, the client's original
 34 and, for a forwarded D or G, the order entry that the message inserted.
-Every message renumbered on exchange out writes its slot when its first byte
-leaves, forwarded client messages and host messages sent with the renumber
-bit alike. Host messages sent without the renumber bit write nothing.
+Every message renumbered on exchange out writes its slot when its first beat
+is accepted there, forwarded client messages and host messages sent with the
+renumber bit alike. Host messages sent without the renumber bit write
+nothing. A slot holds the newest message sent with its number, and
+``OUT_SEQ_WRITE`` clears nothing.
 
-An exchange 35=3 or 35=j whose 45 is a valid sequence number looks up slot
-45 mod 16 of its session when the op is issued. It is found when the slot
-holds exactly that number and a client message.
+An exchange 35=3 or 35=j whose 45 is a valid sequence number (an integer by
+the rules of `Numbers`_) looks up slot 45 mod 16 of its session. When its
+last beat is accepted on exchange in at cycle T, the lookup sees every
+message whose first beat was accepted on exchange out at or before cycle
+T + 2, and none accepted later. It is found when the slot holds exactly that
+number and a client message.
 
 - Found: the forwarded refusal has its 45 replaced by the client's original
   34, in decimal without leading zeros, and its 9 and 10 recomputed with the
@@ -614,9 +623,15 @@ holds exactly that number and a client message.
   sent, a host message, a 45 missing or not a valid number): the refusal is
   forwarded with its 45 unchanged and counted in counter 28.
 
-Only the first 45 of a message is translated. The refusal is otherwise handled
-as in `Outcomes`_: forwarded, copied to the admin queue, and the session keeps
-running. A refusal changes no other exposure, and it never stops the session.
+Only the first 45 of a message is translated, wherever it stands, and a
+second 45 is not malformed. The refusal is otherwise handled as in
+`Outcomes`_: forwarded, copied to the admin queue, and the session keeps
+running. A refusal that is not forwarded (dropped as PossDup, diverted as a
+sequence gap, or abandoned) has no effect on the map's side at all: no 45 is
+translated, no entry ends and counter 28 does not count it. A refusal ends
+its entry as a 150=8 report would, whatever the exchange reported before,
+since an exchange does not refuse a message that it has acknowledged. A
+refusal changes no other exposure, and it never stops the session.
 For example, when the client sends a D with 34=12 that leaves as 34=7000, and
 the exchange answers 35=3 with 45=7000, the client receives 45=12, the D's
 order entry ends and its reservation is released.
@@ -630,8 +645,10 @@ renumbered from the output's per-session counter:
 
 - the value of 34 becomes the counter in decimal without leading zeros, and
   the counter advances by one;
+- on client out, the first 45 of a refusal whose number was found becomes
+  the client's original 34 (see `RefSeqNum translation`_);
 - 9 becomes the received BodyLength plus the change in the length of 34's
-  value;
+  value and of a translated 45;
 - 10 is recomputed over the bytes emitted before it, three digits.
 
 Every other byte leaves as it came. Client out has one counter per session,
@@ -853,7 +870,8 @@ Counters are 48 bits and zero after reset.
    * - 26
      - malformed execution reports
    * - 28
-     - exchange refusals (35=3, 35=j) whose 45 is not in the map
+     - exchange refusals (35=3, 35=j) forwarded with their 45 not found in
+       the map
    * - 32 + r
      - rejects for reason r
 
@@ -1158,5 +1176,6 @@ Rules not yet built
 These rules are part of the specification but the current design does not
 implement them yet. The project's known-issues list carries each one.
 
-- `RefSeqNum translation`_.
+- The end of the refused order's entry in `RefSeqNum translation`_. The 45 is
+  translated and counter 28 counts, but the entry stays open.
 
