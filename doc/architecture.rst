@@ -143,7 +143,10 @@ from ``start_byte``. With ``msg_end`` come
 ``msg_garbled`` and the edit marks. Offsets in ``edit_marks_t`` count bytes
 from the message's first byte: the first digit of the value of 9 and its
 length, the first digit of the value of 34 and its length, the ``1`` of the
-final ``10=`` field, and the message length through its last SOH.
+final ``10=`` field, and the message length through its last SOH. The marks
+also give the first digit and length of the first 45, the low ten digits of
+34 in BCD, and the op's number (see `RefSeqNum map`_). A repeated 45 is passed
+over, never malformed.
 
 A message that has 1,024 bytes and whose next byte is an ``8`` opening a
 field is not cut at that byte when it is the last of its beat, because the
@@ -650,7 +653,72 @@ An editor takes ``edit_beat_t`` streams. The descriptor on the first beat of
 a message gives the session, whether to renumber, and the edit marks. When it
 renumbers, the editor writes the session's next outbound 34, sets 9 to the old
 BodyLength plus the change in the length of 34, and recomputes 10 over the
-bytes it emits.
+bytes it emits. On client out a fourth field, the first 45 of an exchange
+refusal, takes the client's own 34 when the RefSeqNum map found it, and 9
+grows by the change in its length as well. The packer fills anchors in field
+order, so ``EDIT_SEQ`` and ``EDIT_REF`` name the first and the second of 34
+and 45 in the message, and the editor swaps their digits when 45 comes
+first. A beat that holds both takes one extra pass, which costs a cycle on
+client out, where no latency target applies.
+
+RefSeqNum map
+-------------
+
+``alb_refseq_map`` keeps the last 16 numbers that each session sent on
+exchange out. It is one ``alb_ram_1r1w`` of ``SESSIONS`` x 16 entries, each
+holding the outbound number, whether the message came from a client, and
+that client's own 34. All three are kept as ten BCD digits, because the
+editor counters and the decoder both work in BCD. The slot of a number n is
+n mod 16, which in BCD is (d0 + 10 d1 + 4 d2 + 8 d3) mod 16, since every
+higher power of ten is a multiple of 16. The map is cleared by its own sweep
+of ``SESSIONS`` x 16 cycles, which ends well inside the lookup's sweep.
+
+The exchange-out editor keeps the number of every renumbered message in a
+four-entry queue until the message's first beat is accepted on exchange out,
+and reports it in that cycle (``o_sent_*``). The packer marks that beat,
+which is the next one to leave after the message's first input beat, since a
+message always starts with the packer buffer empty. The map registers the
+report and writes slot n mod 16 of the session a cycle later. Host messages without the renumber bit
+take no number and write nothing. The client's 34 comes from the edit marks,
+where the decoder leaves the low ten digits of every message's 34
+(``seq_text``) and sets ``from_client``.
+
+The decoder numbers its ops in each direction (``op_number``, 16 bits), and
+puts the number in the marks of the message end. Beside every exchange op it
+sends a ``ref_op_t`` with the first 45 as ten BCD digits and ``ref_ok``, which
+is set for a 35=3 or 35=j whose 45 holds only digits, at most 32 of them,
+converts below 2^32 and follows 34. The map reads the slot of that 45 in the
+cycle the op leaves the decoder, four cycles after the last beat was accepted
+on exchange in, and compares the next cycle. So a refusal accepted at cycle T
+sees exactly the messages accepted on exchange out up to cycle T + 2, the
+figure that the specification gives. The result
+(found and the client's 34) is written into a second RAM of 1,024 entries at
+the low ten bits of the op number, with the full number alongside.
+
+Forwarded exchange messages pass one register stage of the map on their way
+from the egress to the client-out merger. The first beat of each message
+reads the result by its op number, and the stage sets ``ref_found`` and
+``ref_text`` in the beat's marks. A refusal that passes this stage not found
+is counted in counter 28, so a refusal that is dropped as PossDup or diverted
+as a sequence gap is not counted. The result RAM is written about two cycles
+after the op and read after the message's decision, at least 20 cycles later.
+An entry is overwritten only when 1,024 later exchange ops are made while
+the refusal waits, for example while client out is held back and more than a
+thousand exchange messages are dropped as PossDup. The stage then compares
+the stored op number with the message's, leaves the 45 unchanged and counts
+it, and an assertion reports the case.
+
+For example, the client sends a D with 34=12 on session 3 and it leaves as
+34=7000. The editor reports 7000 and the map writes slot 8 of session 3
+with {7000, client, 12}. The exchange answers 35=3 with 45=7000, and the op
+reads slot 8, finds 7000 from a client and stores {found, 12} at its op
+number. On client out the editor removes the four digits of 7000, inserts 12
+and lowers 9 by two. A 45 of 6984 reads the same slot, finds 7000, and the
+refusal leaves unchanged and is counted.
+
+The refused order's entry is not ended yet. That needs the order index and
+a per-index tag on the D's decision, the lookup result in the risk unit as
+the op passes, and an end of entry by index in the decision pipeline.
 
 Host unit
 ---------

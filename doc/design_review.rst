@@ -538,3 +538,82 @@ its RTL, by a reviewer who had the requirements, the plan and the note.
      - None. The order is blurred for a while and nothing is lost.
      - hold unit test, ``stall`` phase (outputs held 8,000 cycles, every
        message delivered)
+
+Review of the RefSeqNum translation
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A found refusal waits at client out while more than a thousand later
+       exchange messages are dropped or diverted. Its lookup result, kept by
+       op number, is overwritten, and a D's order index kept the same way
+       would end another order.
+     - high
+     - Partly fixed. The client's 34 rides in the marks of the message, so
+       the exchange-out side keeps nothing by op number. The result of a
+       refusal is still kept by op number, now with the full 16-bit number
+       stored and compared, so an overwritten result leaves the 45 unchanged
+       and counted and an assertion reports it. Carrying the result in the
+       exchange decision needs the egress to merge it into the marks, which
+       is not built. The order index is not kept at all yet.
+     - front unit test, op numbers of every message; refseq unit test, up
+       to 600 messages waiting; ``refseq_translation``. The wrap itself is
+       not tested, because the assertion stops the run.
+   * - A stale result is read for a message that was never looked up, or a
+       35=8 that carries a 45 picks up a refusal's result.
+     - high
+     - Rejected as stated. Every exchange op writes its result, with found
+       clear unless a refusal's 45 was found, and only a message marked as a
+       refusal reads it. The full op number is compared as well.
+     - front unit test (every op's number and 45 fields against the model);
+       refseq unit test (refusals and other messages through the patch, and
+       counter 28); ``session_admin`` (counter 28 for refusals that are not
+       found)
+   * - A 45 placed before 34 is never translated.
+     - medium
+     - EDIT_SEQ and EDIT_REF take the first and second of 34 and 45 in the
+       message, and the editor swaps the digits when 45 comes first.
+     - editor unit test, ``-GOUT=1`` (translated 45 before and after 34)
+   * - The lookup point, the op's issue, is not a port event, and a write of
+       the same slot in the same cycle depends on the RAM.
+     - medium
+     - The map is written when the message's first beat is accepted on
+       exchange out, and read a fixed four cycles after the refusal's last
+       beat. The specification now states that a refusal accepted at cycle
+       T sees exactly the messages accepted on exchange out up to T + 2. The
+       RAM wrapper returns the old word on a read of the word being written,
+       which the figure includes.
+     - editor unit test (each map write in the cycle the message's first
+       beat leaves); refseq unit test (each lookup sees exactly the numbers
+       reported two cycles before it or earlier). The four cycles from
+       exchange in to the lookup were read once from a simulation of
+       ``refseq_translation``, and no top-level test checks the T + 2 rule.
+   * - A per-index tag that wraps, or a tag made of session and 34, lets a
+       refusal end a later order on the same index.
+     - medium
+     - Open. The end of entry is not built. The tag must be a generation
+       count whose bound the specification states.
+     - not covered
+   * - A refusal has no key to remove the index entry of the order it ends.
+     - medium
+     - Open. Needs the slot of each order index kept through inserts and
+       mover moves, or the ClOrdID in the map.
+     - not covered
+   * - A refusal that is diverted as a gap, dropped as PossDup or abandoned
+       would still end its entry.
+     - medium
+     - Counter 28 counts a refusal only as it is forwarded, and the
+       specification now says that such a refusal has no effect. The end of
+       entry, when built, must be gated the same way.
+     - ``session_admin``
+   * - 34 and a translated 45 in one beat both change the length.
+     - low
+     - The packer takes one pass per rewritten field in a beat, so such a
+       beat costs one more cycle on client out.
+     - editor unit test, ``-GOUT=1``

@@ -195,6 +195,8 @@ module alb_editor
     compact.session = i_beat.desc.session;
     compact.count = slot[KEEP_W-1] + LANE_COUNT_W'(kept[KEEP_W-1]);
     compact.flush = i_beat.seg_end || i_beat.last;
+    compact.start = i_beat.first;
+    compact.start_renumber = i_beat.first && i_beat.desc.renumber;
     compact.next_removed = !i_beat.last && (next_classes.removed == '1);
     compact.checksum = checksum_base + beat_sum;
     for (int index = 0; index < KEEP_W; index++) begin
@@ -282,12 +284,49 @@ module alb_editor
   assign ref_growth  = translate ?
       BODY_BIN_W'(ref_new_len) - BODY_BIN_W'(i_beat.desc.marks.ref_len) : '0;
 
-  // Map write of exchange out
-  assign o_sent_valid = start_renumber;
-  assign o_sent_session = i_beat.desc.session;
-  assign o_sent_number = counter_value;
-  assign o_sent_client = i_beat.desc.marks.from_client;
-  assign o_sent_seq_text = i_beat.desc.marks.seq_text;
+  // Number of each renumbered message, held until its first beat is taken on
+  // the output, so the map sees a message from the cycle it has left
+  typedef struct packed {
+    logic [SESSION_W-1:0] session;
+    logic [SEQ_TEXT_W-1:0] number;
+    logic client;
+    logic [SEQ_TEXT_W-1:0] seq_text;
+  } sent_t;
+
+  localparam int unsigned SENT_DEPTH = 4;
+
+  sent_t sent_in;
+  sent_t sent_head;
+  logic sent_full;
+  logic sent_empty;
+  logic [$clog2(SENT_DEPTH+1)-1:0] sent_count;
+  logic port_start;
+
+  assign sent_in.session  = i_beat.desc.session;
+  assign sent_in.number   = counter_value;
+  assign sent_in.client   = i_beat.desc.marks.from_client;
+  assign sent_in.seq_text = i_beat.desc.marks.seq_text;
+
+  alb_fifo #(
+      .DEPTH(SENT_DEPTH),
+      .WIDTH($bits(sent_t))
+  ) u_sent (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (start_renumber),
+      .i_data (sent_in),
+      .o_full (sent_full),
+      .i_pop  (port_start),
+      .o_data (sent_head),
+      .o_empty(sent_empty),
+      .o_count(sent_count)
+  );
+
+  assign o_sent_valid    = port_start;
+  assign o_sent_session  = sent_head.session;
+  assign o_sent_number   = sent_head.number;
+  assign o_sent_client   = sent_head.client;
+  assign o_sent_seq_text = sent_head.seq_text;
 
   // First preparation cycle, new BodyLength in BCD
   always_ff @(posedge i_clk) begin
@@ -414,7 +453,8 @@ module alb_editor
       .m_tdata      (m_tdata),
       .m_tkeep      (m_tkeep),
       .m_tlast      (m_tlast),
-      .m_tuser      (m_tuser)
+      .m_tuser      (m_tuser),
+      .o_start      (port_start)
   );
 
 `ifndef SYNTHESIS
@@ -433,6 +473,19 @@ module alb_editor
       last_session_r <= i_beat.desc.session;
     end
   end
+
+  // Numbers waiting for their message's first output beat
+  a_sent_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_renumber |-> !sent_full || port_start)
+  else $error("alb_editor: more renumbered message starts in flight than the queue holds");
+
+  a_sent_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) port_start |-> !sent_empty)
+  else $error("alb_editor: message start on the output with no number waiting");
+
+  logic unused_sent_count;
+  assign unused_sent_count = ^sent_count;
 
   // Input stream rules
   a_session_range :

@@ -23,7 +23,9 @@ module alb_editor_packer
     output logic          [    DATA_W-1:0] m_tdata,
     output logic          [    KEEP_W-1:0] m_tkeep,
     output logic                           m_tlast,
-    output logic          [ SESSION_W-1:0] m_tuser
+    output logic          [ SESSION_W-1:0] m_tuser,
+    // The first beat of a renumbered message is taken on the output
+    output logic                           o_start
 );
 
   localparam int unsigned CHUNK_COUNT_W = $clog2(CHUNK_BYTES + 1);
@@ -292,6 +294,35 @@ module alb_editor_packer
     end
   end
 
+  // Message starts. A message starts with the buffer empty, so the next beat
+  // that leaves holds its first byte.
+  logic start_taken;
+  logic start_here;
+  logic start_pending_r;
+  logic start_renumber_r;
+  logic out_start_r;
+
+  assign start_taken = take && pass_final && beat_r.start;
+  assign start_here  = start_pending_r || start_taken;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_pending_r  <= 1'b0;
+      start_renumber_r <= 1'b0;
+      out_start_r      <= 1'b0;
+    end else begin
+      if (out_free && emit) begin
+        start_pending_r <= 1'b0;
+        out_start_r     <= start_here && (start_taken ? beat_r.start_renumber : start_renumber_r);
+      end else if (start_taken) begin
+        start_pending_r <= 1'b1;
+      end
+      if (start_taken) start_renumber_r <= beat_r.start_renumber;
+    end
+  end
+
+  assign o_start = m_tvalid && m_tready && out_start_r;
+
   // Output register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -349,6 +380,11 @@ module alb_editor_packer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take |-> (int'(count_r) + int'(chunk_count) <= BUFFER_BYTES))
   else $error("alb_editor_packer: buffer overflow");
+
+  a_start_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_taken |-> (count_r == '0) && !start_pending_r)
+  else $error("alb_editor_packer: message starts behind buffered bytes");
 
   a_chunk_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -73,6 +73,8 @@ package alb_editor_pkg;
     logic [7:0] checksum;
     logic flush;
     logic next_removed;
+    logic start;
+    logic start_renumber;
   } compact_beat_t;
 
   // Positions of a message from its marks

@@ -586,6 +586,11 @@ module tb_editor #(
     if (rst_n) begin
       if (idle_sent_valid) fail("the idle editor gave a number");
       if (sent_valid) begin
+        if (!(out_valid && out_ready && (out_user == sent_session) && (out_data[7:0] == "8") &&
+              (out_data[15:8] == "=") && (out_data[23:16] == "F"))) begin
+          fail($sformatf("session %0d: map write without the message's first beat on the output",
+                         sent_session));
+        end
         if (sent_expected[sent_session].size() == 0) begin
           fail($sformatf(
                "session %0d: number %h given to no renumbered message", sent_session, sent_number));
