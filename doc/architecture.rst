@@ -144,9 +144,9 @@ from ``start_byte``. With ``msg_end`` come
 from the message's first byte: the first digit of the value of 9 and its
 length, the first digit of the value of 34 and its length, the ``1`` of the
 final ``10=`` field, and the message length through its last SOH. The marks
-also give the first digit and length of the first 45, the low ten digits of
-34 in BCD, and the op's number (see `RefSeqNum map`_). A repeated 45 is passed
-over, never malformed.
+also give the first digit and length of the first 45 and the low ten digits
+of 34 in BCD (see `RefSeqNum map`_). A repeated 45 is passed over, never
+malformed.
 
 A message that has 1,024 bytes and whose next byte is an ``8`` opening a
 field is not cut at that byte when it is the last of its beat, because the
@@ -683,36 +683,31 @@ take no number and write nothing. The client's 34 comes from the edit marks,
 where the decoder leaves the low ten digits of every message's 34
 (``seq_text``) and sets ``from_client``.
 
-The decoder numbers its ops in each direction (``op_number``, 16 bits), and
-puts the number in the marks of the message end. Beside every exchange op it
-sends a ``ref_op_t`` with the first 45 as ten BCD digits and ``ref_ok``, which
-is set for a 35=3 or 35=j whose 45 holds only digits, at most 32 of them,
-converts below 2^32 and follows 34. The map reads the slot of that 45 in the
-cycle the op leaves the decoder, four cycles after the last beat was accepted
-on exchange in, and compares the next cycle. So a refusal accepted at cycle T
-sees exactly the messages accepted on exchange out up to cycle T + 2, the
-figure that the specification gives. The result
-(found and the client's 34) is written into a second RAM of 1,024 entries at
-the low ten bits of the op number, with the full number alongside.
+Beside every exchange op the decoder sends a ``ref_op_t`` with the first 45
+as ten BCD digits and ``ref_ok``, which is set for a 35=3 or 35=j whose 45
+holds only digits, at most 32 of them, and converts below 2^32. The map reads
+the slot of that 45 in the cycle the op leaves the decoder, four cycles after
+the last beat was accepted on exchange in, and compares the next cycle. So a
+refusal accepted at cycle T sees exactly the messages accepted on exchange out
+up to cycle T + 2, the figure that the specification gives.
 
-Forwarded exchange messages pass one register stage of the map on their way
-from the egress to the client-out merger. The first beat of each message
-reads the result by its op number, and the stage sets ``ref_found`` and
-``ref_text`` in the beat's marks. A refusal that passes this stage not found
-is counted in counter 28, so a refusal that is dropped as PossDup or diverted
-as a sequence gap is not counted. The result RAM is written about two cycles
-after the op and read after the message's decision, at least 20 cycles later.
-An entry is overwritten only when 1,024 later exchange ops are made while
-the refusal waits, for example while client out is held back and more than a
-thousand exchange messages are dropped as PossDup. The stage then compares
-the stored op number with the message's, leaves the 45 unchanged and counts
-it, and an assertion reports the case.
+Exchange in's hold beats and session flushes pass one register stage in the
+map on their way to the hold writer. The message end leaves that stage in the
+cycle the compare is done, so ``ref_found`` and ``ref_text`` go straight into
+its marks and ride with the message through the writer, the egress and the
+merger to the client-out editor. Nothing waits in a table, so no number of
+later messages can separate a refusal from its result. The stage delays the
+writer's view of exchange in by one cycle. The writer's overflow flag of a
+message still reaches the risk unit before its op does, which the risk unit
+asserts. Counter 28 counts a refusal as the merger takes the
+first beat of its message not found, so a refusal that is dropped as PossDup
+or diverted as a sequence gap is not counted.
 
 For example, the client sends a D with 34=12 on session 3 and it leaves as
 34=7000. The editor reports 7000 and the map writes slot 8 of session 3
 with {7000, client, 12}. The exchange answers 35=3 with 45=7000, and the op
-reads slot 8, finds 7000 from a client and stores {found, 12} at its op
-number. On client out the editor removes the four digits of 7000, inserts 12
+reads slot 8 and finds 7000 from a client, so the refusal's marks carry
+{found, 12}. On client out the editor removes the four digits of 7000, inserts 12
 and lowers 9 by two. A 45 of 6984 reads the same slot, finds 7000, and the
 refusal leaves unchanged and is counted.
 

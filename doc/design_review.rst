@@ -555,26 +555,22 @@ Review of the RefSeqNum translation
        op number, is overwritten, and a D's order index kept the same way
        would end another order.
      - high
-     - Partly fixed. The client's 34 rides in the marks of the message, so
-       the exchange-out side keeps nothing by op number. The result of a
-       refusal is still kept by op number, now with the full 16-bit number
-       stored and compared, so an overwritten result leaves the 45 unchanged
-       and counted and an assertion reports it. Carrying the result in the
-       exchange decision needs the egress to merge it into the marks, which
-       is not built. The order index is not kept at all yet.
-     - front unit test, op numbers of every message; refseq unit test, up
-       to 600 messages waiting; ``refseq_translation``. The wrap itself is
-       not tested, because the assertion stops the run.
+     - Nothing is kept by op number. The client's 34 rides in the marks of
+       the client message to exchange out, and the lookup result goes into
+       the marks of the refusal, whose message end is held back one cycle
+       for it. The order index is not carried yet (the end of entry is not
+       built), and must ride in the decision and the marks the same way.
+     - refseq unit test (every message end carries its own lookup);
+       ``refseq_translation``
    * - A stale result is read for a message that was never looked up, or a
        35=8 that carries a 45 picks up a refusal's result.
      - high
-     - Rejected as stated. Every exchange op writes its result, with found
-       clear unless a refusal's 45 was found, and only a message marked as a
-       refusal reads it. The full op number is compared as well.
+     - The result table is gone. A message end carries the result of its
+       own op, found only for a refusal whose 45 was found, and every other
+       message end carries found clear.
      - front unit test (every op's number and 45 fields against the model);
-       refseq unit test (refusals and other messages through the patch, and
-       counter 28); ``session_admin`` (counter 28 for refusals that are not
-       found)
+       refseq unit test (message ends with and without ops, and counter
+       28); ``session_admin`` (counter 28 for refusals that are not found)
    * - A 45 placed before 34 is never translated.
      - medium
      - EDIT_SEQ and EDIT_REF take the first and second of 34 and 45 in the

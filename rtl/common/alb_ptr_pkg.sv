@@ -39,13 +39,11 @@ package alb_ptr_pkg;
   localparam int unsigned CMD_DATA_W = CMD_WORDS * 32;
   localparam int unsigned CMD_INDEX_W = 16;
 
-  // RefSeqNum map: outbound numbers kept per session, digits of a number,
-  // and the per-direction op numbers that tie a message to its map lookup
+  // RefSeqNum map: outbound numbers kept per session, and digits of a number
   localparam int unsigned REF_SLOTS = 16;
   localparam int unsigned REF_SLOT_W = 4;
   localparam int unsigned SEQ_TEXT_DIGITS = 10;
   localparam int unsigned SEQ_TEXT_W = 4 * SEQ_TEXT_DIGITS;
-  localparam int unsigned OP_NUMBER_W = 16;
 
   // Reject queue credits held by the issue stage
   localparam int unsigned REJECT_CREDITS = 16;
@@ -292,9 +290,8 @@ package alb_ptr_pkg;
     logic [FIELD_LEN_W-1:0] seq_len;
     logic [OFFSET_W-1:0] checksum_offset;
     logic [MSG_LEN_W-1:0] msg_len;
-    // Decoded messages only: the op made of it, and its own 34 in BCD
+    // Decoded messages only, with their own 34 in BCD
     logic from_client;
-    logic [OP_NUMBER_W-1:0] op_number;
     logic [SEQ_TEXT_W-1:0] seq_text;
     // Exchange 3 or j, its first 45, and the client's 34 that replaces it
     logic refusal;
@@ -344,11 +341,10 @@ package alb_ptr_pkg;
     logic [1:0][HASH_W-1:0] account_hash;
   } op_t;
 
-  // Decoder to RefSeqNum map, beside each op: the op's number in its
-  // direction and its first 45 as ten BCD digits. ref_ok means a refusal
-  // whose 45 is digits only, follows 34 and converts below 2^32.
+  // Decoder to RefSeqNum map, beside each op: its first 45 as ten BCD
+  // digits. ref_ok means a refusal whose 45 is digits only and converts
+  // below 2^32.
   typedef struct packed {
-    logic [OP_NUMBER_W-1:0] op_number;
     logic [SESSION_W-1:0] session;
     logic ref_ok;
     logic [SEQ_TEXT_W-1:0] ref_text;

@@ -171,24 +171,13 @@ module alb_field_decoder
       .o_garbled   (garbled_next)
   );
 
-  // Ops are numbered in each direction, and the number rides in the marks of
-  // the message end, so the client-out patch finds the op's map lookup
-  logic       [OP_NUMBER_W-1:0] op_number_r;
-  hold_beat_t                   hold_marked;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      op_number_r <= '0;
-    end else if (s1_valid_r && op_valid_next) begin
-      op_number_r <= op_number_r + 1'b1;
-    end
-  end
+  // Refusals are marked for the RefSeqNum map and counter 28
+  hold_beat_t hold_marked;
 
   always_comb begin
     msg_type_e msg_type;
     msg_type = msg_type_of(msg_next.msg_type_str[7:0], msg_next.msg_type_long);
     hold_marked = hold_next;
-    hold_marked.marks.op_number = op_number_r;
     hold_marked.marks.refusal = (DIR == 1) &&
         ((msg_type == MT_SESSION_REJ) || (msg_type == MT_BUSINESS_REJ));
   end
@@ -315,7 +304,6 @@ module alb_field_decoder
 
   always_comb begin
     o_ref = '0;
-    o_ref.op_number = o_hold.marks.op_number;
     o_ref.session = msg_session_r;
     o_ref.ref_text = msg_r.ref_text;
     o_ref.ref_ok    = o_hold.marks.refusal && msg_r.seen[FLD_REF_SEQ_NUM] && !msg_r.ref_lost &&

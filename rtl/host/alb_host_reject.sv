@@ -358,7 +358,6 @@ module alb_host_reject
       report_r.marks.checksum_offset <= OFFSET_W'(msg_len - MSG_LEN_W'(CHECKSUM_FROM_END));
       report_r.marks.msg_len <= msg_len;
       report_r.marks.from_client <= 1'b0;
-      report_r.marks.op_number <= '0;
       report_r.marks.seq_text <= '0;
       report_r.marks.refusal <= 1'b0;
       report_r.marks.ref_offset <= '0;

@@ -1,9 +1,9 @@
-// RefSeqNum map of exchange out and the 45 patch of client out.
-// Every renumbered message writes slot n mod 16 of its session as its first
-// beat passes the exchange-out editor. Every exchange op reads the slot of its
-// 45 as it leaves the decoder, and the result waits by op number until the
-// message passes on its way to the client-out merger, where its marks take the
-// client's 34 for the editor. Numbers stay in BCD throughout.
+// RefSeqNum map of exchange out.
+// Every renumbered message writes slot n mod 16 of its session when its first
+// beat is taken on exchange out. Every exchange op reads the slot of its 45 as
+// it leaves the decoder, and the message end, held back one cycle, carries the
+// result and the client's 34 in its marks to the client-out editor. Numbers
+// stay in BCD throughout.
 module alb_refseq_map
   import alb_ptr_pkg::*;
 #(
@@ -19,17 +19,23 @@ module alb_refseq_map
     input logic                  i_sent_client,
     input logic [SEQ_TEXT_W-1:0] i_sent_seq_text,
 
-    // Exchange ops as they leave the decoder
-    input logic    i_op_valid,
-    input ref_op_t i_op,
+    // Exchange ops and message bytes as they leave the decoder, and the
+    // session flush, all a cycle late toward the hold writer
+    input  logic                       i_op_valid,
+    input  ref_op_t                    i_op,
+    input  logic                       i_hold_valid,
+    input  hold_beat_t                 i_hold,
+    output logic                       o_hold_valid,
+    output hold_beat_t                 o_hold,
+    input  logic                       i_flush_valid,
+    input  logic       [SESSION_W-1:0] i_flush_session,
+    output logic                       o_flush_valid,
+    output logic       [SESSION_W-1:0] o_flush_session,
 
-    // Forwarded exchange messages on their way to the merger
-    input  logic       s_valid,
-    output logic       s_ready,
-    input  edit_beat_t s_beat,
-    output logic       m_valid,
-    input  logic       m_ready,
-    output edit_beat_t m_beat,
+    // First beat of a forwarded exchange message taken by the merger
+    input logic i_forward_start,
+    input logic i_forward_refusal,
+    input logic i_forward_found,
 
     output logic [COUNTERS-1:0] o_cnt_inc
 );
@@ -37,8 +43,6 @@ module alb_refseq_map
   localparam int unsigned SESSION_INDEX_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
   localparam int unsigned MAP_DEPTH = SESSIONS * REF_SLOTS;
   localparam int unsigned MAP_ADDR_W = SESSION_INDEX_W + REF_SLOT_W;
-  localparam int unsigned RESULT_INDEX_W = 10;
-  localparam int unsigned RESULT_DEPTH = 2 ** RESULT_INDEX_W;
 
   typedef struct packed {
     logic valid;
@@ -46,14 +50,6 @@ module alb_refseq_map
     logic client;
     logic [SEQ_TEXT_W-1:0] seq_text;
   } map_entry_t;
-
-  // The full op number is kept so that an entry overwritten by a later op is
-  // caught instead of patching the wrong message
-  typedef struct packed {
-    logic [OP_NUMBER_W-1:0] op_number;
-    logic found;
-    logic [SEQ_TEXT_W-1:0] seq_text;
-  } result_t;
 
   // n mod 16 from BCD digits, since 10^k is a multiple of 16 from k = 4 on
   // (only the low bits of the hundreds and thousands digits matter)
@@ -119,8 +115,8 @@ module alb_refseq_map
   logic [MAP_ADDR_W-1:0] map_raddr;
   map_entry_t map_rdata;
   logic look_valid_r;
-  logic [OP_NUMBER_W-1:0] look_op_number_r;
   logic look_ok_r;
+  hold_beat_t hold_r;
   logic [SEQ_TEXT_W-1:0] look_text_r;
   logic look_found;
 
@@ -153,98 +149,45 @@ module alb_refseq_map
 
   always_ff @(posedge i_clk) begin
     if (i_op_valid) begin
-      look_op_number_r <= i_op.op_number;
-      look_ok_r        <= i_op.ref_ok;
-      look_text_r      <= i_op.ref_text;
+      look_ok_r   <= i_op.ref_ok;
+      look_text_r <= i_op.ref_text;
     end
   end
 
   assign look_found = look_ok_r && map_rdata.valid && map_rdata.client &&
       (map_rdata.number == look_text_r);
 
-  // Results by op number
-  logic result_we;
-  logic [RESULT_INDEX_W-1:0] result_waddr;
-  result_t result_wdata;
-  logic result_re;
-  logic [RESULT_INDEX_W-1:0] result_raddr;
-  result_t result_rdata;
-
-  assign result_we              = look_valid_r;
-  assign result_waddr           = look_op_number_r[RESULT_INDEX_W-1:0];
-  assign result_wdata.op_number = look_op_number_r;
-  assign result_wdata.found     = look_found;
-  assign result_wdata.seq_text  = map_rdata.seq_text;
-
-  alb_ram_1r1w #(
-      .DEPTH(RESULT_DEPTH),
-      .WIDTH($bits(result_t))
-  ) u_results (
-      .i_clk  (i_clk),
-      .i_re   (result_re),
-      .i_raddr(result_raddr),
-      .o_rdata(result_rdata),
-      .i_we   (result_we),
-      .i_waddr(result_waddr),
-      .i_wdata(result_wdata)
-  );
-
-  // Patch stage. The result is read as the first beat enters and held while
-  // the beat waits for the merger.
-  logic accept;
-  logic out_valid_r;
-  edit_beat_t out_beat_r;
-  logic read_pending_r;
-  result_t result_held_r;
-  result_t result;
-  logic translated;
-  logic not_found;
-
-  assign s_ready      = !out_valid_r || m_ready;
-  assign accept       = s_valid && s_ready;
-  assign result_re    = accept && s_beat.first;
-  assign result_raddr = s_beat.desc.marks.op_number[RESULT_INDEX_W-1:0];
-
+  // Message ends of exchange in, a cycle late, with the lookup in their marks
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_valid_r    <= 1'b0;
-      read_pending_r <= 1'b0;
+      o_hold_valid  <= 1'b0;
+      o_flush_valid <= 1'b0;
     end else begin
-      if (s_ready) out_valid_r <= s_valid;
-      read_pending_r <= result_re;
+      o_hold_valid  <= i_hold_valid;
+      o_flush_valid <= i_flush_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (accept) begin
-      out_beat_r <= s_beat;
+    if (i_hold_valid) begin
+      hold_r <= i_hold;
     end
-    if (read_pending_r) begin
-      result_held_r <= result_rdata;
-    end
+    o_flush_session <= i_flush_session;
   end
-
-  assign result = read_pending_r ? result_rdata : result_held_r;
-  assign translated = out_beat_r.first && out_beat_r.desc.marks.refusal && result.found &&
-      (result.op_number == out_beat_r.desc.marks.op_number);
-  assign not_found = out_beat_r.first && out_beat_r.desc.marks.refusal && !translated;
 
   always_comb begin
-    m_beat = out_beat_r;
-    if (out_beat_r.first) begin
-      m_beat.desc.marks.ref_found = translated;
-      m_beat.desc.marks.ref_text  = result.seq_text;
-    end
+    o_hold = hold_r;
+    o_hold.marks.ref_found = look_valid_r && look_found;
+    o_hold.marks.ref_text = map_rdata.seq_text;
   end
 
-  assign m_valid = out_valid_r;
-
-  // Counter 28 as the refusal goes on untranslated
+  // Counter 28 as a refusal goes on toward client out untranslated
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_cnt_inc <= '0;
     end else begin
-      o_cnt_inc <= COUNTERS'(m_valid && m_ready && not_found) << CNT_REF_NOT_FOUND;
+      o_cnt_inc <= COUNTERS'(i_forward_start && i_forward_refusal && !i_forward_found)
+          << CNT_REF_NOT_FOUND;
     end
   end
 
@@ -253,22 +196,10 @@ module alb_refseq_map
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_r |-> !i_sent_valid && !i_op_valid)
   else $error("alb_refseq_map: traffic before the map is cleared");
 
-  a_result_kept :
+  a_op_with_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_valid_r && out_beat_r.first && out_beat_r.desc.marks.refusal |->
-    (result.op_number == out_beat_r.desc.marks.op_number))
-  else
-    $error(
-        "alb_refseq_map: lookup of op %0d overwritten before its message passed",
-        out_beat_r.desc.marks.op_number
-    );
-
-  a_hold_until_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    m_valid && !m_ready |=> m_valid && $stable(
-      m_beat
-  ))
-  else $error("alb_refseq_map: output beat changed before ready");
+    i_op_valid |-> i_hold_valid && i_hold.msg_end && (i_hold.session == i_op.session))
+  else $error("alb_refseq_map: op without its message end");
 `endif
 
 endmodule

@@ -167,9 +167,11 @@ module alb_ptr
   logic merged_valid;
   logic merged_ready;
   edit_beat_t merged_beat;
-  logic patched_valid;
-  logic patched_ready;
-  edit_beat_t patched_beat;
+  logic held_valid;
+  hold_beat_t held_beat;
+  logic forward_start;
+  logic held_flush_valid;
+  logic [SESSION_W-1:0] held_flush_session;
 
   // Numbers given on each output, and the RefSeqNum map
   logic [DIRS-1:0] sent_valid;
@@ -369,15 +371,16 @@ module alb_ptr
   );
 
   // The exchange direction sends its egress through the host unit's merger,
-  // and edits what comes back, so one counter numbers all of client out.
+  // and edits what comes back, so one counter numbers all of client out. Its
+  // message bytes and flushes come through the RefSeqNum map, a cycle late.
   alb_hold_editor #(
       .SESSIONS(SESSIONS),
       .DIR     (DIR_EXCHANGE)
   ) u_hold_exchange (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_hold_valid    (hold_beat_valid[DIR_EXCHANGE]),
-      .i_hold          (hold_beat[DIR_EXCHANGE]),
+      .i_hold_valid    (held_valid),
+      .i_hold          (held_beat),
       .o_space_ok      (hold_space_ok[DIR_EXCHANGE]),
       .o_msg_flag_valid(msg_flag_valid[DIR_EXCHANGE]),
       .o_msg_overflow  (msg_overflow[DIR_EXCHANGE]),
@@ -400,8 +403,8 @@ module alb_ptr
       .o_admin_data    (admin_data[DIR_EXCHANGE]),
       .o_admin_keep    (admin_keep[DIR_EXCHANGE]),
       .o_admin_last    (admin_last[DIR_EXCHANGE]),
-      .i_flush_valid   (flush_valid),
-      .i_flush_session (flush_session),
+      .i_flush_valid   (held_flush_valid),
+      .i_flush_session (held_flush_session),
       .i_cmd_valid     (cmd_valid),
       .i_cmd           (cmd),
       .o_rsp_valid     (rsp_valid_hold[DIR_EXCHANGE]),
@@ -414,27 +417,34 @@ module alb_ptr
       .o_cnt_inc       (cnt_hold[DIR_EXCHANGE])
   );
 
-  // Exchange out writes the map, exchange ops read it, and forwarded exchange
-  // messages take the result on their way to the merger
+  assign forward_start = egress_valid && egress_ready && egress_beat.first;
+
+  // Exchange out writes the map, and exchange ops read it. Exchange in's
+  // message ends reach the hold writer a cycle late, with the result.
   alb_refseq_map #(
       .SESSIONS(SESSIONS)
   ) u_refseq_map (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_sent_valid   (sent_valid[DIR_CLIENT]),
-      .i_sent_session (sent_session[DIR_CLIENT]),
-      .i_sent_number  (sent_number[DIR_CLIENT]),
-      .i_sent_client  (sent_client[DIR_CLIENT]),
-      .i_sent_seq_text(sent_seq_text[DIR_CLIENT]),
-      .i_op_valid     (op_valid[DIR_EXCHANGE]),
-      .i_op           (ref_op[DIR_EXCHANGE]),
-      .s_valid        (egress_valid),
-      .s_ready        (egress_ready),
-      .s_beat         (egress_beat),
-      .m_valid        (patched_valid),
-      .m_ready        (patched_ready),
-      .m_beat         (patched_beat),
-      .o_cnt_inc      (cnt_map)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_sent_valid     (sent_valid[DIR_CLIENT]),
+      .i_sent_session   (sent_session[DIR_CLIENT]),
+      .i_sent_number    (sent_number[DIR_CLIENT]),
+      .i_sent_client    (sent_client[DIR_CLIENT]),
+      .i_sent_seq_text  (sent_seq_text[DIR_CLIENT]),
+      .i_op_valid       (op_valid[DIR_EXCHANGE]),
+      .i_op             (ref_op[DIR_EXCHANGE]),
+      .i_hold_valid     (hold_beat_valid[DIR_EXCHANGE]),
+      .i_hold           (hold_beat[DIR_EXCHANGE]),
+      .o_hold_valid     (held_valid),
+      .o_hold           (held_beat),
+      .i_flush_valid    (flush_valid),
+      .i_flush_session  (flush_session),
+      .o_flush_valid    (held_flush_valid),
+      .o_flush_session  (held_flush_session),
+      .i_forward_start  (forward_start),
+      .i_forward_refusal(egress_beat.desc.marks.refusal),
+      .i_forward_found  (egress_beat.desc.marks.ref_found),
+      .o_cnt_inc        (cnt_map)
   );
 
   // Client out numbers nothing for the map, and client ops look nothing up
@@ -514,9 +524,9 @@ module alb_ptr
       .o_host_x_valid     (host_x_valid),
       .i_host_x_ready     (host_x_ready),
       .o_host_x           (host_x_beat),
-      .i_egress_valid     (patched_valid),
-      .o_egress_ready     (patched_ready),
-      .i_egress           (patched_beat),
+      .i_egress_valid     (egress_valid),
+      .o_egress_ready     (egress_ready),
+      .i_egress           (egress_beat),
       .o_merged_valid     (merged_valid),
       .i_merged_ready     (merged_ready),
       .o_merged           (merged_beat),

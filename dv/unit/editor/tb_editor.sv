@@ -438,7 +438,6 @@ module tb_editor #(
     end
     if ($urandom_range(1)) client_seq = client_seq >> (4 * $urandom_range(SEQ_TEXT_DIGITS - 1));
     marks.from_client = 1'($urandom);
-    marks.op_number = OP_NUMBER_W'($urandom);
     marks.seq_text = {$urandom, $urandom};
     marks.refusal = 1'($urandom);
     marks.ref_text = client_seq;

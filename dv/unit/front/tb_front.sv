@@ -138,8 +138,7 @@ module tb_front #(
   int cover_eight_split;
   int cover_eight_first;
   int ops_seen[DIRS];
-  // Ops numbered since reset, and refusals whose 45 the map may look up
-  int op_numbers[DIRS];
+  // Refusals whose 45 the map may look up
   int refs_ok;
   int refs_bad;
 
@@ -363,18 +362,13 @@ module tb_front #(
   // Fields for the RefSeqNum map: marks of the message end and the record
   // beside the op
   function automatic void compare_ref(int d, expected_msg e, edit_marks_t m, ref_op_t r);
-    check(
-        m.from_client && (m.op_number == 16'(op_numbers[d])) && (r.op_number == m.op_number) &&
-          (r.session == 6'(e.session)),
-        $sformatf(
-        "dir %0d session %0d: op number %0d/%0d, expected %0d",
-        d,
-        e.session,
-        m.op_number,
-        r.op_number,
-        op_numbers[d]
-        ));
-    op_numbers[d]++;
+    check(m.from_client && (r.session == 6'(e.session)), $sformatf(
+          "dir %0d session %0d: origin %0d, map record of session %0d",
+          d,
+          e.session,
+          m.from_client,
+          r.session
+          ));
     check(m.seq_text == e.seq_text, $sformatf(
           "dir %0d session %0d: 34 digits %h, expected %h", d, e.session, m.seq_text, e.seq_text));
     check(
@@ -684,7 +678,6 @@ module tb_front #(
         rst_n  <= 1'b1;
         enable <= 1'b1;
         restart_expectations();
-        op_numbers = '{default: 0};
         reset_count++;
       end
     join
@@ -1041,7 +1034,6 @@ module tb_front #(
       discard_counted[d] = 0;
       clean_seen[d] = 0;
       ops_seen[d] = 0;
-      op_numbers[d] = 0;
     end
     refs_ok  = 0;
     refs_bad = 0;

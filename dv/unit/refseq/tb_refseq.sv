@@ -22,33 +22,43 @@ module tb_refseq #(
   logic [SEQ_TEXT_W-1:0] sent_seq_text;
   logic op_valid;
   ref_op_t op;
-  logic s_valid;
-  logic s_ready;
-  edit_beat_t s_beat;
-  logic m_valid;
-  logic m_ready;
-  edit_beat_t m_beat;
+  logic hold_valid;
+  hold_beat_t hold;
+  logic held_valid;
+  hold_beat_t held;
+  logic flush_valid;
+  logic [SESSION_W-1:0] flush_session;
+  logic held_flush_valid;
+  logic [SESSION_W-1:0] held_flush_session;
+  logic forward_start;
+  logic forward_refusal;
+  logic forward_found;
   logic [COUNTERS-1:0] cnt_inc;
 
   alb_refseq_map #(
       .SESSIONS(SESSIONS)
   ) u_map (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_sent_valid   (sent_valid),
-      .i_sent_session (sent_session),
-      .i_sent_number  (sent_number),
-      .i_sent_client  (sent_client),
-      .i_sent_seq_text(sent_seq_text),
-      .i_op_valid     (op_valid),
-      .i_op           (op),
-      .s_valid        (s_valid),
-      .s_ready        (s_ready),
-      .s_beat         (s_beat),
-      .m_valid        (m_valid),
-      .m_ready        (m_ready),
-      .m_beat         (m_beat),
-      .o_cnt_inc      (cnt_inc)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_sent_valid     (sent_valid),
+      .i_sent_session   (sent_session),
+      .i_sent_number    (sent_number),
+      .i_sent_client    (sent_client),
+      .i_sent_seq_text  (sent_seq_text),
+      .i_op_valid       (op_valid),
+      .i_op             (op),
+      .i_hold_valid     (hold_valid),
+      .i_hold           (hold),
+      .o_hold_valid     (held_valid),
+      .o_hold           (held),
+      .i_flush_valid    (flush_valid),
+      .i_flush_session  (flush_session),
+      .o_flush_valid    (held_flush_valid),
+      .o_flush_session  (held_flush_session),
+      .i_forward_start  (forward_start),
+      .i_forward_refusal(forward_refusal),
+      .i_forward_found  (forward_found),
+      .o_cnt_inc        (cnt_inc)
   );
 
   // Model of the map: number, origin and 34 of every slot, and the writes
@@ -69,17 +79,18 @@ module tb_refseq #(
   } write_t;
 
   typedef struct {
-    int op_number;
-    int session;
-    bit refusal;
+    bit hold;
+    bit op;
     bit found;
     longint seq;
+    hold_beat_t beat;
+    bit flush;
+    logic [SESSION_W-1:0] flush_session;
   } expect_t;
 
   slot_t model[SESSIONS][16];
   write_t pending[$];
   expect_t expected[$];
-  expect_t messages[$];
   longint next_number[SESSIONS];
   int cycle = 0;
   int errors = 0;
@@ -87,7 +98,6 @@ module tb_refseq #(
   int missed_count = 0;
   int counted = 0;
   int counted_expected = 0;
-  bit feeding = 1'b0;
 
   function automatic logic [SEQ_TEXT_W-1:0] to_bcd(input longint value);
     logic [SEQ_TEXT_W-1:0] text;
@@ -105,11 +115,14 @@ module tb_refseq #(
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Stimulus and lookup model, one cycle at a time
+  // Stimulus and model, one cycle at a time. Every cycle may bring a number
+  // sent on exchange out, a decoder beat (a message end with an op, or not),
+  // a flush, and a forwarded first beat for counter 28.
   task automatic drive(input int ops);
-    int op_number;
-    op_number = 0;
-    while (op_number < ops) begin
+    int op_count;
+    op_count = 0;
+    while (op_count < ops) begin
+      expect_t e;
       @(negedge clk);
       // Writes that a lookup in this cycle sees
       while ((pending.size() != 0) && (pending[0].cycle + SENT_VISIBLE <= cycle)) begin
@@ -124,7 +137,7 @@ module tb_refseq #(
         w.session = $urandom_range(SESSIONS - 1);
         w.number  = next_number[w.session];
         next_number[w.session] += 1 + (($urandom_range(9) == 0) ? $urandom_range(40) : 0);
-        if (next_number[w.session] > 64'd4294967295) next_number[w.session] = 1;
+        if (next_number[w.session] > 64'd4294967295) next_number[w.session] = 0;
         w.client = ($urandom_range(3) != 0);
         w.seq = $urandom_range(20) * 100000 + $urandom_range(99999);
         pending.push_back(w);
@@ -133,10 +146,15 @@ module tb_refseq #(
         sent_client   = w.client;
         sent_seq_text = to_bcd(w.seq);
       end
-      // Fewer ops wait than the result RAM holds
-      op_valid = ($urandom_range(99) < 40) && (expected.size() + messages.size() < 600);
+      hold_valid = ($urandom_range(99) < 70);
+      hold = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      hold.marks.ref_found = 1'b0;
+      hold.marks.ref_text = '0;
+      op_valid = hold_valid && ($urandom_range(99) < 50);
+      e.op = op_valid;
+      e.found = 1'b0;
+      e.seq = 0;
       if (op_valid) begin
-        expect_t e;
         longint ask;
         int session;
         session = $urandom_range(SESSIONS - 1);
@@ -151,94 +169,62 @@ module tb_refseq #(
         endcase
         if (ask < 0) ask = 0;
         op = '0;
-        op.op_number = OP_NUMBER_W'(op_number);
         op.session = SESSION_W'(session);
         op.ref_ok = ($urandom_range(9) != 0);
         op.ref_text = to_bcd(ask);
-        e.op_number = op_number;
-        e.session = session;
-        e.refusal = op.ref_ok || ($urandom_range(1) == 0);
+        hold.session = op.session;
+        hold.msg_end = 1'b1;
         e.found = op.ref_ok && model[session][ask%16].valid && model[session][ask%16].client &&
             (model[session][ask%16].number == ask);
         e.seq = e.found ? model[session][ask%16].seq : 0;
         if (e.found) found_count++;
         else missed_count++;
-        if (e.refusal && !e.found) counted_expected++;
-        expected.push_back(e);
-        op_number++;
+        op_count++;
       end
+      e.beat = hold;
+      e.hold = hold_valid;
+      flush_valid = ($urandom_range(99) < 5);
+      flush_session = SESSION_W'($urandom);
+      e.flush = flush_valid;
+      e.flush_session = flush_session;
+      if (hold_valid || flush_valid) expected.push_back(e);
+      forward_start   = ($urandom_range(99) < 30);
+      forward_refusal = 1'($urandom);
+      forward_found   = 1'($urandom);
+      if (forward_start && forward_refusal && !forward_found) counted_expected++;
     end
     @(negedge clk);
     sent_valid = 1'b0;
-    op_valid   = 1'b0;
+    op_valid = 1'b0;
+    hold_valid = 1'b0;
+    flush_valid = 1'b0;
+    forward_start = 1'b0;
   endtask
 
-  // Messages reach the patch at least 20 cycles after their op, as after a
-  // decision, and in op order
-  task automatic feed();
-    int wait_cycles;
-    forever begin
-      expect_t e;
-      int beats;
-      @(negedge clk);
-      if (expected.size() == 0) continue;
-      if ($urandom_range(3) != 0) continue;
-      e = expected.pop_front();
-      feeding = 1'b1;
-      repeat (20) @(negedge clk);
-      beats = 1 + $urandom_range(3);
-      for (int beat = 0; beat < beats; beat++) begin
-        s_valid = 1'b1;
-        s_beat = '0;
-        s_beat.first = (beat == 0);
-        s_beat.last = (beat == beats - 1);
-        s_beat.keep = '1;
-        s_beat.data = {$urandom, $urandom};
-        s_beat.desc.session = SESSION_W'(e.session);
-        s_beat.desc.renumber = 1'b1;
-        if (beat == 0) begin
-          s_beat.desc.marks.op_number = OP_NUMBER_W'(e.op_number);
-          s_beat.desc.marks.refusal = e.refusal;
-          s_beat.desc.marks.ref_offset = 10'd40;
-          s_beat.desc.marks.ref_len = 6'd4;
-        end
-        do @(posedge clk); while (!s_ready);
-        if (beat == 0) begin
-          messages.push_back(e);
-          feeding = 1'b0;
-        end
-        @(negedge clk);
-        s_valid = 1'b0;
-      end
-    end
-  endtask
-
-  // Output check
+  // Every beat and flush comes out a cycle later, a message end with the
+  // lookup of its op in its marks
   always @(posedge clk) begin
     if (rst_n) begin
-      m_ready <= ($urandom_range(99) < 70);
       if (cnt_inc[CNT_REF_NOT_FOUND]) counted++;
       if ((cnt_inc & ~(COUNTERS'(1) << CNT_REF_NOT_FOUND)) != '0) fail("a counter other than 28");
-      if (m_valid && m_ready && m_beat.first) begin
+      if (held_valid || held_flush_valid) begin
         expect_t e;
-        if (messages.size() == 0) begin
-          fail("message out of the patch that never went in");
+        if (expected.size() == 0) begin
+          fail("beat or flush out of the map that never went in");
         end else begin
-          e = messages.pop_front();
-          if ((m_beat.desc.marks.ref_found != e.found) ||
-              (e.found && (m_beat.desc.marks.ref_text != to_bcd(
-                  e.seq
-              ))) || (m_beat.desc.marks.op_number != OP_NUMBER_W'(e.op_number))) begin
-            fail($sformatf(
-                 "op %0d session %0d: found %0d text %h, expected found %0d text %h",
-                 e.op_number,
-                 e.session,
-                 m_beat.desc.marks.ref_found,
-                 m_beat.desc.marks.ref_text,
-                 e.found,
-                 to_bcd(
-                     e.seq
-                 )
+          hold_beat_t want;
+          e = expected.pop_front();
+          want = e.beat;
+          want.marks.ref_found = e.found;
+          if (e.found) want.marks.ref_text = to_bcd(e.seq);
+          if (!e.found) want.marks.ref_text = held.marks.ref_text;
+          if (held_valid != e.hold) fail("beat out of step");
+          if (held_flush_valid != e.flush ||
+              (e.flush && (held_flush_session != e.flush_session))) begin
+            fail("flush out of step");
+          end
+          if (held_valid && (held != want)) begin
+            fail($sformatf("session %0d: beat %p, expected %p", held.session, held.marks, want.marks
                  ));
           end
         end
@@ -251,10 +237,11 @@ module tb_refseq #(
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     sent_valid = 1'b0;
     op_valid = 1'b0;
-    s_valid = 1'b0;
-    s_beat = '0;
+    hold_valid = 1'b0;
+    flush_valid = 1'b0;
+    forward_start = 1'b0;
+    hold = '0;
     op = '0;
-    m_ready = 1'b1;
     for (int session = 0; session < SESSIONS; session++) begin
       next_number[session] = 1 + $urandom_range(20000);
       for (int slot = 0; slot < 16; slot++) model[session][slot].valid = 1'b0;
@@ -262,16 +249,9 @@ module tb_refseq #(
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (SESSIONS * 16 + 4) @(posedge clk);
-    fork
-      drive(OPS);
-      feed();
-    join_any
-    repeat (200000) begin
-      @(posedge clk);
-      if ((expected.size() == 0) && (messages.size() == 0) && !feeding) break;
-    end
+    drive(OPS);
     repeat (10) @(posedge clk);
-    if ((expected.size() != 0) || (messages.size() != 0)) fail("messages left in the patch");
+    if (expected.size() != 0) fail("beats left in the map");
     if (counted != counted_expected) begin
       fail($sformatf("counter 28 counted %0d, expected %0d", counted, counted_expected));
     end
