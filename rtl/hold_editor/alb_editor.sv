@@ -139,6 +139,11 @@ module alb_editor
       positions = positions_r[session];
       running = running_r[session];
     end
+    // Exchange out keeps no 45, so synthesis drops its stored range
+    if (!OUTPUT) begin
+      positions.ref_start = '0;
+      positions.ref_end   = '0;
+    end
   end
 
   // Lane classes. Those of a session's next beat are worked out while the
@@ -151,6 +156,7 @@ module alb_editor
     if (classes_pending_r && (classes_session_r == session)) begin
       classes = classes_next_r;
     end
+    if (!OUTPUT) classes.anchor[EDIT_REF] = '0;
     if (i_beat.first) begin
       classes = '0;
       classes.summed = '1;
