@@ -666,28 +666,28 @@ RefSeqNum map
 
 ``alb_refseq_map`` keeps the last 16 numbers that each session sent on
 exchange out. It is one ``alb_ram_1r1w`` of ``SESSIONS`` x 16 entries, each
-holding the outbound number, whether the message came from a client, and
-that client's own 34. All three are kept as ten BCD digits, because the
-editor counters and the decoder both work in BCD. The slot of a number n is
-n mod 16, which in BCD is (d0 + 10 d1 + 4 d2 + 8 d3) mod 16, since every
-higher power of ten is a multiple of 16. The map is cleared by its own sweep
-of ``SESSIONS`` x 16 cycles, which ends well inside the lookup's sweep.
+holding the outbound number, whether the message came from a client, and that
+client's own 34. All three are kept as ten BCD digits, because the editor
+counters and the decoder both work in BCD. The slot of a number n is n mod 16,
+which in BCD is (d0 + 10 d1 + 4 d2 + 8 d3) mod 16, since every higher power of
+ten is a multiple of 16. The map is cleared by its own sweep of ``SESSIONS`` x
+16 cycles, which ends well inside the lookup's sweep.
 
 The exchange-out editor keeps the number of every renumbered message in a
 four-entry queue until the message's first beat is accepted on exchange out,
-and reports it in that cycle (``o_sent_*``). The packer marks that beat,
-which is the next one to leave after the message's first input beat, since a
-message always starts with the packer buffer empty. The map registers the
-report and writes slot n mod 16 of the session a cycle later. Host messages without the renumber bit
-take no number and write nothing. The client's 34 comes from the edit marks,
-where the decoder leaves the low ten digits of every message's 34
+and reports it in that cycle (``o_sent_*``). The packer marks that beat, which
+is the next one to leave after the message's first input beat, since a message
+always starts with the packer buffer empty. The map registers the report and
+writes slot n mod 16 of the session a cycle later. Host messages without the
+renumber bit take no number and write nothing. The client's 34 comes from the
+edit marks, where the decoder leaves the low ten digits of every message's 34
 (``seq_text``) and sets ``from_client``.
 
-Beside every exchange op the decoder sends a ``ref_op_t`` with the first 45
-as ten BCD digits and ``ref_ok``, which is set for a 35=3 or 35=j whose 45
-holds only digits, at most 32 of them, and converts below 2^32. The map reads
-the slot of that 45 in the cycle the op leaves the decoder, four cycles after
-the last beat was accepted on exchange in, and compares the next cycle. So a
+Beside every exchange op the decoder sends a ``ref_op_t`` with the first 45 as
+ten BCD digits and ``ref_ok``, which is set for a 35=3 or 35=j whose 45 holds
+only digits, at most 32 of them, and converts below 2^32. The map reads the
+slot of that 45 in the cycle the op leaves the decoder, four cycles after the
+last beat was accepted on exchange in, and compares the next cycle. So a
 refusal accepted at cycle T sees exactly the messages accepted on exchange out
 up to cycle T + 2, the figure that the specification gives.
 
@@ -698,22 +698,22 @@ its marks and ride with the message through the writer, the egress and the
 merger to the client-out editor. Nothing waits in a table, so no number of
 later messages can separate a refusal from its result. The stage delays the
 writer's view of exchange in by one cycle. The writer's overflow flag of a
-message still reaches the risk unit before its op does, which the risk unit
-asserts. Counter 28 counts a refusal as the merger takes the
-first beat of its message not found, so a refusal that is dropped as PossDup
-or diverted as a sequence gap is not counted.
+message still reaches the risk unit before the op needs it, which the risk
+unit asserts. Counter 28 counts a refusal as the merger takes the first beat
+of its message not found, so a refusal that is dropped as PossDup or diverted
+as a sequence gap is not counted.
 
 For example, the client sends a D with 34=12 on session 3 and it leaves as
-34=7000. The editor reports 7000 and the map writes slot 8 of session 3
-with {7000, client, 12}. The exchange answers 35=3 with 45=7000, and the op
-reads slot 8 and finds 7000 from a client, so the refusal's marks carry
-{found, 12}. On client out the editor removes the four digits of 7000, inserts 12
-and lowers 9 by two. A 45 of 6984 reads the same slot, finds 7000, and the
-refusal leaves unchanged and is counted.
+34=7000. The editor reports 7000 and the map writes slot 8 of session 3 with
+{7000, client, 12}. The exchange answers 35=3 with 45=7000, and the op reads
+slot 8 and finds 7000 from a client, so the refusal's marks carry {found, 12}.
+On client out the editor removes the four digits of 7000, inserts 12 and
+lowers 9 by two. A 45 of 6984 reads the same slot, finds 7000, and the refusal
+leaves unchanged and is counted.
 
-The refused order's entry is not ended yet. That needs the order index and
-a per-index tag on the D's decision, the lookup result in the risk unit as
-the op passes, and an end of entry by index in the decision pipeline.
+The refused order's entry is not ended yet. That needs the order index and a
+per-index tag on the D's decision, the lookup result in the risk unit as the
+op passes, and an end of entry by index in the decision pipeline.
 
 Host unit
 ---------
