@@ -638,3 +638,78 @@ over a run due later gave 91 and 32 with fewer late orders (494 and 144
 against 505 and 182), and marking only messages whose follower ended before
 they started as urgent gave 91 and 31 but held other messages back for up to
 2,077 cycles in ``line_rate_burst``. Neither was kept.
+
+Review of the RefSeqNum translation
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A found refusal waits at client out while more than a thousand later
+       exchange messages are dropped or diverted. Its lookup result, kept by
+       op number, is overwritten, and a D's order index kept the same way
+       would end another order.
+     - high
+     - Nothing is kept by op number. The client's 34 rides in the marks of
+       the client message to exchange out, and the lookup result goes into
+       the marks of the refusal, whose message end is held back one cycle
+       for it. The order index is not carried yet (the end of entry is not
+       built), and must ride in the decision and the marks the same way.
+     - refseq unit test (every message end carries its own lookup);
+       ``refseq_translation``
+   * - A stale result is read for a message that was never looked up, or a
+       35=8 that carries a 45 picks up a refusal's result.
+     - high
+     - The result table is gone. A message end carries the result of its
+       own op, found only for a refusal whose 45 was found, and every other
+       message end carries found clear.
+     - front unit test (every op's number and 45 fields against the model);
+       refseq unit test (message ends with and without ops, and counter
+       28); ``session_admin`` (counter 28 for refusals that are not found)
+   * - A 45 placed before 34 is never translated.
+     - medium
+     - EDIT_SEQ and EDIT_REF take the first and second of 34 and 45 in the
+       message, and the editor swaps the digits when 45 comes first.
+     - editor unit test, ``-GOUT=1`` (translated 45 before and after 34)
+   * - The lookup point, the op's issue, is not a port event, and a write of
+       the same slot in the same cycle depends on the RAM.
+     - medium
+     - The map is written when the message's first beat is accepted on
+       exchange out, and read a fixed four cycles after the refusal's last
+       beat. The specification now states that a refusal accepted at cycle
+       T sees exactly the messages accepted on exchange out up to T + 2. The
+       RAM wrapper returns the old word on a read of the word being written,
+       which the figure includes.
+     - editor unit test (each map write in the cycle the message's first
+       beat leaves); refseq unit test (each lookup sees exactly the numbers
+       reported two cycles before it or earlier). The four cycles from
+       exchange in to the lookup were read once from a simulation of
+       ``refseq_translation``, and no top-level test checks the T + 2 rule.
+   * - A per-index tag that wraps, or a tag made of session and 34, lets a
+       refusal end a later order on the same index.
+     - medium
+     - Open. The end of entry is not built. The tag must be a generation
+       count whose bound the specification states.
+     - not covered
+   * - A refusal has no key to remove the index entry of the order it ends.
+     - medium
+     - Open. Needs the slot of each order index kept through inserts and
+       mover moves, or the ClOrdID in the map.
+     - not covered
+   * - A refusal that is diverted as a gap, dropped as PossDup or abandoned
+       would still end its entry.
+     - medium
+     - Counter 28 counts a refusal only as it is forwarded, and the
+       specification now says that such a refusal has no effect. The end of
+       entry, when built, must be gated the same way.
+     - ``session_admin``
+   * - 34 and a translated 45 in one beat both change the length.
+     - low
+     - The packer takes one pass per rewritten field in a beat, so such a
+       beat costs one more cycle on client out.
+     - editor unit test, ``-GOUT=1``

@@ -14,6 +14,8 @@ module alb_editor_packer
     input  compact_beat_t                  i_beat,
     input  logic          [ SEQ_BCD_W-1:0] i_seq_digits,
     input  logic          [ SEQ_LEN_W-1:0] i_seq_len,
+    input  logic          [ SEQ_BCD_W-1:0] i_ref_digits,
+    input  logic          [ SEQ_LEN_W-1:0] i_ref_len,
     input  logic          [BODY_BCD_W-1:0] i_body_digits,
     input  logic          [BODY_LEN_W-1:0] i_body_len,
     output logic                           m_tvalid,
@@ -21,7 +23,9 @@ module alb_editor_packer
     output logic          [    DATA_W-1:0] m_tdata,
     output logic          [    KEEP_W-1:0] m_tkeep,
     output logic                           m_tlast,
-    output logic          [ SESSION_W-1:0] m_tuser
+    output logic          [ SESSION_W-1:0] m_tuser,
+    // The first beat of a renumbered message is taken on the output
+    output logic                           o_start
 );
 
   localparam int unsigned CHUNK_COUNT_W = $clog2(CHUNK_BYTES + 1);
@@ -120,6 +124,8 @@ module alb_editor_packer
       insert_len = SEQ_LEN_W'(i_body_len);
     end else if (current_r[EDIT_SEQ]) begin
       insert_len = i_seq_len;
+    end else if (current_r[EDIT_REF]) begin
+      insert_len = i_ref_len;
     end else if (current_r[EDIT_CHECKSUM]) begin
       insert_len = SEQ_LEN_W'(CHECKSUM_DIGITS);
     end
@@ -133,6 +139,9 @@ module alb_editor_packer
   always_comb begin
     for (int digit = 0; digit < SEQ_DIGITS; digit++) begin
       digit_bytes[digit] = ASCII_ZERO | 8'(i_seq_digits[SEQ_BCD_W-1-digit*BCD_W-:BCD_W]);
+      if (current_r[EDIT_REF]) begin
+        digit_bytes[digit] = ASCII_ZERO | 8'(i_ref_digits[SEQ_BCD_W-1-digit*BCD_W-:BCD_W]);
+      end
       if (current_r[EDIT_BODY_LENGTH] && (digit < BODY_DIGITS)) begin
         digit_bytes[digit] = ASCII_ZERO | 8'(i_body_digits[BODY_BCD_W-1-digit*BCD_W-:BCD_W]);
       end
@@ -285,6 +294,35 @@ module alb_editor_packer
     end
   end
 
+  // Message starts. A message starts with the buffer empty, so the next beat
+  // that leaves holds its first byte.
+  logic start_taken;
+  logic start_here;
+  logic start_pending_r;
+  logic start_renumber_r;
+  logic out_start_r;
+
+  assign start_taken = take && pass_final && beat_r.start;
+  assign start_here  = start_pending_r || start_taken;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_pending_r  <= 1'b0;
+      start_renumber_r <= 1'b0;
+      out_start_r      <= 1'b0;
+    end else begin
+      if (out_free && emit) begin
+        start_pending_r <= 1'b0;
+        out_start_r     <= start_here && (start_taken ? beat_r.start_renumber : start_renumber_r);
+      end else if (start_taken) begin
+        start_pending_r <= 1'b1;
+      end
+      if (start_taken) start_renumber_r <= beat_r.start_renumber;
+    end
+  end
+
+  assign o_start = m_tvalid && m_tready && out_start_r;
+
   // Output register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -342,6 +380,11 @@ module alb_editor_packer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take |-> (int'(count_r) + int'(chunk_count) <= BUFFER_BYTES))
   else $error("alb_editor_packer: buffer overflow");
+
+  a_start_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_taken |-> (count_r == '0) && !start_pending_r)
+  else $error("alb_editor_packer: message starts behind buffered bytes");
 
   a_chunk_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

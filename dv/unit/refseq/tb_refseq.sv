@@ -1,0 +1,265 @@
+// Unit testbench of the RefSeqNum map and its client-out patch
+
+module tb_refseq #(
+    parameter int SESSIONS = 8
+);
+  import alb_ptr_pkg::*;
+
+  localparam int OPS = 4000;
+  // A number reported in cycle c is seen by lookups from cycle c + 2. In the
+  // top the report comes in the cycle that exchange out takes the first beat,
+  // and the lookup four cycles after exchange in takes the refusal's last.
+  localparam int SENT_VISIBLE = 2;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic sent_valid;
+  logic [SESSION_W-1:0] sent_session;
+  logic [SEQ_TEXT_W-1:0] sent_number;
+  logic sent_client;
+  logic [SEQ_TEXT_W-1:0] sent_seq_text;
+  logic op_valid;
+  ref_op_t op;
+  logic hold_valid;
+  hold_beat_t hold;
+  logic held_valid;
+  hold_beat_t held;
+  logic flush_valid;
+  logic [SESSION_W-1:0] flush_session;
+  logic held_flush_valid;
+  logic [SESSION_W-1:0] held_flush_session;
+  logic forward_start;
+  logic forward_refusal;
+  logic forward_found;
+  logic [COUNTERS-1:0] cnt_inc;
+
+  alb_refseq_map #(
+      .SESSIONS(SESSIONS)
+  ) u_map (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_sent_valid     (sent_valid),
+      .i_sent_session   (sent_session),
+      .i_sent_number    (sent_number),
+      .i_sent_client    (sent_client),
+      .i_sent_seq_text  (sent_seq_text),
+      .i_op_valid       (op_valid),
+      .i_op             (op),
+      .i_hold_valid     (hold_valid),
+      .i_hold           (hold),
+      .o_hold_valid     (held_valid),
+      .o_hold           (held),
+      .i_flush_valid    (flush_valid),
+      .i_flush_session  (flush_session),
+      .o_flush_valid    (held_flush_valid),
+      .o_flush_session  (held_flush_session),
+      .i_forward_start  (forward_start),
+      .i_forward_refusal(forward_refusal),
+      .i_forward_found  (forward_found),
+      .o_cnt_inc        (cnt_inc)
+  );
+
+  // Model of the map: number, origin and 34 of every slot, and the writes
+  // that a lookup cannot see yet
+  typedef struct {
+    bit valid;
+    longint number;
+    bit client;
+    longint seq;
+  } slot_t;
+
+  typedef struct {
+    int cycle;
+    int session;
+    longint number;
+    bit client;
+    longint seq;
+  } write_t;
+
+  typedef struct {
+    bit hold;
+    bit op;
+    bit found;
+    longint seq;
+    hold_beat_t beat;
+    bit flush;
+    logic [SESSION_W-1:0] flush_session;
+  } expect_t;
+
+  slot_t model[SESSIONS][16];
+  write_t pending[$];
+  expect_t expected[$];
+  longint next_number[SESSIONS];
+  int cycle = 0;
+  int errors = 0;
+  int found_count = 0;
+  int missed_count = 0;
+  int counted = 0;
+  int counted_expected = 0;
+
+  function automatic logic [SEQ_TEXT_W-1:0] to_bcd(input longint value);
+    logic [SEQ_TEXT_W-1:0] text;
+    for (int digit = 0; digit < SEQ_TEXT_DIGITS; digit++) begin
+      text[4*digit+:4] = 4'(value % 10);
+      value = value / 10;
+    end
+    return text;
+  endfunction
+
+  task automatic fail(input string text);
+    $error("%s", text);
+    errors++;
+  endtask
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Stimulus and model, one cycle at a time. Every cycle may bring a number
+  // sent on exchange out, a decoder beat (a message end with an op, or not),
+  // a flush, and a forwarded first beat for counter 28.
+  task automatic drive(input int ops);
+    int op_count;
+    op_count = 0;
+    while (op_count < ops) begin
+      expect_t e;
+      @(negedge clk);
+      // Writes that a lookup in this cycle sees
+      while ((pending.size() != 0) && (pending[0].cycle + SENT_VISIBLE <= cycle)) begin
+        write_t w;
+        w = pending.pop_front();
+        model[w.session][w.number%16] = '{1'b1, w.number, w.client, w.seq};
+      end
+      sent_valid = ($urandom_range(99) < 40);
+      if (sent_valid) begin
+        write_t w;
+        w.cycle   = cycle;
+        w.session = $urandom_range(SESSIONS - 1);
+        w.number  = next_number[w.session];
+        next_number[w.session] += 1 + (($urandom_range(9) == 0) ? $urandom_range(40) : 0);
+        if (next_number[w.session] > 64'd4294967295) next_number[w.session] = 0;
+        w.client = ($urandom_range(3) != 0);
+        w.seq = $urandom_range(20) * 100000 + $urandom_range(99999);
+        pending.push_back(w);
+        sent_session  = SESSION_W'(w.session);
+        sent_number   = to_bcd(w.number);
+        sent_client   = w.client;
+        sent_seq_text = to_bcd(w.seq);
+      end
+      hold_valid = ($urandom_range(99) < 70);
+      hold = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      hold.marks.ref_found = 1'b0;
+      hold.marks.ref_text = '0;
+      op_valid = hold_valid && ($urandom_range(99) < 50);
+      e.op = op_valid;
+      e.found = 1'b0;
+      e.seq = 0;
+      if (op_valid) begin
+        longint ask;
+        int session;
+        session = $urandom_range(SESSIONS - 1);
+        // Mostly numbers sent lately, some older, some never sent
+        case ($urandom_range(
+            5
+        ))
+          0: ask = next_number[session] + $urandom_range(3);
+          1: ask = (next_number[session] > 40) ? next_number[session] - 17 - $urandom_range(20) : 0;
+          default:
+          ask = (next_number[session] > 1) ? next_number[session] - 1 - $urandom_range(15) : 1;
+        endcase
+        if (ask < 0) ask = 0;
+        op = '0;
+        op.session = SESSION_W'(session);
+        op.ref_ok = ($urandom_range(9) != 0);
+        op.ref_text = to_bcd(ask);
+        hold.session = op.session;
+        hold.msg_end = 1'b1;
+        e.found = op.ref_ok && model[session][ask%16].valid && model[session][ask%16].client &&
+            (model[session][ask%16].number == ask);
+        e.seq = e.found ? model[session][ask%16].seq : 0;
+        if (e.found) found_count++;
+        else missed_count++;
+        op_count++;
+      end
+      e.beat = hold;
+      e.hold = hold_valid;
+      flush_valid = ($urandom_range(99) < 5);
+      flush_session = SESSION_W'($urandom);
+      e.flush = flush_valid;
+      e.flush_session = flush_session;
+      if (hold_valid || flush_valid) expected.push_back(e);
+      forward_start   = ($urandom_range(99) < 30);
+      forward_refusal = 1'($urandom);
+      forward_found   = 1'($urandom);
+      if (forward_start && forward_refusal && !forward_found) counted_expected++;
+    end
+    @(negedge clk);
+    sent_valid = 1'b0;
+    op_valid = 1'b0;
+    hold_valid = 1'b0;
+    flush_valid = 1'b0;
+    forward_start = 1'b0;
+  endtask
+
+  // Every beat and flush comes out a cycle later, a message end with the
+  // lookup of its op in its marks
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cnt_inc[CNT_REF_NOT_FOUND]) counted++;
+      if ((cnt_inc & ~(COUNTERS'(1) << CNT_REF_NOT_FOUND)) != '0) fail("a counter other than 28");
+      if (held_valid || held_flush_valid) begin
+        expect_t e;
+        if (expected.size() == 0) begin
+          fail("beat or flush out of the map that never went in");
+        end else begin
+          hold_beat_t want;
+          e = expected.pop_front();
+          want = e.beat;
+          want.marks.ref_found = e.found;
+          if (e.found) want.marks.ref_text = to_bcd(e.seq);
+          if (!e.found) want.marks.ref_text = held.marks.ref_text;
+          if (held_valid != e.hold) fail("beat out of step");
+          if (held_flush_valid != e.flush ||
+              (e.flush && (held_flush_session != e.flush_session))) begin
+            fail("flush out of step");
+          end
+          if (held_valid && (held != want)) begin
+            fail($sformatf("session %0d: beat %p, expected %p", held.session, held.marks, want.marks
+                 ));
+          end
+        end
+      end
+    end
+  end
+
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    sent_valid = 1'b0;
+    op_valid = 1'b0;
+    hold_valid = 1'b0;
+    flush_valid = 1'b0;
+    forward_start = 1'b0;
+    hold = '0;
+    op = '0;
+    for (int session = 0; session < SESSIONS; session++) begin
+      next_number[session] = 1 + $urandom_range(20000);
+      for (int slot = 0; slot < 16; slot++) model[session][slot].valid = 1'b0;
+    end
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (SESSIONS * 16 + 4) @(posedge clk);
+    drive(OPS);
+    repeat (10) @(posedge clk);
+    if (expected.size() != 0) fail("beats left in the map");
+    if (counted != counted_expected) begin
+      fail($sformatf("counter 28 counted %0d, expected %0d", counted, counted_expected));
+    end
+    if ((found_count == 0) || (missed_count == 0)) fail("lookups of one outcome only");
+    $display("lookups found %0d, not found %0d, counter 28 %0d", found_count, missed_count,
+             counted);
+    $display("%0d passed, %0d failed", (errors == 0) ? 1 : 0, (errors == 0) ? 0 : 1);
+    $finish;
+  end
+
+endmodule
