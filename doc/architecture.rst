@@ -377,6 +377,19 @@ level-2 move is also dropped when an entry of the stash key's buckets
 changed between its two reads. A move that meets such a slot is tried again
 16 cycles later.
 
+When no occupant has room, the mover goes one level further. The occupants'
+other buckets hold eight more keys, and two more reads fetch their other
+buckets (two buckets of each way per read, through the two copies). The first
+of these keys that has a free slot there is moved on its own, with a window
+entry for its new slot and a clear of its old one, and the same stash key is
+tried again at once. Its level 2 then finds the slot that was cleared. The
+key's old slot must not have been written since the level-2 read.
+
+The stash entries are tried in turn. An entry whose search found no free slot
+at any level is skipped until the next delete, so one entry without room never
+holds up the others. For example, with entries 0 and 1 in the stash and no room
+near entry 0, the mover marks 0, moves 1 and leaves one entry in the stash.
+
 Budgets
 ~~~~~~~
 

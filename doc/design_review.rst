@@ -86,11 +86,11 @@ Review of the plan
    * - Single-slot buckets at full order count sit at the cuckoo threshold,
        so the stash fills while entries are free.
      - medium
-     - Two-slot buckets in both ways, an eight-entry stash and a two-level
-       mover.
+     - Two-slot buckets in both ways, an eight-entry stash and a mover of
+       three levels that tries the stash entries in turn.
      - ``table_full`` (1,024 orders); pipeline unit test, ``test_table_full``
-       (1,024 orders); ``order_occupancy`` (1,024 and 8,192 orders), a listed
-       known issue because orders are refused from about 80% occupancy
+       (1,024 orders); ``order_occupancy`` (1,024 and 8,192 orders, no order
+       refused below 90% occupancy)
 
 Second reading of the plan
 --------------------------
@@ -227,8 +227,7 @@ and the revision was reviewed the same way before its RTL.
        the index and state RAMs at one fixed stage, and the 1R1W index RAMs
        keep reads and writes apart.
      - ``order_occupancy`` (decision latency 21 at 90% occupancy with the
-       stash filled, at 1,024 and 8,192 orders); the test is a listed known
-       issue for table-full refusals from about 80% occupancy
+       stash filled, at 1,024 and 8,192 orders)
    * - Session A's segment completes two 100-byte messages 12 beats apart.
        The first gets its first quantum, an older 400-byte message of another
        session takes the spare cycles, and the second is decided at about 31

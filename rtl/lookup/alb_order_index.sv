@@ -2,7 +2,7 @@
 // eight-entry stash, probed for two keys per op. Inserts are decided late, so
 // undecided inserts are kept as claims and decided writes in a window that
 // overrides the RAM until they land. A mover takes stash entries back into
-// the table, moving one occupant to its other way when it has to.
+// the table, moving occupants to their other way when it has to.
 module alb_order_index
   import alb_ptr_pkg::*;
 #(
@@ -426,6 +426,7 @@ module alb_order_index
   assign o_stash_insert = fb_commit && fb_claim_loc.in_stash;
 
   // Mover
+  logic [1:0] move_push_insert;
   logic [1:0] move_push_way;
   logic [1:0][BUCKET_W-1:0] move_push_bucket;
   logic [1:0] move_push_slot;
@@ -441,7 +442,7 @@ module alb_order_index
     end
     for (int push = 0; push < 2; push++) begin
       move_push[push] = '0;
-      move_push[push].insert = 1'b1;
+      move_push[push].insert = move_push_insert[push];
       move_push[push].way = move_push_way[push];
       move_push[push].bucket = move_push_bucket[push];
       move_push[push].slot = move_push_slot[push];
@@ -471,10 +472,11 @@ module alb_order_index
       .i_touch_valid (push_valid[2:0]),
       .i_touch_way   (touch_way),
       .i_touch_bucket(touch_bucket),
-      .i_retry       ((|push_valid[1:0]) || o_stash_insert),
+      .i_retry       (|push_valid[1:0]),
       .o_done        (move_done),
       .o_entry       (move_entry),
       .o_push_valid  (move_push_valid),
+      .o_push_insert (move_push_insert),
       .o_push_way    (move_push_way),
       .o_push_bucket (move_push_bucket),
       .o_push_slot   (move_push_slot),
