@@ -288,10 +288,20 @@ Key presence and order indices
 
 An accepted insert takes its order index from the free list at W, and an
 ended entry returns its index at W. No index is taken or held in flight, so
-the lack of a free index is decided from committed entries only. A slot or
-stash entry claimed by an insert still in flight counts as taken, though, so
-a stash that only undecided claims fill refuses an insert as table full.
-This is listed among the known issues.
+the lack of a free index is decided from committed entries only.
+
+An insert claims a free slot of its buckets, or else a free stash entry. When
+every such place is claimed by an op still in flight, it shares the first of
+them and names that place's newest claim by tag (``place_wait``,
+``place_tag``). The risk unit keeps one bit per tag, written at W, that says
+whether the op left its place free: it did not commit and did not lose the
+place itself. At L2 a waiting insert reads the bit of the claim it named, or
+takes it from the op at W, and is refused as table full only when the place
+was not left free. For example, with one stash entry left, a D rejected for
+open notional claims it, and the valid D right behind it waits on that claim
+and takes the entry at its own W. A waiting insert watches one place only, so
+it is refused when its place is taken although another held place was left
+free (listed among the known issues).
 
 A probe of a key finds its committed slot and index (RAM words after the
 decided window entries, and the stash), and the newest claim on the key by

@@ -420,8 +420,12 @@ index-at-commit scheme and the one-command mailbox.
    * - A claim of a D that is later rejected holds the last stash entry, and
        the D behind it is refused as table full.
      - medium
-     - Not fixed: a place held by an undecided claim counts as taken.
-     - none yet; in the README's known issues
+     - An insert that finds every place held by claims in flight shares one
+       and waits on its newest claim by tag; the risk unit decides at L2
+       whether that claim left the place free. No op waits at issue.
+     - pipeline unit test with ``+STASH_TESTS``, ``test_held_claim`` (a
+       rejected claim, two in a row, an accepted one, a host insert);
+       ``rejected_claim``
    * - An abandoned H is rejected without a reject credit.
      - medium
      - Every client op whose MsgType is not 0, 1, 2, 3, 4, 5 or A takes a

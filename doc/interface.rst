@@ -849,7 +849,8 @@ Counters are 48 bits and zero after reset.
    * - 23
      - orders refused as table full
    * - 24, 25
-     - ClOrdID inserts into the stash, relocations
+     - ClOrdID inserts into the stash, stash entries relocated into the
+       table (a move of another key that makes room is not counted)
    * - 26
      - malformed execution reports
    * - 28
@@ -992,10 +993,15 @@ The host places Symbol and Account entries itself, writing a whole slot at a
 time, and keeps every key in one of its two buckets. The gate inserts and
 removes ClOrdID entries itself. An insert takes a free slot in either bucket.
 When all four slots are taken the key goes to an eight-entry stash, and a
-background mover relocates occupants to their other way in free cycles. Table
-full is reported when no order entry is free or the stash is full. With twice
-as many slots as entries, the stash should not fill before the order table
-does in practice, and the stash-insert counter shows when it is used.
+background mover relocates occupants to their other way in free cycles.
+
+An insert (D, G or ORDER_INSERT) is refused as table full when no order entry
+is free, or when the key's four slots and every stash entry are taken. This
+counts the effect of every op issued before it (its decision, its deletes and
+inserts), as for every other check, and not places held by ops that are later
+rejected. Keys chosen at random see no table full below 90% of ORDERS. Keys
+chosen to share both buckets fill the four slots, the fifth goes to the stash,
+and the eight stash entries are then the limit.
 
 Requests that meet
 ------------------

@@ -256,6 +256,8 @@ module alb_lookup
   order_probe_t probe_orig;
   logic claim;
   logic no_slot;
+  logic place_wait;
+  logic [PIPE_TAG_W-1:0] place_tag;
   order_attr_t claim_attr;
   logic claim_req;
   logic stash_insert;
@@ -283,6 +285,8 @@ module alb_lookup
       .o_probe_b     (probe_orig),
       .o_claim       (claim),
       .o_no_slot     (no_slot),
+      .o_place_wait  (place_wait),
+      .o_place_tag   (place_tag),
       .i_feedback    (i_feedback),
       .i_sweep_valid (sweep_valid && sweep_count_r < SWEEP_W'(ORDER_BUCKETS)),
       .i_sweep_bucket(sweep_count_r[ORDER_BUCKET_BITS-1:0]),
@@ -394,6 +398,8 @@ module alb_lookup
         s2_issue.orig <= probe_orig;
         s2_issue.claim <= claim;
         s2_issue.no_slot <= no_slot;
+        s2_issue.place_wait <= place_wait;
+        s2_issue.place_tag <= place_tag;
       end
     end
   end

@@ -28,11 +28,13 @@ module alb_order_index
     input logic                               i_claim_from_b,
 
     // Results one cycle after issue
-    input  order_attr_t  i_claim_attr,
-    output order_probe_t o_probe_a,
-    output order_probe_t o_probe_b,
-    output logic         o_claim,
-    output logic         o_no_slot,
+    input  order_attr_t                   i_claim_attr,
+    output order_probe_t                  o_probe_a,
+    output order_probe_t                  o_probe_b,
+    output logic                          o_claim,
+    output logic                          o_no_slot,
+    output logic                          o_place_wait,
+    output logic         [PIPE_TAG_W-1:0] o_place_tag,
 
     // Decisions from the risk unit
     input risk_feedback_t i_feedback,
@@ -85,6 +87,7 @@ module alb_order_index
   // Claims of ops in flight, by tag
   logic [TAGS-1:0] claim_valid_r;
   logic [TAGS-1:0] claim_head_r;
+  logic [TAGS-1:0] claim_tail_r;  // newest claim on its place
   logic [ORDER_KEY_W-1:0] claim_key_r[TAGS];
   order_loc_t claim_loc_r[TAGS];
   order_attr_t claim_attr_r[TAGS];
@@ -278,15 +281,29 @@ module alb_order_index
     end
   end
 
-  // Place for an insert of key a: a free slot of either bucket, else the stash
+  // Place for an insert of key a: a free slot of either bucket, else the
+  // stash. Failing both, the insert shares a place that is free in the table
+  // but claimed by an op in flight (held), and the risk unit decides at L2
+  // whether that op left it free.
   logic place_found;
   order_loc_t place;
+  logic held_found;
+  order_loc_t held_place;
+  logic [PIPE_TAG_W-1:0] held_tag;
 
   always_comb begin
     logic [1:0][1:0] slot_taken;
     logic [STASH_ENTRIES-1:0] stash_taken;
-    slot_taken  = '0;
+    logic [1:0][1:0] slot_tail;
+    logic [1:0][1:0][PIPE_TAG_W-1:0] slot_tail_tag;
+    logic [STASH_ENTRIES-1:0] stash_tail;
+    logic [STASH_ENTRIES-1:0][PIPE_TAG_W-1:0] stash_tail_tag;
+    slot_taken = '0;
     stash_taken = stash_valid_r;
+    slot_tail = '0;
+    slot_tail_tag = '0;
+    stash_tail = '0;
+    stash_tail_tag = '0;
     for (int way = 0; way < 2; way++) begin
       for (int slot = 0; slot < 2; slot++) begin
         slot_taken[way][slot] = state[0][way][slot].valid;
@@ -296,14 +313,25 @@ module alb_order_index
       if (claim_valid_r[tag]) begin
         if (claim_loc_r[tag].in_stash) begin
           stash_taken[claim_loc_r[tag].stash_index] = 1'b1;
+          if (claim_tail_r[tag]) begin
+            stash_tail[claim_loc_r[tag].stash_index] = 1'b1;
+            stash_tail_tag[claim_loc_r[tag].stash_index] = PIPE_TAG_W'(tag);
+          end
         end else if (claim_loc_r[tag].bucket ==
                      ORDER_BUCKET_W'(s1_bucket_a[claim_loc_r[tag].way])) begin
           slot_taken[claim_loc_r[tag].way][claim_loc_r[tag].slot] = 1'b1;
+          if (claim_tail_r[tag]) begin
+            slot_tail[claim_loc_r[tag].way][claim_loc_r[tag].slot] = 1'b1;
+            slot_tail_tag[claim_loc_r[tag].way][claim_loc_r[tag].slot] = PIPE_TAG_W'(tag);
+          end
         end
       end
     end
     place_found = 1'b0;
     place = '0;
+    held_found = 1'b0;
+    held_place = '0;
+    held_tag = '0;
     for (int way = 0; way < 2; way++) begin
       for (int slot = 0; slot < 2; slot++) begin
         if (!slot_taken[way][slot] && !place_found) begin
@@ -311,6 +339,13 @@ module alb_order_index
           place.way = 1'(way);
           place.slot = 1'(slot);
           place.bucket = ORDER_BUCKET_W'(s1_bucket_a[way]);
+        end
+        if (!state[0][way][slot].valid && slot_tail[way][slot] && !held_found) begin
+          held_found = 1'b1;
+          held_place.way = 1'(way);
+          held_place.slot = 1'(slot);
+          held_place.bucket = ORDER_BUCKET_W'(s1_bucket_a[way]);
+          held_tag = slot_tail_tag[way][slot];
         end
       end
     end
@@ -320,8 +355,21 @@ module alb_order_index
         place.in_stash = 1'b1;
         place.stash_index = STASH_INDEX_W'(entry);
       end
+      if (!stash_valid_r[entry] && stash_tail[entry] && !held_found) begin
+        held_found = 1'b1;
+        held_place.in_stash = 1'b1;
+        held_place.stash_index = STASH_INDEX_W'(entry);
+        held_tag = stash_tail_tag[entry];
+      end
     end
   end
+
+  function automatic logic same_place(input order_loc_t first, input order_loc_t second);
+    if (first.in_stash || second.in_stash) begin
+      return first.in_stash && second.in_stash && first.stash_index == second.stash_index;
+    end
+    return first.way == second.way && first.bucket == second.bucket && first.slot == second.slot;
+  endfunction
 
   // An insert whose key is still claimed by an undecided op joins that claim:
   // it takes the same place and becomes the head that later probes see. At
@@ -329,17 +377,42 @@ module alb_order_index
   // one as a duplicate once an earlier one has committed. An insert of a key
   // that is present claims the key's own place, because it can only commit
   // after an older op has ended the entry, whose delete then lands first.
+  // A join or a held place names the newest claim on the place before it.
   logic claim_now;
   logic claim_join;
+  logic claim_held;
   order_loc_t claim_place;
   order_attr_t claim_attr;
+  logic [TAGS-1:0] claim_same_place;
+  logic join_tail_found;
+  logic [PIPE_TAG_W-1:0] join_tail_tag;
 
   assign claim_join = s1_claim_req && o_probe_a.tentative;
-  assign claim_now = s1_claim_req && (o_probe_a.found || o_probe_a.tentative || place_found);
-  assign claim_place = (o_probe_a.found || o_probe_a.tentative) ? o_probe_a.loc : place;
+  assign claim_held = s1_claim_req && !o_probe_a.found && !o_probe_a.tentative && !place_found &&
+      held_found;
+  assign claim_now = s1_claim_req && (o_probe_a.found || o_probe_a.tentative || place_found ||
+                                      held_found);
+  assign claim_place = (o_probe_a.found || o_probe_a.tentative) ? o_probe_a.loc :
+      place_found ? place : held_place;
   assign o_claim = claim_now;
-  assign o_no_slot = s1_claim_req && !o_probe_a.found && !o_probe_a.tentative && !place_found;
+  assign o_no_slot = s1_claim_req && !o_probe_a.found && !o_probe_a.tentative && !place_found &&
+      !held_found;
   assign claim_attr = s1_claim_from_b ? o_probe_b.attr : i_claim_attr;
+
+  always_comb begin
+    join_tail_found = 1'b0;
+    join_tail_tag   = '0;
+    for (int tag = 0; tag < TAGS; tag++) begin
+      claim_same_place[tag] = claim_valid_r[tag] && same_place(claim_loc_r[tag], claim_place);
+      if (claim_same_place[tag] && claim_tail_r[tag]) begin
+        join_tail_found = 1'b1;
+        join_tail_tag   = PIPE_TAG_W'(tag);
+      end
+    end
+  end
+
+  assign o_place_wait = claim_held || (claim_join && join_tail_found);
+  assign o_place_tag  = claim_held ? held_tag : join_tail_tag;
 
   // Feedback: claims become entries or vanish, deletes join the window
   logic fb_claim;
@@ -383,6 +456,7 @@ module alb_order_index
     if (!i_rst_n) begin
       claim_valid_r <= '0;
       claim_head_r  <= '0;
+      claim_tail_r  <= '0;
       stash_valid_r <= '0;
     end else begin
       if (fb_claim) begin
@@ -392,8 +466,10 @@ module alb_order_index
         claim_head_r <= claim_head_r & ~(claim_valid_r & claim_hit_a);
       end
       if (claim_now) begin
+        claim_tail_r <= claim_tail_r & ~claim_same_place;
         claim_valid_r[s1_tag] <= 1'b1;
-        claim_head_r[s1_tag]  <= 1'b1;
+        claim_head_r[s1_tag] <= 1'b1;
+        claim_tail_r[s1_tag] <= 1'b1;
       end
       if (fb_commit && fb_claim_loc.in_stash) begin
         stash_valid_r[fb_claim_loc.stash_index] <= 1'b1;

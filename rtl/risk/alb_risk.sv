@@ -182,6 +182,8 @@ module alb_risk
     r0.orig = i_issue.orig;
     r0.claim = i_issue.claim;
     r0.no_slot = i_issue.no_slot;
+    r0.place_wait = i_issue.place_wait;
+    r0.place_tag = i_issue.place_tag;
     r0.max_qty = i_issue.entry.max_qty;
     r0.position_limit = i_issue.entry.position_limit;
     r0.band = i_issue.entry.band;
@@ -561,11 +563,42 @@ module alb_risk
   logic [1:0][ORDER_INDEX_W-1:0] l2_index;
 
 
+  // A claim that shares its place with an older claim has the place when
+  // that claim neither committed nor lost its own place. The older op is at W
+  // or has left it, so its outcome is known by tag.
+  risk_op_t w;
+
+  assign w = stage_r[STAGE_W-1];
+
+  logic [TAGS-1:0] place_free_r;
+  logic w_place_free;
+  logic place_lost;
+  risk_op_t l2_placed;
+
+  assign w_place_free = !out_r.commit_insert && !w.no_slot;
+
+  always_comb begin
+    logic before_free;
+    before_free = (out_r.valid && w.claim && w.tag == l2.place_tag) ? w_place_free :
+        place_free_r[l2.place_tag];
+    place_lost = l2.place_wait && !before_free;
+    l2_placed = l2;
+    l2_placed.no_slot = l2.no_slot || place_lost;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      place_free_r <= '0;
+    end else if (out_r.valid && w.claim) begin
+      place_free_r[w.tag] <= w_place_free;
+    end
+  end
+
   alb_risk_decide #(
       .SESSIONS   (SESSIONS),
       .INSTRUMENTS(INSTRUMENTS)
   ) u_decide (
-      .i_op               (l2),
+      .i_op               (l2_placed),
       .i_present          (l2_present),
       .i_index            (l2_index),
       .i_cmd              (cmd_r),
@@ -614,15 +647,12 @@ module alb_risk
       stage_r[7] <= r7;
       stage_r[8] <= stage_r[7];
       stage_r[9] <= l1;
-      stage_r[10] <= l2;
+      stage_r[10] <= l2_placed;
       out_r <= out_nxt;
     end
   end
 
   // W: outputs, table and free-list updates
-  risk_op_t w;
-
-  assign w = stage_r[STAGE_W-1];
   assign free_pop = out_r.valid && out_r.commit_insert;
 
   always_comb begin

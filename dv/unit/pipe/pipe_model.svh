@@ -73,6 +73,11 @@ class pipe_model;
   longint slot_busy_until[2][][2];
   bit stash_live[8];
   longint stash_busy_until[8];
+  // Newest claim on each place: in flight until, and whether it left the place free
+  longint slot_claim_until[2][][2];
+  bit slot_claim_free[2][][2];
+  longint stash_claim_until[8];
+  bit stash_claim_free[8];
   longint claim_cycle[order_key_t];
   int claim_place[order_key_t][5];
   // Keys ended by an op still in flight: an insert of the key then claims
@@ -90,6 +95,8 @@ class pipe_model;
     for (int way = 0; way < 2; way++) begin
       slot_live[way] = new[buckets];
       slot_busy_until[way] = new[buckets];
+      slot_claim_until[way] = new[buckets];
+      slot_claim_free[way] = new[buckets];
     end
     reset();
   endfunction
@@ -127,12 +134,16 @@ class pipe_model;
         for (int slot = 0; slot < 2; slot++) begin
           slot_live[way][b][slot] = 0;
           slot_busy_until[way][b][slot] = -100;
+          slot_claim_until[way][b][slot] = -100;
+          slot_claim_free[way][b][slot] = 0;
         end
       end
     end
     for (int e = 0; e < 8; e++) begin
       stash_live[e] = 0;
       stash_busy_until[e] = -100;
+      stash_claim_until[e] = -100;
+      stash_claim_free[e] = 0;
     end
     for (int c = 0; c < COUNTERS; c++) counters[c] = 0;
   endfunction
@@ -196,7 +207,39 @@ class pipe_model;
         return 1;
       end
     end
+    // No free place: the first place that a claim in flight holds is shared,
+    // and it is ours when that claim leaves it free
+    for (int w = 0; w < 2; w++) begin
+      int b;
+      b = h3_hash(HT_ORDER, 1'(w), KEY_W'(key)) % buckets;
+      for (int s = 0; s < 2; s++) begin
+        if (slot_claim_until[w][b][s] >= cyc) begin
+          way = w;
+          bucket = b;
+          slot = s;
+          return slot_claim_free[w][b][s];
+        end
+      end
+    end
+    for (int e = 0; e < 8; e++) begin
+      if (stash_claim_until[e] >= cyc) begin
+        in_stash = 1;
+        stash_index = e;
+        return stash_claim_free[e];
+      end
+    end
     return 0;
+  endfunction
+
+  function void mark_claim(bit in_stash, int way, int bucket, int slot, int stash_index,
+                           longint held_until, bit left_free);
+    if (in_stash) begin
+      stash_claim_until[stash_index] = held_until;
+      stash_claim_free[stash_index]  = left_free;
+    end else begin
+      slot_claim_until[way][bucket][slot] = held_until;
+      slot_claim_free[way][bucket][slot]  = left_free;
+    end
   endfunction
 
   function void hold_place(bit in_stash, int way, int bucket, int slot, int stash_index, bit live,
@@ -503,6 +546,7 @@ class pipe_model;
     if (!dup && place_ok) begin
       claim_cycle[key] = cyc;
       claim_place[key] = '{int'(in_stash), way, bucket, slot, stash_index};
+      mark_claim(in_stash, way, bucket, slot, stash_index, cyc + in_flight, reason != RSN_NONE);
     end
     if (reason != RSN_NONE) begin
       if (!dup && place_ok)
@@ -753,6 +797,7 @@ class pipe_model;
           order.stash_index = stash_index;
           add_order(key, order);
           reserve(order, 1);
+          mark_claim(in_stash, way, bucket, slot, stash_index, cyc + in_flight, 0);
         end
       end
       CMD_ORDER_READ: begin

@@ -658,6 +658,7 @@ module tb_pipe
   endtask
 
   `include "pipe_tests.svh"
+  `include "pipe_stash_tests.svh"
 
   // Sequence
   initial begin
@@ -696,7 +697,8 @@ module tb_pipe
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
-    run_tests();
+    if ($test$plusargs("STASH_TESTS")) run_stash_tests();
+    else run_tests();
 
     wait_idle();
     check_counters("end");
