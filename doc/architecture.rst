@@ -396,8 +396,9 @@ tried again at once. Its level 2 then finds the slot that was cleared. The
 key's old slot must not have been written since the level-2 read.
 
 The stash entries are tried in turn. An entry whose search found no free slot
-at any level is skipped until the next delete, so one entry without room never
-holds up the others. For example, with entries 0 and 1 in the stash and no room
+at any level is skipped until the next delete, dropped claim or far move, so
+one entry without room never holds up the others. A search that saw a free
+slot held by an op in flight is tried again 16 cycles later instead. For example, with entries 0 and 1 in the stash and no room
 near entry 0, the mover marks 0, moves 1 and leaves one entry in the stash.
 
 Budgets

@@ -541,3 +541,66 @@ its RTL, by a reviewer who had the requirements, the plan and the note.
      - None. The order is blurred for a while and nothing is lost.
      - hold unit test, ``stall`` phase (outputs held 8,000 cycles, every
        message delivered)
+
+Review of the mover and the table-full rule
+-------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Stash entries K and K' both need level 3. The far key that K's step
+       moves out of bucket X is moved back by K''s step, and the two entries
+       stay in the stash while the mover runs in every free cycle.
+     - medium
+     - After a level-3 step the same stash entry is tried next, at once, so
+       its level 2 takes the slot that was cleared before any other entry's
+       step runs.
+     - pipeline unit test with ``+STASH_TESTS``, ``test_far_move`` (the
+       stash key is relocated right after its far key moves);
+       ``order_occupancy``
+   * - Six stash entries are used, D1 claims entry 6 and D2 entry 7, and D3
+       with full buckets waits on D2. D1 is rejected and D2 accepted, so D3
+       is refused although entry 6 is free at its decision.
+     - medium
+     - Not fixed. A waiting insert watches the first held place only. It
+       needs two places held at once with the stash within two entries of
+       full, which random keys do not reach.
+     - none; in the README's known issues
+   * - ORDERS-1 entries are open, D1 takes the last order entry and is
+       rejected, and D2 behind it is refused. Or a report that ends an order
+       issues one cycle before a D whose buckets and stash are full.
+     - medium
+     - The first case is already right: order entries are taken at W and
+       free entries are counted from decided ops at L2. The second is not
+       fixed: a slot that an op in flight will delete counts as taken. It
+       needs a full stash.
+     - ``dup_replay`` and ``table_full`` for order entries; the second case
+       is in the README's known issues
+   * - A G or an ORDER_INSERT claims the last stash entry and is rejected,
+       and the insert behind it is refused.
+     - low
+     - The wait applies to every claim, D, G and ORDER_INSERT alike, and the
+       risk unit writes the outcome bit for each of them.
+     - pipeline unit test with ``+STASH_TESTS``, ``test_held_claim`` (a host
+       insert and a G behind a rejected claim)
+   * - The only room for a stash entry is a slot claimed by a D in flight.
+       The search is marked stuck, the D is rejected, and with no delete the
+       entry stays in the stash.
+     - low
+     - A search that saw any free slot, claimed or not, is tried again after
+       16 cycles and never marked. A delete, a dropped claim and a far move
+       each clear the marks.
+     - pipeline unit test with ``+STASH_TESTS``, ``test_far_move`` (a delete
+       clears the mark); ``order_occupancy``
+   * - The specification stated table full twice, once as a full stash and
+       once as no free index slot, and did not say what counter 25 counts.
+     - low
+     - One rule in the hash-table section, counted from ops issued before
+       the insert, with the guarantee for random keys. Counter 25 counts
+       stash entries relocated into the table.
+     - ``order_occupancy``, ``rejected_claim``

@@ -548,7 +548,7 @@ module alb_order_index
       .i_touch_valid (push_valid[2:0]),
       .i_touch_way   (touch_way),
       .i_touch_bucket(touch_bucket),
-      .i_retry       (|push_valid[1:0]),
+      .i_retry       ((|push_valid[1:0]) || (fb_claim && !fb_commit)),
       .o_done        (move_done),
       .o_entry       (move_entry),
       .o_push_valid  (move_push_valid),

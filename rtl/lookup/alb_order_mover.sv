@@ -6,7 +6,7 @@
 // Each read takes an issue cycle left empty and is decided at once, and a
 // move never takes a key or fills a slot that an op in flight has matched or
 // claimed. Stash entries are tried in turn, and one without room is skipped
-// until a delete.
+// until a delete, a dropped claim or a far move.
 module alb_order_mover
   import alb_ptr_pkg::*;
 #(
@@ -372,8 +372,9 @@ module alb_order_mover
     end else begin
       if (interval_r != '0) interval_r <= interval_r - 1'b1;
 
-      // A delete may open room next to a stuck entry; an empty entry starts afresh
-      if (i_retry) begin
+      // A delete, a dropped claim or a far move may open room next to a stuck
+      // entry; an empty entry starts afresh
+      if (i_retry || third_move) begin
         stuck_r <= '0;
       end else begin
         stuck_r <= stuck_r & i_stash_valid;

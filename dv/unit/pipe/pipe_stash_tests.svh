@@ -1,16 +1,18 @@
 // Stash places held by claims in flight (run with +STASH_TESTS)
 
-// Keys of one session that share both buckets with base. The hash is linear,
-// so flipping bits 0 and 1 of the first 16 characters moves the buckets by
-// the XOR of those bits' rows; combinations whose rows cancel keep them.
-function automatic void pair_keys(int session, string base, int count, ref string keys[$]);
+// Keys of one session with chosen buckets. The hash is linear, so flipping
+// bits 0 and 1 of the first 16 characters of base moves its buckets by the
+// XOR of those bits' rows: the flips whose rows XOR to the difference give
+// one key, and flips whose rows cancel give the others.
+function automatic void keys_in_buckets(int session, string base, int bucket0, int bucket1,
+                                        int count, ref string keys[$]);
   localparam int FLIPS = 32;
-  int bucket_bits;
   logic [31:0] pivot_vec[32];
   logic [31:0] pivot_comb[32];
   bit pivot_valid[32];
   logic [31:0] null_comb[$];
-  bucket_bits = $clog2(ORDERS / 2);
+  logic [31:0] target;
+  logic [31:0] first_comb;
   for (int b = 0; b < 32; b++) pivot_valid[b] = 0;
   for (int flip = 0; flip < FLIPS; flip++) begin
     logic [KEY_W-1:0] key;
@@ -36,11 +38,24 @@ function automatic void pair_keys(int session, string base, int count, ref strin
     end
     if (vec == 0) null_comb.push_back(comb);
   end
+
+  // Flips for the difference
+  target = {16'(bucket1 ^ bucket_of(session, 1, base)), 16'(bucket0 ^ bucket_of(session, 0, base))};
+  first_comb = 0;
+  for (int b = 31; b >= 0; b--) begin
+    if (target[b] && pivot_valid[b]) begin
+      target = target ^ pivot_vec[b];
+      first_comb = first_comb ^ pivot_comb[b];
+    end
+  end
+  check(target == 0, $sformatf("no key from %s reaches buckets %0d and %0d", base, bucket0,
+                               bucket1));
+
   keys.delete();
-  for (int n = 1; n < (1 << null_comb.size()) && keys.size() < count; n++) begin
+  for (int n = 0; n < (1 << null_comb.size()) && keys.size() < count; n++) begin
     logic [31:0] comb;
     string key;
-    comb = 0;
+    comb = first_comb;
     for (int j = 0; j < null_comb.size(); j++) if (n[j]) comb ^= null_comb[j];
     key = base;
     for (int flip = 0; flip < FLIPS; flip++) begin
@@ -48,15 +63,89 @@ function automatic void pair_keys(int session, string base, int count, ref strin
     end
     keys.push_back(key);
   end
-  check(keys.size() == count, $sformatf("only %0d keys share the buckets of %s", keys.size(),
-                                        base));
+  check(keys.size() == count, $sformatf("only %0d keys from %s in buckets %0d and %0d",
+                                        keys.size(), base, bucket0, bucket1));
   foreach (keys[k]) begin
-    for (int way = 0; way < 2; way++) begin
-      check(bucket_of(session, way, keys[k]) == bucket_of(session, way, base), $sformatf(
-            "key %s is not in the buckets of %s", keys[k], base));
-    end
+    check(bucket_of(session, 0, keys[k]) == bucket0 && bucket_of(session, 1, keys[k]) == bucket1,
+          $sformatf("key %s is not in buckets %0d and %0d", keys[k], bucket0, bucket1));
   end
 endfunction
+
+function automatic void pair_keys(int session, string base, int count, ref string keys[$]);
+  keys_in_buckets(session, base, bucket_of(session, 0, base), bucket_of(session, 1, base), count,
+                  keys);
+endfunction
+
+function automatic string key_at(int session, string role, int bucket0, int bucket1);
+  string found[$];
+  keys_in_buckets(session, {"EEEEEEEEEEEEEEEE", role}, bucket0, bucket1, 1, found);
+  return found[0];
+endfunction
+
+// A stash key whose occupants' other buckets are full, and one of whose far
+// keys gets room by a delete. Way-0 bucket A holds O00 and O01, way-1 bucket B
+// holds O10 and O11, whose way-0 bucket is A. The other buckets of O00 and O01
+// (X and Y) are full of keys P and Q, and the way-0 bucket C of the P keys is
+// full of blockers. Ending one blocker lets a P key move to C, and then O00
+// to X and the stash key to A.
+task automatic test_far_move();
+  localparam int SESSION = 5;
+  localparam int BUCKET_A = 10;
+  localparam int BUCKET_B = 20;
+  localparam int BUCKET_X = 30;
+  localparam int BUCKET_Y = 40;
+  localparam int BUCKET_C = 50;
+  string keys[$];
+  string stash_key;
+  longint relocations;
+  order_key_t stash_order;
+  gap[DIR_CLIENT] = 4;
+  keys.push_back(key_at(SESSION, "B1", BUCKET_C, 60));
+  keys.push_back(key_at(SESSION, "B2", BUCKET_C, 70));
+  keys.push_back(key_at(SESSION, "P1", BUCKET_C, BUCKET_X));
+  keys.push_back(key_at(SESSION, "P2", BUCKET_C, BUCKET_X));
+  keys.push_back(key_at(SESSION, "O00", BUCKET_A, BUCKET_X));
+  keys.push_back(key_at(SESSION, "O01", BUCKET_A, BUCKET_Y));
+  keys.push_back(key_at(SESSION, "Q1", BUCKET_A, BUCKET_Y));
+  keys.push_back(key_at(SESSION, "Q2", BUCKET_A, BUCKET_Y));
+  keys.push_back(key_at(SESSION, "O10", BUCKET_A, BUCKET_B));
+  keys.push_back(key_at(SESSION, "O11", BUCKET_A, BUCKET_B));
+  stash_key = key_at(SESSION, "K", BUCKET_A, BUCKET_B);
+  stash_order = {SESSION_W'(SESSION), text20(stash_key)};
+  foreach (keys[k]) begin
+    send(order(SESSION, keys[k], "ACC4", "FREE", 1, LOT, PRICE_ONE));
+    wait_idle();
+  end
+  send(order(SESSION, stash_key, "ACC4", "FREE", 1, LOT, PRICE_ONE));
+  wait_idle();
+  repeat (200) @(negedge clk);
+  check(model.book.exists(stash_order) && model.book[stash_order].in_stash,
+        "far move: the stash key left the stash with no room within three levels");
+  relocations = dut_counters[CNT_RELOCATIONS];
+
+  // One blocker ends: a P key moves to C, O00 to X, the stash key to A
+  send(report(SESSION, keys[0], "", "4", 0, 0, 0));
+  wait_idle();
+  repeat (200) @(negedge clk);
+  check(model.book.exists(stash_order) && !model.book[stash_order].in_stash &&
+            model.book[stash_order].way == 0 && model.book[stash_order].bucket == BUCKET_A,
+        "far move: the stash key was not relocated once a far key had room");
+  check(dut_counters[CNT_RELOCATIONS] == relocations + 1, $sformatf(
+        "far move: %0d relocations, expected one", dut_counters[CNT_RELOCATIONS] - relocations));
+
+  // Every key is found where it went
+  begin
+    bit [CMD_DATA_W-1:0] data;
+    data = '0;
+    data[0+:160] = text20(stash_key);
+    command(CMD_ORDER_READ, SESSION, data, rsp);
+  end
+  for (int k = 1; k < keys.size(); k++) send(report(SESSION, keys[k], "", "4", 0, 0, 0));
+  send(report(SESSION, stash_key, "", "4", 0, 0, 0));
+  wait_idle();
+  check(model.book.size() == 0, "far move: orders left open");
+  check_counters("far move");
+endtask
 
 // Eight pairs of buckets: groups 0 to 6 fill their four slots and one stash
 // entry each, group 7 its four slots, so one stash entry is left. Each round
@@ -67,6 +156,7 @@ task automatic test_held_claim();
   localparam int SESSION = 6;
   string keys[GROUPS][$];
   longint full_before;
+  longint stash_before;
   gap[DIR_CLIENT] = 1;
   for (int g = 0; g < GROUPS; g++) begin
     string found[$];
@@ -82,14 +172,16 @@ task automatic test_held_claim();
   end
 
   // Seven stash entries taken, none of them movable
+  stash_before = model.counters[CNT_STASH_INSERTS];
   for (int g = 0; g < GROUPS; g++) begin
     for (int k = 0; k < ((g < GROUPS - 1) ? 5 : 4); k++) begin
       send(order(SESSION, keys[g][k], "ACC4", "FREE", 1, LOT, PRICE_ONE));
     end
   end
   wait_idle();
-  check(model.counters[CNT_STASH_INSERTS] == GROUPS - 1, $sformatf(
-        "stash inserts %0d, expected %0d", model.counters[CNT_STASH_INSERTS], GROUPS - 1));
+  check(model.counters[CNT_STASH_INSERTS] == stash_before + GROUPS - 1, $sformatf(
+        "stash inserts %0d, expected %0d", model.counters[CNT_STASH_INSERTS] - stash_before,
+        GROUPS - 1));
   check_counters("stash filled");
 
   // A rejected D (open notional on ACC3) ahead of a valid one that needs the
@@ -147,6 +239,17 @@ task automatic test_held_claim();
   check(model.book.exists({SESSION_W'(SESSION), text20(keys[7][6])}) &&
             model.counters[CNT_TABLE_FULL] == full_before,
         "rejected claim: the host insert behind it did not take the last entry");
+
+  // A G behind a rejected claim takes the entry too
+  send(report(SESSION, keys[7][6], "", "4", 0, 0, 0));
+  wait_idle();
+  full_before = model.counters[CNT_TABLE_FULL];
+  send(order(SESSION, keys[7][4], "ACC3", "FREE", 1, LOT, PRICE_ONE));
+  send(replace(SESSION, keys[7][5], keys[1][0], 1, 2 * LOT, PRICE_ONE));
+  wait_idle();
+  check(model.book.exists({SESSION_W'(SESSION), text20(keys[7][5])}) &&
+            model.counters[CNT_TABLE_FULL] == full_before,
+        "rejected claim: the G behind it did not take the last entry");
   check_counters("held claims");
 endtask
 
@@ -155,6 +258,8 @@ task automatic run_stash_tests();
   test_init();
   setup_tables();
   release_all();
+  $display("%0d: test_far_move", cycle);
+  test_far_move();
   $display("%0d: test_held_claim", cycle);
   test_held_claim();
 endtask
