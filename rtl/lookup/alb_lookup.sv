@@ -398,8 +398,6 @@ module alb_lookup
         s2_issue.orig <= probe_orig;
         s2_issue.claim <= claim;
         s2_issue.no_slot <= no_slot;
-        s2_issue.place_wait <= place_wait;
-        s2_issue.place_tag <= place_tag;
       end
     end
   end
@@ -458,6 +456,8 @@ module alb_lookup
       s3_risk  <= s2_risk;
       if (s2_valid) begin
         s3_issue <= s2_issue;
+        s3_issue.place_wait <= place_wait;
+        s3_issue.place_tag <= place_tag;
       end
     end
   end

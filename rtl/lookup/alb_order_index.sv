@@ -290,14 +290,15 @@ module alb_order_index
   logic held_found;
   order_loc_t held_place;
   logic [PIPE_TAG_W-1:0] held_tag;
+  logic [TAGS-1:0] tail_live;
+  logic [1:0][1:0] slot_tail;
+  logic [1:0][1:0][PIPE_TAG_W-1:0] slot_tail_tag;
+  logic [STASH_ENTRIES-1:0] stash_tail;
+  logic [STASH_ENTRIES-1:0][PIPE_TAG_W-1:0] stash_tail_tag;
 
   always_comb begin
     logic [1:0][1:0] slot_taken;
     logic [STASH_ENTRIES-1:0] stash_taken;
-    logic [1:0][1:0] slot_tail;
-    logic [1:0][1:0][PIPE_TAG_W-1:0] slot_tail_tag;
-    logic [STASH_ENTRIES-1:0] stash_tail;
-    logic [STASH_ENTRIES-1:0][PIPE_TAG_W-1:0] stash_tail_tag;
     slot_taken = '0;
     stash_taken = stash_valid_r;
     slot_tail = '0;
@@ -313,14 +314,14 @@ module alb_order_index
       if (claim_valid_r[tag]) begin
         if (claim_loc_r[tag].in_stash) begin
           stash_taken[claim_loc_r[tag].stash_index] = 1'b1;
-          if (claim_tail_r[tag]) begin
+          if (tail_live[tag]) begin
             stash_tail[claim_loc_r[tag].stash_index] = 1'b1;
             stash_tail_tag[claim_loc_r[tag].stash_index] = PIPE_TAG_W'(tag);
           end
         end else if (claim_loc_r[tag].bucket ==
                      ORDER_BUCKET_W'(s1_bucket_a[claim_loc_r[tag].way])) begin
           slot_taken[claim_loc_r[tag].way][claim_loc_r[tag].slot] = 1'b1;
-          if (claim_tail_r[tag]) begin
+          if (tail_live[tag]) begin
             slot_tail[claim_loc_r[tag].way][claim_loc_r[tag].slot] = 1'b1;
             slot_tail_tag[claim_loc_r[tag].way][claim_loc_r[tag].slot] = PIPE_TAG_W'(tag);
           end
@@ -364,13 +365,6 @@ module alb_order_index
     end
   end
 
-  function automatic logic same_place(input order_loc_t first, input order_loc_t second);
-    if (first.in_stash || second.in_stash) begin
-      return first.in_stash && second.in_stash && first.stash_index == second.stash_index;
-    end
-    return first.way == second.way && first.bucket == second.bucket && first.slot == second.slot;
-  endfunction
-
   // An insert whose key is still claimed by an undecided op joins that claim:
   // it takes the same place and becomes the head that later probes see. At
   // most one op of the chain commits, since the risk unit rejects every later
@@ -378,14 +372,30 @@ module alb_order_index
   // that is present claims the key's own place, because it can only commit
   // after an older op has ended the entry, whose delete then lands first.
   // A join or a held place names the newest claim on the place before it.
+  // A join's place is the probe's, a slot of the key's buckets or a stash
+  // entry, so that claim comes from the per-place tails.
   logic claim_now;
   logic claim_join;
   logic claim_held;
   order_loc_t claim_place;
   order_attr_t claim_attr;
-  logic [TAGS-1:0] claim_same_place;
-  logic join_tail_found;
-  logic [PIPE_TAG_W-1:0] join_tail_tag;
+  logic late_claim_r;
+  logic late_held_r;
+  logic late_join_r;
+  logic late_known_r;
+  logic [PIPE_TAG_W-1:0] late_held_tag_r;
+  logic late_in_stash_r;
+  logic [STASH_INDEX_W-1:0] late_stash_index_r;
+  logic late_way_r;
+  logic late_slot_r;
+  logic [1:0][1:0] late_slot_tail_r;
+  logic [1:0][1:0][PIPE_TAG_W-1:0] late_slot_tail_tag_r;
+  logic [STASH_ENTRIES-1:0] late_stash_tail_r;
+  logic [STASH_ENTRIES-1:0][PIPE_TAG_W-1:0] late_stash_tail_tag_r;
+  logic late_tail_found;
+  logic [PIPE_TAG_W-1:0] late_tail_tag;
+  logic tail_clear;
+  logic [PIPE_TAG_W-1:0] tail_clear_tag;
 
   assign claim_join = s1_claim_req && o_probe_a.tentative;
   assign claim_held = s1_claim_req && !o_probe_a.found && !o_probe_a.tentative && !place_found &&
@@ -399,20 +409,48 @@ module alb_order_index
       !held_found;
   assign claim_attr = s1_claim_from_b ? o_probe_b.attr : i_claim_attr;
 
-  always_comb begin
-    join_tail_found = 1'b0;
-    join_tail_tag   = '0;
-    for (int tag = 0; tag < TAGS; tag++) begin
-      claim_same_place[tag] = claim_valid_r[tag] && same_place(claim_loc_r[tag], claim_place);
-      if (claim_same_place[tag] && claim_tail_r[tag]) begin
-        join_tail_found = 1'b1;
-        join_tail_tag   = PIPE_TAG_W'(tag);
-      end
+  // The claim named is picked in the cycle after the probe, from registered
+  // tails, so o_place_wait and o_place_tag belong to the op one stage on. The
+  // claim that stops being the newest on its place is masked in that cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_claim_r <= 1'b0;
+      late_held_r  <= 1'b0;
+      late_join_r  <= 1'b0;
+      late_known_r <= 1'b0;
+    end else begin
+      late_claim_r <= claim_now;
+      late_held_r  <= claim_held;
+      late_join_r  <= claim_join;
+      late_known_r <= o_probe_a.found || o_probe_a.tentative;
     end
   end
 
-  assign o_place_wait = claim_held || (claim_join && join_tail_found);
-  assign o_place_tag  = claim_held ? held_tag : join_tail_tag;
+  always_ff @(posedge i_clk) begin
+    late_held_tag_r <= held_tag;
+    late_in_stash_r <= o_probe_a.loc.in_stash;
+    late_stash_index_r <= o_probe_a.loc.stash_index;
+    late_way_r <= o_probe_a.loc.way;
+    late_slot_r <= o_probe_a.loc.slot;
+    late_slot_tail_r <= slot_tail;
+    late_slot_tail_tag_r <= slot_tail_tag;
+    late_stash_tail_r <= stash_tail;
+    late_stash_tail_tag_r <= stash_tail_tag;
+  end
+
+  assign late_tail_found = late_in_stash_r ? late_stash_tail_r[late_stash_index_r] :
+      late_slot_tail_r[late_way_r][late_slot_r];
+  assign late_tail_tag = late_in_stash_r ? late_stash_tail_tag_r[late_stash_index_r] :
+      late_slot_tail_tag_r[late_way_r][late_slot_r];
+  assign o_place_wait = late_held_r || (late_join_r && late_tail_found);
+  assign o_place_tag = late_held_r ? late_held_tag_r : late_tail_tag;
+  assign tail_clear = late_claim_r && (late_held_r || (late_known_r && late_tail_found));
+  assign tail_clear_tag = o_place_tag;
+
+  always_comb begin
+    tail_live = claim_tail_r;
+    if (tail_clear) tail_live[tail_clear_tag] = 1'b0;
+  end
 
   // Feedback: claims become entries or vanish, deletes join the window
   logic fb_claim;
@@ -457,6 +495,7 @@ module alb_order_index
       claim_valid_r <= '0;
       claim_head_r  <= '0;
       claim_tail_r  <= '0;
+
       stash_valid_r <= '0;
     end else begin
       if (fb_claim) begin
@@ -465,11 +504,11 @@ module alb_order_index
       if (claim_join) begin
         claim_head_r <= claim_head_r & ~(claim_valid_r & claim_hit_a);
       end
+      if (tail_clear) claim_tail_r[tail_clear_tag] <= 1'b0;
       if (claim_now) begin
-        claim_tail_r <= claim_tail_r & ~claim_same_place;
         claim_valid_r[s1_tag] <= 1'b1;
-        claim_head_r[s1_tag] <= 1'b1;
-        claim_tail_r[s1_tag] <= 1'b1;
+        claim_head_r[s1_tag]  <= 1'b1;
+        claim_tail_r[s1_tag]  <= 1'b1;
       end
       if (fb_commit && fb_claim_loc.in_stash) begin
         stash_valid_r[fb_claim_loc.stash_index] <= 1'b1;
