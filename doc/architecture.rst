@@ -293,7 +293,8 @@ the lack of a free index is decided from committed entries only.
 An insert claims a free slot of its buckets, or else a free stash entry. When
 every such place is claimed by an op still in flight, it shares the first of
 them and names that place's newest claim by tag (``place_wait``,
-``place_tag``). The risk unit keeps one bit per tag, written at W, that says
+``place_tag``, picked in the cycle after the probe from registered per-place
+claims, so that the probe stage keeps its length). The risk unit keeps one bit per tag, written at W, that says
 whether the op left its place free: it did not commit and did not lose the
 place itself. At L2 a waiting insert reads the bit of the claim it named, or
 takes it from the op at W, and is refused as table full only when the place
