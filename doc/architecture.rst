@@ -293,10 +293,10 @@ the lack of a free index is decided from committed entries only.
 An insert claims a free slot of its buckets, or else a free stash entry. When
 every such place is claimed by an op still in flight, it shares the first of
 them and names that place's newest claim by tag (``place_wait``,
-``place_tag``, picked in the cycle after the probe from registered per-place
-claims, so that the probe stage keeps its length). The risk unit keeps one bit per tag, written at W, that says
-whether the op left its place free: it did not commit and did not lose the
-place itself. At L2 a waiting insert reads the bit of the claim it named, or
+``place_tag``). The claim is picked in the cycle after the probe from
+registered per-place claims, so that the probe stage keeps its length. The
+risk unit keeps one bit per tag, written at W, that says whether the op left
+its place free: it did not commit and did not lose the place itself. At L2 a waiting insert reads the bit of the claim it named, or
 takes it from the op at W, and is refused as table full only when the place
 was not left free. For example, with one stash entry left, a D rejected for
 open notional claims it, and the valid D right behind it waits on that claim
@@ -399,8 +399,9 @@ key's old slot must not have been written since the level-2 read.
 The stash entries are tried in turn. An entry whose search found no free slot
 at any level is skipped until the next delete, dropped claim or far move, so
 one entry without room never holds up the others. A search that saw a free
-slot held by an op in flight is tried again 16 cycles later instead. For example, with entries 0 and 1 in the stash and no room
-near entry 0, the mover marks 0, moves 1 and leaves one entry in the stash.
+slot held by an op in flight is tried again 16 cycles later instead. For
+example, with entries 0 and 1 in the stash and no room near entry 0, the
+mover marks 0, moves 1 and leaves one entry in the stash.
 
 Budgets
 ~~~~~~~
