@@ -525,9 +525,7 @@ module alb_order_index
   end
 
   always_ff @(posedge i_clk) begin
-    // Written on every request, so that the probe result stays off the
-    // enables; a request that makes no claim leaves its tag invalid
-    if (s1_claim_req) begin
+    if (claim_now) begin
       claim_key_r[s1_tag]  <= s1_key_a;
       claim_loc_r[s1_tag]  <= claim_place;
       claim_attr_r[s1_tag] <= claim_attr;
