@@ -291,10 +291,21 @@ Key presence and order indices
 
 An accepted insert takes its order index from the free list at W, and an
 ended entry returns its index at W. No index is taken or held in flight, so
-the lack of a free index is decided from committed entries only. A slot or
-stash entry claimed by an insert still in flight counts as taken, though, so
-a stash that only undecided claims fill refuses an insert as table full.
-This is listed among the known issues.
+the lack of a free index is decided from committed entries only.
+
+An insert claims a free slot of its buckets, or else a free stash entry. When
+every such place is claimed by an op still in flight, it shares the first of
+them and names that place's newest claim by tag (``place_wait``,
+``place_tag``). The claim is picked in the cycle after the probe from
+registered per-place claims, so that the probe stage keeps its length. The
+risk unit keeps one bit per tag, written at W, that says whether the op left
+its place free: it did not commit and did not lose the place itself. At L2 a waiting insert reads the bit of the claim it named, or
+takes it from the op at W, and is refused as table full only when the place
+was not left free. For example, with one stash entry left, a D rejected for
+open notional claims it, and the valid D right behind it waits on that claim
+and takes the entry at its own W. A waiting insert watches one place only, so
+it is refused when its place is taken although another held place was left
+free (listed among the known issues).
 
 A probe of a key finds its committed slot and index (RAM words after the
 decided window entries, and the stash), and the newest claim on the key by
@@ -379,6 +390,21 @@ has matched or claimed, because that op writes back to the place it found. A
 level-2 move is also dropped when an entry of the stash key's buckets
 changed between its two reads. A move that meets such a slot is tried again
 16 cycles later.
+
+When no occupant has room, the mover goes one level further. The occupants'
+other buckets hold eight more keys, and two more reads fetch their other
+buckets (two buckets of each way per read, through the two copies). The first
+of these keys that has a free slot there is moved on its own, with a window
+entry for its new slot and a clear of its old one, and the same stash key is
+tried again at once. Its level 2 then finds the slot that was cleared. The
+key's old slot must not have been written since the level-2 read.
+
+The stash entries are tried in turn. An entry whose search found no free slot
+at any level is skipped until the next delete, dropped claim or far move, so
+one entry without room never holds up the others. A search that saw a free
+slot held by an op in flight is tried again 16 cycles later instead. For
+example, with entries 0 and 1 in the stash and no room near entry 0, the
+mover marks 0, moves 1 and leaves one entry in the stash.
 
 Budgets
 ~~~~~~~

@@ -86,11 +86,11 @@ Review of the plan
    * - Single-slot buckets at full order count sit at the cuckoo threshold,
        so the stash fills while entries are free.
      - medium
-     - Two-slot buckets in both ways, an eight-entry stash and a two-level
-       mover.
+     - Two-slot buckets in both ways, an eight-entry stash and a mover of
+       three levels that tries the stash entries in turn.
      - ``table_full`` (1,024 orders); pipeline unit test, ``test_table_full``
-       (1,024 orders); ``order_occupancy`` (1,024 and 8,192 orders), a listed
-       known issue because orders are refused from about 80% occupancy
+       (1,024 orders); ``order_occupancy`` (1,024 and 8,192 orders, no order
+       refused below 90% occupancy)
 
 Second reading of the plan
 --------------------------
@@ -227,8 +227,7 @@ and the revision was reviewed the same way before its RTL.
        the index and state RAMs at one fixed stage, and the 1R1W index RAMs
        keep reads and writes apart.
      - ``order_occupancy`` (decision latency 21 at 90% occupancy with the
-       stash filled, at 1,024 and 8,192 orders); the test is a listed known
-       issue for table-full refusals from about 80% occupancy
+       stash filled, at 1,024 and 8,192 orders)
    * - Session A's segment completes two 100-byte messages 12 beats apart.
        The first gets its first quantum, an older 400-byte message of another
        session takes the spare cycles, and the second is decided at about 31
@@ -421,8 +420,12 @@ index-at-commit scheme and the one-command mailbox.
    * - A claim of a D that is later rejected holds the last stash entry, and
        the D behind it is refused as table full.
      - medium
-     - Not fixed: a place held by an undecided claim counts as taken.
-     - none yet; in the README's known issues
+     - An insert that finds every place held by claims in flight shares one
+       and waits on its newest claim by tag; the risk unit decides at L2
+       whether that claim left the place free. No op waits at issue.
+     - pipeline unit test with ``+STASH_TESTS``, ``test_held_claim`` (a
+       rejected claim, two in a row, an accepted one, a host insert);
+       ``rejected_claim``
    * - An abandoned H is rejected without a reject credit.
      - medium
      - Every client op whose MsgType is not 0, 1, 2, 3, 4, 5 or A takes a
@@ -713,3 +716,66 @@ Review of the RefSeqNum translation
      - The packer takes one pass per rewritten field in a beat, so such a
        beat costs one more cycle on client out.
      - editor unit test, ``-GOUT=1``
+
+Review of the mover and the table-full rule
+-------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Stash entries K and K' both need level 3. The far key that K's step
+       moves out of bucket X is moved back by K''s step, and the two entries
+       stay in the stash while the mover runs in every free cycle.
+     - medium
+     - After a level-3 step the same stash entry is tried next, at once, so
+       its level 2 takes the slot that was cleared before any other entry's
+       step runs.
+     - pipeline unit test with ``+STASH_TESTS``, ``test_far_move`` (the
+       stash key is relocated right after its far key moves);
+       ``order_occupancy``
+   * - Six stash entries are used, D1 claims entry 6 and D2 entry 7, and D3
+       with full buckets waits on D2. D1 is rejected and D2 accepted, so D3
+       is refused although entry 6 is free at its decision.
+     - medium
+     - Not fixed. A waiting insert watches the first held place only. It
+       needs two places held at once with the stash within two entries of
+       full, which random keys do not reach.
+     - none; in the README's known issues
+   * - ORDERS-1 entries are open, D1 takes the last order entry and is
+       rejected, and D2 behind it is refused. Or a report that ends an order
+       issues one cycle before a D whose buckets and stash are full.
+     - medium
+     - The first case is already right: order entries are taken at W and
+       free entries are counted from decided ops at L2. The second is not
+       fixed: a slot that an op in flight will delete counts as taken. It
+       needs a full stash.
+     - ``dup_replay`` and ``table_full`` for order entries; the second case
+       is in the README's known issues
+   * - A G or an ORDER_INSERT claims the last stash entry and is rejected,
+       and the insert behind it is refused.
+     - low
+     - The wait applies to every claim, D, G and ORDER_INSERT alike, and the
+       risk unit writes the outcome bit for each of them.
+     - pipeline unit test with ``+STASH_TESTS``, ``test_held_claim`` (a host
+       insert and a G behind a rejected claim)
+   * - The only room for a stash entry is a slot claimed by a D in flight.
+       The search is marked stuck, the D is rejected, and with no delete the
+       entry stays in the stash.
+     - low
+     - A search that saw any free slot, claimed or not, is tried again after
+       16 cycles and never marked. A delete, a dropped claim and a far move
+       each clear the marks.
+     - pipeline unit test with ``+STASH_TESTS``, ``test_far_move`` (a delete
+       clears the mark); ``order_occupancy``
+   * - The specification stated table full twice, once as a full stash and
+       once as no free index slot, and did not say what counter 25 counts.
+     - low
+     - One rule in the hash-table section, counted from ops issued before
+       the insert, with the guarantee for random keys. Counter 25 counts
+       stash entries relocated into the table.
+     - ``order_occupancy``, ``rejected_claim``

@@ -2,7 +2,7 @@
 // eight-entry stash, probed for two keys per op. Inserts are decided late, so
 // undecided inserts are kept as claims and decided writes in a window that
 // overrides the RAM until they land. A mover takes stash entries back into
-// the table, moving one occupant to its other way when it has to.
+// the table, moving occupants to their other way when it has to.
 module alb_order_index
   import alb_ptr_pkg::*;
 #(
@@ -28,11 +28,13 @@ module alb_order_index
     input logic                               i_claim_from_b,
 
     // Results one cycle after issue
-    input  order_attr_t  i_claim_attr,
-    output order_probe_t o_probe_a,
-    output order_probe_t o_probe_b,
-    output logic         o_claim,
-    output logic         o_no_slot,
+    input  order_attr_t                   i_claim_attr,
+    output order_probe_t                  o_probe_a,
+    output order_probe_t                  o_probe_b,
+    output logic                          o_claim,
+    output logic                          o_no_slot,
+    output logic                          o_place_wait,
+    output logic         [PIPE_TAG_W-1:0] o_place_tag,
 
     // Decisions from the risk unit
     input risk_feedback_t i_feedback,
@@ -85,6 +87,7 @@ module alb_order_index
   // Claims of ops in flight, by tag
   logic [TAGS-1:0] claim_valid_r;
   logic [TAGS-1:0] claim_head_r;
+  logic [TAGS-1:0] claim_tail_r;  // newest claim on its place
   logic [ORDER_KEY_W-1:0] claim_key_r[TAGS];
   order_loc_t claim_loc_r[TAGS];
   order_attr_t claim_attr_r[TAGS];
@@ -278,15 +281,30 @@ module alb_order_index
     end
   end
 
-  // Place for an insert of key a: a free slot of either bucket, else the stash
+  // Place for an insert of key a: a free slot of either bucket, else the
+  // stash. Failing both, the insert shares a place that is free in the table
+  // but claimed by an op in flight (held), and the risk unit decides at L2
+  // whether that op left it free.
   logic place_found;
   order_loc_t place;
+  logic held_found;
+  order_loc_t held_place;
+  logic [PIPE_TAG_W-1:0] held_tag;
+  logic [TAGS-1:0] tail_live;
+  logic [1:0][1:0] slot_tail;
+  logic [1:0][1:0][PIPE_TAG_W-1:0] slot_tail_tag;
+  logic [STASH_ENTRIES-1:0] stash_tail;
+  logic [STASH_ENTRIES-1:0][PIPE_TAG_W-1:0] stash_tail_tag;
 
   always_comb begin
     logic [1:0][1:0] slot_taken;
     logic [STASH_ENTRIES-1:0] stash_taken;
-    slot_taken  = '0;
+    slot_taken = '0;
     stash_taken = stash_valid_r;
+    slot_tail = '0;
+    slot_tail_tag = '0;
+    stash_tail = '0;
+    stash_tail_tag = '0;
     for (int way = 0; way < 2; way++) begin
       for (int slot = 0; slot < 2; slot++) begin
         slot_taken[way][slot] = state[0][way][slot].valid;
@@ -296,14 +314,25 @@ module alb_order_index
       if (claim_valid_r[tag]) begin
         if (claim_loc_r[tag].in_stash) begin
           stash_taken[claim_loc_r[tag].stash_index] = 1'b1;
+          if (tail_live[tag]) begin
+            stash_tail[claim_loc_r[tag].stash_index] = 1'b1;
+            stash_tail_tag[claim_loc_r[tag].stash_index] = PIPE_TAG_W'(tag);
+          end
         end else if (claim_loc_r[tag].bucket ==
                      ORDER_BUCKET_W'(s1_bucket_a[claim_loc_r[tag].way])) begin
           slot_taken[claim_loc_r[tag].way][claim_loc_r[tag].slot] = 1'b1;
+          if (tail_live[tag]) begin
+            slot_tail[claim_loc_r[tag].way][claim_loc_r[tag].slot] = 1'b1;
+            slot_tail_tag[claim_loc_r[tag].way][claim_loc_r[tag].slot] = PIPE_TAG_W'(tag);
+          end
         end
       end
     end
     place_found = 1'b0;
     place = '0;
+    held_found = 1'b0;
+    held_place = '0;
+    held_tag = '0;
     for (int way = 0; way < 2; way++) begin
       for (int slot = 0; slot < 2; slot++) begin
         if (!slot_taken[way][slot] && !place_found) begin
@@ -312,6 +341,13 @@ module alb_order_index
           place.slot = 1'(slot);
           place.bucket = ORDER_BUCKET_W'(s1_bucket_a[way]);
         end
+        if (!state[0][way][slot].valid && slot_tail[way][slot] && !held_found) begin
+          held_found = 1'b1;
+          held_place.way = 1'(way);
+          held_place.slot = 1'(slot);
+          held_place.bucket = ORDER_BUCKET_W'(s1_bucket_a[way]);
+          held_tag = slot_tail_tag[way][slot];
+        end
       end
     end
     for (int entry = 0; entry < STASH_ENTRIES; entry++) begin
@@ -319,6 +355,12 @@ module alb_order_index
         place_found = 1'b1;
         place.in_stash = 1'b1;
         place.stash_index = STASH_INDEX_W'(entry);
+      end
+      if (!stash_valid_r[entry] && stash_tail[entry] && !held_found) begin
+        held_found = 1'b1;
+        held_place.in_stash = 1'b1;
+        held_place.stash_index = STASH_INDEX_W'(entry);
+        held_tag = stash_tail_tag[entry];
       end
     end
   end
@@ -329,17 +371,86 @@ module alb_order_index
   // one as a duplicate once an earlier one has committed. An insert of a key
   // that is present claims the key's own place, because it can only commit
   // after an older op has ended the entry, whose delete then lands first.
+  // A join or a held place names the newest claim on the place before it.
+  // A join's place is the probe's, a slot of the key's buckets or a stash
+  // entry, so that claim comes from the per-place tails.
   logic claim_now;
   logic claim_join;
+  logic claim_held;
   order_loc_t claim_place;
   order_attr_t claim_attr;
+  logic late_claim_r;
+  logic late_held_r;
+  logic late_join_r;
+  logic late_known_r;
+  logic [PIPE_TAG_W-1:0] late_held_tag_r;
+  logic late_in_stash_r;
+  logic [STASH_INDEX_W-1:0] late_stash_index_r;
+  logic late_way_r;
+  logic late_slot_r;
+  logic [1:0][1:0] late_slot_tail_r;
+  logic [1:0][1:0][PIPE_TAG_W-1:0] late_slot_tail_tag_r;
+  logic [STASH_ENTRIES-1:0] late_stash_tail_r;
+  logic [STASH_ENTRIES-1:0][PIPE_TAG_W-1:0] late_stash_tail_tag_r;
+  logic late_tail_found;
+  logic [PIPE_TAG_W-1:0] late_tail_tag;
+  logic tail_clear;
+  logic [PIPE_TAG_W-1:0] tail_clear_tag;
 
   assign claim_join = s1_claim_req && o_probe_a.tentative;
-  assign claim_now = s1_claim_req && (o_probe_a.found || o_probe_a.tentative || place_found);
-  assign claim_place = (o_probe_a.found || o_probe_a.tentative) ? o_probe_a.loc : place;
+  assign claim_held = s1_claim_req && !o_probe_a.found && !o_probe_a.tentative && !place_found &&
+      held_found;
+  assign claim_now = s1_claim_req && (o_probe_a.found || o_probe_a.tentative || place_found ||
+                                      held_found);
+  assign claim_place = (o_probe_a.found || o_probe_a.tentative) ? o_probe_a.loc :
+      place_found ? place : held_place;
   assign o_claim = claim_now;
-  assign o_no_slot = s1_claim_req && !o_probe_a.found && !o_probe_a.tentative && !place_found;
+  assign o_no_slot = s1_claim_req && !o_probe_a.found && !o_probe_a.tentative && !place_found &&
+      !held_found;
   assign claim_attr = s1_claim_from_b ? o_probe_b.attr : i_claim_attr;
+
+  // The claim named is picked in the cycle after the probe, from registered
+  // tails, so o_place_wait and o_place_tag belong to the op one stage on. The
+  // claim that stops being the newest on its place is masked in that cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_claim_r <= 1'b0;
+      late_held_r  <= 1'b0;
+      late_join_r  <= 1'b0;
+      late_known_r <= 1'b0;
+    end else begin
+      late_claim_r <= claim_now;
+      late_held_r  <= claim_held;
+      late_join_r  <= claim_join;
+      late_known_r <= o_probe_a.found || o_probe_a.tentative;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    late_held_tag_r <= held_tag;
+    late_in_stash_r <= o_probe_a.loc.in_stash;
+    late_stash_index_r <= o_probe_a.loc.stash_index;
+    late_way_r <= o_probe_a.loc.way;
+    late_slot_r <= o_probe_a.loc.slot;
+    late_slot_tail_r <= slot_tail;
+    late_slot_tail_tag_r <= slot_tail_tag;
+    late_stash_tail_r <= stash_tail;
+    late_stash_tail_tag_r <= stash_tail_tag;
+  end
+
+  assign late_tail_found = late_in_stash_r ? late_stash_tail_r[late_stash_index_r] :
+      late_slot_tail_r[late_way_r][late_slot_r];
+  assign late_tail_tag = late_in_stash_r ? late_stash_tail_tag_r[late_stash_index_r] :
+      late_slot_tail_tag_r[late_way_r][late_slot_r];
+  assign o_place_wait = late_held_r || (late_join_r && late_tail_found);
+  assign o_place_tag = late_held_r ? late_held_tag_r : late_tail_tag;
+  assign tail_clear = late_claim_r && (late_held_r || (late_known_r && late_tail_found));
+  assign tail_clear_tag = o_place_tag;
+
+  always_comb begin
+    tail_live = claim_tail_r;
+    if (tail_clear) tail_live[tail_clear_tag] = 1'b0;
+  end
 
   // Feedback: claims become entries or vanish, deletes join the window
   logic fb_claim;
@@ -383,6 +494,8 @@ module alb_order_index
     if (!i_rst_n) begin
       claim_valid_r <= '0;
       claim_head_r  <= '0;
+      claim_tail_r  <= '0;
+
       stash_valid_r <= '0;
     end else begin
       if (fb_claim) begin
@@ -391,9 +504,11 @@ module alb_order_index
       if (claim_join) begin
         claim_head_r <= claim_head_r & ~(claim_valid_r & claim_hit_a);
       end
+      if (tail_clear) claim_tail_r[tail_clear_tag] <= 1'b0;
       if (claim_now) begin
         claim_valid_r[s1_tag] <= 1'b1;
         claim_head_r[s1_tag]  <= 1'b1;
+        claim_tail_r[s1_tag]  <= 1'b1;
       end
       if (fb_commit && fb_claim_loc.in_stash) begin
         stash_valid_r[fb_claim_loc.stash_index] <= 1'b1;
@@ -426,6 +541,7 @@ module alb_order_index
   assign o_stash_insert = fb_commit && fb_claim_loc.in_stash;
 
   // Mover
+  logic [1:0] move_push_insert;
   logic [1:0] move_push_way;
   logic [1:0][BUCKET_W-1:0] move_push_bucket;
   logic [1:0] move_push_slot;
@@ -441,7 +557,7 @@ module alb_order_index
     end
     for (int push = 0; push < 2; push++) begin
       move_push[push] = '0;
-      move_push[push].insert = 1'b1;
+      move_push[push].insert = move_push_insert[push];
       move_push[push].way = move_push_way[push];
       move_push[push].bucket = move_push_bucket[push];
       move_push[push].slot = move_push_slot[push];
@@ -471,10 +587,11 @@ module alb_order_index
       .i_touch_valid (push_valid[2:0]),
       .i_touch_way   (touch_way),
       .i_touch_bucket(touch_bucket),
-      .i_retry       ((|push_valid[1:0]) || o_stash_insert),
+      .i_retry       ((|push_valid[1:0]) || (fb_claim && !fb_commit)),
       .o_done        (move_done),
       .o_entry       (move_entry),
       .o_push_valid  (move_push_valid),
+      .o_push_insert (move_push_insert),
       .o_push_way    (move_push_way),
       .o_push_bucket (move_push_bucket),
       .o_push_slot   (move_push_slot),
