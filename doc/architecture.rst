@@ -279,6 +279,16 @@ not read the order table, because the target's account, instrument and side
 come with its index slot. The ClOrdID index has one copy of its RAMs per key
 (11 and 41), so both keys are probed in the same cycle.
 
+A replaced report (150=5) whose 41 names another live entry changes two
+entries, which may belong to different accounts and instruments, while the
+exposure unit takes one account and one instrument per op. The issue stage
+therefore leaves the cycle after such a report empty, and the risk unit puts
+the end of the 41 entry into that slot at R7, with the entry's own account,
+instrument and side. The slot passes exposure like an op, makes no decision
+and commits with the report. A report also takes its account, instrument and
+side from the entry it acts on once that is resolved at R6, because the
+probe's values may come from an insert in flight that is then refused.
+
 The mover of the ClOrdID index reads in an issue cycle that it asks to be
 left empty, like a background op. It gets one when no op is ready, or once it
 has waited eight cycles.

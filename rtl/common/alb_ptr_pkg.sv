@@ -567,9 +567,12 @@ package alb_ptr_pkg;
     logic pending;
   } order_entry_t;
 
-  // One op as it moves down the pipeline
+  // One op as it moves down the pipeline. orig_end marks the slot behind a
+  // replaced report, which ends the entry of its 41 on that entry's own
+  // account and instrument.
   typedef struct packed {
     logic valid;
+    logic orig_end;
     logic [PIPE_TAG_W-1:0] tag;
     logic host;
     cmd_e cmd;

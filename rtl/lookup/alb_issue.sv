@@ -316,6 +316,7 @@ module alb_issue
   logic [HOST_WAIT_W-1:0] host_wait_r;
   logic [HOST_WAIT_W-1:0] mover_wait_r;
   logic clear_bubble_r;
+  logic replaced_bubble_r;
   logic [1:0] chosen;
   logic issue_any;
   logic window_ok;
@@ -363,8 +364,10 @@ module alb_issue
     end
 
     // Nothing is chosen in the cycle after a gross clear, whose change the op
-    // right behind could not take from the exposure forwarding
-    blocked = !init_done_r || clear_bubble_r;
+    // right behind could not take from the exposure forwarding. The cycle
+    // after a replaced report stays empty too, because the risk unit puts
+    // the end of the report's 41 entry into that slot.
+    blocked = !init_done_r || clear_bubble_r || replaced_bubble_r;
     source_ready[SRC_CLIENT] = !blocked && !queue_empty[DIR_CLIENT] && client_credit_ok && !(client_order && client_hazard);
     source_ready[SRC_EXCHANGE] = !blocked && !queue_empty[DIR_EXCHANGE] && !(exchange_report && exchange_hazard);
     source_ready[SRC_HOST] = !blocked && cmd_pending_r &&
@@ -438,6 +441,7 @@ module alb_issue
       host_wait_r <= '0;
       mover_wait_r <= '0;
       clear_bubble_r <= 1'b0;
+      replaced_bubble_r <= 1'b0;
       tag_r <= '0;
       flight_valid_r <= '0;
       flight_order_r <= '0;
@@ -464,6 +468,8 @@ module alb_issue
         mover_wait_r <= mover_wait_r + 1'b1;
       end
       clear_bubble_r <= host_issue && cmd_r.op == CMD_GROSS_CLEAR;
+      replaced_bubble_r <= issue_report && issue_op.msg_type == MT_EXEC_REPORT &&
+          issue_op.exec_type == "5" && issue_op.orig_cl_ord_id != '0;
       if (i_feedback.valid) begin
         flight_valid_r[i_feedback.tag] <= 1'b0;
       end
@@ -539,6 +545,9 @@ module alb_issue
   a_tag_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_to_risk |-> !flight_valid_r[tag_r])
   else $error("alb_issue: tag reused while in flight");
+  a_replaced_slot_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) replaced_bubble_r |-> !issue_to_risk)
+  else $error("alb_issue: op issued into the slot behind a replaced report");
   a_no_issue_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_any |-> init_done_r)
   else $error("alb_issue: issue during the init sweep");

@@ -337,7 +337,11 @@ module alb_lookup
       s1_account = probe_orig.attr.account;
       s1_buy = probe_orig.attr.buy;
     end else if (s1_op.dir == DIR_EXCHANGE) begin
-      // An order still being inserted carries its own account, instrument and side
+      // An order still being inserted carries its own account, instrument and
+      // side. A pending-replace report (150=E) acts on its 41.
+      if (s1_op.exec_type == "E" && (probe_orig.found || probe_orig.tentative)) begin
+        ord_named = 1'b0;
+      end
       s1_instr_found = target_found;
       s1_instrument = ord_named ? probe_ord.attr.instrument : probe_orig.attr.instrument;
       s1_account_found = target_found;

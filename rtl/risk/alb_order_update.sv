@@ -109,6 +109,14 @@ module alb_order_update
     acting_loc = use_orig ? op.orig.loc : op.ord.loc;
     acting_index = use_orig ? op.orig.attr.order_index : op.ord.attr.order_index;
 
+    // A report moves the exposure of the entry it acts on. The probe's
+    // account may be that of an insert still in flight that was then refused.
+    if ((report8 || report9) && known) begin
+      op.account = acting.account;
+      op.instrument = acting.instrument;
+      op.buy = (acting.side == "1");
+    end
+
     if (report8 && well_formed && known && !(op.exec_type == "E" && !op.orig.found)) begin
       op.touch = 1'b1;
       if (fill && op.exec_type != "E") begin
@@ -132,10 +140,11 @@ module alb_order_update
         op.entry_new.reservation = i_leaves_notional;
         if (op.exec_type == "5" && !use_orig) op.entry_new.pending = 1'b0;
       end
+      // The entry of 41 that a replaced report ends is released in the slot
+      // behind, on its own account, instrument and side
       end_orig = (op.exec_type == "5") && op.ord.found && op.orig.found &&
           (op.orig.attr.order_index != op.ord.attr.order_index);
       if (end_orig) begin
-        d_open = d_open - RISK_SUM_W'(op.entry_orig.reservation);
         op.del_valid[1] = 1'b1;
         op.del_loc[1] = op.orig.loc;
         op.free_index[1] = op.orig.attr.order_index;
@@ -143,12 +152,6 @@ module alb_order_update
       op.d_open = d_open;
       if (op.buy) op.d_open_buy = d_qty;
       else op.d_open_sell = d_qty;
-      // The entry of 41 that a replaced report ends may be of the other side
-      if (end_orig && op.entry_orig.side == "1") begin
-        op.d_open_buy = op.d_open_buy - RISK_QSUM_W'(op.entry_orig.open_qty);
-      end else if (end_orig) begin
-        op.d_open_sell = op.d_open_sell - RISK_QSUM_W'(op.entry_orig.open_qty);
-      end
     end
 
     if (report9 && well_formed && op.ord.found && op.cxl_rej_to == "2" &&

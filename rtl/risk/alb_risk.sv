@@ -414,6 +414,29 @@ module alb_risk
       .o_op             (r6)
   );
 
+  // Slot behind a replaced report: the end of its 41 entry, on that entry's
+  // own account and instrument. It reaches exposure like an op but makes no
+  // decision, and commits with the report.
+  risk_op_t orig_end_op;
+  logic orig_end_due;
+
+  assign orig_end_due = stage_r[6].valid && stage_r[6].del_valid[1];
+
+  always_comb begin
+    orig_end_op = '0;
+    orig_end_op.orig_end = 1'b1;
+    orig_end_op.tag = stage_r[6].tag;
+    orig_end_op.dir = stage_r[6].dir;
+    orig_end_op.session = stage_r[6].session;
+    orig_end_op.touch = 1'b1;
+    orig_end_op.account = stage_r[6].entry_orig.account;
+    orig_end_op.instrument = stage_r[6].entry_orig.instrument;
+    orig_end_op.buy = (stage_r[6].entry_orig.side == "1");
+    orig_end_op.d_open = -RISK_SUM_W'(stage_r[6].entry_orig.reservation);
+    if (orig_end_op.buy) orig_end_op.d_open_buy = -RISK_QSUM_W'(stage_r[6].entry_orig.open_qty);
+    else orig_end_op.d_open_sell = -RISK_QSUM_W'(stage_r[6].entry_orig.open_qty);
+  end
+
   // R7: the gross change, one add ahead of the exposure stages
   risk_op_t r7;
 
@@ -447,6 +470,9 @@ module alb_risk
   logic [NOTIONAL_W-1:0] exp_open_limit;
   logic [NOTIONAL_W-1:0] exp_gross_limit;
   logic commit;
+  logic exposure_commit;
+
+  assign exposure_commit = l2.orig_end ? (out_r.valid && out_r.apply) : commit;
 
   alb_exposure #(
       .INSTRUMENTS(INSTRUMENTS)
@@ -455,7 +481,7 @@ module alb_risk
       .i_rst_n         (i_rst_n),
       .i_sweep_valid   (sweep_instruments_r),
       .i_sweep_index   (sweep_count_r[INSTR_W-1:0]),
-      .i_valid         (l0.valid),
+      .i_valid         (l0.valid || l0.orig_end),
       .i_touch         (l0.touch),
       .i_account       (l0.account),
       .i_instrument    (l0.instrument[INSTR_W-1:0]),
@@ -480,7 +506,7 @@ module alb_risk
       .o_open_sell     (exp_open_sell),
       .o_open_limit    (exp_open_limit),
       .o_gross_limit   (exp_gross_limit),
-      .i_commit        (commit),
+      .i_commit        (exposure_commit),
       .i_limit_we      (out_r.valid && out_r.limit_we),
       .i_limit_account (stage_r[STAGE_W-1].account),
       .i_limit_data    (cmd_r.data[0+:2*NOTIONAL_W])
@@ -610,7 +636,7 @@ module alb_risk
       stage_r[3] <= stage_r[2];
       stage_r[4] <= stage_r[3];
       stage_r[5] <= r5;
-      stage_r[6] <= r6;
+      stage_r[6] <= orig_end_due ? orig_end_op : r6;
       stage_r[7] <= r7;
       stage_r[8] <= stage_r[7];
       stage_r[9] <= l1;
@@ -762,6 +788,9 @@ module alb_risk
   a_pop_available :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_pop |-> free_avail)
   else $error("alb_risk: no free order index for an accepted order");
+  a_orig_end_slot_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) orig_end_due |-> !r6.valid)
+  else $error("alb_risk: no empty slot behind a replaced report");
   a_no_op_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_valid |-> !sweep_valid)
   else $error("alb_risk: op issued during the init sweep");

@@ -965,6 +965,50 @@ task automatic test_forwarding();
            wrapped_slot_cycles);
 endtask
 
+// A replaced report ends the entry of its 41 on that entry's own account,
+// instrument and side, whichever account and side the entry of 11 has
+task automatic test_replaced_accounts();
+  string live_id;
+  string ended_id;
+  for (int offset = 0; offset < 8; offset++) begin
+    live_id  = next_id("RX");
+    ended_id = next_id("RX");
+    if (offset >= 6) begin
+      // The order of 11 is refused in flight (no limit on ACC3), so the
+      // report acts on the entry of 41 alone
+      send(order(4, ended_id, "ACC2", "AAPL", 1, 40 * LOT, 100 * PRICE_ONE));
+      if (offset == 6) wait_idle();
+      send(order(4, live_id, "ACC3", "AAPL", 0, 10 * LOT, 100 * PRICE_ONE));
+    end else if (offset % 2 == 0) begin
+      send(order(4, live_id, "ACC1", "AAPL", 1, 10 * LOT, 100 * PRICE_ONE));
+      send(order(4, ended_id, "ACC2", "BAND", 0, 3 * LOT, 100 * PRICE_ONE));
+    end else begin
+      // Same account and instrument, the entry of 41 on the other side
+      send(order(4, live_id, "ACC2", "AAPL", 0, 10 * LOT, 100 * PRICE_ONE));
+      send(order(4, ended_id, "ACC2", "AAPL", 1, 40 * LOT, 100 * PRICE_ONE));
+    end
+    if (offset < 2) begin
+      wait_idle();
+      send(report(4, live_id, ended_id, "5", 10 * LOT, 0, 0));
+    end else begin
+      // The report right behind the orders, and a D right behind the report
+      repeat (offset % 4) @(negedge clk);
+      send(report(4, live_id, ended_id, "5", 10 * LOT, 0, 0));
+      send(order(4, next_id("RY"), "ACC2", "AAPL", 1, LOT, 100 * PRICE_ONE));
+    end
+    wait_idle();
+    read_checks(1, 1);
+    read_checks(2, 3);
+    read_checks(2, 1);
+    send(report(4, live_id, "", "4", 0, 0, 0));
+    send(report(4, ended_id, "", "4", 0, 0, 0));
+    wait_idle();
+    read_checks(1, 1);
+    read_checks(2, 3);
+    read_checks(2, 1);
+  end
+endtask
+
 // Host pipeline commands issue among traffic without draining the pipeline
 task automatic test_host_in_traffic();
   longint start;
@@ -1058,6 +1102,8 @@ task automatic run_tests();
   test_host_in_traffic();
   $display("%0d: test_forwarding", cycle);
   test_forwarding();
+  $display("%0d: test_replaced_accounts", cycle);
+  test_replaced_accounts();
   $display("%0d: test_random", cycle);
   test_random(600);
   $display("%0d: test_table_full", cycle);
