@@ -197,8 +197,8 @@ records between the two units (``issue_t`` and ``risk_feedback_t``) are
 internal to the pipeline. An op that depends on an older op in flight takes
 the older op's result by forwarding at the stage where it needs it. Two
 exceptions remain: a report that names an order touched by an op a few
-cycles ahead of it is held at issue for at most eight cycles (see `Report
-spacing`_), and a G whose 41 names a ClOrdID that two D in flight both claim
+cycles ahead of it is held at issue for at most four cycles, or eight behind an
+insert of a duplicate ClOrdID (see `Report spacing`_), and a G whose 41 names a ClOrdID that two D in flight both claim
 waits until they have decided.
 
 Stages
@@ -324,12 +324,20 @@ Report spacing
 
 A report reads its entries at R2 and R6, and an older op's outcome is known
 only at its W. A report therefore issues at least five cycles after a report
-on the same key (it then reads at R6 after that one's W) and at least nine
-cycles after an insert of the same key (it reads at R2 after that one's W).
-The issue stage keeps the session and way-0 hash of the 11 and 41 of the
-last eight ops for this. Reports of one session arrive at least four cycles
-apart and an order is reported by the exchange only after it left the gate,
-so the wait is at most one cycle in normal traffic.
+or an insert on the same key, so that it reads at R6 after that op's W. The
+price that a report needs at R2 for its leaves notional may belong to an
+insert that has not decided yet (five to eight cycles ahead). The risk unit
+then takes it from that op's stage by the claim tag, because the price of an
+entry never changes after its insert. If the insert is refused, the key is
+absent and the report never uses that leaves notional. An insert whose own
+probe found its key live or already claimed by another insert in flight (a
+duplicate ClOrdID) may leave either the old entry or a new one, so a report
+keeps nine cycles from such an insert and reads the price after its W. The
+lookup reports this for every claim two cycles after issue, and the issue
+stage keeps it with the session and way-0 hash of the 11 and 41 of the last
+eight ops. Reports of one session arrive at least four cycles apart and an
+order is reported by the exchange only after it left the gate, so the wait is
+at most one cycle in normal traffic.
 
 A G takes its target's account, instrument and side from the probe. When its
 41 names a key that a chain of two or more D with one ClOrdID claims in

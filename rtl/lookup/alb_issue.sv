@@ -29,6 +29,7 @@ module alb_issue
 
     // ClOrdID index
     input  logic [WINDOW_W:0] i_window_count,
+    input  logic              i_claim_shared,
     input  logic              i_mover_want,
     output logic              o_mover_go,
 
@@ -247,10 +248,12 @@ module alb_issue
 
   // A report reads the order entries of its 11 and 41 early (the price at R2,
   // the entry at R6). It issues at least REPORT_SPACING cycles after a report
-  // on the same key and CLAIM_SPACING cycles after an insert of it, so those
-  // have decided when it reads; everything later is forwarded in the risk
-  // unit. Only a report in flight with its own order, or one that names an
-  // order still in the pipeline, is ever held.
+  // or an insert on the same key, so those have decided when it reads at R6;
+  // the price of an insert still in flight at R2 is taken from its stage. An
+  // insert whose key was live or claimed when it probed (shared) may leave
+  // either of two entries, so a report keeps CLAIM_SPACING from it and reads
+  // the price after its decision. The lookup reports shared two cycles after
+  // issue, so it is kept from the third entry of the history on.
   localparam int unsigned REPORT_SPACING = 5;
   localparam int unsigned CLAIM_SPACING = 9;
   localparam int unsigned RECENT = CLAIM_SPACING - 1;
@@ -258,6 +261,7 @@ module alb_issue
   typedef struct packed {
     logic report;
     logic claim;
+    logic shared;
     logic [SESSION_W-1:0] session;
     logic [HASH_W-1:0] hash;
     logic orig_valid;
@@ -273,8 +277,9 @@ module alb_issue
     hit = 1'b0;
     for (int back = 0; back < RECENT; back++) begin
       if (recent_r[back].session == session) begin
-        if (recent_r[back].claim && (recent_r[back].hash == hash ||
-                                     (orig_valid && recent_r[back].hash == orig_hash))) begin
+        if (recent_r[back].claim &&
+            (back < int'(REPORT_SPACING) - 1 || recent_r[back].shared) &&
+            (recent_r[back].hash == hash || (orig_valid && recent_r[back].hash == orig_hash))) begin
           hit = 1'b1;
         end
         if (recent_r[back].report && back < int'(REPORT_SPACING) - 1 &&
@@ -454,6 +459,7 @@ module alb_issue
     end else begin
       report_prev_r <= issue_report;
       recent_r <= {recent_r[RECENT-2:0], recent_nxt};
+      recent_r[2].shared <= i_claim_shared;
       if (queue_pop != '0) begin
         rr_r <= (chosen == SRC_CLIENT);
       end

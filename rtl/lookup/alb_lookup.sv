@@ -81,6 +81,7 @@ module alb_lookup
   logic mover_want;
   logic mover_go;
   logic [WINDOW_W:0] window_count;
+  logic claim_shared;
 
   alb_issue #(
       .SESSIONS(SESSIONS),
@@ -97,6 +98,7 @@ module alb_lookup
       .i_cmd              (i_cmd),
       .i_feedback         (i_feedback),
       .i_window_count     (window_count),
+      .i_claim_shared     (claim_shared),
       .i_mover_want       (mover_want),
       .o_mover_go         (mover_go),
       .o_issue_any        (issue_any),
@@ -228,6 +230,7 @@ module alb_lookup
   logic s1_risk;
   logic s1_host;
   logic s1_credit;
+  logic s1_claim_req;
   op_t s1_op;
   logic [PIPE_TAG_W-1:0] s1_tag;
 
@@ -237,13 +240,15 @@ module alb_lookup
       s1_risk <= 1'b0;
       s1_host <= 1'b0;
       s1_credit <= 1'b0;
+      s1_claim_req <= 1'b0;
       s1_op <= '0;
       s1_tag <= '0;
     end else begin
-      s1_valid  <= p0_valid;
-      s1_risk   <= p0_risk;
-      s1_host   <= p0_host;
+      s1_valid <= p0_valid;
+      s1_risk <= p0_risk;
+      s1_host <= p0_host;
       s1_credit <= p0_credit;
+      s1_claim_req <= p0_valid && p0_claim_req;
       if (p0_valid) begin
         s1_op  <= p0_op;
         s1_tag <= p0_tag;
@@ -292,6 +297,10 @@ module alb_lookup
       .o_window_count(window_count),
       .o_stash_insert(stash_insert)
   );
+
+  // A claim of a key that is live or already claimed in flight: a report
+  // behind it cannot tell the old entry's price from the new one early
+  assign claim_shared = s1_claim_req && (probe_ord.found || probe_ord.tentative);
 
   // Instrument and account of the op
   logic s1_instr_found;

@@ -363,19 +363,44 @@ module alb_risk
   // which of them the report acts on is known only at R6
   order_entry_t [1:0] r2_entry;
   order_entry_t r2_table_orig;
+  logic [1:0][PRICE_W-1:0] r2_price;
 
   assign r2_table_orig = is_report(
       stage_r[STAGE_ENTRY41-1].host, stage_r[STAGE_ENTRY41-1].dir, stage_r[STAGE_ENTRY41-1].msg_type
   ) ? table_q : '0;
 
+  // An insert that has claimed a key and not yet decided is still in the
+  // stages; its price is the one its entry will carry. If it is refused the
+  // key is absent and the report never uses that leaves notional.
+  order_probe_t [1:0] r2_probe;
+  logic [1:0] r2_owner_live;
+  logic [1:0][PRICE_W-1:0] r2_owner_price;
+
+  assign r2_probe = {stage_r[STAGE_ENTRY41-1].orig, stage_r[STAGE_ENTRY41-1].ord};
+
+  always_comb begin
+    for (int key = 0; key < 2; key++) begin
+      r2_owner_live[key]  = 1'b0;
+      r2_owner_price[key] = '0;
+      for (int stage = STAGE_ENTRY41; stage < STAGE_W - 1; stage++) begin
+        if (stage_r[stage].valid && stage_r[stage].claim &&
+            stage_r[stage].tag == r2_probe[key].owner_tag) begin
+          r2_owner_live[key]  = r2_probe[key].tentative && !r2_probe[key].found;
+          r2_owner_price[key] = stage_r[stage].num.price;
+        end
+      end
+    end
+  end
+
   always_comb begin
     r2 = stage_r[STAGE_ENTRY41-1];
-    r2.entry_ord = r2_entry[0];
-    r2.entry_orig = r2_entry[1];
     for (int key = 0; key < 2; key++) begin
-      leaves_price_abs[key] = r2_entry[key].price[PRICE_W-1] ?
-          PRICE_W'(-r2_entry[key].price) : PRICE_W'(r2_entry[key].price);
+      r2_price[key] = r2_owner_live[key] ? r2_owner_price[key] : r2_entry[key].price;
+      leaves_price_abs[key] = r2_price[key][PRICE_W-1] ?
+          PRICE_W'(-r2_price[key]) : PRICE_W'(r2_price[key]);
     end
+    r2.entry_ord  = r2_entry[0];
+    r2.entry_orig = r2_entry[1];
   end
 
   // R5: order notional and collar
