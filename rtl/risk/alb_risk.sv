@@ -683,10 +683,23 @@ module alb_risk
     end
   end
 
+  // Every insert stamps its entry with the low bits of an insert count, so
+  // an index used again by a later order carries another tag
+  logic [ORDER_TAG_W-1:0] insert_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      insert_count_r <= '0;
+    end else if (free_pop) begin
+      insert_count_r <= insert_count_r + 1'b1;
+    end
+  end
+
   always_comb begin
     table_we = 1'b0;
     table_waddr = '0;
     table_wdata = w.entry_new;
+    if (free_pop) table_wdata.order_tag = insert_count_r;
     if (free_pop) begin
       table_we = 1'b1;
       table_waddr = free_head;
@@ -735,7 +748,7 @@ module alb_risk
       .i_w_insert_index  (free_head),
       .i_w_write         (out_r.apply && w.entry_write),
       .i_w_write_index   (w.entry_index),
-      .i_w_entry         (w.entry_new),
+      .i_w_entry         (table_wdata),
       .i_w_del           (free_push),
       .i_w_del_index     (w.free_index),
       .i_r2_probe        ({stage_r[STAGE_ENTRY41-1].orig, stage_r[STAGE_ENTRY41-1].ord}),
