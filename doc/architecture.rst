@@ -196,9 +196,9 @@ with its forwarding (``alb_order_forward``, ``alb_order_update``), exposure
 records between the two units (``issue_t`` and ``risk_feedback_t``) are
 internal to the pipeline. An op that depends on an older op in flight takes
 the older op's result by forwarding at the stage where it needs it. Two
-exceptions remain: a report that names an order touched by an op a few
-cycles ahead of it is held at issue for at most four cycles, or eight behind an
-insert of a duplicate ClOrdID (see `Report spacing`_), and a G whose 41 names a ClOrdID that two D in flight both claim
+exceptions remain: a report that names an order touched by two ops a few
+cycles ahead of it, or by an insert of a duplicate ClOrdID, is held at issue
+(see `Report spacing`_), and a G whose 41 names a ClOrdID that two D in flight both claim
 waits until they have decided.
 
 Stages
@@ -323,21 +323,50 @@ Report spacing
 ~~~~~~~~~~~~~~
 
 A report reads its entries at R2 and R6, and an older op's outcome is known
-only at its W. A report therefore issues at least five cycles after a report
-or an insert on the same key, so that it reads at R6 after that op's W. The
-price that a report needs at R2 for its leaves notional may belong to an
-insert that has not decided yet (five to eight cycles ahead). The risk unit
-then takes it from that op's stage by the claim tag, because the price of an
-entry never changes after its insert. If the insert is refused, the key is
-absent and the report never uses that leaves notional. An insert whose own
-probe found its key live or already claimed by another insert in flight (a
-duplicate ClOrdID) may leave either the old entry or a new one, so a report
-keeps nine cycles from such an insert and reads the price after its W. The
-lookup reports this for every claim two cycles after issue, and the issue
-stage keeps it with the session and way-0 hash of the 11 and 41 of the last
-eight ops. Reports of one session arrive at least four cycles apart and an
-order is reported by the exchange only after it left the gate, so the wait is
-at most one cycle in normal traffic.
+only at its W, so a report issued fewer than five cycles after another op on
+one of its entries (a report, a host end or an insert of the key) cannot see
+that op's outcome at R6. Such a report does not wait for it. It issues at
+once with two variants and the issue stage leaves the cycle behind it empty.
+At R6 the risk unit finds the one undecided op on the report's entries in
+stages R7 to L2 and works out the report's change twice: with that op's change
+applied (variant A, taken from the op's own stage record) and from decided
+ops only (variant B). The report carries A in its own slot and B fills the
+empty slot behind it. Exposure takes the values at L0 and the commit at L2,
+so the report's slot commits only if that op committed, and the slot behind
+commits only if it did not. The table and index changes of the chosen
+variant are taken at the report's L2, where a per-tag commit bit of every
+decided op is kept, and the order indices come from the key presence
+resolved at L2, because an insert in flight has no index at R6.
+
+For example, fill F1 of order X issues at t and fill F2 of X at t+2. At F2's
+R6 (t+12) F1 is at L0. Variant A takes X with F1's leaves, variant B takes X
+as before F1. F1 commits at its L2 (t+14), so F2's own slot applies
+leaves(F2) minus leaves(F1) at t+16 and the slot behind applies nothing. Had
+F1 been dropped as a PossDup resend, the slot behind would have applied
+leaves(F2) minus the leaves of X before F1.
+
+The price that a report needs at R2 for its leaves notional may belong to an
+insert that has not decided yet. The risk unit takes it from that op's stage
+by the claim tag, because the price of an entry never changes after its
+insert. If the insert is refused, the key is absent and the report never uses
+that leaves notional (the 41 has its own). The issue stage keeps the session,
+the way-0 hash of the 11 and 41 and a variant bit of the last eight ops, and a
+report still waits in these cases:
+
+- two ops on its entries in the last four issue cycles, or one that was
+  itself issued with two variants, until only one is left;
+- a replaced report (150=5 with a 41), whose slot behind is already taken by
+  the end of its 41 entry;
+- an insert of its key one or two cycles ahead, until the lookup has said
+  whether that insert's probe found the key live or claimed (two cycles after
+  issue);
+- an insert whose probe found the key live or claimed by another insert in
+  flight (a duplicate ClOrdID), for nine cycles, because the key may then hold
+  the old entry or a new one with another price.
+
+A host read or end of an order entry keeps the five-cycle distance. Reports
+of one session arrive at least nine cycles apart, so in normal traffic these
+waits need a backlog at the exchange input.
 
 A G takes its target's account, instrument and side from the probe. When its
 41 names a key that a chain of two or more D with one ClOrdID claims in

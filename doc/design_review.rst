@@ -538,3 +538,85 @@ its RTL, by a reviewer who had the requirements, the plan and the note.
      - None. The order is blurred for a while and nothing is lost.
      - hold unit test, ``stall`` phase (outputs held 8,000 cycles, every
        message delivered)
+
+Review of report variants
+-------------------------
+
+The second pass at the issue waits of the decision pipeline (the price of an
+insert in flight taken by tag at R2, reports with two variants, the slot
+behind a replaced report) was reviewed from its design note, with the
+requirements and the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G 11=K 41=J is refused, and 150=5 11=K 41=J issues five cycles later.
+       At R2 the report takes the G's price by tag, so J's reservation would
+       be set at the G's price when K turns out absent.
+     - high
+     - None needed. The leaves notional is worked out for both named
+       entries at R2, and the tag price replaces only that of the key the
+       insert claims. J's leaves notional keeps J's own price.
+     - pipe unit test, ``test_replaced_accounts`` (11 refused in flight, 41
+       live) and ``test_report_variants`` (fills naming a refused D and a
+       live 41)
+   * - D 11=K on a multiplier-50 instrument is refused, and a fill 11=K
+       41=J follows, J on a multiplier-20 instrument. The report acts on J
+       with the multiplier of K's instrument.
+     - high
+     - Not fixed. Both the leaves and the fill notional take the multiplier
+       of the instrument read at I+3, which is that of the 11 when its probe
+       names an entry. A second multiplier for the 41 needs another input
+       of the shared arithmetic unit and a copy of the multipliers in the
+       lookup. Listed as a known issue.
+     - pipe unit test, ``test_fallback_multiplier`` (run with
+       ``+FALLBACK_MULTIPLIER``, listed in ``dv/known_issues.list``)
+   * - A G and a report on its 11 complete together. The report waits five
+       cycles for the G to decide, and nine behind a D that resends a live
+       ClOrdID, so decisions reach 25 to 30 cycles.
+     - medium
+     - A report behind one undecided op on its entries issues at once with
+       two variants. It waits only until the insert's probe has reported
+       whether its key was live or claimed (two cycles), and nine cycles
+       behind such a duplicate insert, which stays a known limitation.
+     - pipe unit test, ``test_report_variants``; ``hash_match_flight``
+       (decision maximum 24)
+   * - 150=E and 150=5 on one order issue back to back. The 150=5 needs its
+       own slot for the end of its 41 and one for its second variant.
+     - medium
+     - A replaced report with an undecided op on its entries waits until
+       that op is five cycles ahead. Reports of one session are at least
+       nine cycles apart, so this needs a backlog.
+     - pipe unit test, ``test_report_variants`` (150=5 right behind fills of
+       its 41)
+   * - Fills F0, F1 and F2 of one order at t, t+1 and t+5. F1 carries two
+       variants, so F2 cannot tell which entry F1 leaves.
+     - medium
+     - A report waits behind an op that was itself issued with two
+       variants, as behind two ops.
+     - pipe unit test, ``test_forwarding`` (fills queued back to back) and
+       ``test_report_variants``
+   * - A PossDup resend that will be dropped counts as an op on the entry,
+       so a fill behind it takes the second variant or waits.
+     - low
+     - None. The drop is known only at L2 from the expected number, which
+       is not forwarded to issue. The dropped op costs an empty slot and,
+       with a second op on the entry, a wait.
+     - pipe unit test, ``test_report_variants`` (PossDup fills and cancels)
+   * - The note placed the insert at R5 to L2 at the report's R2 and gave a
+       23-cycle decision for the worked case.
+     - low
+     - The architecture gives the stages as built (R7 to L2 at R6 for
+       variant A).
+     - architecture, `Report spacing`
+   * - Empty slots behind replaced reports and reports with two variants
+       cost issue cycles at the target load.
+     - low
+     - None. At most about 0.12 ops a cycle arrive at the target load.
+     - ``throughput``, ``throughput_host``, ``throughput_xonly`` (decision
+       maximum 21 and 20)

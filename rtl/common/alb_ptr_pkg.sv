@@ -522,6 +522,8 @@ package alb_ptr_pkg;
     instr_entry_t entry;
     logic [RECIP_W-1:0] tick_recip;
     logic [RECIP_W-1:0] lot_recip;
+    // The slot behind is left empty for the second variant of a report
+    logic variant_slot;
   } issue_t;
 
   typedef struct packed {
@@ -573,9 +575,16 @@ package alb_ptr_pkg;
   // One op as it moves down the pipeline. orig_end marks the slot behind a
   // replaced report, which ends the entry of its 41 on that entry's own
   // account and instrument.
+  // alt_b marks the slot behind a report with two variants, which carries
+  // the variant without the undecided op (variant_tag) on the report's entry.
   typedef struct packed {
     logic valid;
     logic orig_end;
+    logic alt_b;
+    logic variant_slot;
+    logic variant;
+    logic [PIPE_TAG_W-1:0] variant_tag;
+    logic acting_orig;
     logic [PIPE_TAG_W-1:0] tag;
     logic host;
     cmd_e cmd;

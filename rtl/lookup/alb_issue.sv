@@ -41,6 +41,7 @@ module alb_issue
     output logic                       o_claim_req,
     output op_t                        o_issue_op,
     output logic      [PIPE_TAG_W-1:0] o_tag,
+    output logic                       o_variant_slot,
     output host_cmd_t                  o_cmd,
     output logic      [   RECIP_W-1:0] o_tick_recip,
     output logic      [   RECIP_W-1:0] o_lot_recip
@@ -262,6 +263,7 @@ module alb_issue
     logic report;
     logic claim;
     logic shared;
+    logic variant;
     logic [SESSION_W-1:0] session;
     logic [HASH_W-1:0] hash;
     logic orig_valid;
@@ -294,6 +296,47 @@ module alb_issue
     return hit;
   endfunction
 
+  // An exchange report does not wait for one op on its entries a few cycles
+  // ahead: it issues with a second variant (the entry without that op) and
+  // the slot behind it is left empty for it. It still waits behind two such
+  // ops, behind an op that had a variant itself, as a replaced report that
+  // already needs the slot behind, and until a claim's shared flag is known.
+  typedef struct packed {
+    logic wait_now;
+    logic variant;
+  } report_hazard_t;
+
+  function automatic report_hazard_t report_hazard(
+      input logic [SESSION_W-1:0] session, input logic [HASH_W-1:0] hash, input logic orig_valid,
+      input logic [HASH_W-1:0] orig_hash, input logic replaced);
+    report_hazard_t result;
+    logic [1:0] hits;
+    logic hard;
+    hits = '0;
+    hard = 1'b0;
+    for (int back = 0; back < RECENT; back++) begin
+      logic same_session;
+      logic claim_match;
+      logic report_match;
+      same_session = recent_r[back].session == session;
+      claim_match = same_session && recent_r[back].claim &&
+          (recent_r[back].hash == hash || (orig_valid && recent_r[back].hash == orig_hash));
+      report_match = same_session && recent_r[back].report && back < int'(REPORT_SPACING) - 1 &&
+          (recent_r[back].hash == hash || (orig_valid && recent_r[back].hash == orig_hash) ||
+           (recent_r[back].orig_valid && (recent_r[back].orig_hash == hash ||
+            (orig_valid && recent_r[back].orig_hash == orig_hash))));
+      if (claim_match && (back < 2 || recent_r[back].shared)) begin
+        hard = 1'b1;
+      end else if ((claim_match && back < int'(REPORT_SPACING) - 1) || report_match) begin
+        if (recent_r[back].variant) hard = 1'b1;
+        if (hits != 2'd2) hits = hits + 1'b1;
+      end
+    end
+    result.wait_now = hard || hits == 2'd2 || (hits == 2'd1 && replaced);
+    result.variant  = !result.wait_now && hits == 2'd1;
+    return result;
+  endfunction
+
   // A client order whose own ClOrdID may already be claimed in flight can join
   // that claim in the index. A replace waits while its OrigClOrdID may name
   // such a chain, because the target's account, instrument and side are read
@@ -322,6 +365,8 @@ module alb_issue
   logic [HOST_WAIT_W-1:0] mover_wait_r;
   logic clear_bubble_r;
   logic replaced_bubble_r;
+  logic variant_bubble_r;
+  logic exchange_variant;
   logic [1:0] chosen;
   logic issue_any;
   logic window_ok;
@@ -340,6 +385,7 @@ module alb_issue
     logic client_credit_ok;
     logic exchange_report;
     logic exchange_hazard;
+    report_hazard_t exchange_check;
     logic host_order;
     logic host_hazard;
     logic blocked;
@@ -353,12 +399,16 @@ module alb_issue
     end
     client_join = join_match(client_op.session, client_op.cl_ord_id_hash[0], flight_order_r);
     exchange_report = is_report_op(exchange_op.dir, exchange_op.msg_type);
-    exchange_hazard = report_prev_r || !window_ok || entry_hazard(
+    exchange_check = report_hazard(
       exchange_op.session,
       exchange_op.cl_ord_id_hash[0],
       exchange_op.orig_cl_ord_id != '0,
-      exchange_op.orig_cl_ord_id_hash[0]
+      exchange_op.orig_cl_ord_id_hash[0],
+      exchange_op.msg_type == MT_EXEC_REPORT && exchange_op.exec_type == "5" &&
+            exchange_op.orig_cl_ord_id != '0
     );
+    exchange_hazard = report_prev_r || !window_ok || exchange_check.wait_now;
+    exchange_variant = exchange_report && exchange_check.variant;
     host_order = cmd_r.op inside {CMD_ORDER_INSERT, CMD_ORDER_END, CMD_ORDER_READ};
     // A host read or end of an entry reads the order table at R0 like a report
     host_hazard = host_order && !window_ok;
@@ -372,7 +422,7 @@ module alb_issue
     // right behind could not take from the exposure forwarding. The cycle
     // after a replaced report stays empty too, because the risk unit puts
     // the end of the report's 41 entry into that slot.
-    blocked = !init_done_r || clear_bubble_r || replaced_bubble_r;
+    blocked = !init_done_r || clear_bubble_r || replaced_bubble_r || variant_bubble_r;
     source_ready[SRC_CLIENT] = !blocked && !queue_empty[DIR_CLIENT] && client_credit_ok && !(client_order && client_hazard);
     source_ready[SRC_EXCHANGE] = !blocked && !queue_empty[DIR_EXCHANGE] && !(exchange_report && exchange_hazard);
     source_ready[SRC_HOST] = !blocked && cmd_pending_r &&
@@ -413,6 +463,7 @@ module alb_issue
   logic issue_order;
   logic issue_report;
   logic issue_credit;
+  logic issue_variant;
 
   assign queue_pop[DIR_CLIENT] = issue_any && chosen == SRC_CLIENT;
   assign queue_pop[DIR_EXCHANGE] = issue_any && chosen == SRC_EXCHANGE;
@@ -425,6 +476,7 @@ module alb_issue
   )) || (host_issue && cmd_r.op inside {CMD_ORDER_INSERT, CMD_ORDER_END, CMD_ORDER_READ});
   assign issue_report = issue_any && !host_issue && is_report_op(issue_op.dir, issue_op.msg_type);
   assign issue_credit = issue_any && !host_issue && needs_credit(issue_op.dir, issue_op.msg_type);
+  assign issue_variant = queue_pop[DIR_EXCHANGE] && exchange_variant;
 
   // Keys of the ops issued in the last cycles, for the report spacing
   recent_t recent_nxt;
@@ -438,6 +490,7 @@ module alb_issue
     recent_nxt.hash = issue_op.cl_ord_id_hash[0];
     recent_nxt.orig_valid = (issue_op.orig_cl_ord_id != '0) && !host_issue;
     recent_nxt.orig_hash = issue_op.orig_cl_ord_id_hash[0];
+    recent_nxt.variant = issue_variant;
   end
 
   always_ff @(posedge i_clk) begin
@@ -447,6 +500,7 @@ module alb_issue
       mover_wait_r <= '0;
       clear_bubble_r <= 1'b0;
       replaced_bubble_r <= 1'b0;
+      variant_bubble_r <= 1'b0;
       tag_r <= '0;
       flight_valid_r <= '0;
       flight_order_r <= '0;
@@ -476,6 +530,7 @@ module alb_issue
       clear_bubble_r <= host_issue && cmd_r.op == CMD_GROSS_CLEAR;
       replaced_bubble_r <= issue_report && issue_op.msg_type == MT_EXEC_REPORT &&
           issue_op.exec_type == "5" && issue_op.orig_cl_ord_id != '0;
+      variant_bubble_r <= issue_variant;
       if (i_feedback.valid) begin
         flight_valid_r[i_feedback.tag] <= 1'b0;
       end
@@ -517,6 +572,7 @@ module alb_issue
   )) || (host_issue && cmd_r.op == CMD_ORDER_INSERT);
   assign o_issue_op = issue_op;
   assign o_tag = tag_r;
+  assign o_variant_slot = issue_variant;
   assign o_cmd = cmd_r;
   assign o_tick_recip = tick_recip_r;
   assign o_lot_recip = lot_recip_r;
@@ -554,6 +610,9 @@ module alb_issue
   a_replaced_slot_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) replaced_bubble_r |-> !issue_to_risk)
   else $error("alb_issue: op issued into the slot behind a replaced report");
+  a_variant_slot_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) variant_bubble_r |-> !issue_to_risk)
+  else $error("alb_issue: op issued into the slot behind a report with two variants");
   a_no_issue_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_any |-> init_done_r)
   else $error("alb_issue: issue during the init sweep");

@@ -75,6 +75,7 @@ module alb_lookup
   logic claim_req_issue;
   op_t issue_op;
   logic [PIPE_TAG_W-1:0] tag_r;
+  logic variant_slot;
   host_cmd_t cmd_r;
   logic [RECIP_W-1:0] tick_recip_r;
   logic [RECIP_W-1:0] lot_recip_r;
@@ -108,6 +109,7 @@ module alb_lookup
       .o_claim_req        (claim_req_issue),
       .o_issue_op         (issue_op),
       .o_tag              (tag_r),
+      .o_variant_slot     (variant_slot),
       .o_cmd              (cmd_r),
       .o_tick_recip       (tick_recip_r),
       .o_lot_recip        (lot_recip_r)
@@ -120,6 +122,7 @@ module alb_lookup
   logic p0_host;
   logic p0_credit;
   logic p0_claim_req;
+  logic p0_variant_slot;
   op_t p0_op;
   logic [PIPE_TAG_W-1:0] p0_tag;
 
@@ -130,6 +133,7 @@ module alb_lookup
       p0_host <= 1'b0;
       p0_credit <= 1'b0;
       p0_claim_req <= 1'b0;
+      p0_variant_slot <= 1'b0;
       p0_op <= '0;
       p0_tag <= '0;
     end else begin
@@ -138,6 +142,7 @@ module alb_lookup
       p0_host <= host_issue;
       p0_credit <= issue_credit;
       p0_claim_req <= claim_req_issue;
+      p0_variant_slot <= variant_slot;
       if (issue_any) begin
         p0_op  <= issue_op;
         p0_tag <= tag_r;
@@ -231,6 +236,7 @@ module alb_lookup
   logic s1_host;
   logic s1_credit;
   logic s1_claim_req;
+  logic s1_variant_slot;
   op_t s1_op;
   logic [PIPE_TAG_W-1:0] s1_tag;
 
@@ -241,6 +247,7 @@ module alb_lookup
       s1_host <= 1'b0;
       s1_credit <= 1'b0;
       s1_claim_req <= 1'b0;
+      s1_variant_slot <= 1'b0;
       s1_op <= '0;
       s1_tag <= '0;
     end else begin
@@ -249,6 +256,7 @@ module alb_lookup
       s1_host <= p0_host;
       s1_credit <= p0_credit;
       s1_claim_req <= p0_valid && p0_claim_req;
+      s1_variant_slot <= p0_valid && p0_variant_slot;
       if (p0_valid) begin
         s1_op  <= p0_op;
         s1_tag <= p0_tag;
@@ -407,6 +415,7 @@ module alb_lookup
         s2_issue.orig <= probe_orig;
         s2_issue.claim <= claim;
         s2_issue.no_slot <= no_slot;
+        s2_issue.variant_slot <= s1_variant_slot;
       end
     end
   end

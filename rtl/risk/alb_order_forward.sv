@@ -36,6 +36,7 @@ module alb_order_forward
     // R6: entries, presence and indices for the report update
     input  order_probe_t [1:0]                    i_r6_probe,
     input  order_entry_t [1:0]                    i_r6_table,
+    input  logic         [1:0]                    i_r6_owner_live,
     output logic         [1:0]                    o_r6_present,
     output order_entry_t [1:0]                    o_r6_entry,
     output logic         [1:0][ORDER_INDEX_W-1:0] o_r6_index,
@@ -115,10 +116,10 @@ module alb_order_forward
   end
 
   // Start from the probe, then apply the events newer than it, oldest first
-  function automatic resolved_t resolve(input logic found, input logic tentative,
-                                        input logic [PIPE_TAG_W-1:0] owner_tag,
-                                        input logic [ORDER_INDEX_W-1:0] found_index,
-                                        input order_entry_t table_entry, input int unsigned view);
+  function automatic resolved_t resolve(
+      input logic found, input logic tentative, input logic [PIPE_TAG_W-1:0] owner_tag,
+      input logic [ORDER_INDEX_W-1:0] found_index, input order_entry_t table_entry,
+      input int unsigned view, input logic owner_live);
     resolved_t result;
     logic owner_present;
     logic [ORDER_INDEX_W-1:0] owner_index;
@@ -131,7 +132,9 @@ module alb_order_forward
       owner_present = chain_present_r[owner_tag];
       owner_index   = chain_index_r[owner_tag];
     end
-    if (tentative) begin
+    // An owner still in flight has no record yet; without it the key is as
+    // the committed index has it
+    if (tentative && !owner_live) begin
       result.present = owner_present;
       result.index   = owner_index;
     end else if (found) begin
@@ -176,7 +179,8 @@ module alb_order_forward
         i_r2_probe[key].owner_tag,
         i_r2_probe[key].attr.order_index,
         i_r2_table[key],
-        VIEW_R2
+        VIEW_R2,
+        1'b0
       );
       r6_resolved[key] = resolve(
         i_r6_probe[key].found,
@@ -184,7 +188,8 @@ module alb_order_forward
         i_r6_probe[key].owner_tag,
         i_r6_probe[key].attr.order_index,
         i_r6_table[key],
-        VIEW_R6
+        VIEW_R6,
+        i_r6_owner_live[key]
       );
       l2_resolved[key] = resolve(
         i_l2_probe[key].found,
@@ -192,7 +197,8 @@ module alb_order_forward
         i_l2_probe[key].owner_tag,
         i_l2_probe[key].attr.order_index,
         '0,
-        HISTORY
+        HISTORY,
+        1'b0
       );
       o_r2_entry[key] = r2_resolved[key].entry;
       o_r6_present[key] = r6_resolved[key].present;

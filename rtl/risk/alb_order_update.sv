@@ -51,6 +51,7 @@ module alb_order_update
     op.free_index = '0;
     op.report_unknown = 1'b0;
     op.report_malformed = 1'b0;
+    op.acting_orig = 1'b0;
     d_open = '0;
     d_qty = '0;
     ends = 1'b0;
@@ -108,6 +109,7 @@ module alb_order_update
     acting = use_orig ? op.entry_orig : op.entry_ord;
     acting_loc = use_orig ? op.orig.loc : op.ord.loc;
     acting_index = use_orig ? op.orig.attr.order_index : op.ord.attr.order_index;
+    if (report8) op.acting_orig = use_orig;
 
     // A report moves the exposure of the entry it acts on. The probe's
     // account may be that of an insert still in flight that was then refused.

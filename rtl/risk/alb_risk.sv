@@ -72,6 +72,13 @@ module alb_risk
   } reject_info_t;
 
   risk_op_t stage_r[STAGES];
+  risk_op_t w;
+
+  // Variant choice of a report at L2, from the commit of the op it names
+  logic [TAGS-1:0] applied_r;
+  logic variant_applied;
+  logic select_b;
+  logic select_b_r;
 
 
   risk_decision_t out_nxt;
@@ -182,6 +189,7 @@ module alb_risk
     r0.orig = i_issue.orig;
     r0.claim = i_issue.claim;
     r0.no_slot = i_issue.no_slot;
+    r0.variant_slot = i_issue.variant_slot;
     r0.max_qty = i_issue.entry.max_qty;
     r0.position_limit = i_issue.entry.position_limit;
     r0.band = i_issue.entry.band;
@@ -412,32 +420,136 @@ module alb_risk
     r5.collar_ok = collar_within || (r5.band == '0);
   end
 
-  // R6: entries as every older op left them, then what the op changes if it commits
+  // R6: entries as every decided op left them (variant B). A report issued
+  // with a variant slot also applies the one op on its entries that has not
+  // decided (variant A). That op's change is already in its stage record.
   risk_op_t r6_in;
+  risk_op_t r6_in_b;
   risk_op_t r6;
+  risk_op_t r6_b;
   logic [1:0] r6_present;
   order_entry_t [1:0] r6_entry;
   logic [1:0][ORDER_INDEX_W-1:0] r6_index;
+  logic [1:0] r6_owner_live;
+  logic [1:0] a_present;
+  order_entry_t [1:0] a_entry;
+  logic r6_variant;
+  logic [PIPE_TAG_W-1:0] r6_variant_tag;
   logic [NOTIONAL_W-1:0] r6_leaves_notional;
+  logic [NOTIONAL_W-1:0] r6_leaves_notional_b;
+  order_probe_t [1:0] r6_probe;
+
+  assign r6_probe = {stage_r[STAGE_DELTA-1].orig, stage_r[STAGE_DELTA-1].ord};
+
+  always_comb begin
+    for (int key = 0; key < 2; key++) begin
+      r6_owner_live[key] = 1'b0;
+      for (int stage = STAGE_DELTA; stage < STAGE_W - 1; stage++) begin
+        if (stage_r[stage].valid && stage_r[stage].claim &&
+            stage_r[stage].tag == r6_probe[key].owner_tag) begin
+          r6_owner_live[key] = r6_probe[key].tentative;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    a_present = r6_present;
+    a_entry = r6_entry;
+    r6_variant = 1'b0;
+    r6_variant_tag = '0;
+    for (int stage = STAGE_DELTA; stage < STAGE_W - 1; stage++) begin
+      for (int key = 0; key < 2; key++) begin
+        if (stage_r[STAGE_DELTA-1].variant_slot && stage_r[stage].valid) begin
+          if (r6_owner_live[key] && stage_r[stage].claim &&
+              stage_r[stage].tag == r6_probe[key].owner_tag) begin
+            a_present[key] = 1'b1;
+            a_entry[key] = stage_r[stage].entry_new;
+            r6_variant = 1'b1;
+            r6_variant_tag = stage_r[stage].tag;
+          end
+          if (r6_present[key] && stage_r[stage].entry_write &&
+              stage_r[stage].entry_index == r6_index[key]) begin
+            a_entry[key] = stage_r[stage].entry_new;
+            r6_variant = 1'b1;
+            r6_variant_tag = stage_r[stage].tag;
+          end
+          for (int del = 0; del < 2; del++) begin
+            if (r6_present[key] && stage_r[stage].del_valid[del] &&
+                stage_r[stage].free_index[del] == r6_index[key]) begin
+              a_present[key] = 1'b0;
+              r6_variant = 1'b1;
+              r6_variant_tag = stage_r[stage].tag;
+            end
+          end
+        end
+      end
+    end
+  end
 
   always_comb begin
     r6_in = stage_r[STAGE_DELTA-1];
-    r6_in.ord.found = r6_present[0];
-    r6_in.orig.found = r6_present[1];
-    r6_in.entry_ord = r6_entry[0];
-    r6_in.entry_orig = r6_entry[1];
+    r6_in.ord.found = a_present[0];
+    r6_in.orig.found = a_present[1];
+    r6_in.entry_ord = a_entry[0];
+    r6_in.entry_orig = a_entry[1];
     r6_in.ord.attr.order_index = r6_index[0];
     r6_in.orig.attr.order_index = r6_index[1];
-    r6_leaves_notional = (r6_in.exec_type == "E" || !r6_present[0]) ? leaves_product[1] :
-                                                                      leaves_product[0];
+    r6_leaves_notional = (r6_in.exec_type == "E" || !a_present[0]) ? leaves_product[1] :
+                                                                     leaves_product[0];
+    r6_in_b = stage_r[STAGE_DELTA-1];
+    r6_in_b.ord.found = r6_present[0];
+    r6_in_b.orig.found = r6_present[1];
+    r6_in_b.entry_ord = r6_entry[0];
+    r6_in_b.entry_orig = r6_entry[1];
+    r6_in_b.ord.attr.order_index = r6_index[0];
+    r6_in_b.orig.attr.order_index = r6_index[1];
+    r6_leaves_notional_b = (r6_in_b.exec_type == "E" || !r6_present[0]) ? leaves_product[1] :
+                                                                          leaves_product[0];
   end
+
+  risk_op_t r6_a;
 
   alb_order_update u_update (
       .i_op             (r6_in),
       .i_leaves_notional(r6_leaves_notional),
       .i_host_side      (cmd_r.data[224+:8]),
-      .o_op             (r6)
+      .o_op             (r6_a)
   );
+
+  alb_order_update u_update_b (
+      .i_op             (r6_in_b),
+      .i_leaves_notional(r6_leaves_notional_b),
+      .i_host_side      (cmd_r.data[224+:8]),
+      .o_op             (r6_b)
+  );
+
+  always_comb begin
+    r6 = r6_a;
+    r6.variant = r6_variant;
+    r6.variant_tag = r6_variant_tag;
+    // Presence at L2 is resolved again from the decided view
+    r6.ord.found = r6_present[0];
+    r6.orig.found = r6_present[1];
+  end
+
+  // Variant B waits a cycle and then fills the empty slot behind the report
+  risk_op_t b_slot_r;
+  logic b_due;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_slot_r <= '0;
+    end else if (r6.valid && r6.variant_slot) begin
+      b_slot_r <= r6_b;
+      b_slot_r.valid <= 1'b0;
+      b_slot_r.alt_b <= 1'b1;
+      b_slot_r.variant <= r6_variant;
+      b_slot_r.variant_tag <= r6_variant_tag;
+    end
+  end
+
+  assign b_due = stage_r[6].valid && stage_r[6].variant_slot;
 
   // Slot behind a replaced report: the end of its 41 entry, on that entry's
   // own account and instrument. It reaches exposure like an op but makes no
@@ -476,7 +588,31 @@ module alb_risk
   risk_op_t l2;
 
   assign l0 = stage_r[STAGE_L0-1];
-  assign l2 = stage_r[STAGE_L2-1];
+  // At L2 every older op has decided. A report with two variants takes its
+  // table and index changes from the slot behind when the op it waited on
+  // did not commit, and its indices from the keys as resolved here, because
+  // an insert in flight had none at R6.
+  logic [1:0] l2_present;
+  logic [1:0][ORDER_INDEX_W-1:0] l2_index;
+
+  always_comb begin
+    l2 = stage_r[STAGE_L2-1];
+    if (l2.valid && l2.variant) begin
+      if (select_b) begin
+        l2.touch = stage_r[STAGE_L1-1].touch;
+        l2.entry_write = stage_r[STAGE_L1-1].entry_write;
+        l2.entry_new = stage_r[STAGE_L1-1].entry_new;
+        l2.del_valid = stage_r[STAGE_L1-1].del_valid;
+        l2.del_loc = stage_r[STAGE_L1-1].del_loc;
+        l2.acting_orig = stage_r[STAGE_L1-1].acting_orig;
+        l2.report_unknown = stage_r[STAGE_L1-1].report_unknown;
+        l2.report_malformed = stage_r[STAGE_L1-1].report_malformed;
+      end
+      l2.entry_index   = l2_index[l2.acting_orig];
+      l2.free_index[0] = l2_index[l2.acting_orig];
+      l2.free_index[1] = l2_index[1];
+    end
+  end
 
   always_comb begin
     l1 = stage_r[STAGE_L1-1];
@@ -497,7 +633,24 @@ module alb_risk
   logic commit;
   logic exposure_commit;
 
-  assign exposure_commit = l2.orig_end ? (out_r.valid && out_r.apply) : commit;
+  // A report with two variants commits exposure in its own slot (A) when the
+  // op it waited on committed, and otherwise in the slot behind (B)
+  assign variant_applied = (out_r.valid && w.tag == stage_r[STAGE_L2-1].variant_tag) ?
+      (out_r.apply || out_r.commit_insert) : applied_r[stage_r[STAGE_L2-1].variant_tag];
+  assign select_b = stage_r[STAGE_L2-1].valid && stage_r[STAGE_L2-1].variant && !variant_applied;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      applied_r  <= '0;
+      select_b_r <= 1'b0;
+    end else begin
+      if (out_r.valid) applied_r[w.tag] <= out_r.apply || out_r.commit_insert;
+      select_b_r <= select_b;
+    end
+  end
+
+  assign exposure_commit = l2.orig_end ? (out_r.valid && out_r.apply) :
+      l2.alt_b ? (out_r.valid && out_r.apply && select_b_r) : (commit && !select_b);
 
   alb_exposure #(
       .INSTRUMENTS(INSTRUMENTS)
@@ -506,7 +659,7 @@ module alb_risk
       .i_rst_n         (i_rst_n),
       .i_sweep_valid   (sweep_instruments_r),
       .i_sweep_index   (sweep_count_r[INSTR_W-1:0]),
-      .i_valid         (l0.valid || l0.orig_end),
+      .i_valid         (l0.valid || l0.orig_end || l0.alt_b),
       .i_touch         (l0.touch),
       .i_account       (l0.account),
       .i_instrument    (l0.instrument[INSTR_W-1:0]),
@@ -607,10 +760,6 @@ module alb_risk
       .i_push_index (free_push_index)
   );
 
-  // Order entries and keys as older ops left them
-  logic [1:0] l2_present;
-  logic [1:0][ORDER_INDEX_W-1:0] l2_index;
-
 
   alb_risk_decide #(
       .SESSIONS   (SESSIONS),
@@ -661,7 +810,7 @@ module alb_risk
       stage_r[3] <= stage_r[2];
       stage_r[4] <= stage_r[3];
       stage_r[5] <= r5;
-      stage_r[6] <= orig_end_due ? orig_end_op : r6;
+      stage_r[6] <= orig_end_due ? orig_end_op : b_due ? b_slot_r : r6;
       stage_r[7] <= r7;
       stage_r[8] <= stage_r[7];
       stage_r[9] <= l1;
@@ -671,7 +820,6 @@ module alb_risk
   end
 
   // W: outputs, table and free-list updates
-  risk_op_t w;
 
   assign w = stage_r[STAGE_W-1];
   assign free_pop = out_r.valid && out_r.commit_insert;
@@ -756,10 +904,11 @@ module alb_risk
       .o_r2_entry        (r2_entry),
       .i_r6_probe        ({stage_r[STAGE_DELTA-1].orig, stage_r[STAGE_DELTA-1].ord}),
       .i_r6_table        ({stage_r[STAGE_DELTA-1].entry_orig, stage_r[STAGE_DELTA-1].entry_ord}),
+      .i_r6_owner_live   (r6_owner_live),
       .o_r6_present      (r6_present),
       .o_r6_entry        (r6_entry),
       .o_r6_index        (r6_index),
-      .i_l2_probe        ({l2.orig, l2.ord}),
+      .i_l2_probe        ({stage_r[STAGE_L2-1].orig, stage_r[STAGE_L2-1].ord}),
       .o_l2_present      (l2_present),
       .o_l2_index        (l2_index)
   );
@@ -826,6 +975,13 @@ module alb_risk
   a_pop_available :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_pop |-> free_avail)
   else $error("alb_risk: no free order index for an accepted order");
+  a_variant_slot_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_due |-> !r6.valid)
+  else $error("alb_risk: no empty slot behind a report with two variants");
+  a_variant_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (stage_r[STAGE_L2-1].valid && stage_r[STAGE_L2-1].variant) |-> stage_r[STAGE_L1-1].alt_b)
+  else $error("alb_risk: variant B not right behind its report");
   a_orig_end_slot_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) orig_end_due |-> !r6.valid)
   else $error("alb_risk: no empty slot behind a replaced report");

@@ -1009,6 +1009,91 @@ task automatic test_replaced_accounts();
   end
 endtask
 
+// Reports a few cycles behind an op on the same order issue at once with a
+// second variant; the op ahead commits, is dropped as a PossDup or is refused
+task automatic test_report_variants();
+  message_t m;
+  string id;
+  string live_id;
+  gap[DIR_EXCHANGE] = 1;
+  for (int round = 0; round < 8; round++) begin
+    id = next_id("VR");
+    live_id = next_id("VL");
+    send(order(4, id, "ACC2", "AAPL", round % 2, 20 * LOT, 100 * PRICE_ONE));
+    send(order(4, live_id, "ACC1", "BAND", 1, 5 * LOT, 100 * PRICE_ONE));
+    wait_idle();
+    // The op ahead: a fill, a cancel, or either of them as a PossDup resend
+    // below the expected number, which is dropped
+    m = (round % 4 < 2) ? report(4, id, "", "F", 14 * LOT, 6 * LOT, 100 * PRICE_ONE) :
+        report(4, id, "", "4", 0, 0, 0);
+    if (round >= 4) begin
+      m.num.seq = 1;
+      m.op.poss_dup = 1'b1;
+      next_seq[DIR_EXCHANGE][4]--;
+    end
+    send(m);
+    send(report(4, id, "", "F", 10 * LOT, 4 * LOT, 100 * PRICE_ONE + PRICE_ONE / 100));
+    if (round % 2 == 1) send(report(4, live_id, id, "5", 5 * LOT, 0, 0));
+    wait_idle();
+    read_checks(2, 1);
+    read_checks(1, 3);
+    send(report(4, id, "", "4", 0, 0, 0));
+    send(report(4, live_id, "", "4", 0, 0, 0));
+    wait_idle();
+    read_checks(2, 1);
+    read_checks(1, 3);
+  end
+  // A report a few cycles behind the insert of its 11, accepted or refused
+  for (int offset = 3; offset < 9; offset++) begin
+    id = next_id("VI");
+    live_id = next_id("VL");
+    send(order(4, live_id, "ACC2", "AAPL", 1, 8 * LOT, 100 * PRICE_ONE));
+    wait_idle();
+    fork
+      send(order(4, id, (offset % 2) ? "ACC3" : "ACC1", "AAPL", 0, 3 * LOT, 100 * PRICE_ONE));
+      begin
+        repeat (offset) @(negedge clk);
+        send(report(4, id, live_id, "F", LOT, 2 * LOT, 100 * PRICE_ONE));
+      end
+    join
+    wait_idle();
+    read_checks(1, 1);
+    read_checks(2, 1);
+    send(report(4, id, "", "4", 0, 0, 0));
+    send(report(4, live_id, "", "4", 0, 0, 0));
+    wait_idle();
+    read_checks(1, 1);
+    read_checks(2, 1);
+  end
+  gap[DIR_EXCHANGE] = OP_GAP;
+endtask
+
+// A fill whose 11 is an order refused in flight acts on its 41, which is of
+// another instrument (multiplier 1 against 50). Known to fail: the leaves
+// and fill notionals take the multiplier of the 11's instrument.
+task automatic test_fallback_multiplier();
+  string id;
+  string live_id;
+  for (int offset = 3; offset < 7; offset++) begin
+    id = next_id("FM");
+    live_id = next_id("FL");
+    send(order(4, live_id, "ACC2", "AAPL", 1, 10 * LOT, 100 * PRICE_ONE));
+    wait_idle();
+    fork
+      send(order(4, id, "ACC3", "ESZ6", 0, LOT, ES_PRICE));
+      begin
+        repeat (offset) @(negedge clk);
+        send(report(4, id, live_id, "F", 8 * LOT, 2 * LOT, 100 * PRICE_ONE));
+      end
+    join
+    wait_idle();
+    read_checks(2, 1);
+    send(report(4, live_id, "", "4", 0, 0, 0));
+    wait_idle();
+    read_checks(2, 1);
+  end
+endtask
+
 // Host pipeline commands issue among traffic without draining the pipeline
 task automatic test_host_in_traffic();
   longint start;
@@ -1104,6 +1189,8 @@ task automatic run_tests();
   test_forwarding();
   $display("%0d: test_replaced_accounts", cycle);
   test_replaced_accounts();
+  $display("%0d: test_report_variants", cycle);
+  test_report_variants();
   $display("%0d: test_random", cycle);
   test_random(600);
   $display("%0d: test_table_full", cycle);

@@ -125,12 +125,15 @@ module tb_pipe
 
   pipe_model model;
 
+  // A run of a known failing case names it in every failure line
+  string case_name = "";
+
   function automatic void check(bit ok, string what);
     if (ok) begin
       passed++;
     end else begin
       failed++;
-      $error("tb_pipe: %s", what);
+      $error("tb_pipe: %s%s", case_name, what);
     end
   endfunction
 
@@ -696,7 +699,16 @@ module tb_pipe
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
-    run_tests();
+    if ($test$plusargs("FALLBACK_MULTIPLIER")) begin
+      case_name = "fallback multiplier: ";
+      order_number = 0;
+      test_init();
+      setup_tables();
+      release_all();
+      test_fallback_multiplier();
+    end else begin
+      run_tests();
+    end
 
     wait_idle();
     check_counters("end");
