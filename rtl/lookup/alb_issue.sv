@@ -30,6 +30,7 @@ module alb_issue
     // ClOrdID index
     input  logic [WINDOW_W:0] i_window_count,
     input  logic              i_claim_shared,
+    input  logic              i_claim_live,
     input  logic              i_mover_want,
     output logic              o_mover_go,
 
@@ -254,15 +255,21 @@ module alb_issue
   // insert whose key was live or claimed when it probed (shared) may leave
   // either of two entries, so a report keeps CLAIM_SPACING from it and reads
   // the price after its decision. The lookup reports shared two cycles after
-  // issue, so it is kept from the third entry of the history on.
+  // issue, so it is kept from the third entry of the history on. An insert
+  // that found its key live while no op that could end the key was in flight
+  // (END_WINDOW ops back at its issue) is refused as a duplicate for certain,
+  // so it changes no entry (inert).
   localparam int unsigned REPORT_SPACING = 5;
   localparam int unsigned CLAIM_SPACING = 9;
-  localparam int unsigned RECENT = CLAIM_SPACING - 1;
+  localparam int unsigned END_WINDOW = 14;
+  localparam int unsigned RECENT = END_WINDOW;
 
   typedef struct packed {
     logic report;
     logic claim;
     logic shared;
+    logic inert;
+    logic end_ahead;
     logic variant;
     logic [SESSION_W-1:0] session;
     logic [HASH_W-1:0] hash;
@@ -279,8 +286,9 @@ module alb_issue
     hit = 1'b0;
     for (int back = 0; back < RECENT; back++) begin
       if (recent_r[back].session == session) begin
-        if (recent_r[back].claim &&
-            (back < int'(REPORT_SPACING) - 1 || recent_r[back].shared) &&
+        if (recent_r[back].claim && !recent_r[back].inert &&
+            (back < int'(REPORT_SPACING) - 1 ||
+             (recent_r[back].shared && back < int'(CLAIM_SPACING) - 1)) &&
             (recent_r[back].hash == hash || (orig_valid && recent_r[back].hash == orig_hash))) begin
           hit = 1'b1;
         end
@@ -291,6 +299,22 @@ module alb_issue
               (orig_valid && recent_r[back].orig_hash == orig_hash))))) begin
           hit = 1'b1;
         end
+      end
+    end
+    return hit;
+  endfunction
+
+  // An op in flight that may end the key of an insert before the insert
+  // decides
+  function automatic logic end_ahead(input logic [SESSION_W-1:0] session,
+                                     input logic [HASH_W-1:0] hash);
+    logic hit;
+    hit = 1'b0;
+    for (int back = 0; back < RECENT; back++) begin
+      if (recent_r[back].report && recent_r[back].session == session &&
+          (recent_r[back].hash == hash ||
+           (recent_r[back].orig_valid && recent_r[back].orig_hash == hash))) begin
+        hit = 1'b1;
       end
     end
     return hit;
@@ -325,9 +349,10 @@ module alb_issue
           (recent_r[back].hash == hash || (orig_valid && recent_r[back].hash == orig_hash) ||
            (recent_r[back].orig_valid && (recent_r[back].orig_hash == hash ||
             (orig_valid && recent_r[back].orig_hash == orig_hash))));
-      if (claim_match && (back < 2 || recent_r[back].shared)) begin
+      if (claim_match && (back < 2 || (recent_r[back].shared && back < int'(CLAIM_SPACING) - 1))) begin
         hard = 1'b1;
-      end else if ((claim_match && back < int'(REPORT_SPACING) - 1) || report_match) begin
+      end else if ((claim_match && !recent_r[back].inert && back < int'(REPORT_SPACING) - 1) ||
+                   report_match) begin
         if (recent_r[back].variant) hard = 1'b1;
         if (hits != 2'd2) hits = hits + 1'b1;
       end
@@ -491,6 +516,7 @@ module alb_issue
     recent_nxt.orig_valid = (issue_op.orig_cl_ord_id != '0) && !host_issue;
     recent_nxt.orig_hash = issue_op.orig_cl_ord_id_hash[0];
     recent_nxt.variant = issue_variant;
+    recent_nxt.end_ahead = end_ahead(issue_op.session, issue_op.cl_ord_id_hash[0]);
   end
 
   always_ff @(posedge i_clk) begin
@@ -513,7 +539,8 @@ module alb_issue
     end else begin
       report_prev_r <= issue_report;
       recent_r <= {recent_r[RECENT-2:0], recent_nxt};
-      recent_r[2].shared <= i_claim_shared;
+      recent_r[2].shared <= i_claim_shared && !(i_claim_live && !recent_r[1].end_ahead);
+      recent_r[2].inert <= i_claim_live && !recent_r[1].end_ahead;
       if (queue_pop != '0) begin
         rr_r <= (chosen == SRC_CLIENT);
       end

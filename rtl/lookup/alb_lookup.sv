@@ -83,6 +83,7 @@ module alb_lookup
   logic mover_go;
   logic [WINDOW_W:0] window_count;
   logic claim_shared;
+  logic claim_live;
 
   alb_issue #(
       .SESSIONS(SESSIONS),
@@ -100,6 +101,7 @@ module alb_lookup
       .i_feedback         (i_feedback),
       .i_window_count     (window_count),
       .i_claim_shared     (claim_shared),
+      .i_claim_live       (claim_live),
       .i_mover_want       (mover_want),
       .o_mover_go         (mover_go),
       .o_issue_any        (issue_any),
@@ -309,6 +311,7 @@ module alb_lookup
   // A claim of a key that is live or already claimed in flight: a report
   // behind it cannot tell the old entry's price from the new one early
   assign claim_shared = s1_claim_req && (probe_ord.found || probe_ord.tentative);
+  assign claim_live   = s1_claim_req && probe_ord.found && !probe_ord.tentative;
 
   // Instrument and account of the op
   logic s1_instr_found;

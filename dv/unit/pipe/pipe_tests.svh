@@ -1065,6 +1065,28 @@ task automatic test_report_variants();
     read_checks(1, 1);
     read_checks(2, 1);
   end
+  // A D that resends a live ClOrdID, with a fill of that order right behind,
+  // and the same after a cancel of the order, when the D inserts again
+  for (int offset = 0; offset < 8; offset++) begin
+    id = next_id("VD");
+    send(order(4, id, "ACC2", "AAPL", 1, 6 * LOT, 100 * PRICE_ONE));
+    wait_idle();
+    fork
+      begin
+        if (offset >= 4) send(report(4, id, "", "4", 0, 0, 0));
+        send(order(4, id, "ACC2", "AAPL", 0, 4 * LOT, 100 * PRICE_ONE));
+      end
+      begin
+        repeat (offset % 4 + 1) @(negedge clk);
+        send(report(4, id, "", "F", 2 * LOT, 2 * LOT, 100 * PRICE_ONE));
+      end
+    join
+    wait_idle();
+    read_checks(2, 1);
+    send(report(4, id, "", "4", 0, 0, 0));
+    wait_idle();
+    read_checks(2, 1);
+  end
   gap[DIR_EXCHANGE] = OP_GAP;
 endtask
 
