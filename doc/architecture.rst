@@ -360,9 +360,11 @@ report still waits in these cases:
 - an insert of its key one or two cycles ahead, until the lookup has said
   whether that insert's probe found the key live or claimed (two cycles after
   issue);
-- an insert whose probe found the key live or claimed by another insert in
-  flight (a duplicate ClOrdID), for nine cycles, because the key may then hold
-  the old entry or a new one with another price.
+- an insert whose probe found the key claimed by another insert in flight,
+  or live while a report or host end on the key was among the 14 ops issued
+  before it, for nine cycles, because the key may then hold the old entry or
+  a new one with another price. An insert that found its key live with no
+  such op ahead is refused as a duplicate for certain and is ignored.
 
 A host read or end of an order entry keeps the five-cycle distance. Reports
 of one session arrive at least nine cycles apart, so in normal traffic these

@@ -582,10 +582,14 @@ requirements and the specification.
      - medium
      - A report behind one undecided op on its entries issues at once with
        two variants. It waits only until the insert's probe has reported
-       whether its key was live or claimed (two cycles), and nine cycles
-       behind such a duplicate insert, which stays a known limitation.
-     - pipe unit test, ``test_report_variants``; ``hash_match_flight``
-       (decision maximum 24)
+       whether its key was live or claimed (two cycles). An insert that found
+       its key live with no report or host end on it among the 14 ops before
+       it is refused for certain and is ignored. Nine cycles remain behind an
+       insert that races an end of its key or another insert of it.
+     - pipe unit test, ``test_report_variants`` (reports behind accepted and
+       refused inserts, D resends of a live ClOrdID with and without a
+       cancel ahead); ``hash_match_flight`` (decision maximum 24 client, 22
+       exchange)
    * - 150=E and 150=5 on one order issue back to back. The 150=5 needs its
        own slot for the end of its 41 and one for its second variant.
      - medium
