@@ -575,7 +575,7 @@ requirements and the specification.
        of the shared arithmetic unit and a copy of the multipliers in the
        lookup. Listed as a known issue.
      - pipe unit test, ``test_fallback_multiplier`` (run with
-       ``+FALLBACK_MULTIPLIER``, listed in ``dv/known_issues.list``)
+       ``-GFALLBACK_MULTIPLIER=1``, listed in ``dv/known_issues.list``)
    * - A G and a report on its 11 complete together. The report waits five
        cycles for the G to decide, and nine behind a D that resends a live
        ClOrdID, so decisions reach 25 to 30 cycles.

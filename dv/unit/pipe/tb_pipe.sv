@@ -10,7 +10,11 @@ module tb_pipe
     parameter int unsigned SESSIONS = 8,
     parameter int unsigned ORDERS = 1024,
     parameter int unsigned INSTRUMENTS = 256,
-    parameter int unsigned PRICE_SCALE = 4
+    parameter int unsigned PRICE_SCALE = 4,
+    // Runs only the known failing case of a fill that falls back to a 41 of
+    // another instrument. A parameter rather than a plusarg, so the default
+    // build does not carry both sequences in one process.
+    parameter bit FALLBACK_MULTIPLIER = 1'b0
 );
 
   `include "pipe_model.svh"
@@ -699,7 +703,7 @@ module tb_pipe
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
-    if ($test$plusargs("FALLBACK_MULTIPLIER")) begin
+    if (FALLBACK_MULTIPLIER) begin
       case_name = "fallback multiplier: ";
       order_number = 0;
       test_init();
