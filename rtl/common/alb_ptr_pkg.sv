@@ -480,6 +480,7 @@ package alb_ptr_pkg;
   localparam int unsigned STASH_ENTRIES = 8;
   localparam int unsigned STASH_INDEX_W = 3;
   localparam int unsigned ORDER_KEY_W = ORDER_KEY_SESSION_LSB + SESSION_W;
+  localparam int unsigned ORDER_TAG_W = 8;
 
   // Where a ClOrdID key lives: a slot of the two ways, or the stash
   typedef struct packed {
@@ -549,6 +550,8 @@ package alb_ptr_pkg;
     instr_entry_t entry;
     logic [RECIP_W-1:0] tick_recip;
     logic [RECIP_W-1:0] lot_recip;
+    // The slot behind is left empty for the second variant of a report
+    logic variant_slot;
   } issue_t;
 
   typedef struct packed {
@@ -593,11 +596,23 @@ package alb_ptr_pkg;
     logic [ACCOUNT_W-1:0] account;
     logic [INSTR_INDEX_W-1:0] instrument;
     logic pending;
+    // Low bits of the insert count, so a reused index is told apart
+    logic [ORDER_TAG_W-1:0] order_tag;
   } order_entry_t;
 
-  // One op as it moves down the pipeline
+  // One op as it moves down the pipeline. orig_end marks the slot behind a
+  // replaced report, which ends the entry of its 41 on that entry's own
+  // account and instrument.
+  // alt_b marks the slot behind a report with two variants, which carries
+  // the variant without the undecided op (variant_tag) on the report's entry.
   typedef struct packed {
     logic valid;
+    logic orig_end;
+    logic alt_b;
+    logic variant_slot;
+    logic variant;
+    logic [PIPE_TAG_W-1:0] variant_tag;
+    logic acting_orig;
     logic [PIPE_TAG_W-1:0] tag;
     logic host;
     cmd_e cmd;

@@ -29,6 +29,8 @@ module alb_issue
 
     // ClOrdID index
     input  logic [WINDOW_W:0] i_window_count,
+    input  logic              i_claim_shared,
+    input  logic              i_claim_live,
     input  logic              i_mover_want,
     output logic              o_mover_go,
 
@@ -40,6 +42,7 @@ module alb_issue
     output logic                       o_claim_req,
     output op_t                        o_issue_op,
     output logic      [PIPE_TAG_W-1:0] o_tag,
+    output logic                       o_variant_slot,
     output host_cmd_t                  o_cmd,
     output logic      [   RECIP_W-1:0] o_tick_recip,
     output logic      [   RECIP_W-1:0] o_lot_recip
@@ -247,17 +250,27 @@ module alb_issue
 
   // A report reads the order entries of its 11 and 41 early (the price at R2,
   // the entry at R6). It issues at least REPORT_SPACING cycles after a report
-  // on the same key and CLAIM_SPACING cycles after an insert of it, so those
-  // have decided when it reads; everything later is forwarded in the risk
-  // unit. Only a report in flight with its own order, or one that names an
-  // order still in the pipeline, is ever held.
+  // or an insert on the same key, so those have decided when it reads at R6;
+  // the price of an insert still in flight at R2 is taken from its stage. An
+  // insert whose key was live or claimed when it probed (shared) may leave
+  // either of two entries, so a report keeps CLAIM_SPACING from it and reads
+  // the price after its decision. The lookup reports shared two cycles after
+  // issue, so it is kept from the third entry of the history on. An insert
+  // that found its key live while no op that could end the key was in flight
+  // (END_WINDOW ops back at its issue) is refused as a duplicate for certain,
+  // so it changes no entry (inert).
   localparam int unsigned REPORT_SPACING = 5;
   localparam int unsigned CLAIM_SPACING = 9;
-  localparam int unsigned RECENT = CLAIM_SPACING - 1;
+  localparam int unsigned END_WINDOW = 14;
+  localparam int unsigned RECENT = END_WINDOW;
 
   typedef struct packed {
     logic report;
     logic claim;
+    logic shared;
+    logic inert;
+    logic end_ahead;
+    logic variant;
     logic [SESSION_W-1:0] session;
     logic [HASH_W-1:0] hash;
     logic orig_valid;
@@ -273,8 +286,10 @@ module alb_issue
     hit = 1'b0;
     for (int back = 0; back < RECENT; back++) begin
       if (recent_r[back].session == session) begin
-        if (recent_r[back].claim && (recent_r[back].hash == hash ||
-                                     (orig_valid && recent_r[back].hash == orig_hash))) begin
+        if (recent_r[back].claim && !recent_r[back].inert &&
+            (back < int'(REPORT_SPACING) - 1 ||
+             (recent_r[back].shared && back < int'(CLAIM_SPACING) - 1)) &&
+            (recent_r[back].hash == hash || (orig_valid && recent_r[back].hash == orig_hash))) begin
           hit = 1'b1;
         end
         if (recent_r[back].report && back < int'(REPORT_SPACING) - 1 &&
@@ -287,6 +302,64 @@ module alb_issue
       end
     end
     return hit;
+  endfunction
+
+  // An op in flight that may end the key of an insert before the insert
+  // decides
+  function automatic logic end_ahead(input logic [SESSION_W-1:0] session,
+                                     input logic [HASH_W-1:0] hash);
+    logic hit;
+    hit = 1'b0;
+    for (int back = 0; back < RECENT; back++) begin
+      if (recent_r[back].report && recent_r[back].session == session &&
+          (recent_r[back].hash == hash ||
+           (recent_r[back].orig_valid && recent_r[back].orig_hash == hash))) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  // An exchange report does not wait for one op on its entries a few cycles
+  // ahead: it issues with a second variant (the entry without that op) and
+  // the slot behind it is left empty for it. It still waits behind two such
+  // ops, behind an op that had a variant itself, as a replaced report that
+  // already needs the slot behind, and until a claim's shared flag is known.
+  typedef struct packed {
+    logic wait_now;
+    logic variant;
+  } report_hazard_t;
+
+  function automatic report_hazard_t report_hazard(
+      input logic [SESSION_W-1:0] session, input logic [HASH_W-1:0] hash, input logic orig_valid,
+      input logic [HASH_W-1:0] orig_hash, input logic replaced);
+    report_hazard_t result;
+    logic [1:0] hits;
+    logic hard;
+    hits = '0;
+    hard = 1'b0;
+    for (int back = 0; back < RECENT; back++) begin
+      logic same_session;
+      logic claim_match;
+      logic report_match;
+      same_session = recent_r[back].session == session;
+      claim_match = same_session && recent_r[back].claim &&
+          (recent_r[back].hash == hash || (orig_valid && recent_r[back].hash == orig_hash));
+      report_match = same_session && recent_r[back].report && back < int'(REPORT_SPACING) - 1 &&
+          (recent_r[back].hash == hash || (orig_valid && recent_r[back].hash == orig_hash) ||
+           (recent_r[back].orig_valid && (recent_r[back].orig_hash == hash ||
+            (orig_valid && recent_r[back].orig_hash == orig_hash))));
+      if (claim_match && (back < 2 || (recent_r[back].shared && back < int'(CLAIM_SPACING) - 1))) begin
+        hard = 1'b1;
+      end else if ((claim_match && !recent_r[back].inert && back < int'(REPORT_SPACING) - 1) ||
+                   report_match) begin
+        if (recent_r[back].variant) hard = 1'b1;
+        if (hits != 2'd2) hits = hits + 1'b1;
+      end
+    end
+    result.wait_now = hard || hits == 2'd2 || (hits == 2'd1 && replaced);
+    result.variant  = !result.wait_now && hits == 2'd1;
+    return result;
   endfunction
 
   // A client order whose own ClOrdID may already be claimed in flight can join
@@ -316,6 +389,9 @@ module alb_issue
   logic [HOST_WAIT_W-1:0] host_wait_r;
   logic [HOST_WAIT_W-1:0] mover_wait_r;
   logic clear_bubble_r;
+  logic replaced_bubble_r;
+  logic variant_bubble_r;
+  logic exchange_variant;
   logic [1:0] chosen;
   logic issue_any;
   logic window_ok;
@@ -334,6 +410,7 @@ module alb_issue
     logic client_credit_ok;
     logic exchange_report;
     logic exchange_hazard;
+    report_hazard_t exchange_check;
     logic host_order;
     logic host_hazard;
     logic blocked;
@@ -347,12 +424,16 @@ module alb_issue
     end
     client_join = join_match(client_op.session, client_op.cl_ord_id_hash[0], flight_order_r);
     exchange_report = is_report_op(exchange_op.dir, exchange_op.msg_type);
-    exchange_hazard = report_prev_r || !window_ok || entry_hazard(
+    exchange_check = report_hazard(
       exchange_op.session,
       exchange_op.cl_ord_id_hash[0],
       exchange_op.orig_cl_ord_id != '0,
-      exchange_op.orig_cl_ord_id_hash[0]
+      exchange_op.orig_cl_ord_id_hash[0],
+      exchange_op.msg_type == MT_EXEC_REPORT && exchange_op.exec_type == "5" &&
+            exchange_op.orig_cl_ord_id != '0
     );
+    exchange_hazard = report_prev_r || !window_ok || exchange_check.wait_now;
+    exchange_variant = exchange_report && exchange_check.variant;
     host_order = cmd_r.op inside {CMD_ORDER_INSERT, CMD_ORDER_END, CMD_ORDER_READ};
     // A host read or end of an entry reads the order table at R0 like a report
     host_hazard = host_order && !window_ok;
@@ -363,8 +444,10 @@ module alb_issue
     end
 
     // Nothing is chosen in the cycle after a gross clear, whose change the op
-    // right behind could not take from the exposure forwarding
-    blocked = !init_done_r || clear_bubble_r;
+    // right behind could not take from the exposure forwarding. The cycle
+    // after a replaced report stays empty too, because the risk unit puts
+    // the end of the report's 41 entry into that slot.
+    blocked = !init_done_r || clear_bubble_r || replaced_bubble_r || variant_bubble_r;
     source_ready[SRC_CLIENT] = !blocked && !queue_empty[DIR_CLIENT] && client_credit_ok && !(client_order && client_hazard);
     source_ready[SRC_EXCHANGE] = !blocked && !queue_empty[DIR_EXCHANGE] && !(exchange_report && exchange_hazard);
     source_ready[SRC_HOST] = !blocked && cmd_pending_r &&
@@ -405,6 +488,7 @@ module alb_issue
   logic issue_order;
   logic issue_report;
   logic issue_credit;
+  logic issue_variant;
 
   assign queue_pop[DIR_CLIENT] = issue_any && chosen == SRC_CLIENT;
   assign queue_pop[DIR_EXCHANGE] = issue_any && chosen == SRC_EXCHANGE;
@@ -417,6 +501,7 @@ module alb_issue
   )) || (host_issue && cmd_r.op inside {CMD_ORDER_INSERT, CMD_ORDER_END, CMD_ORDER_READ});
   assign issue_report = issue_any && !host_issue && is_report_op(issue_op.dir, issue_op.msg_type);
   assign issue_credit = issue_any && !host_issue && needs_credit(issue_op.dir, issue_op.msg_type);
+  assign issue_variant = queue_pop[DIR_EXCHANGE] && exchange_variant;
 
   // Keys of the ops issued in the last cycles, for the report spacing
   recent_t recent_nxt;
@@ -430,6 +515,8 @@ module alb_issue
     recent_nxt.hash = issue_op.cl_ord_id_hash[0];
     recent_nxt.orig_valid = (issue_op.orig_cl_ord_id != '0) && !host_issue;
     recent_nxt.orig_hash = issue_op.orig_cl_ord_id_hash[0];
+    recent_nxt.variant = issue_variant;
+    recent_nxt.end_ahead = end_ahead(issue_op.session, issue_op.cl_ord_id_hash[0]);
   end
 
   always_ff @(posedge i_clk) begin
@@ -438,6 +525,8 @@ module alb_issue
       host_wait_r <= '0;
       mover_wait_r <= '0;
       clear_bubble_r <= 1'b0;
+      replaced_bubble_r <= 1'b0;
+      variant_bubble_r <= 1'b0;
       tag_r <= '0;
       flight_valid_r <= '0;
       flight_order_r <= '0;
@@ -450,6 +539,8 @@ module alb_issue
     end else begin
       report_prev_r <= issue_report;
       recent_r <= {recent_r[RECENT-2:0], recent_nxt};
+      recent_r[2].shared <= i_claim_shared && !(i_claim_live && !recent_r[1].end_ahead);
+      recent_r[2].inert <= i_claim_live && !recent_r[1].end_ahead;
       if (queue_pop != '0) begin
         rr_r <= (chosen == SRC_CLIENT);
       end
@@ -464,6 +555,9 @@ module alb_issue
         mover_wait_r <= mover_wait_r + 1'b1;
       end
       clear_bubble_r <= host_issue && cmd_r.op == CMD_GROSS_CLEAR;
+      replaced_bubble_r <= issue_report && issue_op.msg_type == MT_EXEC_REPORT &&
+          issue_op.exec_type == "5" && issue_op.orig_cl_ord_id != '0;
+      variant_bubble_r <= issue_variant;
       if (i_feedback.valid) begin
         flight_valid_r[i_feedback.tag] <= 1'b0;
       end
@@ -505,6 +599,7 @@ module alb_issue
   )) || (host_issue && cmd_r.op == CMD_ORDER_INSERT);
   assign o_issue_op = issue_op;
   assign o_tag = tag_r;
+  assign o_variant_slot = issue_variant;
   assign o_cmd = cmd_r;
   assign o_tick_recip = tick_recip_r;
   assign o_lot_recip = lot_recip_r;
@@ -539,6 +634,12 @@ module alb_issue
   a_tag_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_to_risk |-> !flight_valid_r[tag_r])
   else $error("alb_issue: tag reused while in flight");
+  a_replaced_slot_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) replaced_bubble_r |-> !issue_to_risk)
+  else $error("alb_issue: op issued into the slot behind a replaced report");
+  a_variant_slot_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) variant_bubble_r |-> !issue_to_risk)
+  else $error("alb_issue: op issued into the slot behind a report with two variants");
   a_no_issue_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_any |-> init_done_r)
   else $error("alb_issue: issue during the init sweep");

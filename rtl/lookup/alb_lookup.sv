@@ -75,12 +75,15 @@ module alb_lookup
   logic claim_req_issue;
   op_t issue_op;
   logic [PIPE_TAG_W-1:0] tag_r;
+  logic variant_slot;
   host_cmd_t cmd_r;
   logic [RECIP_W-1:0] tick_recip_r;
   logic [RECIP_W-1:0] lot_recip_r;
   logic mover_want;
   logic mover_go;
   logic [WINDOW_W:0] window_count;
+  logic claim_shared;
+  logic claim_live;
 
   alb_issue #(
       .SESSIONS(SESSIONS),
@@ -97,6 +100,8 @@ module alb_lookup
       .i_cmd              (i_cmd),
       .i_feedback         (i_feedback),
       .i_window_count     (window_count),
+      .i_claim_shared     (claim_shared),
+      .i_claim_live       (claim_live),
       .i_mover_want       (mover_want),
       .o_mover_go         (mover_go),
       .o_issue_any        (issue_any),
@@ -106,6 +111,7 @@ module alb_lookup
       .o_claim_req        (claim_req_issue),
       .o_issue_op         (issue_op),
       .o_tag              (tag_r),
+      .o_variant_slot     (variant_slot),
       .o_cmd              (cmd_r),
       .o_tick_recip       (tick_recip_r),
       .o_lot_recip        (lot_recip_r)
@@ -118,6 +124,7 @@ module alb_lookup
   logic p0_host;
   logic p0_credit;
   logic p0_claim_req;
+  logic p0_variant_slot;
   op_t p0_op;
   logic [PIPE_TAG_W-1:0] p0_tag;
 
@@ -128,6 +135,7 @@ module alb_lookup
       p0_host <= 1'b0;
       p0_credit <= 1'b0;
       p0_claim_req <= 1'b0;
+      p0_variant_slot <= 1'b0;
       p0_op <= '0;
       p0_tag <= '0;
     end else begin
@@ -136,6 +144,7 @@ module alb_lookup
       p0_host <= host_issue;
       p0_credit <= issue_credit;
       p0_claim_req <= claim_req_issue;
+      p0_variant_slot <= variant_slot;
       if (issue_any) begin
         p0_op  <= issue_op;
         p0_tag <= tag_r;
@@ -228,6 +237,8 @@ module alb_lookup
   logic s1_risk;
   logic s1_host;
   logic s1_credit;
+  logic s1_claim_req;
+  logic s1_variant_slot;
   op_t s1_op;
   logic [PIPE_TAG_W-1:0] s1_tag;
 
@@ -237,13 +248,17 @@ module alb_lookup
       s1_risk <= 1'b0;
       s1_host <= 1'b0;
       s1_credit <= 1'b0;
+      s1_claim_req <= 1'b0;
+      s1_variant_slot <= 1'b0;
       s1_op <= '0;
       s1_tag <= '0;
     end else begin
-      s1_valid  <= p0_valid;
-      s1_risk   <= p0_risk;
-      s1_host   <= p0_host;
+      s1_valid <= p0_valid;
+      s1_risk <= p0_risk;
+      s1_host <= p0_host;
       s1_credit <= p0_credit;
+      s1_claim_req <= p0_valid && p0_claim_req;
+      s1_variant_slot <= p0_valid && p0_variant_slot;
       if (p0_valid) begin
         s1_op  <= p0_op;
         s1_tag <= p0_tag;
@@ -297,6 +312,11 @@ module alb_lookup
       .o_stash_insert(stash_insert)
   );
 
+  // A claim of a key that is live or already claimed in flight: a report
+  // behind it cannot tell the old entry's price from the new one early
+  assign claim_shared = s1_claim_req && (probe_ord.found || probe_ord.tentative);
+  assign claim_live   = s1_claim_req && probe_ord.found && !probe_ord.tentative;
+
   // Instrument and account of the op
   logic s1_instr_found;
   logic [INSTR_INDEX_W-1:0] s1_instrument;
@@ -341,7 +361,11 @@ module alb_lookup
       s1_account = probe_orig.attr.account;
       s1_buy = probe_orig.attr.buy;
     end else if (s1_op.dir == DIR_EXCHANGE) begin
-      // An order still being inserted carries its own account, instrument and side
+      // An order still being inserted carries its own account, instrument and
+      // side. A pending-replace report (150=E) acts on its 41.
+      if (s1_op.exec_type == "E" && (probe_orig.found || probe_orig.tentative)) begin
+        ord_named = 1'b0;
+      end
       s1_instr_found = target_found;
       s1_instrument = ord_named ? probe_ord.attr.instrument : probe_orig.attr.instrument;
       s1_account_found = target_found;
@@ -398,6 +422,7 @@ module alb_lookup
         s2_issue.orig <= probe_orig;
         s2_issue.claim <= claim;
         s2_issue.no_slot <= no_slot;
+        s2_issue.variant_slot <= s1_variant_slot;
       end
     end
   end

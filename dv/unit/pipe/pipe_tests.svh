@@ -965,6 +965,157 @@ task automatic test_forwarding();
            wrapped_slot_cycles);
 endtask
 
+// A replaced report ends the entry of its 41 on that entry's own account,
+// instrument and side, whichever account and side the entry of 11 has
+task automatic test_replaced_accounts();
+  string live_id;
+  string ended_id;
+  for (int offset = 0; offset < 8; offset++) begin
+    live_id  = next_id("RX");
+    ended_id = next_id("RX");
+    if (offset >= 6) begin
+      // The order of 11 is refused in flight (no limit on ACC3), so the
+      // report acts on the entry of 41 alone
+      send(order(4, ended_id, "ACC2", "AAPL", 1, 40 * LOT, 100 * PRICE_ONE));
+      if (offset == 6) wait_idle();
+      send(order(4, live_id, "ACC3", "AAPL", 0, 10 * LOT, 100 * PRICE_ONE));
+    end else if (offset % 2 == 0) begin
+      send(order(4, live_id, "ACC1", "AAPL", 1, 10 * LOT, 100 * PRICE_ONE));
+      send(order(4, ended_id, "ACC2", "BAND", 0, 3 * LOT, 100 * PRICE_ONE));
+    end else begin
+      // Same account and instrument, the entry of 41 on the other side
+      send(order(4, live_id, "ACC2", "AAPL", 0, 10 * LOT, 100 * PRICE_ONE));
+      send(order(4, ended_id, "ACC2", "AAPL", 1, 40 * LOT, 100 * PRICE_ONE));
+    end
+    if (offset < 2) begin
+      wait_idle();
+      send(report(4, live_id, ended_id, "5", 10 * LOT, 0, 0));
+    end else begin
+      // The report right behind the orders, and a D right behind the report
+      repeat (offset % 4) @(negedge clk);
+      send(report(4, live_id, ended_id, "5", 10 * LOT, 0, 0));
+      send(order(4, next_id("RY"), "ACC2", "AAPL", 1, LOT, 100 * PRICE_ONE));
+    end
+    wait_idle();
+    read_checks(1, 1);
+    read_checks(2, 3);
+    read_checks(2, 1);
+    send(report(4, live_id, "", "4", 0, 0, 0));
+    send(report(4, ended_id, "", "4", 0, 0, 0));
+    wait_idle();
+    read_checks(1, 1);
+    read_checks(2, 3);
+    read_checks(2, 1);
+  end
+endtask
+
+// Reports a few cycles behind an op on the same order issue at once with a
+// second variant; the op ahead commits, is dropped as a PossDup or is refused
+task automatic test_report_variants();
+  message_t m;
+  string id;
+  string live_id;
+  gap[DIR_EXCHANGE] = 1;
+  for (int round = 0; round < 8; round++) begin
+    id = next_id("VR");
+    live_id = next_id("VL");
+    send(order(4, id, "ACC2", "AAPL", round % 2, 20 * LOT, 100 * PRICE_ONE));
+    send(order(4, live_id, "ACC1", "BAND", 1, 5 * LOT, 100 * PRICE_ONE));
+    wait_idle();
+    // The op ahead: a fill, a cancel, or either of them as a PossDup resend
+    // below the expected number, which is dropped
+    m = (round % 4 < 2) ? report(4, id, "", "F", 14 * LOT, 6 * LOT, 100 * PRICE_ONE) :
+        report(4, id, "", "4", 0, 0, 0);
+    if (round >= 4) begin
+      m.num.seq = 1;
+      m.op.poss_dup = 1'b1;
+      next_seq[DIR_EXCHANGE][4]--;
+    end
+    send(m);
+    send(report(4, id, "", "F", 10 * LOT, 4 * LOT, 100 * PRICE_ONE + PRICE_ONE / 100));
+    if (round % 2 == 1) send(report(4, live_id, id, "5", 5 * LOT, 0, 0));
+    wait_idle();
+    read_checks(2, 1);
+    read_checks(1, 3);
+    send(report(4, id, "", "4", 0, 0, 0));
+    send(report(4, live_id, "", "4", 0, 0, 0));
+    wait_idle();
+    read_checks(2, 1);
+    read_checks(1, 3);
+  end
+  // A report a few cycles behind the insert of its 11, accepted or refused
+  for (int offset = 3; offset < 9; offset++) begin
+    id = next_id("VI");
+    live_id = next_id("VL");
+    send(order(4, live_id, "ACC2", "AAPL", 1, 8 * LOT, 100 * PRICE_ONE));
+    wait_idle();
+    fork
+      send(order(4, id, (offset % 2) ? "ACC3" : "ACC1", "AAPL", 0, 3 * LOT, 100 * PRICE_ONE));
+      begin
+        repeat (offset) @(negedge clk);
+        send(report(4, id, live_id, "F", LOT, 2 * LOT, 100 * PRICE_ONE));
+      end
+    join
+    wait_idle();
+    read_checks(1, 1);
+    read_checks(2, 1);
+    send(report(4, id, "", "4", 0, 0, 0));
+    send(report(4, live_id, "", "4", 0, 0, 0));
+    wait_idle();
+    read_checks(1, 1);
+    read_checks(2, 1);
+  end
+  // A D that resends a live ClOrdID, with a fill of that order right behind,
+  // and the same after a cancel of the order, when the D inserts again
+  for (int offset = 0; offset < 8; offset++) begin
+    id = next_id("VD");
+    send(order(4, id, "ACC2", "AAPL", 1, 6 * LOT, 100 * PRICE_ONE));
+    wait_idle();
+    fork
+      begin
+        if (offset >= 4) send(report(4, id, "", "4", 0, 0, 0));
+        send(order(4, id, "ACC2", "AAPL", 0, 4 * LOT, 100 * PRICE_ONE));
+      end
+      begin
+        repeat (offset % 4 + 1) @(negedge clk);
+        send(report(4, id, "", "F", 2 * LOT, 2 * LOT, 100 * PRICE_ONE));
+      end
+    join
+    wait_idle();
+    read_checks(2, 1);
+    send(report(4, id, "", "4", 0, 0, 0));
+    wait_idle();
+    read_checks(2, 1);
+  end
+  gap[DIR_EXCHANGE] = OP_GAP;
+endtask
+
+// A fill whose 11 is an order refused in flight acts on its 41, which is of
+// another instrument (multiplier 1 against 50). Known to fail: the leaves
+// and fill notionals take the multiplier of the 11's instrument.
+task automatic test_fallback_multiplier();
+  string id;
+  string live_id;
+  for (int offset = 3; offset < 7; offset++) begin
+    id = next_id("FM");
+    live_id = next_id("FL");
+    send(order(4, live_id, "ACC2", "AAPL", 1, 10 * LOT, 100 * PRICE_ONE));
+    wait_idle();
+    fork
+      send(order(4, id, "ACC3", "ESZ6", 0, LOT, ES_PRICE));
+      begin
+        repeat (offset) @(negedge clk);
+        send(report(4, id, live_id, "F", 8 * LOT, 2 * LOT, 100 * PRICE_ONE));
+      end
+    join
+    wait_idle();
+    read_checks(2, 1);
+    send(report(4, live_id, "", "4", 0, 0, 0));
+    wait_idle();
+    read_checks(2, 1);
+  end
+endtask
+
 // Host pipeline commands issue among traffic without draining the pipeline
 task automatic test_host_in_traffic();
   longint start;
@@ -1058,6 +1209,10 @@ task automatic run_tests();
   test_host_in_traffic();
   $display("%0d: test_forwarding", cycle);
   test_forwarding();
+  $display("%0d: test_replaced_accounts", cycle);
+  test_replaced_accounts();
+  $display("%0d: test_report_variants", cycle);
+  test_report_variants();
   $display("%0d: test_random", cycle);
   test_random(600);
   $display("%0d: test_table_full", cycle);

@@ -10,7 +10,11 @@ module tb_pipe
     parameter int unsigned SESSIONS = 8,
     parameter int unsigned ORDERS = 1024,
     parameter int unsigned INSTRUMENTS = 256,
-    parameter int unsigned PRICE_SCALE = 4
+    parameter int unsigned PRICE_SCALE = 4,
+    // Runs only the known failing case of a fill that falls back to a 41 of
+    // another instrument. A parameter rather than a plusarg, so the default
+    // build does not carry both sequences in one process.
+    parameter bit FALLBACK_MULTIPLIER = 1'b0
 );
 
   `include "pipe_model.svh"
@@ -125,12 +129,15 @@ module tb_pipe
 
   pipe_model model;
 
+  // A run of a known failing case names it in every failure line
+  string case_name = "";
+
   function automatic void check(bit ok, string what);
     if (ok) begin
       passed++;
     end else begin
       failed++;
-      $error("tb_pipe: %s", what);
+      $error("tb_pipe: %s%s", case_name, what);
     end
   endfunction
 
@@ -697,8 +704,18 @@ module tb_pipe
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
-    if ($test$plusargs("STASH_TESTS")) run_stash_tests();
-    else run_tests();
+    if ($test$plusargs("STASH_TESTS")) begin
+      run_stash_tests();
+    end else if (FALLBACK_MULTIPLIER) begin
+      case_name = "fallback multiplier: ";
+      order_number = 0;
+      test_init();
+      setup_tables();
+      release_all();
+      test_fallback_multiplier();
+    end else begin
+      run_tests();
+    end
 
     wait_idle();
     check_counters("end");
