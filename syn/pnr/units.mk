@@ -4,7 +4,8 @@
 
 PNR_UNITS ?= framer collar_check token_refill recip_div notional_mul mod_check decimal field_decoder \
              editor hold_writer hold_sched hold_egress host_regs host_reject host_tx host_admin \
-             exposure free_list
+             exposure free_list session_state order_update risk_numbers risk_arith \
+             issue order_index key_table order_mover order_forward risk_decide
 
 PNR_TOP_framer        := alb_framer
 PNR_LIST_framer       := syn/front/front.f
@@ -75,3 +76,43 @@ PNR_PARAMS_exposure   := INSTRUMENTS=256
 PNR_TOP_free_list     := alb_free_list
 PNR_LIST_free_list    := syn/pnr/pipe.f
 PNR_PARAMS_free_list  := ORDERS=1024
+
+# Risk units below the engine, at the smallest build. The order update has no
+# clock, so its ports are timed against the clock of the constraints alone.
+PNR_TOP_session_state    := alb_session_state
+PNR_LIST_session_state   := syn/pnr/pipe.f
+PNR_PARAMS_session_state := SESSIONS=8 RELEASE_DELAY=14
+
+PNR_TOP_order_update     := alb_order_update
+PNR_LIST_order_update    := syn/pnr/pipe.f
+
+PNR_TOP_risk_numbers     := alb_risk_numbers
+PNR_LIST_risk_numbers    := syn/pnr/pipe.f
+
+PNR_TOP_risk_arith       := alb_risk_arith
+PNR_LIST_risk_arith      := syn/pnr/pipe.f
+
+PNR_TOP_order_forward    := alb_order_forward
+PNR_LIST_order_forward   := syn/pnr/pipe.f
+PNR_PARAMS_order_forward := ORDERS=1024
+
+PNR_TOP_risk_decide      := alb_risk_decide
+PNR_LIST_risk_decide     := syn/pnr/pipe.f
+PNR_PARAMS_risk_decide   := SESSIONS=8 INSTRUMENTS=256
+
+# Lookup units at the smallest build; the key tables as the symbol table
+PNR_TOP_issue            := alb_issue
+PNR_LIST_issue           := syn/pnr/lookup.f
+PNR_PARAMS_issue         := SESSIONS=8 WINDOW=32
+
+PNR_TOP_order_index      := alb_order_index
+PNR_LIST_order_index     := syn/pnr/lookup.f
+PNR_PARAMS_order_index   := ORDERS=1024 WINDOW=32
+
+PNR_TOP_key_table        := alb_key_table
+PNR_LIST_key_table       := syn/pnr/lookup.f
+PNR_PARAMS_key_table     := BUCKETS=128 INDEX_W=8
+
+PNR_TOP_order_mover      := alb_order_mover
+PNR_LIST_order_mover     := syn/pnr/lookup.f
+PNR_PARAMS_order_mover   := ORDERS=1024
