@@ -25,7 +25,11 @@ export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 export POST_MACRO_PLACE_TCL = $(ALB_ROOT)/syn/pnr/macro_orient.tcl
 
-# Floorplan
+# Floorplan. The order update is logic between two records of 2,376 bits,
+# so its die is sized by its pins.
+ifeq ($(ALB_UNIT),order_update)
+export CORE_UTILIZATION ?= 3
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55
 export CORE_MARGIN       = 2
