@@ -66,6 +66,9 @@ TMPDIR=/tmp gatesyn ref --top "$top" -D ALB_ASAP7_MACROS "${gparams[@]}" \
   > "$out/eq/ref.log" 2>&1 || fail "reference failed" "$out/eq/ref.log"
 cp "$results/6_final.v" "$out/eq/in/routed.v"
 liblist=$(printf "'%s', " "${libs[@]}")
+# A unit without a clock port (the order update) names no clock
+clocks="['i_clk']"
+grep -qE 'input[^;]*\bi_clk\b' "$out/eq/in/routed.v" || clocks="[]"
 cat > "$out/eq/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -76,7 +79,7 @@ liberty_files: [${liblist%, }]
 mode: replace
 golden_x: free
 coarse_cells: true
-clock: ['i_clk']
+clock: $clocks
 hints: ['in/stages']
 budget_wall_s: 3600
 JOB
