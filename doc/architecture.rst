@@ -336,6 +336,14 @@ L1, and the op one cycle ahead is still deciding, so every sum is formed with
 and without its change and chosen at L2. A report's change is complete at
 R6, so it joins this scheme like any other.
 
+The sums are arranged so that no address compare and no wide select sits in
+front of a 133-bit add. At L0 the change of the op ahead is added to ours
+whether or not it touches the same entry. The address matches are registered,
+in one copy for every 32 bits that they steer, and pick that sum at L1 on the
+operand that arrives early, while the state from the RAM is the late one. At
+L2 both candidates are checked against the limits, and only the three result
+bits are picked once the op ahead has decided.
+
 The token bucket of the op at L2 is refilled over L0 to L2 from the state
 read at L0. An op's time is its L0 cycle (issue + 12). When one of the three
 ops decided before it took a token of the same session, the op uses that

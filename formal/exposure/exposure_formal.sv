@@ -271,7 +271,7 @@ module exposure_formal
   // The module adds the change of the op ahead to ours one stage early, so it
   // computes base + (ahead + ours) where the model has (base + ahead) + ours.
   // The solver cannot reorder 133-bit sums in reasonable time, so we state the
-  // identity for the five sums that differ. Each holds for all values.
+  // identity for each sum that differs. Each holds for all values.
   logic signed [SUM_W-1:0] base_open;
   logic signed [SUM_W-1:0] base_filled;
   logic signed [SUM_W-1:0] base_gross;
@@ -295,6 +295,40 @@ module exposure_formal
   m_assoc_gross_sum :
   assume property (@(posedge i_clk) base_gross + (op2_r.d_gross + SUM_W'(op1_r.notional))
                    == (base_gross + op2_r.d_gross) + SUM_W'(op1_r.notional));
+
+  // The instrument sums are regrouped the same way, and the position check
+  // adds the state's terms first and the op's terms, formed a stage early,
+  // after them.
+  logic signed [QSUM_W-1:0] base_net;
+  logic signed [QSUM_W-1:0] base_open_buy;
+  logic signed [QSUM_W-1:0] base_open_sell;
+  logic signed [QSUM_W-1:0] qty_1;
+
+  assign base_net = QSUM_W'(u_dut.base_instr.net);
+  assign base_open_buy = QSUM_W'(u_dut.base_instr.open_buy);
+  assign base_open_sell = QSUM_W'(u_dut.base_instr.open_sell);
+  assign qty_1 = QSUM_W'(op1_r.qty);
+
+  m_assoc_net :
+  assume property (@(posedge i_clk) base_net + (op2_r.d_net + op1_r.d_net)
+                   == (base_net + op2_r.d_net) + op1_r.d_net);
+  m_assoc_open_buy :
+  assume property (@(posedge i_clk) base_open_buy + (op2_r.d_open_buy + op1_r.d_open_buy)
+                   == (base_open_buy + op2_r.d_open_buy) + op1_r.d_open_buy);
+  m_assoc_open_sell :
+  assume property (@(posedge i_clk) base_open_sell + (op2_r.d_open_sell + op1_r.d_open_sell)
+                   == (base_open_sell + op2_r.d_open_sell) + op1_r.d_open_sell);
+  m_assoc_position_buy :
+  assume property (@(posedge i_clk) (base_net + base_open_buy)
+                   + (op2_r.d_net + op2_r.d_open_buy + qty_1)
+                   == (base_net + op2_r.d_net) + (base_open_buy + op2_r.d_open_buy) + qty_1);
+  m_assoc_position_sell :
+  assume property (@(posedge i_clk) (base_open_sell - base_net)
+                   + (op2_r.d_open_sell - op2_r.d_net + qty_1)
+                   == (base_open_sell + op2_r.d_open_sell) + qty_1 - (base_net + op2_r.d_net));
+  m_assoc_position_sell_alone :
+  assume property (@(posedge i_clk) (base_open_sell - base_net) + qty_1
+                   == base_open_sell + qty_1 - base_net);
 
   // Committed state stays in range, as the decision logic ensures
   m_open_range :

@@ -12,7 +12,10 @@ module alb_exposure
     localparam int unsigned EXPOSURE_W = NOTIONAL_W + 2,
     localparam int unsigned SUM_W = NOTIONAL_W + 5,
     localparam int unsigned QUANTITY_W = POSITION_W + 2,
-    localparam int unsigned QSUM_W = POSITION_W + 5
+    localparam int unsigned QSUM_W = POSITION_W + 5,
+    localparam int unsigned SLICE_W = 32,
+    localparam int unsigned SUM_SLICES = (SUM_W + SLICE_W - 1) / SLICE_W,
+    localparam int unsigned QSUM_SLICES = (QSUM_W + SLICE_W - 1) / SLICE_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -63,17 +66,38 @@ module alb_exposure
     logic [EXPOSURE_W-1:0] gross;
   } account_state_t;
 
-  // Our change plus, for the second assumption, that of the op ahead
+  // What a candidate adds to the state it reads: our change, and for the
+  // second candidate that of the op ahead
   typedef struct packed {
-    logic signed [SUM_W-1:0] open;
-    logic signed [SUM_W-1:0] filled;
-    logic signed [SUM_W-1:0] gross;
-    logic signed [SUM_W-1:0] open_sum;
-    logic signed [SUM_W-1:0] gross_sum;
-    logic signed [SUM_W-1:0] new_open;
-    logic signed [SUM_W-1:0] new_filled;
-    logic signed [SUM_W-1:0] new_gross;
+    logic signed [SUM_W-1:0]  open;
+    logic signed [SUM_W-1:0]  filled;
+    logic signed [SUM_W-1:0]  gross;
+    logic signed [SUM_W-1:0]  open_sum;
+    logic signed [SUM_W-1:0]  gross_sum;
+    logic signed [SUM_W-1:0]  new_open;
+    logic signed [SUM_W-1:0]  new_filled;
+    logic signed [SUM_W-1:0]  new_gross;
+    logic signed [QSUM_W-1:0] net;
+    logic signed [QSUM_W-1:0] open_buy;
+    logic signed [QSUM_W-1:0] open_sell;
+    logic signed [QSUM_W-1:0] position;
+    logic signed [QSUM_W-1:0] new_net;
+    logic signed [QSUM_W-1:0] new_open_buy;
+    logic signed [QSUM_W-1:0] new_open_sell;
   } addend_t;
+
+  // Sums of our change and that of the op ahead, formed at L0
+  typedef struct packed {
+    logic signed [SUM_W-1:0]  open_sum;
+    logic signed [SUM_W-1:0]  gross_sum;
+    logic signed [SUM_W-1:0]  new_open;
+    logic signed [SUM_W-1:0]  new_filled;
+    logic signed [SUM_W-1:0]  new_gross;
+    logic signed [QSUM_W-1:0] position;
+    logic signed [QSUM_W-1:0] new_net;
+    logic signed [QSUM_W-1:0] new_open_buy;
+    logic signed [QSUM_W-1:0] new_open_sell;
+  } ahead_sum_t;
 
   typedef struct packed {
     logic signed [QUANTITY_W-1:0] net;
@@ -160,55 +184,75 @@ module alb_exposure
     l0_op.position_limit = i_position_limit;
   end
 
-  // What each candidate adds to the state: our change, and for the second
-  // candidate that of the op ahead. The op ahead at L1 is the one at L1 now,
-  // so the sums and every address match are formed a stage early and
-  // registered, which leaves one add after the RAM read.
-  addend_t [1:0] addend_nxt;
-  addend_t [1:0] l1_addend;
-  logic ahead_instr_r;
-  logic [1:0] forward_account_r;  // w, w1
-  logic [1:0] forward_instr_r;
+  // Picks one of two words slice by slice, each slice under its own copy of
+  // the select
+  function automatic logic [SUM_W-1:0] pick(input logic [SUM_SLICES-1:0] select,
+                                            input logic [SUM_W-1:0] when_set,
+                                            input logic [SUM_W-1:0] otherwise);
+    for (int index = 0; index < SUM_W; index++) begin
+      pick[index] = select[index/SLICE_W] ? when_set[index] : otherwise[index];
+    end
+  endfunction
+
+  // L0: the op ahead (now at L1) plus ours. The sums are formed whether or not
+  // it touches our entry, and the address match only picks them at L1, where
+  // the state read from the RAM is the late operand. That keeps the match and
+  // its fan-out off the adders.
+  localparam int unsigned ACCOUNT_FIELDS = 8;
+  localparam int unsigned INSTR_FIELDS = 7;
+  localparam int unsigned STATE_FIELDS = 3;
+
+  ahead_sum_t ahead_sum_nxt;
+  ahead_sum_t l1_ahead_sum;
 
   always_comb begin
-    logic ahead_account;
-    ahead_account = l1_op.valid && l1_op.touch && l1_op.account == l0_op.account;
-    for (int ahead = 0; ahead < 2; ahead++) begin
-      logic signed [SUM_W-1:0] open;
-      logic signed [SUM_W-1:0] filled;
-      logic signed [SUM_W-1:0] gross;
-      open   = '0;
-      filled = '0;
-      gross  = '0;
-      if (ahead == 1 && ahead_account) begin
-        open   = l1_op.d_open;
-        filled = l1_op.d_filled;
-        gross  = l1_op.d_gross;
-      end
-      addend_nxt[ahead].open = open;
-      addend_nxt[ahead].filled = filled;
-      addend_nxt[ahead].gross = gross;
-      addend_nxt[ahead].open_sum = open + SUM_W'(l0_op.notional);
-      addend_nxt[ahead].gross_sum = gross + SUM_W'(l0_op.notional);
-      addend_nxt[ahead].new_open = open + l0_op.d_open;
-      addend_nxt[ahead].new_filled = filled + l0_op.d_filled;
-      addend_nxt[ahead].new_gross = gross + l0_op.d_gross;
-    end
+    ahead_sum_nxt.open_sum = l1_op.d_open + SUM_W'(l0_op.notional);
+    ahead_sum_nxt.gross_sum = l1_op.d_gross + SUM_W'(l0_op.notional);
+    ahead_sum_nxt.new_open = l1_op.d_open + l0_op.d_open;
+    ahead_sum_nxt.new_filled = l1_op.d_filled + l0_op.d_filled;
+    ahead_sum_nxt.new_gross = l1_op.d_gross + l0_op.d_gross;
+    ahead_sum_nxt.position = l0_op.buy ?
+        l1_op.d_net + l1_op.d_open_buy + QSUM_W'(l0_op.qty) :
+        l1_op.d_open_sell - l1_op.d_net + QSUM_W'(l0_op.qty);
+    ahead_sum_nxt.new_net = l1_op.d_net + l0_op.d_net;
+    ahead_sum_nxt.new_open_buy = l1_op.d_open_buy + l0_op.d_open_buy;
+    ahead_sum_nxt.new_open_sell = l1_op.d_open_sell + l0_op.d_open_sell;
   end
+
+  // Address matches, one copy of each for every slice that it steers. The
+  // copies carry keep, so that synthesis does not join them into one
+  // register with a fan-out of a thousand.
+  logic ahead_account;
+  logic ahead_instr;
+  logic [1:0] forward_account;  // w, w1
+  logic [1:0] forward_instr;
+  (* keep *) logic [ACCOUNT_FIELDS-1:0][SUM_SLICES-1:0] ahead_account_r;
+  (* keep *) logic [INSTR_FIELDS-1:0][QSUM_SLICES-1:0] ahead_instr_r;
+  (* keep *) logic [1:0][STATE_FIELDS-1:0][SUM_SLICES-1:0] forward_account_r;
+  (* keep *) logic [1:0][STATE_FIELDS-1:0][QSUM_SLICES-1:0] forward_instr_r;
+
+  assign ahead_account = l1_op.valid && l1_op.touch && l1_op.account == l0_op.account;
+  assign ahead_instr = l1_op.valid && l1_op.touch && l1_op.instrument == l0_op.instrument;
+  assign forward_account[0] = l2_op.valid && l2_op.touch && l2_op.account == l0_op.account;
+  assign forward_account[1] = w_r.valid && w_r.touch && w_r.account == l0_op.account;
+  assign forward_instr[0] = l2_op.valid && l2_op.touch && l2_op.instrument == l0_op.instrument;
+  assign forward_instr[1] = w_r.valid && w_r.touch && w_r.instrument == l0_op.instrument;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      l1_addend <= '0;
-      ahead_instr_r <= 1'b0;
+      l1_ahead_sum <= '0;
+      ahead_account_r <= '0;
+      ahead_instr_r <= '0;
       forward_account_r <= '0;
       forward_instr_r <= '0;
     end else begin
-      l1_addend <= addend_nxt;
-      ahead_instr_r <= l1_op.valid && l1_op.touch && l1_op.instrument == l0_op.instrument;
-      forward_account_r[0] <= l2_op.valid && l2_op.touch && l2_op.account == l0_op.account;
-      forward_account_r[1] <= w_r.valid && w_r.touch && w_r.account == l0_op.account;
-      forward_instr_r[0] <= l2_op.valid && l2_op.touch && l2_op.instrument == l0_op.instrument;
-      forward_instr_r[1] <= w_r.valid && w_r.touch && w_r.instrument == l0_op.instrument;
+      l1_ahead_sum <= ahead_sum_nxt;
+      ahead_account_r <= {(ACCOUNT_FIELDS * SUM_SLICES) {ahead_account}};
+      ahead_instr_r <= {(INSTR_FIELDS * QSUM_SLICES) {ahead_instr}};
+      for (int older = 0; older < 2; older++) begin
+        forward_account_r[older] <= {(STATE_FIELDS * SUM_SLICES) {forward_account[older]}};
+        forward_instr_r[older]   <= {(STATE_FIELDS * QSUM_SLICES) {forward_instr[older]}};
+      end
     end
   end
 
@@ -279,69 +323,136 @@ module alb_exposure
     if (i_limit_we && i_limit_account == l1_op.account) l1_limit = i_limit_data;
   end
 
-  // L1: forward the decided ops, then both candidates
+  // L1: forward the decided ops; the newer one wins
+  typedef logic [STATE_FIELDS-1:0][EXPOSURE_W-1:0] account_words_t;
+  typedef logic [STATE_FIELDS-1:0][QUANTITY_W-1:0] instr_words_t;
+
+  account_words_t w_account;
+  account_words_t w1_account;
+  account_words_t ram_account;
+  account_words_t base_account_words;
+  instr_words_t   w_instr;
+  instr_words_t   w1_instr;
+  instr_words_t   ram_instr;
+  instr_words_t   base_instr_words;
   account_state_t base_account;
-  instr_state_t base_instr;
-  candidate_t [1:0] cand_nxt;
+  instr_state_t   base_instr;
+
+  assign w_account = account_words_t'(w_r.account_state);
+  assign w1_account = account_words_t'(w1_r.account_state);
+  assign ram_account = account_words_t'(account_q);
+  assign w_instr = instr_words_t'(w_r.instr_state);
+  assign w1_instr = instr_words_t'(w1_r.instr_state);
+  assign ram_instr = instr_words_t'(instr_q);
 
   always_comb begin
-    base_account = account_state_t'(account_q);
-    base_instr   = instr_state_t'(instr_q);
-    if (forward_account_r[1]) begin
-      base_account = w1_r.account_state;
-    end
-    if (forward_account_r[0]) begin
-      base_account = w_r.account_state;
-    end
-    if (forward_instr_r[1]) begin
-      base_instr = w1_r.instr_state;
-    end
-    if (forward_instr_r[0]) begin
-      base_instr = w_r.instr_state;
+    for (int field = 0; field < STATE_FIELDS; field++) begin
+      base_account_words[field] = EXPOSURE_W'(pick(
+        forward_account_r[0][field],
+        SUM_W'(w_account[field]),
+        pick(
+          forward_account_r[1][field], SUM_W'(w1_account[field]), SUM_W'(ram_account[field]))
+      ));
+      base_instr_words[field] = QUANTITY_W'(pick(
+        SUM_SLICES'(forward_instr_r[0][field]),
+        SUM_W'(w_instr[field]),
+        pick(
+          SUM_SLICES'(forward_instr_r[1][field]), SUM_W'(w1_instr[field]), SUM_W'(ram_instr[field]))
+      ));
     end
   end
+
+  assign base_account = account_state_t'(base_account_words);
+  assign base_instr   = instr_state_t'(base_instr_words);
+
+  // What each candidate adds: ours alone, and for the second the sums with
+  // the op ahead (now at L2) where it touches our entry
+  addend_t [1:0] addend;
+
+  always_comb begin
+    addend[0] = '0;
+    addend[0].open_sum = SUM_W'(l1_op.notional);
+    addend[0].gross_sum = SUM_W'(l1_op.notional);
+    addend[0].new_open = l1_op.d_open;
+    addend[0].new_filled = l1_op.d_filled;
+    addend[0].new_gross = l1_op.d_gross;
+    addend[0].position = QSUM_W'(l1_op.qty);
+    addend[0].new_net = l1_op.d_net;
+    addend[0].new_open_buy = l1_op.d_open_buy;
+    addend[0].new_open_sell = l1_op.d_open_sell;
+
+    addend[1].open = pick(ahead_account_r[0], l2_op.d_open, '0);
+    addend[1].filled = pick(ahead_account_r[1], l2_op.d_filled, '0);
+    addend[1].gross = pick(ahead_account_r[2], l2_op.d_gross, '0);
+    addend[1].open_sum = pick(ahead_account_r[3], l1_ahead_sum.open_sum, addend[0].open_sum);
+    addend[1].gross_sum = pick(ahead_account_r[4], l1_ahead_sum.gross_sum, addend[0].gross_sum);
+    addend[1].new_open = pick(ahead_account_r[5], l1_ahead_sum.new_open, addend[0].new_open);
+    addend[1].new_filled = pick(ahead_account_r[6], l1_ahead_sum.new_filled, addend[0].new_filled);
+    addend[1].new_gross = pick(ahead_account_r[7], l1_ahead_sum.new_gross, addend[0].new_gross);
+    addend[1].net = QSUM_W'(pick(SUM_SLICES'(ahead_instr_r[0]), SUM_W'(l2_op.d_net), '0));
+    addend[1].open_buy = QSUM_W'(pick(SUM_SLICES'(ahead_instr_r[1]), SUM_W'(l2_op.d_open_buy), '0));
+    addend[1].open_sell =
+        QSUM_W'(pick(SUM_SLICES'(ahead_instr_r[2]), SUM_W'(l2_op.d_open_sell), '0));
+    addend[1].position = QSUM_W'(pick(SUM_SLICES'(ahead_instr_r[3]), SUM_W'(l1_ahead_sum.position),
+                                      SUM_W'(addend[0].position)));
+    addend[1].new_net = QSUM_W'(pick(SUM_SLICES'(ahead_instr_r[4]), SUM_W'(l1_ahead_sum.new_net),
+                                     SUM_W'(addend[0].new_net)));
+    addend[1].new_open_buy = QSUM_W'(pick(
+      SUM_SLICES'(ahead_instr_r[5]),
+      SUM_W'(l1_ahead_sum.new_open_buy),
+      SUM_W'(addend[0].new_open_buy)
+    ));
+    addend[1].new_open_sell = QSUM_W'(pick(
+      SUM_SLICES'(ahead_instr_r[6]),
+      SUM_W'(l1_ahead_sum.new_open_sell),
+      SUM_W'(addend[0].new_open_sell)
+    ));
+  end
+
+  // Both candidates, one add each after the RAM read
+  candidate_t [1:0] cand_nxt;
 
   always_comb begin
     for (int ahead = 0; ahead < 2; ahead++) begin
       logic signed [ SUM_W-1:0] open;
+      logic signed [ SUM_W-1:0] filled;
+      logic signed [ SUM_W-1:0] gross;
       logic signed [QSUM_W-1:0] net;
       logic signed [QSUM_W-1:0] open_buy;
       logic signed [QSUM_W-1:0] open_sell;
+      open = SUM_W'(base_account.open);
+      filled = SUM_W'(base_account.filled);
+      gross = SUM_W'(base_account.gross);
       net = QSUM_W'(base_instr.net);
       open_buy = QSUM_W'(base_instr.open_buy);
       open_sell = QSUM_W'(base_instr.open_sell);
-      if (ahead == 1 && ahead_instr_r) begin
-        net = net + l2_op.d_net;
-        open_buy = open_buy + l2_op.d_open_buy;
-        open_sell = open_sell + l2_op.d_open_sell;
-      end
-      open = SUM_W'(base_account.open) + l1_addend[ahead].open;
-      cand_nxt[ahead].open = open;
-      cand_nxt[ahead].filled = SUM_W'(base_account.filled) + l1_addend[ahead].filled;
-      cand_nxt[ahead].gross = SUM_W'(base_account.gross) + l1_addend[ahead].gross;
-      cand_nxt[ahead].open_sum = SUM_W'(base_account.open) + l1_addend[ahead].open_sum;
-      cand_nxt[ahead].gross_sum = SUM_W'(base_account.gross) + l1_addend[ahead].gross_sum;
-      cand_nxt[ahead].new_open = SUM_W'(base_account.open) + l1_addend[ahead].new_open;
-      cand_nxt[ahead].new_filled = l1_op.clear_filled ? '0 :
-          SUM_W'(base_account.filled) + l1_addend[ahead].new_filled;
+      cand_nxt[ahead].open = open + addend[ahead].open;
+      cand_nxt[ahead].filled = filled + addend[ahead].filled;
+      cand_nxt[ahead].gross = gross + addend[ahead].gross;
+      cand_nxt[ahead].open_sum = open + addend[ahead].open_sum;
+      cand_nxt[ahead].gross_sum = gross + addend[ahead].gross_sum;
+      cand_nxt[ahead].new_open = open + addend[ahead].new_open;
+      cand_nxt[ahead].new_filled = l1_op.clear_filled ? '0 : filled + addend[ahead].new_filled;
       // Clearing the filled part leaves gross equal to the open notional
-      cand_nxt[ahead].new_gross = l1_op.clear_filled ? open :
-          SUM_W'(base_account.gross) + l1_addend[ahead].new_gross;
-      cand_nxt[ahead].net = net;
-      cand_nxt[ahead].open_buy = open_buy;
-      cand_nxt[ahead].open_sell = open_sell;
-      cand_nxt[ahead].position_sum = l1_op.buy ? net + open_buy + QSUM_W'(l1_op.qty) :
-                                                 open_sell + QSUM_W'(l1_op.qty) - net;
-      cand_nxt[ahead].new_net = net + l1_op.d_net;
-      cand_nxt[ahead].new_open_buy = open_buy + l1_op.d_open_buy;
-      cand_nxt[ahead].new_open_sell = open_sell + l1_op.d_open_sell;
+      cand_nxt[ahead].new_gross = l1_op.clear_filled ? cand_nxt[ahead].open :
+          gross + addend[ahead].new_gross;
+      cand_nxt[ahead].net = net + addend[ahead].net;
+      cand_nxt[ahead].open_buy = open_buy + addend[ahead].open_buy;
+      cand_nxt[ahead].open_sell = open_sell + addend[ahead].open_sell;
+      cand_nxt[ahead].position_sum = l1_op.buy ? net + open_buy + addend[ahead].position :
+                                                 open_sell - net + addend[ahead].position;
+      cand_nxt[ahead].new_net = net + addend[ahead].new_net;
+      cand_nxt[ahead].new_open_buy = open_buy + addend[ahead].new_open_buy;
+      cand_nxt[ahead].new_open_sell = open_sell + addend[ahead].new_open_sell;
     end
   end
 
   // L2: the op ahead has decided
   candidate_t chosen;
+  logic ahead_committed;
 
-  assign chosen = (w_r.valid && w_commit_r) ? l2_cand[1] : l2_cand[0];
+  assign ahead_committed = w_r.valid && w_commit_r;
+  assign chosen = ahead_committed ? l2_cand[1] : l2_cand[0];
 
   // Limits written since the read: the write of the cycle after it was
   // taken at L1, and the op ahead may write one now
@@ -356,9 +467,23 @@ module alb_exposure
     end
   end
 
-  assign o_open_ok = chosen.open_sum <= $signed(SUM_W'(open_limit));
-  assign o_gross_ok = chosen.gross_sum <= $signed(SUM_W'(gross_limit));
-  assign o_position_ok = chosen.position_sum <= $signed(QSUM_W'(l2_op.position_limit));
+  // Both candidates are checked, and only the results are picked, so the
+  // compares do not wait for the pick of the wide sums
+  logic [1:0] open_ok;
+  logic [1:0] gross_ok;
+  logic [1:0] position_ok;
+
+  always_comb begin
+    for (int ahead = 0; ahead < 2; ahead++) begin
+      open_ok[ahead] = l2_cand[ahead].open_sum <= $signed(SUM_W'(open_limit));
+      gross_ok[ahead] = l2_cand[ahead].gross_sum <= $signed(SUM_W'(gross_limit));
+      position_ok[ahead] = l2_cand[ahead].position_sum <= $signed(QSUM_W'(l2_op.position_limit));
+    end
+  end
+
+  assign o_open_ok = open_ok[ahead_committed];
+  assign o_gross_ok = gross_ok[ahead_committed];
+  assign o_position_ok = position_ok[ahead_committed];
   assign o_open = EXPOSURE_W'(chosen.open);
   assign o_gross = EXPOSURE_W'(chosen.gross);
   assign o_net = QUANTITY_W'(chosen.net);
@@ -411,12 +536,12 @@ module alb_exposure
     end
   end
 
-  // The check operands and the op ahead's account change are used a stage earlier
+  // The check operands and our own change are used a stage earlier
   logic unused_operands;
 
-  assign unused_operands = ^{l2_op.notional, l2_op.qty, l2_op.buy, l2_op.d_open, l2_op.d_filled,
-                             l2_op.d_gross, l2_op.clear_filled, w1_r.valid, w1_r.touch,
-                             w1_r.account, w1_r.instrument};
+  assign unused_operands = ^{l2_op.notional, l2_op.qty, l2_op.buy, l2_op.clear_filled,
+                             w1_r.valid, w1_r.touch, w1_r.account, w1_r.instrument,
+                             chosen.open_sum, chosen.gross_sum, chosen.position_sum};
 
 `ifndef SYNTHESIS
   // Exposure never goes below zero
@@ -435,6 +560,16 @@ module alb_exposure
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (l1_op.valid && l1_op.clear_filled) |-> !i_valid)
   else $error("alb_exposure: op directly behind a gross clear");
+  // Every copy of a match holds the same value
+  a_copies_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ahead_account_r == {(ACCOUNT_FIELDS * SUM_SLICES) {ahead_account_r[0][0]}}
+    && ahead_instr_r == {(INSTR_FIELDS * QSUM_SLICES) {ahead_instr_r[0][0]}}
+    && forward_account_r[0] == {(STATE_FIELDS * SUM_SLICES) {forward_account_r[0][0][0]}}
+    && forward_account_r[1] == {(STATE_FIELDS * SUM_SLICES) {forward_account_r[1][0][0]}}
+    && forward_instr_r[0] == {(STATE_FIELDS * QSUM_SLICES) {forward_instr_r[0][0][0]}}
+    && forward_instr_r[1] == {(STATE_FIELDS * QSUM_SLICES) {forward_instr_r[1][0][0]}})
+  else $error("alb_exposure: copies of an address match differ");
 `endif
 
 endmodule
