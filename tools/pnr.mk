@@ -24,4 +24,5 @@ pnr:
 	exit $$failed
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
-	@tools/pnr_unit.sh $* $(PNR_TOP_$*) $(PNR_LIST_$*) $(PNR_BUILD)/$* $(PNR_PARAMS_$*)
+	@PNR_MAX_CELLS=$(or $(PNR_CELLS_$*),$(PNR_MAX_CELLS),40000) \
+	  tools/pnr_unit.sh $* $(PNR_TOP_$*) $(PNR_LIST_$*) $(PNR_BUILD)/$* $(PNR_PARAMS_$*)
