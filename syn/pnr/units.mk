@@ -86,8 +86,11 @@ PNR_PARAMS_session_state := SESSIONS=8 RELEASE_DELAY=14
 PNR_TOP_order_update     := alb_order_update
 PNR_LIST_order_update    := syn/pnr/pipe.f
 
+# Two 16-deep FIFOs of number records, with no parameter to shrink them, so
+# the unit gets a higher cell limit instead of being split
 PNR_TOP_risk_numbers     := alb_risk_numbers
 PNR_LIST_risk_numbers    := syn/pnr/pipe.f
+PNR_CELLS_risk_numbers   := 60000
 
 PNR_TOP_risk_arith       := alb_risk_arith
 PNR_LIST_risk_arith      := syn/pnr/pipe.f
