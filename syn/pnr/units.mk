@@ -107,8 +107,10 @@ PNR_LIST_risk_decide     := syn/pnr/pipe.f
 PNR_PARAMS_risk_decide   := SESSIONS=8 INSTRUMENTS=256
 
 # Lookup units at the smallest build; the key tables as the symbol table
-# The issue stage is 61,000 cells at its smallest build, with no submodule
-# that is not laid out alone, so it gets a higher cell limit
+
+# The issue stage is 61,000 cells at its smallest build, and its one
+# submodule (the reciprocal divider) is laid out alone already, so it gets a
+# higher cell limit
 PNR_TOP_issue            := alb_issue
 PNR_LIST_issue           := syn/pnr/lookup.f
 PNR_PARAMS_issue         := SESSIONS=8 WINDOW=32
