@@ -1,6 +1,8 @@
 # Units laid out alone, each with its top, file list and parameters. Blocks
 # past 40,000 cells are taken at their smallest parameters or split into
-# their submodules.
+# their submodules, and the few that neither brings under it name a limit of
+# their own. The order index (149,000 cells at its smallest) has none, so it
+# stops after synthesis.
 
 PNR_UNITS ?= framer collar_check token_refill recip_div notional_mul mod_check decimal field_decoder \
              editor hold_writer hold_sched hold_egress host_regs host_reject host_tx host_admin \
