@@ -689,6 +689,24 @@ and 45 in the message, and the editor swaps their digits when 45 comes
 first. A beat that holds both takes one extra pass, which costs a cycle on
 client out, where no latency target applies.
 
+Each editor keeps its per-session state in two ``alb_ram_1r1w`` register
+files. One holds the message context (renumber flag, beat index, edit
+positions, the lane classes of the next beat and the running checksum) and is
+written a cycle after every beat. The other holds the new digits of 34, 9 and
+45 with their digit checksum, written by the last preparation cycle. Because
+the read takes a cycle, both are read a cycle before the beat, at the session
+that the source names for its next beat (``i_next_session``), or at the
+stalled beat's own session. On exchange out the scheduler gives the session
+of the beat it loads into its output register. On client out the merger
+passes whole messages, so every beat after the first belongs to the session
+of the beat before it. A first beat takes its context from the descriptor
+and needs no read. The context written in the cycle before the beat, and the
+one written in the cycle of its read, are forwarded from the write-back
+registers, and so is a digit write in the cycle of the read. The counters of
+34 stay in flip-flops, because the first beat of a message on client out is
+not known a cycle ahead. Client out stores 144 bits of context and 115 of
+digits per session, and exchange out, which has no 45, 116 and 71.
+
 RefSeqNum map
 -------------
 

@@ -779,3 +779,44 @@ Review of the mover and the table-full rule
        the insert, with the guarantee for random keys. Counter 25 counts
        stash entries relocated into the table.
      - ``order_occupancy``, ``rejected_claim``
+
+Review of the editors' register files
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A beat after the first of its message reads the context of another
+       session, because its session was not the one named a cycle ahead.
+     - high
+     - A stalled beat reads its own session again. The scheduler names the
+       session of the beat it loads into its output register, and on
+       client out the merger's whole messages make it the session of the
+       beat before. The editor asserts that every such beat was read at its
+       own session, and the scheduler that each loaded beat has the session
+       it named.
+     - editor unit test (random idle cycles and output stalls); hold unit
+       test; every top-level test
+   * - A beat reads the word of a session that was written in the cycle
+       before it, or in the cycle of its read, and gets the old word.
+     - high
+     - The write-back register and the register behind it are compared with
+       the session read and forwarded, and a digit write in the cycle of the
+       read is forwarded the same way. Shadow copies written in the cycle of
+       each beat check the result in simulation.
+     - editor unit test, ``forwarding`` (one session back to back, and two
+       and three sessions in turn, so each source is used); each forward
+       removed in turn was caught
+   * - A message's first beat on client out reads a register file at the
+       wrong session.
+     - low
+     - A first beat takes its context from the descriptor, and its digits
+       are not used before the second beat, which the preparation cycles
+       forward. The counters of 34 stay in flip-flops, read in the cycle of
+       the first beat.
+     - editor unit test, ``-GOUT=1``

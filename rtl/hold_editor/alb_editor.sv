@@ -1,9 +1,11 @@
 // Field editor for 34, 9 and 10, and a translated 45, on one output stream.
-// The first stage looks up the session's message context, drops the old
-// digits of the rewritten values, squeezes the beat and adds its bytes to the
-// running checksum. On a message's first beat it also takes the session's BCD
-// counter, and a two-cycle side pipeline prepares the new digits of 34, 45 and
-// 9 before any beat needs them. The packer inserts the digits and packs beats.
+// The first stage takes the session's message context, drops the old digits
+// of the rewritten values, squeezes the beat and adds its bytes to the running
+// checksum. On a message's first beat it also takes the session's BCD counter,
+// and a two-cycle side pipeline prepares the new digits of 34, 45 and 9 before
+// any beat needs them. The packer inserts the digits and packs beats.
+// Contexts and digits sit in register files read a cycle ahead, at the session
+// that the source names for its next beat, and the last writes are forwarded.
 module alb_editor
   import alb_ptr_pkg::*;
   import alb_editor_pkg::*;
@@ -11,21 +13,25 @@ module alb_editor
     parameter int unsigned SESSIONS = 64,
     parameter bit OUTPUT = 0
 ) (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
-    input  logic              i_valid,
-    output logic              o_ready,
-    input  edit_beat_t        i_beat,
-    output logic              m_tvalid,
-    input  logic              m_tready,
-    output logic       [63:0] m_tdata,
-    output logic       [ 7:0] m_tkeep,
-    output logic              m_tlast,
-    output logic       [ 5:0] m_tuser,
-    input  logic              i_cmd_valid,
-    input  host_cmd_t         i_cmd,
-    output logic              o_rsp_valid,
-    output host_rsp_t         o_rsp,
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  logic       i_valid,
+    output logic       o_ready,
+    input  edit_beat_t i_beat,
+
+    // Session of the beat offered after the current one
+    input logic [SESSION_W-1:0] i_next_session,
+
+    output logic             m_tvalid,
+    input  logic             m_tready,
+    output logic      [63:0] m_tdata,
+    output logic      [ 7:0] m_tkeep,
+    output logic             m_tlast,
+    output logic      [ 5:0] m_tuser,
+    input  logic             i_cmd_valid,
+    input  host_cmd_t        i_cmd,
+    output logic             o_rsp_valid,
+    output host_rsp_t        o_rsp,
 
     // Number given to each renumbered message, for the RefSeqNum map
     output logic                  o_sent_valid,
@@ -38,20 +44,73 @@ module alb_editor
   localparam int unsigned SESSION_INDEX_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
   localparam logic [7:0] CHECKSUM_TAG_SUM = 8'h9E;
 
-  // Message context of every session
+  // Message context between two beats of a session. The fields that only
+  // client out uses come first, so exchange out stores a shorter word.
+  typedef struct packed {
+    logic [POS_W-1:0] ref_start;
+    logic [POS_W-1:0] ref_end;
+    logic [KEEP_W-1:0] ref_anchor;
+    logic renumber;
+    logic [BEAT_INDEX_W-1:0] beat_index;
+    logic [POS_W-1:0] body_start;
+    logic [POS_W-1:0] body_end;
+    logic [POS_W-1:0] seq_start;
+    logic [POS_W-1:0] seq_end;
+    logic [POS_W-1:0] checksum_start;
+    logic [POS_W-1:0] checksum_end;
+    logic [KEEP_W-1:0] removed;
+    logic [KEEP_W-1:0] summed;
+    logic [KEEP_W-1:0] body_anchor;
+    logic [KEEP_W-1:0] seq_anchor;
+    logic [KEEP_W-1:0] checksum_anchor;
+    logic [7:0] running;
+  } context_t;
+
+  // New digits of a session's current message and their checksum
+  typedef struct packed {
+    logic [SEQ_BCD_W-1:0] ref_digits;
+    logic [SEQ_LEN_W-1:0] ref_len;
+    logic [SEQ_BCD_W-1:0] seq_digits;
+    logic [SEQ_LEN_W-1:0] seq_len;
+    logic [BODY_BCD_W-1:0] body_digits;
+    logic [BODY_LEN_W-1:0] body_len;
+    logic [7:0] digit_sum;
+  } digits_t;
+
+  localparam int unsigned CONTEXT_BITS = $bits(context_t);
+  localparam int unsigned CONTEXT_W = $bits(context_t) - (OUTPUT ? 0 : 2 * POS_W + KEEP_W);
+  localparam int unsigned DIGITS_W = $bits(digits_t) - (OUTPUT ? 0 : SEQ_BCD_W + SEQ_LEN_W);
+
+  // Register file reads, a cycle ahead of the beat
+  logic [SESSION_INDEX_W-1:0] read_session;
+  logic [SESSION_INDEX_W-1:0] read_session_r;
+  logic [CONTEXT_W-1:0] context_word;
+  logic [DIGITS_W-1:0] digits_word;
+  context_t stored_context;
+  digits_t stored_digits;
+
+  // Context write-back, a cycle after the beat, and its forwarding
+  logic write_valid_r;
+  logic [SESSION_INDEX_W-1:0] write_session_r;
+  context_t write_context_r;
+  context_t next_context;
+  logic near_hit;
+  logic far_hit;
+  logic far_valid_r;
+  logic [SESSION_INDEX_W-1:0] far_session_r;
+  context_t far_context_r;
+  context_t beat_context;
+
+  // Digit write and its forwarding
+  digits_t prep2_digits;
+  logic digits_late_r;
+  logic [SESSION_INDEX_W-1:0] digits_late_session_r;
+  logic digits_hit;
+  digits_t digits_bypass_r;
+  digits_t beat_digits;
+
+  // Flags read only by the checks
   logic [SESSIONS-1:0] active_r;
-  logic [SESSIONS-1:0] renumber_r;
-  logic [BEAT_INDEX_W-1:0] beat_index_r[SESSIONS];
-  edit_positions_t positions_r[SESSIONS];
-  lane_classes_t classes_r[SESSIONS];
-  logic [7:0] running_r[SESSIONS];
-  logic [7:0] digit_sum_r[SESSIONS];
-  logic [SEQ_BCD_W-1:0] seq_digits_r[SESSIONS];
-  logic [SEQ_LEN_W-1:0] seq_len_r[SESSIONS];
-  logic [BODY_BCD_W-1:0] body_digits_r[SESSIONS];
-  logic [BODY_LEN_W-1:0] body_len_r[SESSIONS];
-  logic [SEQ_BCD_W-1:0] ref_digits_r[SESSIONS];
-  logic [SEQ_LEN_W-1:0] ref_len_r[SESSIONS];
 
   // First stage
   edit_marks_t marks;
@@ -64,9 +123,6 @@ module alb_editor
   logic [7:0] running;
   lane_classes_t classes;
   lane_classes_t next_classes;
-  logic classes_pending_r;
-  logic [SESSION_INDEX_W-1:0] classes_session_r;
-  lane_classes_t classes_next_r;
   logic [KEEP_W-1:0] kept;
   logic [KEEP_W-1:0] summed;
   logic [EDIT_FIELDS-1:0][KEEP_W-1:0] anchor_lane;
@@ -126,6 +182,61 @@ module alb_editor
     marks.ref_found = OUTPUT && i_beat.desc.marks.ref_found;
   end
 
+  // Register file reads. A stalled beat is offered again, so its own session
+  // is read. Otherwise the source names the session of its next beat.
+  assign read_session = (i_valid && !o_ready) ? session : i_next_session[SESSION_INDEX_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_session_r <= '0;
+    end else begin
+      read_session_r <= read_session;
+    end
+  end
+
+  logic unused_next_session;
+  assign unused_next_session = ^i_next_session;
+
+  alb_ram_1r1w #(
+      .DEPTH(SESSIONS),
+      .WIDTH(CONTEXT_W)
+  ) u_contexts (
+      .i_clk  (i_clk),
+      .i_re   (i_rst_n),
+      .i_raddr(read_session),
+      .o_rdata(context_word),
+      .i_we   (write_valid_r),
+      .i_waddr(write_session_r),
+      .i_wdata(write_context_r[CONTEXT_W-1:0])
+  );
+
+  assign stored_context = context_t'(($bits(context_t))'(context_word));
+
+  // Forwarding. The beat of the cycle before is still in the write-back
+  // register, and the one before that was written while this beat's read
+  // went out, which returns the old word. Both are matched against the
+  // session read, which is a register, so the source's late choice of its
+  // next beat drives no compare.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      far_valid_r <= 1'b0;
+    end else begin
+      far_valid_r <= write_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    far_session_r <= write_session_r;
+    far_context_r <= write_context_r;
+  end
+
+  assign near_hit = write_valid_r && (write_session_r == read_session_r);
+  assign far_hit = far_valid_r && (far_session_r == read_session_r);
+
+  assign beat_context = ({CONTEXT_BITS{near_hit}} & write_context_r) |
+      ({CONTEXT_BITS{far_hit && !near_hit}} & far_context_r) |
+      ({CONTEXT_BITS{!far_hit && !near_hit}} & stored_context);
+
   // Context of this beat
   always_comb begin
     if (i_beat.first) begin
@@ -134,10 +245,17 @@ module alb_editor
       positions = positions_from_marks(marks);
       running = '0;
     end else begin
-      renumber = renumber_r[session];
-      beat_index = beat_index_r[session];
-      positions = positions_r[session];
-      running = running_r[session];
+      renumber = beat_context.renumber;
+      beat_index = beat_context.beat_index;
+      positions.body_start = beat_context.body_start;
+      positions.body_end = beat_context.body_end;
+      positions.seq_start = beat_context.seq_start;
+      positions.seq_end = beat_context.seq_end;
+      positions.ref_start = beat_context.ref_start;
+      positions.ref_end = beat_context.ref_end;
+      positions.checksum_start = beat_context.checksum_start;
+      positions.checksum_end = beat_context.checksum_end;
+      running = beat_context.running;
     end
     // Exchange out keeps no 45, so synthesis drops its stored range
     if (!OUTPUT) begin
@@ -147,21 +265,18 @@ module alb_editor
   end
 
   // Lane classes. Those of a session's next beat are worked out while the
-  // current one passes, so this stage needs no compare on the beat path. They
-  // reach the context a cycle later and are forwarded until then. The first
-  // beat of a message never holds a rewritten value.
+  // current one passes and stored with the context, so this stage needs no
+  // compare on the beat path. The first beat of a message never holds a
+  // rewritten value.
   always_comb begin
     next_classes = classify(positions, beat_index + 1'b1, renumber);
-    classes = classes_r[session];
-    if (classes_pending_r && (classes_session_r == session)) begin
-      classes = classes_next_r;
-    end
-    if (!OUTPUT) classes.anchor[EDIT_REF] = '0;
-    if (i_beat.first) begin
-      classes = '0;
-      classes.summed = '1;
-    end
-    kept   = i_beat.keep & ~classes.removed;
+    classes.removed = beat_context.removed & ~{KEEP_W{i_beat.first}};
+    classes.summed = beat_context.summed | {KEEP_W{i_beat.first}};
+    classes.anchor[EDIT_BODY_LENGTH] = beat_context.body_anchor & ~{KEEP_W{i_beat.first}};
+    classes.anchor[EDIT_SEQ] = beat_context.seq_anchor & ~{KEEP_W{i_beat.first}};
+    classes.anchor[EDIT_REF] = OUTPUT ? beat_context.ref_anchor & ~{KEEP_W{i_beat.first}} : '0;
+    classes.anchor[EDIT_CHECKSUM] = beat_context.checksum_anchor & ~{KEEP_W{i_beat.first}};
+    kept = i_beat.keep & ~classes.removed;
     summed = i_beat.keep & classes.summed;
     for (int field = 0; field < EDIT_FIELDS; field++) begin
       anchor_lane[field] = classes.anchor[field] & i_beat.keep;
@@ -185,7 +300,7 @@ module alb_editor
     end
     beat_sum = quad[0] + quad[1];
     running_next = running + beat_sum;
-    checksum_base = running + digit_sum_r[session];
+    checksum_base = running + beat_digits.digit_sum;
   end
 
   // Squeeze out removed lanes
@@ -223,44 +338,43 @@ module alb_editor
   end
 
   // Context update
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      active_r   <= '0;
-      renumber_r <= '0;
-      for (int index = 0; index < SESSIONS; index++) begin
-        beat_index_r[index] <= '0;
-      end
-    end else if (accept) begin
-      active_r[session] <= !i_beat.last;
-      renumber_r[session] <= renumber;
-      beat_index_r[session] <= beat_index + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (accept) begin
-      running_r[session] <= running_next;
-      if (i_beat.first) begin
-        positions_r[session] <= positions;
-      end
-    end
+  always_comb begin
+    next_context = '0;
+    next_context.renumber = renumber;
+    next_context.beat_index = beat_index + 1'b1;
+    next_context.body_start = positions.body_start;
+    next_context.body_end = positions.body_end;
+    next_context.seq_start = positions.seq_start;
+    next_context.seq_end = positions.seq_end;
+    next_context.ref_start = positions.ref_start;
+    next_context.ref_end = positions.ref_end;
+    next_context.checksum_start = positions.checksum_start;
+    next_context.checksum_end = positions.checksum_end;
+    next_context.removed = next_classes.removed;
+    next_context.summed = next_classes.summed;
+    next_context.body_anchor = next_classes.anchor[EDIT_BODY_LENGTH];
+    next_context.seq_anchor = next_classes.anchor[EDIT_SEQ];
+    next_context.ref_anchor = next_classes.anchor[EDIT_REF];
+    next_context.checksum_anchor = next_classes.anchor[EDIT_CHECKSUM];
+    next_context.running = running_next;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      classes_pending_r <= 1'b0;
+      active_r <= '0;
+      write_valid_r <= 1'b0;
     end else begin
-      classes_pending_r <= accept;
+      write_valid_r <= accept;
+      if (accept) begin
+        active_r[session] <= !i_beat.last;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      classes_session_r <= session;
-      classes_next_r <= next_classes;
-    end
-    if (classes_pending_r) begin
-      classes_r[classes_session_r] <= classes_next_r;
+      write_session_r <= session;
+      write_context_r <= next_context;
     end
   end
 
@@ -384,17 +498,6 @@ module alb_editor
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (prep2_valid_r) begin
-      ref_digits_r[prep2_session_r] <= prep2_ref_r;
-      ref_len_r[prep2_session_r] <= prep2_ref_len_r;
-      seq_digits_r[prep2_session_r] <= prep2_seq_r;
-      seq_len_r[prep2_session_r] <= prep2_seq_len_r;
-      body_digits_r[prep2_session_r] <= prep2_body_r;
-      body_len_r[prep2_session_r] <= prep2_body_len_r;
-    end
-  end
-
   // The running sum also covers the "10=" before the checksum digits, so
   // their sum (0x9E) is taken off here in advance
   always_comb begin
@@ -404,11 +507,48 @@ module alb_editor
         bcd_digit_sum(prep2_ref_r) + (digit_count << 5) + (digit_count << 4) - CHECKSUM_TAG_SUM;
   end
 
+  always_comb begin
+    prep2_digits = '0;
+    prep2_digits.ref_digits = prep2_ref_r;
+    prep2_digits.ref_len = prep2_ref_len_r;
+    prep2_digits.seq_digits = prep2_seq_r;
+    prep2_digits.seq_len = prep2_seq_len_r;
+    prep2_digits.body_digits = prep2_body_r;
+    prep2_digits.body_len = prep2_body_len_r;
+    prep2_digits.digit_sum = prep2_digit_sum;
+  end
+
+  alb_ram_1r1w #(
+      .DEPTH(SESSIONS),
+      .WIDTH(DIGITS_W)
+  ) u_digits (
+      .i_clk  (i_clk),
+      .i_re   (i_rst_n),
+      .i_raddr(read_session),
+      .o_rdata(digits_word),
+      .i_we   (prep2_valid_r),
+      .i_waddr(prep2_session_r),
+      .i_wdata(prep2_digits[DIGITS_W-1:0])
+  );
+
+  assign stored_digits = digits_t'(($bits(digits_t))'(digits_word));
+
+  // A digit write in the cycle of the read is forwarded
   always_ff @(posedge i_clk) begin
-    if (prep2_valid_r) begin
-      digit_sum_r[prep2_session_r] <= prep2_digit_sum;
+    if (!i_rst_n) begin
+      digits_late_r <= 1'b0;
+    end else begin
+      digits_late_r <= prep2_valid_r;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    digits_late_session_r <= prep2_session_r;
+    digits_bypass_r <= prep2_digits;
+  end
+
+  assign digits_hit  = digits_late_r && (digits_late_session_r == read_session_r);
+  assign beat_digits = digits_hit ? digits_bypass_r : stored_digits;
 
   // Digits of the beat's session go into the packer with the beat, so the
   // session lookup stays off the packer's buffer path. The second beat of a
@@ -431,12 +571,12 @@ module alb_editor
         packer_ref_digits_r <= prep2_ref_r;
         packer_ref_len_r <= prep2_ref_len_r;
       end else begin
-        packer_seq_digits_r <= seq_digits_r[session];
-        packer_seq_len_r <= seq_len_r[session];
-        packer_body_digits_r <= body_digits_r[session];
-        packer_body_len_r <= body_len_r[session];
-        packer_ref_digits_r <= ref_digits_r[session];
-        packer_ref_len_r <= ref_len_r[session];
+        packer_seq_digits_r <= beat_digits.seq_digits;
+        packer_seq_len_r <= beat_digits.seq_len;
+        packer_body_digits_r <= beat_digits.body_digits;
+        packer_body_len_r <= beat_digits.body_len;
+        packer_ref_digits_r <= beat_digits.ref_digits;
+        packer_ref_len_r <= beat_digits.ref_len;
       end
     end
   end
@@ -479,6 +619,37 @@ module alb_editor
       last_session_r <= i_beat.desc.session;
     end
   end
+
+  // Register files against copies written the cycle of the beat, which is
+  // what a flip-flop context would hold
+  context_t shadow_context[SESSIONS];
+  digits_t shadow_digits[SESSIONS];
+  logic prep_forwarded;
+
+  always_ff @(posedge i_clk) begin
+    if (accept) shadow_context[session] <= next_context;
+    if (prep2_valid_r) shadow_digits[prep2_session_r] <= prep2_digits;
+  end
+
+  assign prep_forwarded = (prep1_valid_r && (prep1_session_r == session)) ||
+      (prep2_valid_r && (prep2_session_r == session));
+
+  a_next_session :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && !i_beat.first |-> (read_session_r == session))
+  else $error("alb_editor: beat of session %0d where %0d was read", session, read_session_r);
+
+  a_context_forwarded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && !i_beat.first |->
+      (beat_context[CONTEXT_W-1:0] == shadow_context[session][CONTEXT_W-1:0]))
+  else $error("alb_editor: context of session %0d differs from the last write", session);
+
+  a_digits_forwarded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && !i_beat.first && renumber && !prep_forwarded |->
+      (beat_digits[DIGITS_W-1:0] == shadow_digits[session][DIGITS_W-1:0]))
+  else $error("alb_editor: digits of session %0d differ from the last write", session);
 
   // Numbers waiting for their message's first output beat
   a_sent_room :

@@ -141,11 +141,13 @@ module alb_hold_editor
   logic sched_valid;
   logic sched_ready;
   edit_beat_t sched_beat;
+  logic [SESSION_W-1:0] sched_next_session;
 
   // Editor input
   logic edit_valid;
   logic edit_ready;
   edit_beat_t edit_beat;
+  logic [SESSION_W-1:0] edit_next_session;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -316,7 +318,8 @@ module alb_hold_editor
       .o_free            (sched_free),
       .o_valid           (sched_valid),
       .i_ready           (sched_ready),
-      .o_beat            (sched_beat)
+      .o_beat            (sched_beat),
+      .o_next_session    (sched_next_session)
   );
 
   // Freed chains: the scheduler first
@@ -327,23 +330,40 @@ module alb_hold_editor
 
   // Stream routing by direction
   if (INTERLEAVE) begin : g_client
-    assign sched_src_valid = i_src_valid;
-    assign o_src_ready     = sched_src_ready;
-    assign edit_valid      = sched_valid;
-    assign sched_ready     = edit_ready;
-    assign edit_beat       = sched_beat;
-    assign o_egress_valid  = 1'b0;
-    assign o_egress        = '0;
+    assign sched_src_valid   = i_src_valid;
+    assign o_src_ready       = sched_src_ready;
+    assign edit_valid        = sched_valid;
+    assign sched_ready       = edit_ready;
+    assign edit_beat         = sched_beat;
+    assign edit_next_session = sched_next_session;
+    assign o_egress_valid    = 1'b0;
+    assign o_egress          = '0;
   end else begin : g_exchange
     logic unused_src_ready;
-    assign unused_src_ready = sched_src_ready;
-    assign sched_src_valid  = 1'b0;
-    assign o_src_ready      = edit_ready;
-    assign edit_valid       = i_src_valid;
-    assign edit_beat        = i_src;
-    assign o_egress_valid   = sched_valid;
-    assign sched_ready      = i_egress_ready;
-    assign o_egress         = sched_beat;
+    logic [SESSION_W-1:0] unused_next_session;
+    logic [SESSION_W-1:0] offered_session_r;
+
+    // The merger passes whole messages, so a beat that is not a first one
+    // belongs to the session of the beat before it. A first beat needs no
+    // stored context, so its session is not known ahead.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        offered_session_r <= '0;
+      end else if (i_src_valid) begin
+        offered_session_r <= i_src.desc.session;
+      end
+    end
+
+    assign edit_next_session   = i_src_valid ? i_src.desc.session : offered_session_r;
+    assign unused_next_session = sched_next_session;
+    assign unused_src_ready    = sched_src_ready;
+    assign sched_src_valid     = 1'b0;
+    assign o_src_ready         = edit_ready;
+    assign edit_valid          = i_src_valid;
+    assign edit_beat           = i_src;
+    assign o_egress_valid      = sched_valid;
+    assign sched_ready         = i_egress_ready;
+    assign o_egress            = sched_beat;
   end
 
   alb_editor #(
@@ -355,6 +375,7 @@ module alb_hold_editor
       .i_valid        (edit_valid),
       .o_ready        (edit_ready),
       .i_beat         (edit_beat),
+      .i_next_session (edit_next_session),
       .m_tvalid       (m_tvalid),
       .m_tready       (m_tready),
       .m_tdata        (m_tdata),

@@ -53,7 +53,10 @@ module alb_hold_sched
     // Beats toward the editor or the merger
     output logic o_valid,
     input logic i_ready,
-    output edit_beat_t o_beat
+    output edit_beat_t o_beat,
+
+    // Session of the beat loaded into the output register this cycle
+    output logic [SESSION_W-1:0] o_next_session
 );
 
   localparam int unsigned CTX_W = $clog2(SESSIONS);
@@ -809,6 +812,8 @@ module alb_hold_sched
   end
 
   assign o_valid = out_valid_r;
+  assign o_next_session = cut_now ? i_new_desc.session : cur.session;
+
   always_comb begin
     o_beat = out_r;
     if (cut_want) o_beat.seg_end = 1'b1;
@@ -857,6 +862,12 @@ module alb_hold_sched
       o_beat
   )))
   else $error("alb_hold_sched: output changed while stalled");
+  a_next_session :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (emit || cut_now) |=> (o_valid && (o_beat.desc.session == $past(
+      o_next_session
+  ))))
+  else $error("alb_hold_sched: beat loaded for another session than announced");
   a_read_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_req_r |-> open_r[target_r])
   else $error("alb_hold_sched: line read for session %0d with nothing open", target_r);

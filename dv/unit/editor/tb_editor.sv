@@ -23,6 +23,7 @@ module tb_editor #(
   logic in_valid;
   logic in_ready;
   edit_beat_t in_beat;
+  logic [SESSION_W-1:0] in_next_session;
   logic out_valid;
   logic out_ready;
   logic [63:0] out_data;
@@ -62,6 +63,7 @@ module tb_editor #(
       .i_valid        (in_valid),
       .o_ready        (in_ready),
       .i_beat         (in_beat),
+      .i_next_session (in_next_session),
       .m_tvalid       (out_valid),
       .m_tready       (out_ready),
       .m_tdata        (out_data),
@@ -88,6 +90,7 @@ module tb_editor #(
       .i_valid        (1'b0),
       .o_ready        (idle_ready),
       .i_beat         (idle_beat),
+      .i_next_session ('0),
       .m_tvalid       (idle_valid),
       .m_tready       (1'b1),
       .m_tdata        (idle_data),
@@ -140,6 +143,11 @@ module tb_editor #(
   longint first_output_cycle;
   int stall_cycles;
   int accepted_beats;
+  bit rotate_sessions = 1'b0;
+  // Beats after the first of a message, by cycles since their session's
+  // previous beat was taken: 1, 2, 3 and more
+  int beat_distance[4];
+  longint session_taken_cycle[SESSIONS];
 
   task automatic fail(input string text);
     $error("%s", text);
@@ -506,7 +514,9 @@ module tb_editor #(
   // runs to the message end when quantum is 0.
   task automatic build_schedule(input int quantum_max);
     int pending[$];
+    int last_session;
     schedule = {};
+    last_session = -1;
     forever begin
       int session;
       int quantum;
@@ -516,6 +526,14 @@ module tb_editor #(
       end
       if (pending.size() == 0) break;
       session = pending[$urandom_range(pending.size()-1)];
+      // In turn, the next waiting session after the last one
+      if (rotate_sessions) begin
+        session = pending[0];
+        for (int index = pending.size() - 1; index >= 0; index--) begin
+          if (pending[index] > last_session) session = pending[index];
+        end
+      end
+      last_session = session;
       quantum = (quantum_max == 0) ? 1 << 20 : 1 + $urandom_range(quantum_max - 1);
       for (int count = 0; count < quantum; count++) begin
         edit_beat_t item;
@@ -538,19 +556,23 @@ module tb_editor #(
   endtask
 
   // Drives the schedule, holding each beat until it is taken. An abort
-  // takes effect between beats, so no offered beat is ever withdrawn.
+  // takes effect between beats, so no offered beat is ever withdrawn. The
+  // editor is told the session of the beat after the one offered, as the
+  // scheduler does.
   task automatic drive_schedule(input int idle_percent);
     for (int index = 0; index < schedule.size(); index++) begin
       int idle_draw;
       idle_draw = $urandom_range(99);
       while ((idle_draw < idle_percent) && !abort_drive) begin
         in_valid <= 1'b0;
+        in_next_session <= schedule[index].desc.session;
         @(posedge clk);
         idle_draw = $urandom_range(99);
       end
       if (abort_drive) break;
       in_valid <= 1'b1;
       in_beat  <= schedule[index];
+      if (index + 1 < schedule.size()) in_next_session <= schedule[index+1].desc.session;
       do begin
         @(posedge clk);
         if (in_valid && !in_ready) stall_cycles++;
@@ -560,6 +582,17 @@ module tb_editor #(
     end
     in_valid <= 1'b0;
   endtask
+
+  always @(posedge clk) begin
+    if (rst_n && in_valid && in_ready) begin
+      int session;
+      longint distance;
+      session  = int'(in_beat.desc.session);
+      distance = cycle - session_taken_cycle[session];
+      if (!in_beat.first) beat_distance[(distance>3)?3 : int'(distance)]++;
+      session_taken_cycle[session] = cycle;
+    end
+  end
 
   // ---------------------------------------------------------------------
   // Output monitor
@@ -587,8 +620,9 @@ module tb_editor #(
       if (sent_valid) begin
         if (!(out_valid && out_ready && (out_user == sent_session) && (out_data[7:0] == "8") &&
               (out_data[15:8] == "=") && (out_data[23:16] == "F"))) begin
-          fail($sformatf("session %0d: map write without the message's first beat on the output",
-                         sent_session));
+          fail($sformatf(
+               "session %0d: map write without the message's first beat on the output", sent_session
+               ));
         end
         if (sent_expected[sent_session].size() == 0) begin
           fail($sformatf(
@@ -1103,6 +1137,40 @@ module tb_editor #(
     finish_test("throughput", errors_before);
   endtask
 
+  // Beats of one session back to back, then two and three sessions in turn
+  // a beat at a time, so each beat's context comes from the last write-back,
+  // the one before it, or the register file. Output stalls repeat the reads.
+  task automatic test_forwarding();
+    int errors_before = errors;
+    int counts[3][4];
+    rotate_sessions = 1'b1;
+    for (int phase = 0; phase < 3; phase++) begin
+      for (int index = 0; index < 4; index++) beat_distance[index] = 0;
+      for (int round = 0; round < 2; round++) begin
+        ready_percent = (round == 0) ? 100 : 60;
+        for (int count = 0; count < 12; count++) begin
+          for (int session = 0; session <= phase; session++) begin
+            ref_field_text = (count % 3 == 0) ? random_digits(1 + $urandom_range(11)) : "";
+            add_message(10 + session, build_message(150 + 40 * count, random_digits(1 + (count % 9))
+                        ), (count % 4 != 3));
+            ref_field_text = "";
+          end
+        end
+        run_schedule((phase == 0) ? 0 : 1, 0);
+      end
+      counts[phase] = beat_distance;
+      $display(
+          "forwarding, %0d session(s) in turn: %0d, %0d and %0d beats 1, 2 and 3+ cycles apart",
+          phase + 1, beat_distance[1], beat_distance[2], beat_distance[3]);
+    end
+    rotate_sessions = 1'b0;
+    ready_percent   = 100;
+    if (counts[0][1] == 0) fail("no beat followed its session's beat of the cycle before");
+    if (counts[1][2] == 0) fail("no beat followed its session's beat of two cycles before");
+    if (counts[2][3] == 0) fail("no beat read its context from the register file");
+    finish_test("forwarding", errors_before);
+  endtask
+
   // Reset in mid-traffic: idle during reset, counters back to 1, and a beat
   // offered in the first cycle after reset is taken
   task automatic test_reset();
@@ -1147,6 +1215,7 @@ module tb_editor #(
     rst_n <= 1'b1;
     in_valid <= 1'b1;
     in_beat <= schedule[0];
+    in_next_session <= schedule[1].desc.session;
     cmd_valid <= 1'b1;
     cmd <= '0;
     cmd.op <= CMD_OUT_SEQ_READ;
@@ -1183,6 +1252,7 @@ module tb_editor #(
   initial begin
     in_valid = 1'b0;
     in_beat = '0;
+    in_next_session = '0;
     cmd_valid = 1'b0;
     cmd = '0;
     out_ready = 1'b1;
@@ -1196,6 +1266,7 @@ module tb_editor #(
     test_write_mid_message();
     test_seq_before_checksum();
     test_removed_tail();
+    test_forwarding();
     test_random("random_whole_messages", 150, 0, 100, 5);
     test_random("random_beat_interleave", 150, 1, 70, 10);
     test_random("random_quanta", 300, 4, 50, 5);
