@@ -82,6 +82,7 @@ class alb_env;
     host_driver = new("host in", host_vif);
     exchange_out = new("exchange out", OUT_EXCHANGE, exchange_out_vif, sb, sessions);
     client_out = new("client out", OUT_CLIENT, client_out_vif, sb, sessions);
+    model.exchange_out = exchange_out;
     admin = new(admin_vif, sb);
     if (copy_vif != null) copy = new(copy_vif, client_out_vif);
     admin.model = model;

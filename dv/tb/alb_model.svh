@@ -23,12 +23,16 @@ class alb_instrument;
   s192_t position_limit;
 endclass
 
+typedef class alb_output_monitor;
+
 class alb_model;
   int sessions;
   int orders;
   int instruments;
   int price_scale;
   alb_scoreboard sb;
+  // Partial messages on exchange out, for RefSeqNum lookups that see a message still leaving
+  alb_output_monitor exchange_out;
 
   // Session state
   longint unsigned expected_in[2][64];
@@ -436,13 +440,70 @@ class alb_model;
                   order);
   endfunction
 
-  // An exchange refusal names our outbound 34 in its first 45. When the session's map holds
-  // that number for a client message, the client sees its own 34, and the entry that a refused
-  // D or G inserted ends, unless it has ended already or its ClOrdID was entered again.
+  // Slot of a session's RefSeqNum map as a lookup sees it: with every message whose first beat
+  // left exchange out by the cycle given, and none later. A message that started by then but
+  // has not yet arrived whole is taken from the exchange-out monitor, matched against the head
+  // of the forwarded and host queues. It stays undecided when both heads fit what has arrived
+  // and would leave the slot different.
+  function alb_sent_entry map_slot(int session, int slot, longint seen_by, output bit undecided);
+    alb_sent_entry entry = sb.sent_map[session][slot];
+    alb_sent_entry leaving[$];
+    int fits = 0;
+    undecided = 0;
+    while (entry != null && entry.first_cycle > seen_by) begin
+      hit("lookup misses a message started after it");
+      entry = entry.previous;
+    end
+    if (entry != null && entry.first_cycle + 4 >= seen_by)
+      hit("lookup sees a message started just before it");
+    if (exchange_out == null || exchange_out.buffer[session].len() == 0) return entry;
+    if (exchange_out.first_cycle[session] > seen_by) begin
+      if (sb.next_seq[OUT_EXCHANGE][session] % 16 == slot)
+        hit("lookup misses a message started after it");
+      return entry;
+    end
+    foreach (sb.pending[i]) begin
+      int source = i % 3;
+      alb_expected item;
+      string wanted;
+      alb_sent_entry started;
+      if (i / 3 != session || source == SRC_REJECT || sb.pending[i].size() == 0) continue;
+      item = sb.pending[i][0];
+      wanted = sb.expected_text(item, OUT_EXCHANGE, session, source);
+      if (wanted.len() < exchange_out.buffer[session].len() ||
+          wanted.substr(0, exchange_out.buffer[session].len() - 1) != exchange_out.buffer[session])
+        continue;
+      fits++;
+      started = entry;
+      if (item.renumber && sb.next_seq[OUT_EXCHANGE][session] % 16 == slot) begin
+        started = new();
+        started.number = sb.next_seq[OUT_EXCHANGE][session];
+        started.from_client = source == SRC_FORWARD;
+        started.client_seq = field_value(item.text, "34");
+        started.order = item.order;
+        started.first_cycle = exchange_out.first_cycle[session];
+      end
+      leaving.push_back(started);
+    end
+    if (fits == 0) return entry;
+    hit("lookup sees a message still leaving");
+    if (fits > 1 && (leaving[0] != leaving[1] && (leaving[0] == null || leaving[1] == null ||
+        leaving[0].number != leaving[1].number || leaving[0].from_client != leaving[1].from_client ||
+        leaving[0].client_seq != leaving[1].client_seq || leaving[0].order != leaving[1].order)))
+      undecided = 1;
+    return leaving[0];
+  endfunction
+
+  // An exchange refusal names our outbound 34 in its first 45. The lookup sees every message
+  // whose first beat left exchange out by two cycles after the refusal's last input beat. When
+  // the slot holds that number for a client message, the client sees its own 34, and the entry
+  // that a refused D or G inserted ends, unless it has ended already or its ClOrdID was entered
+  // again.
   function string translate_refusal(alb_rx_msg m);
     num_t named;
     alb_sent_entry sent;
     num_t client_seq;
+    bit undecided;
     if (find_text(m.text, {string'(SOH), "45="}) >= 0)
       named = convert_number(field_value(m.text, "45"), NUM_INT, price_scale);
     if (find_text(m.text, {string'(SOH), "45="}) < 0 || named.bad) begin
@@ -450,7 +511,20 @@ class alb_model;
       counters[CNT_REFSEQ_MISSES]++;
       return "";
     end
-    sent = sb.sent_map[m.session][named.value%16];
+
+    // The model must run after the lookup point to know what it saw
+    alb_log::require(g_cycle > m.cycle + 2, $sformatf(
+                     "refusal of session %0d: modelled at cycle %0d, before its lookup at %0d",
+                     m.session, g_cycle, m.cycle + 2));
+    sent = map_slot(m.session, int'(named.value % 16), m.cycle + 2, undecided);
+    alb_log::require(!undecided, $sformatf(
+                     "refusal of session %0d, 45=%0d: the message leaving exchange out at the lookup fits two queues",
+                     m.session, named.value));
+    if (trace)
+      $display("cycle %0d: refusal of session %0d, last beat %0d, 45=%0d, slot holds %s", g_cycle,
+               m.session, m.cycle, named.value, sent == null ? "nothing" : $sformatf(
+               "%0d from %s, first beat %0d, 34=%s", sent.number, sent.from_client ? "client" :
+               "host", sent.first_cycle, sent.client_seq));
     if (sent == null || sent.number != named.value || !sent.from_client) begin
       hit(sent != null && sent.number == named.value ? "refusal of a host message" :
               "refusal of a number not in the map");

@@ -40,6 +40,9 @@ class alb_sent_entry;
   bit from_client;
   string client_seq;
   alb_order order;
+  // First beat on exchange out, and the entry that the slot held before
+  longint first_cycle;
+  alb_sent_entry previous;
 endclass
 
 class alb_admin_expected;
@@ -65,8 +68,8 @@ class alb_scoreboard;
   int received[2];
   string last_text[2][64];
   // RefSeqNum map: the last 16 renumbered messages of each session on exchange out, in slot
-  // n mod 16. The design writes a slot when the first byte leaves and the scoreboard when the
-  // last byte arrives, so tests let a message leave before the exchange names it.
+  // n mod 16. Entries are stored when the last byte arrives and keep the cycle of their first
+  // beat, so the model looks up the slot as it stood at any recent cycle.
   alb_sent_entry sent_map[64][16];
   longint last_exec_id;
   int trace_latency;
@@ -212,6 +215,10 @@ class alb_scoreboard;
           entry.from_client = source == SRC_FORWARD;
           entry.client_seq = field_value(item.text, "34");
           entry.order = item.order;
+          entry.first_cycle = first_cycle;
+          entry.previous = sent_map[session][entry.number%16];
+          if (entry.previous != null && entry.previous.previous != null)
+            entry.previous.previous.previous = null;
           sent_map[session][entry.number%16] = entry;
         end
         if (out == OUT_EXCHANGE && watch_exchange) void'(exchange_seen[session].try_put(text));
