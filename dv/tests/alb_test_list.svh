@@ -7,6 +7,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_split_fields split_fields;
   alb_test_bad_checksum bad_checksum;
   alb_test_random_orders random_orders;
+  alb_test_refusal_random refusal_random;
   alb_test_exposure exposure;
   alb_test_session_admin session_admin;
   alb_test_reject_flood reject_flood;
@@ -117,6 +118,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "random_orders": begin
       random_orders = new(env);
       return random_orders;
+    end
+    "refusal_random": begin
+      refusal_random = new(env);
+      return refusal_random;
     end
     "exposure": begin
       exposure = new(env);

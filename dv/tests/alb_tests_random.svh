@@ -245,6 +245,168 @@ class alb_test_random_orders extends alb_test_random_base;
   endtask
 endclass
 
+// Random order flow with exchange refusals (35=3 and 35=j) mixed in. Their 45 names a recent
+// message of the session, often a D or G whose entry is still open, an old number, a renumbered
+// host message, a number never sent, or no valid number at all.
+class alb_test_refusal_random extends alb_test_random_orders;
+  bit traffic_done;
+  string refused_ids[$];
+  int refused_sessions[$];
+  int refusals;
+
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  // A session with a host message still due on exchange out is not refused, and one with a
+  // refusal still undecided gets no host message. Otherwise the message that leaves at the
+  // lookup point could be either of them until more of it arrives.
+  function bit host_due(int s);
+    return env.sb.pending[env.sb.slot(OUT_EXCHANGE, s, SRC_HOST)].size() > 0;
+  endfunction
+
+  function bit exchange_settled(int s);
+    return env.model.expected_in[DIR_EXCHANGE][s] == env.next_seq[DIR_EXCHANGE][s];
+  endfunction
+
+  function alb_fix_msg host_heartbeat(int s);
+    alb_fix_msg m = new();
+    m.add("35", "0");
+    m.add("34", "1");
+    m.add("49", "GATE");
+    m.add("56", "XCHG");
+    return m;
+  endfunction
+
+  // 45 for one refusal of session s
+  function string pick_number(int s);
+    longint unsigned next = env.sb.next_seq[OUT_EXCHANGE][s];
+    alb_sent_entry open_entries[$];
+    alb_sent_entry host_entries[$];
+    alb_sent_entry any_entries[$];
+    int kind = $urandom_range(99);
+    foreach (env.sb.sent_map[s][n]) begin
+      alb_sent_entry entry = env.sb.sent_map[s][n];
+      if (entry == null) continue;
+      any_entries.push_back(entry);
+      if (!entry.from_client) host_entries.push_back(entry);
+      else if (entry.order != null && env.model.find_order(s, entry.order.cl_ord_id) == entry.order)
+        open_entries.push_back(entry);
+    end
+    if (kind < 40 && open_entries.size() > 0) begin
+      alb_sent_entry entry = open_entries[$urandom_range(open_entries.size()-1)];
+      refused_ids.push_back(entry.order.cl_ord_id);
+      refused_sessions.push_back(s);
+      return $sformatf("%0d", entry.number);
+    end
+    if (kind < 50 && host_entries.size() > 0)
+      return $sformatf("%0d", host_entries[$urandom_range(host_entries.size()-1)].number);
+    // The number leaving now or next, which the lookup sees or not by its first beat
+    if (kind < 60) return $sformatf("%0d", next - 1 + $urandom_range(1));
+    if (kind < 70 && any_entries.size() > 0)
+      return $sformatf("%0d", any_entries[$urandom_range(any_entries.size()-1)].number);
+    if (kind < 80 && next > 40) return $sformatf("%0d", next - 16 - $urandom_range(20));
+    if (kind < 92) return $sformatf("%0d", next + 200 + $urandom_range(1000));
+    if (kind < 96) return "";
+    return "12X";
+  endfunction
+
+  task refuse(int s);
+    string msg_type = $urandom_range(1) ? "3" : "j";
+    string number = pick_number(s);
+    alb_fix_msg m = header(DIR_EXCHANGE, s, msg_type);
+    if (number != "") m.add("45", number);
+    if (msg_type == "3") begin
+      m.add("373", "5");
+    end else begin
+      m.add("372", "D");
+      m.add("380", "3");
+    end
+    m.add("58", "refused");
+    env.send_exchange(s, m);
+    refusals++;
+  endtask
+
+  task refusals_and_host();
+    while (!traffic_done) begin
+      int s;
+      s = $urandom_range(session_count - 1);
+      repeat ($urandom_range(200, 20)) @(posedge env.client_in_vif.clk);
+      if ($urandom_range(99) < 12) begin
+        if (exchange_settled(s)) env.send_host(1, s, 1, host_heartbeat(s).build());
+      end else if (!host_due(s)) begin
+        refuse(s);
+      end
+    end
+  endtask
+
+  // A D and a refusal naming the number that the D will leave with, their last beats offset
+  // cycles apart, so that the D's first beat on exchange out falls on either side of the
+  // lookup point two cycles after the refusal's last beat
+  task edge_sweep(int s);
+    alb_instrument entry = env.model.instrument(instrument_index[0]);
+    env.key_add(HT_ACCOUNT, "SWEEP", 40);
+    env.account_write(40, huge(), huge());
+    for (int offset = 0; offset <= 40; offset++) begin
+      string id = $sformatf("W%0d", offset);
+      string order_text = new_order(s, id, "SWEEP", symbol_names[0], offset % 2 ? "2" : "1",
+                                    format_quantity(entry.lot),
+                                    format_price(entry.reference_price)).build();
+      alb_fix_msg refusal = header(DIR_EXCHANGE, s, offset % 2 ? "3" : "j");
+      string refusal_text;
+      int delay;
+      refusal.add("45", $sformatf("%0d", env.sb.next_seq[OUT_EXCHANGE][s]));
+      if (offset % 2) begin
+        refusal.add("373", "5");
+      end else begin
+        refusal.add("372", "D");
+        refusal.add("380", "3");
+      end
+      refusal_text = refusal.build();
+      delay = 20 + (order_text.len() + 7) / 8 - (refusal_text.len() + 7) / 8 + offset;
+      env.driver[0].push_segment(s, order_text, 20);
+      env.driver[1].push_segment(s, refusal_text, delay < 0 ? 0 : delay);
+      // Waits a fixed time, because a run without translation never drains
+      env.wait_inputs_idle();
+      repeat (200) @(posedge env.client_in_vif.clk);
+    end
+  endtask
+
+  virtual task run();
+    int messages = 2000;
+    void'($value$plusargs("MESSAGES=%d", messages));
+    // Every failure gets its own line, for the known-issues list
+    alb_log::quiet_after = 1_000_000;
+    env.wait_init();
+    setup_universe(sessions < 16 ? sessions : 16, 6, 6);
+    env.segment_min[DIR_CLIENT] = 16;
+    env.segment_max[DIR_CLIENT] = 256;
+    env.segment_min[DIR_EXCHANGE] = 24;
+    env.segment_max[DIR_EXCHANGE] = 256;
+    env.driver[0].gap_percent = 5;
+    env.exchange_out.ready_percent = 70;
+    env.client_out.ready_percent = 70;
+    env.sb.watch_exchange = 1;
+    env.exchange_auto = 1;
+    fork
+      begin
+        traffic(messages);
+        traffic_done = 1;
+      end
+      refusals_and_host();
+    join
+    env.drain();
+    env.exchange_auto = 0;
+    edge_sweep(0);
+    env.drain();
+    env.check_account(40);
+    $display("%0d refusals, %0d of them naming an open entry", refusals, refused_ids.size());
+    check_all_exposure();
+    for (int k = 0; k < refused_ids.size() && k < 40; k++)
+      order_read(refused_sessions[k], refused_ids[k]);
+  endtask
+endclass
+
 // Exposure at drained points, limit edges, host order commands and gross clear
 class alb_test_exposure extends alb_test_random_base;
   function new(alb_env env);
