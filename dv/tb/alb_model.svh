@@ -525,6 +525,11 @@ class alb_model;
                m.session, m.cycle, named.value, sent == null ? "nothing" : $sformatf(
                "%0d from %s, first beat %0d, 34=%s", sent.number, sent.from_client ? "client" :
                "host", sent.first_cycle, sent.client_seq));
+    if (sent != null && sent.unmatched && sent.number == named.value) begin
+      alb_log::check(0, $sformatf("refusal of session %0d names %0d, which left exchange out unexpected",
+                                  m.session, named.value));
+      return "";
+    end
     if (sent == null || sent.number != named.value || !sent.from_client) begin
       hit(sent != null && sent.number == named.value ? "refusal of a host message" :
               "refusal of a number not in the map");

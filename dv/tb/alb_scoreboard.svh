@@ -43,6 +43,8 @@ class alb_sent_entry;
   // First beat on exchange out, and the entry that the slot held before
   longint first_cycle;
   alb_sent_entry previous;
+  // Left exchange out matching no expectation, so only its number is known
+  bit unmatched;
 endclass
 
 class alb_admin_expected;
@@ -237,6 +239,15 @@ class alb_scoreboard;
                    candidates == "" ? "\n  nothing expected" : candidates
                    ));
     if (field_value(text, "34") != "") next_seq[out][session] = field_value(text, "34").atoi() + 1;
+    if (out == OUT_EXCHANGE && field_value(text, "34") != "") begin
+      alb_sent_entry entry = new();
+      entry.number = next_seq[out][session] - 1;
+      entry.unmatched = 1;
+      entry.first_cycle = first_cycle;
+      entry.previous = sent_map[session][entry.number%16];
+      if (entry.previous != null) entry.previous.previous = null;
+      sent_map[session][entry.number%16] = entry;
+    end
     if (out == OUT_CLIENT && find_text(
             text, {string'(SOH), "37=NONE", string'(SOH)}
         ) > 0 && find_text(

@@ -344,12 +344,16 @@ class alb_test_refusal_random extends alb_test_random_orders;
   // cycles apart, so that the D's first beat on exchange out falls on either side of the
   // lookup point two cycles after the refusal's last beat
   task edge_sweep(int s);
-    alb_instrument entry = env.model.instrument(instrument_index[0]);
+    alb_instrument entry;
     env.key_add(HT_ACCOUNT, "SWEEP", 40);
     env.account_write(40, huge(), huge());
+    env.instrument_write(3, price("0.25"), quantity("1"), 50, 0, price("6012.25"), quantity("100"),
+                         quantity("1000000"));
+    env.key_add(HT_SYMBOL, "SWEEPSYM", 3);
+    entry = env.model.instrument(3);
     for (int offset = 0; offset <= 40; offset++) begin
       string id = $sformatf("W%0d", offset);
-      string order_text = new_order(s, id, "SWEEP", symbol_names[0], offset % 2 ? "2" : "1",
+      string order_text = new_order(s, id, "SWEEP", "SWEEPSYM", offset % 2 ? "2" : "1",
                                     format_quantity(entry.lot),
                                     format_price(entry.reference_price)).build();
       alb_fix_msg refusal = header(DIR_EXCHANGE, s, offset % 2 ? "3" : "j");
@@ -400,6 +404,8 @@ class alb_test_refusal_random extends alb_test_random_orders;
     edge_sweep(0);
     env.drain();
     env.check_account(40);
+    env.check_position(3);
+    for (int offset = 0; offset <= 40; offset++) order_read(0, $sformatf("W%0d", offset));
     $display("%0d refusals, %0d of them naming an open entry", refusals, refused_ids.size());
     check_all_exposure();
     for (int k = 0; k < refused_ids.size() && k < 40; k++)
