@@ -35,6 +35,9 @@ in completion order. The host unit holds the AXI4-Lite registers and table
 mailbox, formats reject reports, merges them into client out, and runs the
 admin queue and the host transmit queue. Everything that leaves on client out
 is copied, with its final 34, 9 and 10, to the host on ``m_copy``.
+A RefSeqNum map, written as messages leave exchange out and read by exchange
+refusals as they come in, lets the client-out editor give 45 back in the
+client's numbering (`doc/architecture.rst`, RefSeqNum map).
 
 ## Documents
 
@@ -75,6 +78,13 @@ is copied, with its final 34, 9 and 10, to the host on ``m_copy``.
 - Renumbering of 34 with 9 and 10 recomputed on both outputs, reject reports
   (35=8, 35=9, 35=j), admin queue, host transmit queue, a lossless copy of
   client out for the host, 64 counters.
+- RefSeqNum translation: each session maps its last 16 outbound numbers on
+  exchange out back to the client's own 34, and an exchange 35=3 or 35=j
+  reaches the client with its 45 rewritten (see known issue 7 for what is
+  not built yet).
+- A ClOrdID mover that tries every stash entry in turn and reaches a third
+  level of relocation, and table full decided from the outcomes of earlier
+  ops, so a claim of a rejected order never refuses the order behind it.
 
 ## Building and testing
 
@@ -116,34 +126,37 @@ requirements' figures.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | input tready under the target load (64 sessions, 256-byte segments, link pacing, both directions) | never drops | never dropped | `make test TEST=throughput` |
-| decision latency, maximum under the target load, 3,008 orders per direction on two seeds | 24 cycles | 21 client in, 21 exchange in (24 exchange in at 8 sessions); 21 with host polling | `make test TEST=throughput`, `TEST=throughput_host` |
-| first forwarded byte, maximum under the target load | 28 cycles | 28 with equal 100-byte orders (3,072 orders, two seeds); 33 to 35 with mixed lengths, every order past 28 following a longer order of its own session within the specification's same-session bound | `make test TEST=throughput_same`, `TEST=throughput` |
-| first forwarded byte with all sessions completing in phase | 28 cycles or the same-session bound | up to 166 cycles (known issue 1) | `make test TEST=in_phase` |
-| input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 42 cycles | `make test TEST=line_rate_burst` |
-| synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -840 ps; with the layout buffering that synthesis estimates, missed by 1 ps (known issue 8) | `make synth` |
-| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -283 ps; estimate missed by 22 ps, in the risk engine's stage 6 to 7 (known issue 8) | `make synth` |
-| cells, default build | | 1,054,984 cells (2,072 macros), 199,798 registers, 740,871 um2 | `make synth` |
-| cells, smallest build | | 819,385 cells (300 macros), 165,672 registers, 220,646 um2 | `make synth` |
-| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | 14 of 18 units clean; 4 units with register-file macros keep router DRC violations (known issue 7); run on the units before this build's pipeline, scheduler and hold-buffer changes, which have not been laid out again | `make pnr` |
-| equivalence of each routed netlist with its RTL | proven | proven for the 14 clean units and the field decoder, on the same tree as the layout | `make pnr` |
-| gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes on the netlist (104 checks); every control output known in the 2,747 cycles after reset | `make gates` |
+| decision latency, maximum under the target load, 3,008 orders per direction on two seeds | 24 cycles | 21 client in, 21 exchange in (also at 8 sessions); 20 with exchange traffic only; 21 with host polling | `make test TEST=throughput`, `TEST=throughput_xonly`, `TEST=throughput_host` |
+| decision latency with ClOrdID matches in flight, and under host table writes | 24 cycles | 24 client, 22 exchange (`hash_match_flight`); 21 and 21 (`register_order`) | `make test TEST=hash_match_flight`, `TEST=register_order` |
+| first forwarded byte, maximum under the target load | 28 cycles | 28 with equal 100-byte orders (3,072 orders, two seeds); 35 with mixed lengths (33 at seed 3, 36 at 8 sessions), missed, known issue 2 | `make test TEST=throughput_same`, `TEST=throughput` |
+| first forwarded byte with all sessions completing in phase | 28 cycles or the follower bound | 124 cycles at seed 1 and 78 at seed 2; 505 and 182 orders past their bound, missed, known issue 1 | `make test TEST=in_phase` |
+| input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 41 cycles at the burst's end, where the output still owes 1,528 beats (known issue 3) | `make test TEST=line_rate_burst` |
+| order table filled with random ClOrdIDs | no table full below 90% of ORDERS | none at 1,024 and 8,192 orders; only the test's two forced stash overflows are refused | `make test TEST=order_occupancy` |
+| synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -378 ps (exposure L1 and the risk engine's variant slot); with the layout buffering that synthesis estimates, met with 25 ps to spare (known issue 9) | `make synth` |
+| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -790 ps (the risk engine's variant slot from its W stage); estimate met with 17 ps to spare (known issue 9) | `make synth` |
+| cells, default build | | 1,044,577 cells (2,099 macros), 190,568 registers, 746,035 um2 | `make synth` |
+| cells, smallest build | | 891,409 cells (304 macros), 181,350 registers, 232,283 um2 | `make synth` |
+| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | 22 of 28 units clean, among them the decision pipeline units laid out for the first time (session state, order update, risk numbers, risk arithmetic, order forwarding, risk decision, issue stage, order mover) and the scheduler, hold writer and egress laid out again; 5 units with register-file macros keep router DRC violations and the order index is not laid out (known issue 8). The units were laid out before this build's last changes to the editors, issue stage, mover, scheduler and egress, and the RefSeqNum map has not been laid out | `make pnr` |
+| equivalence of each routed netlist with its RTL | proven | proven for every clean unit and the field decoder, on the same tree as its layout | `make pnr` |
+| gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes on the netlist (104 checks); every control output known in the 2,747 cycles after reset; run before the editors' register files | `make gates` |
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
-| mutants | all killed or proved equal, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
-| line and branch coverage of the RTL | 90% | 96.8% lines, 94.9% branches; every unit at least 95.1% lines and 92.4% branches; 51 of 51 cover points of the test plan | `make coverage` |
-| exposure against the model over 2 million messages | equal at every drained point | equal at all 204 drained points, 2,000,000 messages split over 6 parallel seeds (101 to 106) | `make exposure-long EXPOSURE_SEEDS=6 SEED=101` |
+| mutants | all killed or proved equal, at most two waived | MUTANTS_FIGURE | `make mutants` |
+| line and branch coverage of the RTL | 90% | COVERAGE_FIGURE | `make coverage` |
+| exposure against the model over 2 million messages | equal at every drained point | EXPOSURE_FIGURE | `make exposure-long EXPOSURE_SEEDS=6 SEED=101` |
 
 Cells and registers by unit, from `make synth`:
 
 | Unit | Cells, default | Registers, default | Macros, default | Cells, smallest | Registers, smallest | Macros, smallest |
 |---|---|---|---|---|---|---|
-| lookup | 268,702 | 37,458 | 1,452 | 218,197 | 36,793 | 166 |
-| risk | 255,944 | 54,679 | 542 | 199,636 | 44,483 | 86 |
-| hold, client direction | 194,267 | 42,938 | 8 | 117,411 | 25,950 | 4 |
-| hold, exchange direction | 190,999 | 42,463 | 8 | 115,598 | 25,537 | 4 |
-| host | 52,903 | 10,786 | 16 | 61,531 | 12,979 | 12 |
-| decimal (each) | 23,366 | 2,946 | 9 | 31,968 | 7,289 | 0 |
-| field decoder (each) | 21,057 | 2,531 | 14 | 20,236 | 2,472 | 14 |
-| framer (each) | 1,289 | 260 | 0 | 830 | 204 | 0 |
+| lookup | 287,607 | 39,588 | 1,452 | 237,030 | 38,911 | 166 |
+| risk | 267,426 | 57,416 | 542 | 213,340 | 47,208 | 86 |
+| hold, exchange direction | 168,308 | 35,679 | 13 | 135,404 | 31,544 | 4 |
+| hold, client direction | 161,797 | 33,417 | 12 | 127,061 | 28,575 | 4 |
+| host | 54,220 | 10,885 | 16 | 61,056 | 13,078 | 12 |
+| decimal (each) | 23,553 | 2,946 | 9 | 32,193 | 7,291 | 0 |
+| field decoder (each) | 25,724 | 3,403 | 15 | 24,742 | 3,344 | 15 |
+| framer (each) | 1,294 | 260 | 0 | 828 | 204 | 0 |
+| RefSeqNum map | 368 | 368 | 16 | 359 | 359 | 2 |
 
 ## Known issues
 
@@ -151,58 +164,80 @@ Each failing test named here runs in every regression and is listed in
 `dv/known_issues.list` with the failure lines it is expected to print, so
 that it does not fail CI while any other failure does.
 
-1. The first forwarded byte misses 28 cycles when sessions complete in
-   phase (`in_phase`): with sessions alternating 400 and 100-byte orders some
-   order is late under any schedule (at least 14 cycles past its bound at
-   seed 1), but the scheduler makes it 102 cycles past (166 cycles from the
-   last input beat), because a cut-in during a run strands its message after
-   one beat and the urgency keys ignore the bound counted from the earlier
-   message's start.
-2. Under the mixed target load the first byte reaches 33 to 35 cycles
-   (`throughput`, `throughput_host`). Every such order follows a longer order
-   of its own session in the same segment and leaves within the
-   specification's same-session bound, but the tests check a flat 28.
-3. Exchange in drops tready for 42 cycles in a line-rate burst of 64 sessions
-   x 8 segments (`line_rate_burst`): client out is saturated and the backlog
-   of decided messages outgrows the egress slots and the descriptor queue.
-4. With ClOrdID matches in flight, an exchange report whose 41 names a key
-   that a G inserted three cycles earlier is decided in 26 to 27 cycles
-   (`hash_match_flight`). Two small interlocks remain at issue: a report waits
-   until it is 5 cycles behind a report on the same key (9 behind an insert of
-   it), and a G whose 41 names a ClOrdID claimed by two D in flight waits for
-   them to decide. While host commands issue under the target load,
-   exchange decisions reach 28 cycles in the coverage build's random stream
-   (`register_order`).
-5. A 150=5 whose 11 and 41 name orders of different accounts releases the
-   entry of 41 from the account and instrument of 11 (`hash_match_flight`).
-   A G keeps its target's account and instrument, so only an exchange that
-   pairs unrelated orders reaches this.
-6. Orders are refused as table full from about 80% occupancy of the order
-   table (33 of the load orders at ORDERS 8,192, 2 at 1,024), because stash
-   entries are not relocated fast enough (`order_occupancy`). A stash entry
-   held by the claim of a D that is later rejected can also refuse the next
-   D; no test shows that case yet.
-7. Layout: units with register-file macros keep router DRC violations at the
+1. The first forwarded byte misses its bound when sessions complete in
+   phase (`in_phase`). With sessions alternating 400 and 100-byte orders the
+   follower bound T_A + 28 + N_A + C_A + 4 cannot always be met (the
+   specification shows a layout of two segments that is at least 8 cycles
+   late under any schedule), and the scheduler leaves 505 orders past it at
+   seed 1 (worst 91 cycles past, first byte 124 cycles after the last input
+   beat) and 182 at seed 2 (31 past, first byte 78). The cause is that a
+   message that cuts into a run waits for the whole run. Two scheduler
+   designs were tried (deadline keys, then due cycles with runs and
+   take-over), and neither reached the bound.
+2. Under the mixed target load the first byte reaches 35 cycles (36 at 8
+   sessions) against a flat 28 (`throughput`, `throughput_host`). Every
+   order past 28 follows an earlier order of its own session. For about four
+   in five of them that order's last input beat plus 25 plus its beats is
+   already past 28, so session order alone forces the miss. The rest lose 1
+   to 7 cycles in the scheduler, which lets the earlier message wait for a
+   quantum boundary or the follower wait behind another session's quantum.
+   With equal 100-byte orders (`throughput_same`) the 28 is met.
+3. Exchange in drops tready for 42 cycles at the end of a line-rate burst of
+   64 sessions x 8 segments (`line_rate_burst`). This is the output's own
+   bound, stated in the specification under Capacity and rates: at the
+   input's last beat even an ideal output still owes about 1,500 beats, at
+   least 29 messages against the 24 at which the input must hold.
+4. The decision pipeline still holds a report at issue in rare cases: up to
+   2 cycles behind an insert of its key until the insert's duplicate check
+   is known, 9 cycles behind an insert that races an end of its key or a
+   second insert of it, behind two undecided ops on its entries or an op
+   that itself carried two variants, and a 150=5 behind any undecided op on
+   its entries. A G whose 41 is claimed by two D in flight waits for them. A
+   replaced report and a report with two variants each take one more issue
+   cycle. Under the target load the decision maximum stays at 21 to 22; with
+   ClOrdID matches in flight it reaches 24 (`hash_match_flight`).
+5. A fill whose 11 names an order refused in flight falls back to its 41,
+   and when the 41's order is on another instrument its leaves and fill
+   notional take the multiplier of the 11's instrument (pipeline unit test
+   run with `FALLBACK_MULTIPLIER=1`). Only an exchange that pairs unrelated
+   orders reaches this. The arithmetic unit needs a second multiplier input.
+6. Table full is exact for every case in the tests, with two exceptions
+   that no test shows yet: an insert that finds every free place held by
+   ops in flight watches only the newest claim on one place, so it can be
+   refused while an older held place is freed, and a slot that an op in
+   flight will delete counts as taken. Both need a stash within one or two
+   entries of full, which random keys do not reach (`order_occupancy`).
+7. RefSeqNum translation rewrites 45 and counts misses, but a refusal that
+   names a forwarded D or G does not yet end that order's entry or release
+   its exposure (`refseq_translation`, `refusal_random`). Ending an entry by
+   order index needs each index's location in the ClOrdID table and an
+   exact per-index tag, which are not built.
+8. Layout: units with register-file macros keep router DRC violations at the
    macro pins (field decoder 4, host reject generator 500, free list 867,
-   exposure 2,245) after attempts with larger halos, lower utilization, pin
-   orientation and untied pins. The lookup unit, the order index, the key
-   table, the session state, the order update and the risk engine's glue have
-   not been laid out. Equivalence runs per unit, with registers matched
-   freely rather than one to one, and not on the whole gate.
-8. Synthesis as written misses 2,560 ps by 840 ps at the default build and
-   283 ps at the smallest, and the estimate with layout buffering misses it
-   by 1 ps and 22 ps (`make synth`). The worst paths are in the rebuilt risk
-   engine: the exposure forwarding sum (`l1_addend`, a 133-bit add after an
-   unbuffered fan-out of 26) and its stage 6 to 7. The units laid out alone
-   meet the clock; the risk engine's exposure stage has not routed clean.
-9. RefSeqNum translation is specified but not built (`refseq_translation`).
-10. A kill-bit write that waits behind a busy command, and an INSTR_WRITE
+   exposure 2,171, key table 1,289), and exposure and the key table stop at
+   extraction, so they have no sign-off slack or equivalence result. The
+   order index (149,000 cells with 128 macros at the smallest build) did not
+   finish detailed routing and is not laid out, and the lookup and risk glue
+   cannot be laid out apart from their submodules. Equivalence runs per
+   unit, with registers matched freely rather than one to one, and not on
+   the whole gate.
+9. Synthesis of the netlist as written misses 2,560 ps (known issue of
+   `make synth`, figures in the table). The worst paths are unbuffered
+   fan-out in the risk engine's stage R6 and the report-variant search, the
+   free list's macro ports and the collar check, which layout buffers. The
+   estimate with layout buffering meets the clock with little margin.
+10. The editors' 34 counters are still held in registers (2,560 bits per
+    editor), because the session of a message's first beat on client out is
+    not known a cycle ahead. The other per-session state of the editors is in
+    register files.
+11. When an outbound 34 gains digits, a first quantum can grow by two beats
+    while the scheduler counts one, so a message decided at 21 cycles behind
+    it can leave one cycle late. No test reaches it.
+12. A kill-bit write that waits behind a busy command, and an INSTR_WRITE
     waiting for its reciprocals, have no test yet.
-11. The per-session state of the editors is still held in registers rather
-    than in register files behind the RAM wrapper, so area is unchanged.
-12. The copy port has no enable bit. A host that does not read `m_copy` while
+13. The copy port has no enable bit. A host that does not read `m_copy` while
     it writes `s_host` stalls client out.
-13. With loop unrolling fully off, Verilator fails the host unit test on a
+14. With loop unrolling fully off, Verilator fails the host unit test on a
     header length and the pipeline unit test with a time-out in
     `test_replace_races`, where the simulator passes both. Coverage builds
     unroll up to 8 passes, with which both pass. The cause is not known.
