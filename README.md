@@ -138,7 +138,7 @@ requirements' figures.
 | cells, smallest build | | 891,409 cells (304 macros), 181,350 registers, 232,283 um2 | `make synth` |
 | layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | 22 of 28 units clean, among them the decision pipeline units laid out for the first time (session state, order update, risk numbers, risk arithmetic, order forwarding, risk decision, issue stage, order mover) and the scheduler, hold writer and egress laid out again; 5 units with register-file macros keep router DRC violations and the order index is not laid out (known issue 8). The units were laid out before this build's last changes to the editors, issue stage, mover, scheduler and egress, and the RefSeqNum map has not been laid out | `make pnr` |
 | equivalence of each routed netlist with its RTL | proven | proven for every clean unit and the field decoder, on the same tree as its layout | `make pnr` |
-| gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes on the netlist (104 checks); every control output known in the 2,747 cycles after reset; run before the editors' register files | `make gates` |
+| gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes on the netlist (104 checks); every control output known in the 2,747 cycles after reset | `make gates` |
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
 | mutants | all killed or proved equal, at most two waived | MUTANTS_FIGURE | `make mutants` |
 | line and branch coverage of the RTL | 90% | COVERAGE_FIGURE | `make coverage` |
