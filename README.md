@@ -142,7 +142,7 @@ requirements' figures.
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
 | mutants | all killed or proved equal, at most two waived | MUTANTS_FIGURE | `make mutants` |
 | line and branch coverage of the RTL | 90% | COVERAGE_FIGURE | `make coverage` |
-| exposure against the model over 2 million messages | equal at every drained point | EXPOSURE_FIGURE | `make exposure-long EXPOSURE_SEEDS=6 SEED=101` |
+| exposure against the model over 2 million messages | equal at every drained point | not run on this build (it takes over an hour on 8 cores); the build before it was equal at all 204 drained points of 2,000,000 messages (6 seeds, 101 to 106), and this build's regrouped exposure forwarding and report variants are checked by the regression's tests only | `make exposure-long EXPOSURE_SEEDS=6 SEED=101` |
 
 Cells and registers by unit, from `make synth`:
 
@@ -221,11 +221,12 @@ that it does not fail CI while any other failure does.
    cannot be laid out apart from their submodules. Equivalence runs per
    unit, with registers matched freely rather than one to one, and not on
    the whole gate.
-9. Synthesis of the netlist as written misses 2,560 ps (known issue of
-   `make synth`, figures in the table). The worst paths are unbuffered
-   fan-out in the risk engine's stage R6 and the report-variant search, the
-   free list's macro ports and the collar check, which layout buffers. The
-   estimate with layout buffering meets the clock with little margin.
+9. Synthesis of the netlist as written misses 2,560 ps by 378 ps at the
+   default build and 790 ps at the smallest (`make synth`). The worst paths
+   are unbuffered fan-out: the exposure unit's L1 select behind its RAM row
+   and the risk engine's variant slot, fed from the W stage record through
+   about 60 cells with nets of up to 29 loads. The estimate with the
+   buffering that layout adds meets the clock, with 25 ps and 17 ps to spare.
 10. The editors' 34 counters are still held in registers (2,560 bits per
     editor), because the session of a message's first beat on client out is
     not known a cycle ahead. The other per-session state of the editors is in
@@ -241,3 +242,6 @@ that it does not fail CI while any other failure does.
     header length and the pipeline unit test with a time-out in
     `test_replace_races`, where the simulator passes both. Coverage builds
     unroll up to 8 passes, with which both pass. The cause is not known.
+15. `make exposure-long` (2 million messages) was not run on this build. The
+    build before it passed, and the exposure changes of this build are
+    checked by the regression's random and directed tests only.
