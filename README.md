@@ -84,7 +84,8 @@ client's numbering (`doc/architecture.rst`, RefSeqNum map).
   not built yet).
 - A ClOrdID mover that tries every stash entry in turn and reaches a third
   level of relocation, and table full decided from the outcomes of earlier
-  ops, so a claim of a rejected order never refuses the order behind it.
+  ops, so the claim of a rejected order does not refuse the order right
+  behind it (known issue 6 gives the cases that are left).
 
 ## Building and testing
 
