@@ -423,7 +423,7 @@ index-at-commit scheme and the one-command mailbox.
      - An insert that finds every place held by claims in flight shares one
        and waits on its newest claim by tag; the risk unit decides at L2
        whether that claim left the place free. No op waits at issue.
-     - pipeline unit test with ``+STASH_TESTS``, ``test_held_claim`` (a
+     - pipeline unit test with ``-GSTASH_TESTS=1``, ``test_held_claim`` (a
        rejected claim, two in a row, an accepted one, a host insert);
        ``rejected_claim``
    * - An abandoned H is rejected without a reject credit.
@@ -735,7 +735,7 @@ Review of the mover and the table-full rule
      - After a level-3 step the same stash entry is tried next, at once, so
        its level 2 takes the slot that was cleared before any other entry's
        step runs.
-     - pipeline unit test with ``+STASH_TESTS``, ``test_far_move`` (the
+     - pipeline unit test with ``-GSTASH_TESTS=1``, ``test_far_move`` (the
        stash key is relocated right after its far key moves);
        ``order_occupancy``
    * - Six stash entries are used, D1 claims entry 6 and D2 entry 7, and D3
@@ -761,7 +761,7 @@ Review of the mover and the table-full rule
      - low
      - The wait applies to every claim, D, G and ORDER_INSERT alike, and the
        risk unit writes the outcome bit for each of them.
-     - pipeline unit test with ``+STASH_TESTS``, ``test_held_claim`` (a host
+     - pipeline unit test with ``-GSTASH_TESTS=1``, ``test_held_claim`` (a host
        insert and a G behind a rejected claim)
    * - The only room for a stash entry is a slot claimed by a D in flight.
        The search is marked stuck, the D is rejected, and with no delete the
@@ -770,7 +770,7 @@ Review of the mover and the table-full rule
      - A search that saw any free slot, claimed or not, is tried again after
        16 cycles and never marked. A delete, a dropped claim and a far move
        each clear the marks.
-     - pipeline unit test with ``+STASH_TESTS``, ``test_far_move`` (a delete
+     - pipeline unit test with ``-GSTASH_TESTS=1``, ``test_far_move`` (a delete
        clears the mark); ``order_occupancy``
    * - The specification stated table full twice, once as a full stash and
        once as no free index slot, and did not say what counter 25 counts.

@@ -1,4 +1,4 @@
-// Stash places held by claims in flight (run with +STASH_TESTS)
+// Stash places held by claims in flight (run with -GSTASH_TESTS=1)
 
 // Keys of one session with chosen buckets. The hash is linear, so flipping
 // bits 0 and 1 of the first 16 characters of base moves its buckets by the

@@ -11,9 +11,10 @@ module tb_pipe
     parameter int unsigned ORDERS = 1024,
     parameter int unsigned INSTRUMENTS = 256,
     parameter int unsigned PRICE_SCALE = 4,
-    // Runs only the known failing case of a fill that falls back to a 41 of
-    // another instrument. A parameter rather than a plusarg, so the default
-    // build does not carry both sequences in one process.
+    // Run only the stash tests, or only the known failing case of a fill that
+    // falls back to a 41 of another instrument. Parameters rather than
+    // plusargs, so each build carries one sequence in its process.
+    parameter bit STASH_TESTS = 1'b0,
     parameter bit FALLBACK_MULTIPLIER = 1'b0
 );
 
@@ -704,7 +705,7 @@ module tb_pipe
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
-    if ($test$plusargs("STASH_TESTS")) begin
+    if (STASH_TESTS) begin
       run_stash_tests();
     end else if (FALLBACK_MULTIPLIER) begin
       case_name = "fallback multiplier: ";
