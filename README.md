@@ -246,3 +246,8 @@ that it does not fail CI while any other failure does.
 15. `make exposure-long` (2 million messages) was not run on this build. The
     build before it passed, and the exposure changes of this build are
     checked by the regression's random and directed tests only.
+16. In the coverage build's random stream the hold unit test sees one order
+    whose first beat leaves exchange out 17 cycles after its decision and its
+    session's earlier message, against the unit bound of 8 (the simulator's
+    seed passes). The cause is not found yet. The likely one is this build's
+    rule that a message already past its target does not cut in.
