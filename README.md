@@ -142,7 +142,7 @@ requirements' figures.
 | gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes on the netlist (104 checks); every control output known in the 2,747 cycles after reset | `make gates` |
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
 | mutants | all killed or proved equal, at most two waived | MUTANTS_FIGURE | `make mutants` |
-| line and branch coverage of the RTL | 90% | COVERAGE_FIGURE | `make coverage` |
+| line and branch coverage of the RTL | 90% | 97.1% lines, 94.6% branches; every unit at least 95.5% lines and 92.4% branches; 59 of 59 cover points of the test plan | `make coverage` |
 | exposure against the model over 2 million messages | equal at every drained point | not run on this build (it takes over an hour on 8 cores); the build before it was equal at all 204 drained points of 2,000,000 messages (6 seeds, 101 to 106), and this build's regrouped exposure forwarding and report variants are checked by the regression's tests only | `make exposure-long EXPOSURE_SEEDS=6 SEED=101` |
 
 Cells and registers by unit, from `make synth`:
