@@ -105,8 +105,8 @@ make exposure-long  # exposure at every drained point of 2 million messages
 
 `bash .ci/run` runs what CI runs: lint, test, elab, coverage with the proofs
 beside it, and mutants, and prints each step's time. On 8 cores a clean run
-took 1,092 s: lint 57 s, test 132 s, elab 2 s, coverage 799 s with the proofs
-beside it (799 s), mutants 102 s. Known issues live in `dv/known_issues.list`,
+took 1,092 s: lint 48 s, test 133 s, elab 1 s, coverage 774 s with the proofs
+beside it, mutants 136 s. Known issues live in `dv/known_issues.list`,
 one line per expected failure line (`name | ERE | reason`). The commands of the simulator, synthesis, the router and the
 equivalence checker are defined in `tools/`, whose README says which tool runs
 each step. The top-level testbench is described in `dv/tb/README.rst`, with
@@ -141,7 +141,7 @@ requirements' figures.
 | equivalence of each routed netlist with its RTL | proven | proven for every clean unit and the field decoder, on the same tree as its layout | `make pnr` |
 | gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes on the netlist (104 checks); every control output known in the 2,747 cycles after reset | `make gates` |
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
-| mutants | all killed or proved equal, at most two waived | MUTANTS_FIGURE | `make mutants` |
+| mutants | all killed or proved equal, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
 | line and branch coverage of the RTL | 90% | 97.1% lines, 94.6% branches; every unit at least 95.5% lines and 92.4% branches; 59 of 59 cover points of the test plan | `make coverage` |
 | exposure against the model over 2 million messages | equal at every drained point | not run on this build (it takes over an hour on 8 cores); the build before it was equal at all 204 drained points of 2,000,000 messages (6 seeds, 101 to 106), and this build's regrouped exposure forwarding and report variants are checked by the regression's tests only | `make exposure-long EXPOSURE_SEEDS=6 SEED=101` |
 
