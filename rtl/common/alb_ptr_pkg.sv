@@ -480,7 +480,6 @@ package alb_ptr_pkg;
   localparam int unsigned STASH_ENTRIES = 8;
   localparam int unsigned STASH_INDEX_W = 3;
   localparam int unsigned ORDER_KEY_W = ORDER_KEY_SESSION_LSB + SESSION_W;
-  localparam int unsigned ORDER_TAG_W = 8;
 
   // Where a ClOrdID key lives: a slot of the two ways, or the stash
   typedef struct packed {
@@ -596,8 +595,6 @@ package alb_ptr_pkg;
     logic [ACCOUNT_W-1:0] account;
     logic [INSTR_INDEX_W-1:0] instrument;
     logic pending;
-    // Low bits of the insert count, so a reused index is told apart
-    logic [ORDER_TAG_W-1:0] order_tag;
   } order_entry_t;
 
   // One op as it moves down the pipeline. orig_end marks the slot behind a

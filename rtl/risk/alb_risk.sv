@@ -861,23 +861,10 @@ module alb_risk
     end
   end
 
-  // Every insert stamps its entry with the low bits of an insert count, so
-  // an index used again by a later order carries another tag
-  logic [ORDER_TAG_W-1:0] insert_count_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      insert_count_r <= '0;
-    end else if (free_pop) begin
-      insert_count_r <= insert_count_r + 1'b1;
-    end
-  end
-
   always_comb begin
     table_we = 1'b0;
     table_waddr = '0;
     table_wdata = w.entry_new;
-    if (free_pop) table_wdata.order_tag = insert_count_r;
     if (free_pop) begin
       table_we = 1'b1;
       table_waddr = free_head;
