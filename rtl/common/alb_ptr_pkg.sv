@@ -299,6 +299,9 @@ package alb_ptr_pkg;
     logic [FIELD_LEN_W-1:0] ref_len;
     logic ref_found;
     logic [SEQ_TEXT_W-1:0] ref_text;
+    // Client D or G, and its 11, for the map entry it writes on exchange out
+    logic order;
+    logic [CLORDID_CHARS*8-1:0] cl_ord_id;
   } edit_marks_t;
 
   typedef struct packed {
@@ -339,6 +342,8 @@ package alb_ptr_pkg;
     logic [1:0][HASH_W-1:0] orig_cl_ord_id_hash;
     logic [1:0][HASH_W-1:0] symbol_hash;
     logic [1:0][HASH_W-1:0] account_hash;
+    // Exchange 3 or j whose 45 is looked up; the op waits for its result
+    logic ref_wait;
   } op_t;
 
   // Decoder to RefSeqNum map, beside each op: its first 45 as ten BCD
@@ -349,6 +354,16 @@ package alb_ptr_pkg;
     logic ref_ok;
     logic [SEQ_TEXT_W-1:0] ref_text;
   } ref_op_t;
+
+  // RefSeqNum map to issue, one record per op with ref_wait, in op order.
+  // found_order: the 45 names a forwarded D or G, whose 11 and client 34
+  // follow.
+  typedef struct packed {
+    logic found_order;
+    logic [CLORDID_CHARS*8-1:0] cl_ord_id;
+    logic [1:0][HASH_W-1:0] cl_ord_id_hash;
+    logic [SEQ_TEXT_W-1:0] seq_text;
+  } ref_result_t;
 
   // Risk to egress, one decision per held message, in order per direction
   typedef struct packed {
