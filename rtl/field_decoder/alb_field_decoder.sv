@@ -171,15 +171,20 @@ module alb_field_decoder
       .o_garbled   (garbled_next)
   );
 
-  // Refusals are marked for the RefSeqNum map and counter 28
+  // Refusals are marked for the RefSeqNum map and counter 28, and a client D
+  // or G carries its 11 to the map entry that exchange out writes
   hold_beat_t hold_marked;
 
   always_comb begin
     msg_type_e msg_type;
+    logic order;
     msg_type = msg_type_of(msg_next.msg_type_str[7:0], msg_next.msg_type_long);
+    order = (DIR == 0) && op_valid_next && ((msg_type == MT_NEW_ORDER) || (msg_type == MT_REPLACE));
     hold_marked = hold_next;
     hold_marked.marks.refusal = (DIR == 1) &&
         ((msg_type == MT_SESSION_REJ) || (msg_type == MT_BUSINESS_REJ));
+    hold_marked.marks.order = order;
+    hold_marked.marks.cl_ord_id = (order && msg_next.seen[FLD_CL_ORD_ID]) ? msg_next.cl_ord_id : '0;
   end
 
   // Output registers
@@ -253,6 +258,8 @@ module alb_field_decoder
     end
   end
 
+  logic ref_ok;
+
   // Op from the registered message fields. The hashes are one XOR tree per
   // bit over registered key bits, and the type checks are a few gates.
   always_comb begin
@@ -291,6 +298,7 @@ module alb_field_decoder
     o_op.orig_cl_ord_id = orig_cl_ord_id;
     o_op.symbol         = symbol;
     o_op.account        = account;
+    o_op.ref_wait       = ref_ok;
     for (int way = 0; way < 2; way++) begin
       o_op.cl_ord_id_hash[way]      = h3_hash(HT_ORDER, way[0], order_key);
       o_op.orig_cl_ord_id_hash[way] = h3_hash(HT_ORDER, way[0], orig_key);
@@ -302,13 +310,15 @@ module alb_field_decoder
   // Beside the op, its number and first 45 for the RefSeqNum map
   localparam logic [SEQ_TEXT_W-1:0] SEQ_TEXT_MAX = 40'h42_9496_7295;
 
+  assign ref_ok = o_hold.marks.refusal && msg_r.seen[FLD_REF_SEQ_NUM] && !msg_r.ref_lost &&
+      !msg_r.ref_nondigit && (msg_r.ref_len <= VALUE_LEN_W'(NUM_MAX_CHARS)) &&
+      (msg_r.ref_text <= SEQ_TEXT_MAX);
+
   always_comb begin
     o_ref = '0;
     o_ref.session = msg_session_r;
     o_ref.ref_text = msg_r.ref_text;
-    o_ref.ref_ok    = o_hold.marks.refusal && msg_r.seen[FLD_REF_SEQ_NUM] && !msg_r.ref_lost &&
-        !msg_r.ref_nondigit && (msg_r.ref_len <= VALUE_LEN_W'(NUM_MAX_CHARS)) &&
-        (msg_r.ref_text <= SEQ_TEXT_MAX);
+    o_ref.ref_ok = ref_ok;
   end
 
 `ifndef SYNTHESIS
@@ -316,6 +326,14 @@ module alb_field_decoder
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_op_valid |-> o_hold_valid && o_hold.msg_end && !o_hold.msg_garbled)
   else $error("alb_field_decoder: op without a clean message end");
+
+  a_order_marks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hold_valid |->
+    (o_hold.marks.order == ((DIR == 0) && o_op_valid &&
+                            ((o_op.msg_type == MT_NEW_ORDER) || (o_op.msg_type == MT_REPLACE)))) &&
+    (o_hold.marks.cl_ord_id == (o_hold.marks.order ? o_op.cl_ord_id : '0)))
+  else $error("alb_field_decoder: order marks differ from the op");
 
   a_streams_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -34,11 +34,13 @@ module alb_editor
     output host_rsp_t        o_rsp,
 
     // Number given to each renumbered message, for the RefSeqNum map
-    output logic                  o_sent_valid,
-    output logic [ SESSION_W-1:0] o_sent_session,
-    output logic [SEQ_TEXT_W-1:0] o_sent_number,
-    output logic                  o_sent_client,
-    output logic [SEQ_TEXT_W-1:0] o_sent_seq_text
+    output logic                       o_sent_valid,
+    output logic [      SESSION_W-1:0] o_sent_session,
+    output logic [     SEQ_TEXT_W-1:0] o_sent_number,
+    output logic                       o_sent_client,
+    output logic [     SEQ_TEXT_W-1:0] o_sent_seq_text,
+    output logic                       o_sent_order,
+    output logic [CLORDID_CHARS*8-1:0] o_sent_cl_ord_id
 );
 
   localparam int unsigned SESSION_INDEX_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
@@ -411,6 +413,8 @@ module alb_editor
     logic [SEQ_TEXT_W-1:0] number;
     logic client;
     logic [SEQ_TEXT_W-1:0] seq_text;
+    logic order;
+    logic [CLORDID_CHARS*8-1:0] cl_ord_id;
   } sent_t;
 
   localparam int unsigned SENT_DEPTH = 4;
@@ -422,10 +426,13 @@ module alb_editor
   logic [$clog2(SENT_DEPTH+1)-1:0] sent_count;
   logic port_start;
 
-  assign sent_in.session  = i_beat.desc.session;
-  assign sent_in.number   = counter_value;
-  assign sent_in.client   = i_beat.desc.marks.from_client;
-  assign sent_in.seq_text = i_beat.desc.marks.seq_text;
+  // Client out writes no map entry, so its order bits are tied off
+  assign sent_in.session   = i_beat.desc.session;
+  assign sent_in.number    = counter_value;
+  assign sent_in.client    = i_beat.desc.marks.from_client;
+  assign sent_in.seq_text  = i_beat.desc.marks.seq_text;
+  assign sent_in.order     = !OUTPUT && i_beat.desc.marks.order;
+  assign sent_in.cl_ord_id = OUTPUT ? '0 : i_beat.desc.marks.cl_ord_id;
 
   alb_fifo #(
       .DEPTH(SENT_DEPTH),
@@ -442,11 +449,13 @@ module alb_editor
       .o_count(sent_count)
   );
 
-  assign o_sent_valid    = port_start;
-  assign o_sent_session  = sent_head.session;
-  assign o_sent_number   = sent_head.number;
-  assign o_sent_client   = sent_head.client;
-  assign o_sent_seq_text = sent_head.seq_text;
+  assign o_sent_valid     = port_start;
+  assign o_sent_session   = sent_head.session;
+  assign o_sent_number    = sent_head.number;
+  assign o_sent_client    = sent_head.client;
+  assign o_sent_seq_text  = sent_head.seq_text;
+  assign o_sent_order     = sent_head.order;
+  assign o_sent_cl_ord_id = sent_head.cl_ord_id;
 
   // First preparation cycle, new BodyLength in BCD
   always_ff @(posedge i_clk) begin

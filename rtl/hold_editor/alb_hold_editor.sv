@@ -63,12 +63,14 @@ module alb_hold_editor
     output host_rsp_t o_rsp,
 
     // Numbers given on the output, for the RefSeqNum map
-    output logic                  o_sent_valid,
-    output logic [ SESSION_W-1:0] o_sent_session,
-    output logic [SEQ_TEXT_W-1:0] o_sent_number,
-    output logic                  o_sent_client,
-    output logic [SEQ_TEXT_W-1:0] o_sent_seq_text,
-    output logic [  COUNTERS-1:0] o_cnt_inc
+    output logic                       o_sent_valid,
+    output logic [      SESSION_W-1:0] o_sent_session,
+    output logic [     SEQ_TEXT_W-1:0] o_sent_number,
+    output logic                       o_sent_client,
+    output logic [     SEQ_TEXT_W-1:0] o_sent_seq_text,
+    output logic                       o_sent_order,
+    output logic [CLORDID_CHARS*8-1:0] o_sent_cl_ord_id,
+    output logic [       COUNTERS-1:0] o_cnt_inc
 );
 
   localparam int unsigned WQ_DEPTH = 8;
@@ -370,27 +372,29 @@ module alb_hold_editor
       .SESSIONS(SESSIONS),
       .OUTPUT  ((DIR == DIR_CLIENT) ? 0 : 1)
   ) u_editor (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_valid        (edit_valid),
-      .o_ready        (edit_ready),
-      .i_beat         (edit_beat),
-      .i_next_session (edit_next_session),
-      .m_tvalid       (m_tvalid),
-      .m_tready       (m_tready),
-      .m_tdata        (m_tdata),
-      .m_tkeep        (m_tkeep),
-      .m_tlast        (m_tlast),
-      .m_tuser        (m_tuser),
-      .i_cmd_valid    (i_cmd_valid),
-      .i_cmd          (i_cmd),
-      .o_rsp_valid    (o_rsp_valid),
-      .o_rsp          (o_rsp),
-      .o_sent_valid   (o_sent_valid),
-      .o_sent_session (o_sent_session),
-      .o_sent_number  (o_sent_number),
-      .o_sent_client  (o_sent_client),
-      .o_sent_seq_text(o_sent_seq_text)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_valid         (edit_valid),
+      .o_ready         (edit_ready),
+      .i_beat          (edit_beat),
+      .i_next_session  (edit_next_session),
+      .m_tvalid        (m_tvalid),
+      .m_tready        (m_tready),
+      .m_tdata         (m_tdata),
+      .m_tkeep         (m_tkeep),
+      .m_tlast         (m_tlast),
+      .m_tuser         (m_tuser),
+      .i_cmd_valid     (i_cmd_valid),
+      .i_cmd           (i_cmd),
+      .o_rsp_valid     (o_rsp_valid),
+      .o_rsp           (o_rsp),
+      .o_sent_valid    (o_sent_valid),
+      .o_sent_session  (o_sent_session),
+      .o_sent_number   (o_sent_number),
+      .o_sent_client   (o_sent_client),
+      .o_sent_seq_text (o_sent_seq_text),
+      .o_sent_order    (o_sent_order),
+      .o_sent_cl_ord_id(o_sent_cl_ord_id)
   );
 
   assign o_cnt_inc = '0;

@@ -1,9 +1,10 @@
 // RefSeqNum map of exchange out.
 // Every renumbered message writes slot n mod 16 of its session when its first
-// beat is taken on exchange out. Every exchange op reads the slot of its 45 as
-// it leaves the decoder, and the message end, held back one cycle, carries the
-// result and the client's 34 in its marks to the client-out editor. Numbers
-// stay in BCD throughout.
+// beat is taken on exchange out, and a client D or G also leaves its 11 there.
+// Every exchange op reads the slot of its 45 as it leaves the decoder. The
+// message end, held back one cycle, carries the result and the client's 34 in
+// its marks to the client-out editor, and a cycle later each looked-up refusal
+// hands issue a record of the order it names. Numbers stay in BCD throughout.
 module alb_refseq_map
   import alb_ptr_pkg::*;
 #(
@@ -13,11 +14,13 @@ module alb_refseq_map
     input logic i_rst_n,
 
     // First beat of a renumbered message on exchange out
-    input logic                  i_sent_valid,
-    input logic [ SESSION_W-1:0] i_sent_session,
-    input logic [SEQ_TEXT_W-1:0] i_sent_number,
-    input logic                  i_sent_client,
-    input logic [SEQ_TEXT_W-1:0] i_sent_seq_text,
+    input logic                       i_sent_valid,
+    input logic [      SESSION_W-1:0] i_sent_session,
+    input logic [     SEQ_TEXT_W-1:0] i_sent_number,
+    input logic                       i_sent_client,
+    input logic [     SEQ_TEXT_W-1:0] i_sent_seq_text,
+    input logic                       i_sent_order,
+    input logic [CLORDID_CHARS*8-1:0] i_sent_cl_ord_id,
 
     // Exchange ops and message bytes as they leave the decoder, and the
     // session flush, all a cycle late toward the hold writer
@@ -37,6 +40,10 @@ module alb_refseq_map
     input logic i_forward_refusal,
     input logic i_forward_found,
 
+    // One record per op with ref_ok, two cycles after the op
+    output logic        o_ref_valid,
+    output ref_result_t o_ref,
+
     output logic [COUNTERS-1:0] o_cnt_inc
 );
 
@@ -49,6 +56,8 @@ module alb_refseq_map
     logic [SEQ_TEXT_W-1:0] number;
     logic client;
     logic [SEQ_TEXT_W-1:0] seq_text;
+    logic order;
+    logic [CLORDID_CHARS*8-1:0] cl_ord_id;
   } map_entry_t;
 
   // n mod 16 from BCD digits, since 10^k is a multiple of 16 from k = 4 on
@@ -75,7 +84,7 @@ module alb_refseq_map
 
   // Sessions above SESSIONS never reach the outputs
   logic unused_session;
-  assign unused_session = ^{i_sent_session, i_op.session};
+  assign unused_session = ^i_sent_session;
 
   // Map writes, a cycle after the editor's first beat
   logic sent_valid_r;
@@ -103,6 +112,8 @@ module alb_refseq_map
       sent_entry_r.number <= i_sent_number;
       sent_entry_r.client <= i_sent_client;
       sent_entry_r.seq_text <= i_sent_client ? i_sent_seq_text : '0;
+      sent_entry_r.order <= i_sent_client && i_sent_order;
+      sent_entry_r.cl_ord_id <= (i_sent_client && i_sent_order) ? i_sent_cl_ord_id : '0;
     end
   end
 
@@ -118,6 +129,7 @@ module alb_refseq_map
   logic look_ok_r;
   hold_beat_t hold_r;
   logic [SEQ_TEXT_W-1:0] look_text_r;
+  logic [SESSION_W-1:0] look_session_r;
   logic look_found;
 
   assign map_re = i_op_valid;
@@ -149,8 +161,9 @@ module alb_refseq_map
 
   always_ff @(posedge i_clk) begin
     if (i_op_valid) begin
-      look_ok_r   <= i_op.ref_ok;
-      look_text_r <= i_op.ref_text;
+      look_ok_r      <= i_op.ref_ok;
+      look_text_r    <= i_op.ref_text;
+      look_session_r <= i_op.session;
     end
   end
 
@@ -181,6 +194,38 @@ module alb_refseq_map
     o_hold.marks.ref_text = map_rdata.seq_text;
   end
 
+  // Record of the named order. The hashes use the key that the client op of
+  // this session had, so issue can probe the 11 without hashing it again.
+  ref_result_t ref_next;
+
+  always_comb begin
+    logic [KEY_W-1:0] order_key;
+    order_key = {2'b00, look_session_r, map_rdata.cl_ord_id};
+    ref_next  = '0;
+    if (look_found && map_rdata.order) begin
+      ref_next.found_order = 1'b1;
+      ref_next.cl_ord_id   = map_rdata.cl_ord_id;
+      ref_next.seq_text    = map_rdata.seq_text;
+      for (int way = 0; way < 2; way++) begin
+        ref_next.cl_ord_id_hash[way] = h3_hash(HT_ORDER, way[0], order_key);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ref_valid <= 1'b0;
+    end else begin
+      o_ref_valid <= look_valid_r && look_ok_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (look_valid_r && look_ok_r) begin
+      o_ref <= ref_next;
+    end
+  end
+
   // Counter 28 as a refusal goes on toward client out untranslated
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -195,6 +240,17 @@ module alb_refseq_map
   a_no_traffic_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_r |-> !i_sent_valid && !i_op_valid)
   else $error("alb_refseq_map: traffic before the map is cleared");
+
+  a_record_per_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_op_valid && i_op.ref_ok |-> ##2 o_ref_valid)
+  else $error("alb_refseq_map: looked-up op without its record");
+
+  a_record_of_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ref_valid |-> $past(
+      i_op_valid && i_op.ref_ok, 2
+  ))
+  else $error("alb_refseq_map: record without a looked-up op");
 
   a_op_with_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -52,60 +52,66 @@ module tb_editor #(
   logic [SEQ_TEXT_W-1:0] sent_number;
   logic sent_client;
   logic [SEQ_TEXT_W-1:0] sent_seq_text;
+  logic sent_order;
+  logic [CLORDID_CHARS*8-1:0] sent_cl_ord_id;
   logic idle_sent_valid;
 
   alb_editor #(
       .SESSIONS(SESSIONS),
       .OUTPUT  (OUT)
   ) u_exchange (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_valid        (in_valid),
-      .o_ready        (in_ready),
-      .i_beat         (in_beat),
-      .i_next_session (in_next_session),
-      .m_tvalid       (out_valid),
-      .m_tready       (out_ready),
-      .m_tdata        (out_data),
-      .m_tkeep        (out_keep),
-      .m_tlast        (out_last),
-      .m_tuser        (out_user),
-      .i_cmd_valid    (cmd_valid),
-      .i_cmd          (cmd),
-      .o_rsp_valid    (rsp_valid[0]),
-      .o_rsp          (rsp[0]),
-      .o_sent_valid   (sent_valid),
-      .o_sent_session (sent_session),
-      .o_sent_number  (sent_number),
-      .o_sent_client  (sent_client),
-      .o_sent_seq_text(sent_seq_text)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_valid         (in_valid),
+      .o_ready         (in_ready),
+      .i_beat          (in_beat),
+      .i_next_session  (in_next_session),
+      .m_tvalid        (out_valid),
+      .m_tready        (out_ready),
+      .m_tdata         (out_data),
+      .m_tkeep         (out_keep),
+      .m_tlast         (out_last),
+      .m_tuser         (out_user),
+      .i_cmd_valid     (cmd_valid),
+      .i_cmd           (cmd),
+      .o_rsp_valid     (rsp_valid[0]),
+      .o_rsp           (rsp[0]),
+      .o_sent_valid    (sent_valid),
+      .o_sent_session  (sent_session),
+      .o_sent_number   (sent_number),
+      .o_sent_client   (sent_client),
+      .o_sent_seq_text (sent_seq_text),
+      .o_sent_order    (sent_order),
+      .o_sent_cl_ord_id(sent_cl_ord_id)
   );
 
   alb_editor #(
       .SESSIONS(SESSIONS),
       .OUTPUT  (!OUT)
   ) u_client (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_valid        (1'b0),
-      .o_ready        (idle_ready),
-      .i_beat         (idle_beat),
-      .i_next_session ('0),
-      .m_tvalid       (idle_valid),
-      .m_tready       (1'b1),
-      .m_tdata        (idle_data),
-      .m_tkeep        (idle_keep),
-      .m_tlast        (idle_last),
-      .m_tuser        (idle_user),
-      .i_cmd_valid    (cmd_valid),
-      .i_cmd          (cmd),
-      .o_rsp_valid    (rsp_valid[1]),
-      .o_rsp          (rsp[1]),
-      .o_sent_valid   (idle_sent_valid),
-      .o_sent_session (),
-      .o_sent_number  (),
-      .o_sent_client  (),
-      .o_sent_seq_text()
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_valid         (1'b0),
+      .o_ready         (idle_ready),
+      .i_beat          (idle_beat),
+      .i_next_session  ('0),
+      .m_tvalid        (idle_valid),
+      .m_tready        (1'b1),
+      .m_tdata         (idle_data),
+      .m_tkeep         (idle_keep),
+      .m_tlast         (idle_last),
+      .m_tuser         (idle_user),
+      .i_cmd_valid     (cmd_valid),
+      .i_cmd           (cmd),
+      .o_rsp_valid     (rsp_valid[1]),
+      .o_rsp           (rsp[1]),
+      .o_sent_valid    (idle_sent_valid),
+      .o_sent_session  (),
+      .o_sent_number   (),
+      .o_sent_client   (),
+      .o_sent_seq_text (),
+      .o_sent_order    (),
+      .o_sent_cl_ord_id()
   );
 
   // Test bookkeeping
@@ -122,6 +128,7 @@ module tb_editor #(
   int translated_count = 0;
   int ref_before_seq = 0;
   int sent_checked = 0;
+  int sent_orders = 0;
   bit abort_drive = 1'b0;
 
   // Scoreboard, per session
@@ -130,8 +137,10 @@ module tb_editor #(
   bytes_t actual_stream[SESSIONS];
   ints_t actual_bounds[SESSIONS];
   int unsigned model_seq[SESSIONS];
-  // Map writes expected from each session: number, origin and 34 digits
-  logic [SEQ_TEXT_W+SEQ_TEXT_W:0] sent_expected[SESSIONS][$];
+  // Map writes expected from each session: number, origin, 34 digits, order
+  // and its 11
+  localparam int SENT_W = SEQ_TEXT_W + 1 + SEQ_TEXT_W + 1 + CLORDID_CHARS * 8;
+  logic [SENT_W-1:0] sent_expected[SESSIONS][$];
 
   // Beats of each session waiting to be scheduled
   edit_beat_t session_beats[SESSIONS][$];
@@ -448,7 +457,9 @@ module tb_editor #(
     marks.from_client = 1'($urandom);
     marks.seq_text = {$urandom, $urandom};
     marks.refusal = 1'($urandom);
-    marks.ref_text = client_seq;
+    marks.order = 1'($urandom);
+    for (int i = 0; i < CLORDID_CHARS; i++) marks.cl_ord_id[8*i+:8] = 8'($urandom);
+    marks.ref_text  = client_seq;
     marks.ref_found = (marks.ref_len != 0) && ($urandom_range(99) < translate_percent);
     if (!OUT && (marks.ref_len != 0)) marks.ref_found = 1'($urandom);
     if (OUT && marks.ref_found && (marks.ref_offset < marks.seq_offset)) ref_before_seq++;
@@ -471,7 +482,12 @@ module tb_editor #(
         number[4*digit+:4] = 4'(value % 10);
         value = value / 10;
       end
-      sent_expected[session].push_back({number, marks.from_client, marks.seq_text});
+      // Only exchange out passes an order on to the map
+      sent_expected[session].push_back(
+          {
+          number, marks.from_client, marks.seq_text, !OUT && marks.order, OUT ? '0 : marks.cl_ord_id
+          });
+      if (!OUT && marks.order) sent_orders++;
       model_seq[session]++;
     end
     base = expected_stream[session].size();
@@ -627,12 +643,14 @@ module tb_editor #(
         if (sent_expected[sent_session].size() == 0) begin
           fail($sformatf(
                "session %0d: number %h given to no renumbered message", sent_session, sent_number));
-        end else if (sent_expected[sent_session][0] != {sent_number, sent_client, sent_seq_text}) begin
+        end else if (sent_expected[sent_session][0] != {
+                       sent_number, sent_client, sent_seq_text, sent_order, sent_cl_ord_id
+                     }) begin
           fail($sformatf(
                "session %0d: map write %h, expected %h",
                sent_session,
                {
-                 sent_number, sent_client, sent_seq_text
+                 sent_number, sent_client, sent_seq_text, sent_order, sent_cl_ord_id
                },
                sent_expected[sent_session][0]
                ));
@@ -1279,7 +1297,9 @@ module tb_editor #(
       int errors_before = errors;
       $display("map writes checked %0d, messages with 45 translated %0d (%0d of them before 34)",
                sent_checked, translated_count, ref_before_seq);
+      $display("map writes of orders %0d", sent_orders);
       if (sent_checked == 0) fail("no map write was checked");
+      if (!OUT && (sent_orders == 0)) fail("no map write of an order");
       if (OUT && ((translated_count == 0) || (ref_before_seq == 0))) begin
         fail("client out translated no 45, or none ahead of 34");
       end

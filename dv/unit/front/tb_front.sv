@@ -141,6 +141,7 @@ module tb_front #(
   // Refusals whose 45 the map may look up
   int refs_ok;
   int refs_bad;
+  int orders_marked;
 
   // Message reassembly from the hold stream
   bit open[DIRS][MAX_SESSIONS_TB];
@@ -308,6 +309,8 @@ module tb_front #(
     expected_msg e;
     if (h.msg_garbled) begin
       check(!op_here, $sformatf("dir %0d session %0d: op for a garbled message", d, s));
+      check(!h.marks.order && (h.marks.cl_ord_id == '0), $sformatf(
+            "dir %0d session %0d: garbled message marked as an order", d, s));
       check(n.msg_drop, $sformatf("dir %0d session %0d: garbled without msg_drop", d, s));
       return;
     end
@@ -356,6 +359,7 @@ module tb_front #(
       ops_seen[d]++;
       compare_op(d, e, o);
       compare_ref(d, e, h.marks, ref_op[d]);
+      compare_order(d, e, h.marks, o);
     end
   endfunction
 
@@ -396,6 +400,30 @@ module tb_front #(
           ));
     if (e.refusal && e.ref_ok) refs_ok++;
     if (e.refusal && !e.ref_ok && (e.ref_len != 0)) refs_bad++;
+  endfunction
+
+  // A client D or G names itself for the map entry of exchange out, and a
+  // refusal that the map looks up waits for its record
+  function automatic void compare_order(int d, expected_msg e, edit_marks_t m, op_t o);
+    bit order;
+    order = (d == 0) && ((e.msg_type == 1) || (e.msg_type == 2));
+    check((m.order == order) && (m.cl_ord_id == (order ? e.cl_ord_id : '0)), $sformatf(
+          "dir %0d session %0d: order marks %0d %h, expected %0d %h",
+          d,
+          e.session,
+          m.order,
+          m.cl_ord_id,
+          order,
+          order ? e.cl_ord_id : '0
+          ));
+    check(o.ref_wait == e.ref_ok, $sformatf(
+          "dir %0d session %0d: op waits for a map record %0d, expected %0d",
+          d,
+          e.session,
+          o.ref_wait,
+          e.ref_ok
+          ));
+    if (order) orders_marked++;
   endfunction
 
   function automatic void on_lanes(int d, int s, num_beat_t n);
@@ -1035,9 +1063,10 @@ module tb_front #(
       clean_seen[d] = 0;
       ops_seen[d] = 0;
     end
-    refs_ok  = 0;
+    refs_ok = 0;
     refs_bad = 0;
-    enable   = 1'b0;
+    orders_marked = 0;
+    enable = 1'b0;
     for (int d = 0; d < DIRS; d++) begin
       tvalid[d] = 1'b0;
       tdata[d] = '0;
@@ -1083,6 +1112,8 @@ module tb_front #(
         "a beat-level corner case was never exercised");
     $display("covered: refusals with a usable 45 %0d, with an unusable 45 %0d", refs_ok, refs_bad);
     check(refs_ok > 0 && refs_bad > 0, "no refusal 45 of one kind or the other");
+    $display("covered: client D or G marked as orders %0d", orders_marked);
+    check(orders_marked > 0, "no client order marked");
     for (int d = 0; d < DIRS; d++) begin
       $display(
           "dir %0d model events: restarts %0d, restarts at a beat edge %0d, crowded %0d, limit %0d, spanning aborts %0d",

@@ -20,6 +20,8 @@ module tb_refseq #(
   logic [SEQ_TEXT_W-1:0] sent_number;
   logic sent_client;
   logic [SEQ_TEXT_W-1:0] sent_seq_text;
+  logic sent_order;
+  logic [CLORDID_CHARS*8-1:0] sent_cl_ord_id;
   logic op_valid;
   ref_op_t op;
   logic hold_valid;
@@ -33,6 +35,8 @@ module tb_refseq #(
   logic forward_start;
   logic forward_refusal;
   logic forward_found;
+  logic ref_valid;
+  ref_result_t ref_result;
   logic [COUNTERS-1:0] cnt_inc;
 
   alb_refseq_map #(
@@ -45,6 +49,8 @@ module tb_refseq #(
       .i_sent_number    (sent_number),
       .i_sent_client    (sent_client),
       .i_sent_seq_text  (sent_seq_text),
+      .i_sent_order     (sent_order),
+      .i_sent_cl_ord_id (sent_cl_ord_id),
       .i_op_valid       (op_valid),
       .i_op             (op),
       .i_hold_valid     (hold_valid),
@@ -58,16 +64,20 @@ module tb_refseq #(
       .i_forward_start  (forward_start),
       .i_forward_refusal(forward_refusal),
       .i_forward_found  (forward_found),
+      .o_ref_valid      (ref_valid),
+      .o_ref            (ref_result),
       .o_cnt_inc        (cnt_inc)
   );
 
-  // Model of the map: number, origin and 34 of every slot, and the writes
-  // that a lookup cannot see yet
+  // Model of the map: number, origin, 34 and order of every slot, and the
+  // writes that a lookup cannot see yet
   typedef struct {
     bit valid;
     longint number;
     bit client;
     longint seq;
+    bit order;
+    logic [CLORDID_CHARS*8-1:0] cl_ord_id;
   } slot_t;
 
   typedef struct {
@@ -76,7 +86,15 @@ module tb_refseq #(
     longint number;
     bit client;
     longint seq;
+    bit order;
+    logic [CLORDID_CHARS*8-1:0] cl_ord_id;
   } write_t;
+
+  // Record expected for a looked-up op, and the cycle it is due
+  typedef struct {
+    int cycle;
+    ref_result_t record;
+  } record_t;
 
   typedef struct {
     bit hold;
@@ -91,6 +109,8 @@ module tb_refseq #(
   slot_t model[SESSIONS][16];
   write_t pending[$];
   expect_t expected[$];
+  record_t records[$];
+  write_t just_seen[$];
   longint next_number[SESSIONS];
   int cycle = 0;
   int errors = 0;
@@ -98,6 +118,13 @@ module tb_refseq #(
   int missed_count = 0;
   int counted = 0;
   int counted_expected = 0;
+  int order_count = 0;
+  int other_found_count = 0;
+  int record_count = 0;
+  int unseen_count = 0;
+  int boundary_count = 0;
+  int last_write_session = 0;
+  longint last_write_number = 0;
 
   function automatic logic [SEQ_TEXT_W-1:0] to_bcd(input longint value);
     logic [SEQ_TEXT_W-1:0] text;
@@ -106,6 +133,35 @@ module tb_refseq #(
       value = value / 10;
     end
     return text;
+  endfunction
+
+  // A ClOrdID of 1 to 20 printable characters, packed low, as the decoder
+  // leaves it
+  function automatic logic [CLORDID_CHARS*8-1:0] random_cl_ord_id();
+    logic [CLORDID_CHARS*8-1:0] text;
+    int length;
+    text   = '0;
+    length = 1 + $urandom_range(CLORDID_CHARS - 1);
+    for (int i = 0; i < length; i++) text[8*i+:8] = 8'(33 + $urandom_range(93));
+    return text;
+  endfunction
+
+  // Record of a slot as issue should get it. A found entry that is no order
+  // gives an empty record.
+  function automatic ref_result_t record_of(input int session, input bit found, input slot_t slot);
+    ref_result_t record;
+    logic [KEY_W-1:0] key;
+    record = '0;
+    if (found && slot.order) begin
+      key = {2'b00, SESSION_W'(session), slot.cl_ord_id};
+      record.found_order = 1'b1;
+      record.cl_ord_id = slot.cl_ord_id;
+      record.seq_text = to_bcd(slot.seq);
+      for (int way = 0; way < 2; way++) begin
+        record.cl_ord_id_hash[way] = h3_hash(HT_ORDER, way[0], key);
+      end
+    end
+    return record;
   endfunction
 
   task automatic fail(input string text);
@@ -125,10 +181,19 @@ module tb_refseq #(
       expect_t e;
       @(negedge clk);
       // Writes that a lookup in this cycle sees
+      just_seen.delete();
       while ((pending.size() != 0) && (pending[0].cycle + SENT_VISIBLE <= cycle)) begin
         write_t w;
         w = pending.pop_front();
-        model[w.session][w.number%16] = '{1'b1, w.number, w.client, w.seq};
+        if (w.cycle + SENT_VISIBLE == cycle) just_seen.push_back(w);
+        model[w.session][w.number%16] = '{
+            1'b1,
+            w.number,
+            w.client,
+            w.seq,
+            w.client && w.order,
+            (w.client && w.order) ? w.cl_ord_id : '0
+        };
       end
       sent_valid = ($urandom_range(99) < 40);
       if (sent_valid) begin
@@ -140,11 +205,18 @@ module tb_refseq #(
         if (next_number[w.session] > 64'd4294967295) next_number[w.session] = 0;
         w.client = ($urandom_range(3) != 0);
         w.seq = $urandom_range(20) * 100000 + $urandom_range(99999);
+        // Host messages come with junk order marks, which the map must not keep
+        w.order = ($urandom_range(2) != 0);
+        w.cl_ord_id = random_cl_ord_id();
         pending.push_back(w);
-        sent_session  = SESSION_W'(w.session);
-        sent_number   = to_bcd(w.number);
-        sent_client   = w.client;
-        sent_seq_text = to_bcd(w.seq);
+        last_write_session = w.session;
+        last_write_number  = w.number;
+        sent_session       = SESSION_W'(w.session);
+        sent_number        = to_bcd(w.number);
+        sent_client        = w.client;
+        sent_seq_text      = to_bcd(w.seq);
+        sent_order         = w.order;
+        sent_cl_ord_id     = w.cl_ord_id;
       end
       hold_valid = ($urandom_range(99) < 70);
       hold = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
@@ -158,12 +230,15 @@ module tb_refseq #(
         longint ask;
         int session;
         session = $urandom_range(SESSIONS - 1);
-        // Mostly numbers sent lately, some older, some never sent
+        // Mostly numbers sent lately, some older, some never sent, and some
+        // just sent, whose writes are seen from two cycles on
+        if ($urandom_range(5) == 0) session = last_write_session;
         case ($urandom_range(
-            5
+            6
         ))
           0: ask = next_number[session] + $urandom_range(3);
-          1: ask = (next_number[session] > 40) ? next_number[session] - 17 - $urandom_range(20) : 0;
+          1: ask = (session == last_write_session) ? last_write_number : next_number[session];
+          2: ask = (next_number[session] > 40) ? next_number[session] - 17 - $urandom_range(20) : 0;
           default:
           ask = (next_number[session] > 1) ? next_number[session] - 1 - $urandom_range(15) : 1;
         endcase
@@ -179,6 +254,25 @@ module tb_refseq #(
         e.seq = e.found ? model[session][ask%16].seq : 0;
         if (e.found) found_count++;
         else missed_count++;
+        if (op.ref_ok) begin
+          record_t r;
+          r.cycle  = cycle + 2;
+          r.record = record_of(session, e.found, model[session][ask%16]);
+          records.push_back(r);
+          if (r.record.found_order) order_count++;
+          else if (e.found) other_found_count++;
+        end
+        // Lookups of a write one cycle too early to see it, and of one just in time
+        foreach (pending[i]) begin
+          if ((pending[i].session == session) && (pending[i].number == ask) && pending[i].client) begin
+            unseen_count++;
+          end
+        end
+        foreach (just_seen[i]) begin
+          if ((just_seen[i].session == session) && (just_seen[i].number == ask) && e.found) begin
+            boundary_count++;
+          end
+        end
         op_count++;
       end
       e.beat = hold;
@@ -200,6 +294,30 @@ module tb_refseq #(
     flush_valid = 1'b0;
     forward_start = 1'b0;
   endtask
+
+  // Every looked-up op gets its record exactly two cycles later
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ref_valid) begin
+        if (records.size() == 0) begin
+          fail("record without a looked-up op");
+        end else begin
+          record_t want;
+          want = records.pop_front();
+          record_count++;
+          if (want.cycle != cycle)
+            fail($sformatf("record due in cycle %0d came in %0d", want.cycle, cycle));
+          if (ref_result != want.record) begin
+            fail($sformatf("record %p, expected %p", ref_result, want.record));
+          end
+        end
+      end
+      if ((records.size() != 0) && (records[0].cycle < cycle)) begin
+        fail($sformatf("record due in cycle %0d is missing", records[0].cycle));
+        void'(records.pop_front());
+      end
+    end
+  end
 
   // Every beat and flush comes out a cycle later, a message end with the
   // lookup of its op in its marks
@@ -240,6 +358,8 @@ module tb_refseq #(
     hold_valid = 1'b0;
     flush_valid = 1'b0;
     forward_start = 1'b0;
+    sent_order = 1'b0;
+    sent_cl_ord_id = '0;
     hold = '0;
     op = '0;
     for (int session = 0; session < SESSIONS; session++) begin
@@ -252,12 +372,19 @@ module tb_refseq #(
     drive(OPS);
     repeat (10) @(posedge clk);
     if (expected.size() != 0) fail("beats left in the map");
+    if (records.size() != 0) fail("records left in the map");
+    if ((order_count == 0) || (other_found_count == 0)) fail("records of one kind only");
+    if ((boundary_count == 0) || (unseen_count == 0)) fail("no lookup at the write boundary");
     if (counted != counted_expected) begin
       fail($sformatf("counter 28 counted %0d, expected %0d", counted, counted_expected));
     end
     if ((found_count == 0) || (missed_count == 0)) fail("lookups of one outcome only");
     $display("lookups found %0d, not found %0d, counter 28 %0d", found_count, missed_count,
              counted);
+    $display("records %0d: orders %0d, other messages found %0d", record_count, order_count,
+             other_found_count);
+    $display("lookups of a write seen just in time %0d, one not yet seen %0d", boundary_count,
+             unseen_count);
     $display("%0d passed, %0d failed", (errors == 0) ? 1 : 0, (errors == 0) ? 0 : 1);
     $finish;
   end
