@@ -112,6 +112,9 @@ module alb_ptr
   logic [DIRS-1:0] op_valid;
   op_t [DIRS-1:0] op;
   ref_op_t [DIRS-1:0] ref_op;
+  logic [DIRS-1:0] look_valid;
+  logic [DIRS-1:0][SESSION_W-1:0] look_session;
+  logic [DIRS-1:0][SEQ_TEXT_W-1:0] look_text;
   logic [DIRS-1:0] num_rec_valid;
   num_record_t [DIRS-1:0] num_rec;
   logic [DIRS-1:0][3:0] discard_bytes;
@@ -179,6 +182,10 @@ module alb_ptr
   logic [DIRS-1:0][SEQ_TEXT_W-1:0] sent_number;
   logic [DIRS-1:0] sent_client;
   logic [DIRS-1:0][SEQ_TEXT_W-1:0] sent_seq_text;
+  logic [DIRS-1:0] sent_order;
+  logic [DIRS-1:0][CLORDID_CHARS*8-1:0] sent_cl_ord_id;
+  logic ref_valid;
+  ref_result_t ref_result;
   logic [COUNTERS-1:0] cnt_map;
 
   // Client out before the copy fork
@@ -251,6 +258,9 @@ module alb_ptr
         .o_op_valid     (op_valid[dir]),
         .o_op           (op[dir]),
         .o_ref          (ref_op[dir]),
+        .o_look_valid   (look_valid[dir]),
+        .o_look_session (look_session[dir]),
+        .o_look_text    (look_text[dir]),
         .o_discard_bytes(discard_bytes[dir]),
         .o_cnt_inc      (cnt_decoder[dir])
     );
@@ -367,6 +377,8 @@ module alb_ptr
       .o_sent_number   (sent_number[DIR_CLIENT]),
       .o_sent_client   (sent_client[DIR_CLIENT]),
       .o_sent_seq_text (sent_seq_text[DIR_CLIENT]),
+      .o_sent_order    (sent_order[DIR_CLIENT]),
+      .o_sent_cl_ord_id(sent_cl_ord_id[DIR_CLIENT]),
       .o_cnt_inc       (cnt_hold[DIR_CLIENT])
   );
 
@@ -414,13 +426,17 @@ module alb_ptr
       .o_sent_number   (sent_number[DIR_EXCHANGE]),
       .o_sent_client   (sent_client[DIR_EXCHANGE]),
       .o_sent_seq_text (sent_seq_text[DIR_EXCHANGE]),
+      .o_sent_order    (sent_order[DIR_EXCHANGE]),
+      .o_sent_cl_ord_id(sent_cl_ord_id[DIR_EXCHANGE]),
       .o_cnt_inc       (cnt_hold[DIR_EXCHANGE])
   );
 
   assign forward_start = egress_valid && egress_ready && egress_beat.first;
 
-  // Exchange out writes the map, and exchange ops read it. Exchange in's
-  // message ends reach the hold writer a cycle late, with the result.
+  // Exchange out writes the map, and exchange ops read it a cycle before they
+  // leave the decoder. Exchange in's message ends reach the hold writer a
+  // cycle late with the result, and issue gets a record of each looked-up
+  // refusal in the same cycle.
   alb_refseq_map #(
       .SESSIONS(SESSIONS)
   ) u_refseq_map (
@@ -431,6 +447,11 @@ module alb_ptr
       .i_sent_number    (sent_number[DIR_CLIENT]),
       .i_sent_client    (sent_client[DIR_CLIENT]),
       .i_sent_seq_text  (sent_seq_text[DIR_CLIENT]),
+      .i_sent_order     (sent_order[DIR_CLIENT]),
+      .i_sent_cl_ord_id (sent_cl_ord_id[DIR_CLIENT]),
+      .i_look_valid     (look_valid[DIR_EXCHANGE]),
+      .i_look_session   (look_session[DIR_EXCHANGE]),
+      .i_look_text      (look_text[DIR_EXCHANGE]),
       .i_op_valid       (op_valid[DIR_EXCHANGE]),
       .i_op             (ref_op[DIR_EXCHANGE]),
       .i_hold_valid     (hold_beat_valid[DIR_EXCHANGE]),
@@ -444,6 +465,8 @@ module alb_ptr
       .i_forward_start  (forward_start),
       .i_forward_refusal(egress_beat.desc.marks.refusal),
       .i_forward_found  (egress_beat.desc.marks.ref_found),
+      .o_ref_valid      (ref_valid),
+      .o_ref            (ref_result),
       .o_cnt_inc        (cnt_map)
   );
 
@@ -451,7 +474,9 @@ module alb_ptr
   logic unused_refseq;
   assign unused_refseq = ^{sent_valid[DIR_EXCHANGE], sent_session[DIR_EXCHANGE],
                            sent_number[DIR_EXCHANGE], sent_client[DIR_EXCHANGE],
-                           sent_seq_text[DIR_EXCHANGE], ref_op[DIR_CLIENT]};
+                           sent_seq_text[DIR_EXCHANGE], sent_order[DIR_EXCHANGE],
+                           sent_cl_ord_id[DIR_EXCHANGE], ref_op[DIR_CLIENT], look_valid[DIR_CLIENT],
+                           look_session[DIR_CLIENT], look_text[DIR_CLIENT]};
 
   // Client out and its copy leave together
   alb_host_copy u_copy (

@@ -22,6 +22,9 @@ module tb_refseq #(
   logic [SEQ_TEXT_W-1:0] sent_seq_text;
   logic sent_order;
   logic [CLORDID_CHARS*8-1:0] sent_cl_ord_id;
+  logic look_valid;
+  logic [SESSION_W-1:0] look_session;
+  logic [SEQ_TEXT_W-1:0] look_text;
   logic op_valid;
   ref_op_t op;
   logic hold_valid;
@@ -51,6 +54,9 @@ module tb_refseq #(
       .i_sent_seq_text  (sent_seq_text),
       .i_sent_order     (sent_order),
       .i_sent_cl_ord_id (sent_cl_ord_id),
+      .i_look_valid     (look_valid),
+      .i_look_session   (look_session),
+      .i_look_text      (look_text),
       .i_op_valid       (op_valid),
       .i_op             (op),
       .i_hold_valid     (hold_valid),
@@ -173,19 +179,31 @@ module tb_refseq #(
 
   // Stimulus and model, one cycle at a time. Every cycle may bring a number
   // sent on exchange out, a decoder beat (a message end with an op, or not),
-  // a flush, and a forwarded first beat for counter 28.
+  // a flush, and a forwarded first beat for counter 28. Each op is planned a
+  // cycle ahead, because the map reads its slot in the cycle before the op.
   task automatic drive(input int ops);
     int op_count;
+    bit plan_hold_valid;
+    hold_beat_t plan_hold;
+    bit plan_op_valid;
+    ref_op_t plan_op;
+    expect_t plan_expect;
+    record_t plan_record;
+    bit plan_record_valid;
     op_count = 0;
-    while (op_count < ops) begin
+    plan_hold_valid = 1'b0;
+    plan_op_valid = 1'b0;
+    plan_record_valid = 1'b0;
+    while ((op_count < ops) || plan_hold_valid) begin
       expect_t e;
       @(negedge clk);
-      // Writes that a lookup in this cycle sees
+
+      // Writes that the op of the next cycle sees
       just_seen.delete();
-      while ((pending.size() != 0) && (pending[0].cycle + SENT_VISIBLE <= cycle)) begin
+      while ((pending.size() != 0) && (pending[0].cycle + SENT_VISIBLE <= cycle + 1)) begin
         write_t w;
         w = pending.pop_front();
-        if (w.cycle + SENT_VISIBLE == cycle) just_seen.push_back(w);
+        if (w.cycle + SENT_VISIBLE == cycle + 1) just_seen.push_back(w);
         model[w.session][w.number%16] = '{
             1'b1,
             w.number,
@@ -195,6 +213,24 @@ module tb_refseq #(
             (w.client && w.order) ? w.cl_ord_id : '0
         };
       end
+
+      // Beat and op planned in the cycle before, and a flush
+      hold_valid = plan_hold_valid;
+      hold = plan_hold;
+      op_valid = plan_op_valid;
+      op = plan_op;
+      e = plan_expect;
+      flush_valid = ($urandom_range(99) < 5);
+      flush_session = SESSION_W'($urandom);
+      e.flush = flush_valid;
+      e.flush_session = flush_session;
+      if (hold_valid || flush_valid) expected.push_back(e);
+      if (plan_record_valid) begin
+        plan_record.cycle = cycle + 1;
+        records.push_back(plan_record);
+      end
+
+      // Number sent on exchange out
       sent_valid = ($urandom_range(99) < 40);
       if (sent_valid) begin
         write_t w;
@@ -218,17 +254,24 @@ module tb_refseq #(
         sent_order         = w.order;
         sent_cl_ord_id     = w.cl_ord_id;
       end
-      hold_valid = ($urandom_range(99) < 70);
-      hold = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
-      hold.marks.ref_found = 1'b0;
-      hold.marks.ref_text = '0;
-      op_valid = hold_valid && ($urandom_range(99) < 50);
-      e.op = op_valid;
-      e.found = 1'b0;
-      e.seq = 0;
-      if (op_valid) begin
+
+      // Beat and op of the next cycle, whose slot is read now
+      plan_hold_valid = (op_count < ops) && ($urandom_range(99) < 70);
+      plan_hold = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      plan_hold.marks.ref_found = 1'b0;
+      plan_hold.marks.ref_text = '0;
+      plan_op_valid = plan_hold_valid && ($urandom_range(99) < 50);
+      plan_record_valid = 1'b0;
+      plan_expect.op = plan_op_valid;
+      plan_expect.found = 1'b0;
+      plan_expect.seq = 0;
+      look_valid = plan_op_valid;
+      look_session = SESSION_W'($urandom);
+      look_text = {$urandom, $urandom};
+      if (plan_op_valid) begin
         longint ask;
         int session;
+        bit found;
         session = $urandom_range(SESSIONS - 1);
         // Mostly numbers sent lately, some older, some never sent, and some
         // just sent, whose writes are seen from two cycles on
@@ -243,59 +286,58 @@ module tb_refseq #(
           ask = (next_number[session] > 1) ? next_number[session] - 1 - $urandom_range(15) : 1;
         endcase
         if (ask < 0) ask = 0;
-        op = '0;
-        op.session = SESSION_W'(session);
-        op.ref_ok = ($urandom_range(9) != 0);
-        op.ref_text = to_bcd(ask);
-        hold.session = op.session;
-        hold.msg_end = 1'b1;
-        e.found = op.ref_ok && model[session][ask%16].valid && model[session][ask%16].client &&
+        plan_op = '0;
+        plan_op.session = SESSION_W'(session);
+        plan_op.ref_ok = ($urandom_range(9) != 0);
+        plan_op.ref_text = to_bcd(ask);
+        look_session = plan_op.session;
+        look_text = plan_op.ref_text;
+        plan_hold.session = plan_op.session;
+        plan_hold.msg_end = 1'b1;
+        found = plan_op.ref_ok && model[session][ask%16].valid && model[session][ask%16].client &&
             (model[session][ask%16].number == ask);
-        e.seq = e.found ? model[session][ask%16].seq : 0;
-        if (e.found) found_count++;
+        plan_expect.found = found;
+        plan_expect.seq = found ? model[session][ask%16].seq : 0;
+        if (found) found_count++;
         else missed_count++;
-        if (op.ref_ok) begin
-          record_t r;
-          r.cycle  = cycle + 2;
-          r.record = record_of(session, e.found, model[session][ask%16]);
-          records.push_back(r);
-          if (r.record.found_order) order_count++;
-          else if (e.found) other_found_count++;
+        if (plan_op.ref_ok) begin
+          plan_record_valid  = 1'b1;
+          plan_record.record = record_of(session, found, model[session][ask%16]);
+          if (plan_record.record.found_order) order_count++;
+          else if (found) other_found_count++;
         end
-        // Lookups of a write one cycle too early to see it, and of one just in time
+        // Lookups of a write one cycle too early to see it, and of one just
+        // in time, which the map takes from its write register
         foreach (pending[i]) begin
           if ((pending[i].session == session) && (pending[i].number == ask) && pending[i].client) begin
             unseen_count++;
           end
         end
         foreach (just_seen[i]) begin
-          if ((just_seen[i].session == session) && (just_seen[i].number == ask) && e.found) begin
+          if ((just_seen[i].session == session) && (just_seen[i].number == ask) && found) begin
             boundary_count++;
           end
         end
         op_count++;
       end
-      e.beat = hold;
-      e.hold = hold_valid;
-      flush_valid = ($urandom_range(99) < 5);
-      flush_session = SESSION_W'($urandom);
-      e.flush = flush_valid;
-      e.flush_session = flush_session;
-      if (hold_valid || flush_valid) expected.push_back(e);
-      forward_start   = ($urandom_range(99) < 30);
+      plan_expect.beat = plan_hold;
+      plan_expect.hold = plan_hold_valid;
+
+      forward_start = ($urandom_range(99) < 30);
       forward_refusal = 1'($urandom);
-      forward_found   = 1'($urandom);
+      forward_found = 1'($urandom);
       if (forward_start && forward_refusal && !forward_found) counted_expected++;
     end
     @(negedge clk);
     sent_valid = 1'b0;
+    look_valid = 1'b0;
     op_valid = 1'b0;
     hold_valid = 1'b0;
     flush_valid = 1'b0;
     forward_start = 1'b0;
   endtask
 
-  // Every looked-up op gets its record exactly two cycles later
+  // Every looked-up op gets its record in the next cycle
   always @(posedge clk) begin
     if (rst_n) begin
       if (ref_valid) begin
@@ -354,6 +396,7 @@ module tb_refseq #(
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     sent_valid = 1'b0;
+    look_valid = 1'b0;
     op_valid = 1'b0;
     hold_valid = 1'b0;
     flush_valid = 1'b0;
