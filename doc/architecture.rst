@@ -769,9 +769,11 @@ RefSeqNum map
 
 ``alb_refseq_map`` keeps the last 16 numbers that each session sent on
 exchange out. It is one ``alb_ram_1r1w`` of ``SESSIONS`` x 16 entries, each
-holding the outbound number, whether the message came from a client, and that
-client's own 34. All three are kept as ten BCD digits, because the editor
-counters and the decoder both work in BCD. The slot of a number n is n mod 16,
+holding the outbound number, whether the message came from a client, that
+client's own 34 and, for a client D or G, its ClOrdID (``order`` and
+``cl_ord_id``). The numbers are kept as ten BCD digits, because the editor
+counters and the decoder both work in BCD. An entry is 243 bits, so at 64
+sessions the map is 1,024 x 243 bits in 32 register-file macros. The slot of a number n is n mod 16,
 which in BCD is (d0 + 10 d1 + 4 d2 + 8 d3) mod 16, since every higher power of
 ten is a multiple of 16. The map is cleared by its own sweep of ``SESSIONS`` x
 16 cycles, which ends well inside the lookup's sweep.
@@ -784,20 +786,28 @@ always starts with the packer buffer empty. The map registers the report and
 writes slot n mod 16 of the session a cycle later. Host messages without the
 renumber bit take no number and write nothing. The client's 34 comes from the
 edit marks, where the decoder leaves the low ten digits of every message's 34
-(``seq_text``) and sets ``from_client``.
+(``seq_text``) and sets ``from_client``. At the end of a clean client D or G
+the decoder also sets ``order`` and copies the op's 11 into ``cl_ord_id``.
+These 161 bits ride with the message like the 34 does, and the editor reports
+them with the number (``o_sent_order``, ``o_sent_cl_ord_id``). The map keeps
+them only for client messages.
 
 Beside every exchange op the decoder sends a ``ref_op_t`` with the first 45 as
 ten BCD digits and ``ref_ok``, which is set for a 35=3 or 35=j whose 45 holds
-only digits, at most 32 of them, and converts below 2^32. The map reads the
-slot of that 45 in the cycle the op leaves the decoder, four cycles after the
-last beat was accepted on exchange in, and compares the next cycle. So a
-refusal accepted at cycle T sees exactly the messages accepted on exchange out
-up to cycle T + 2, the figure that the specification gives.
+only digits, at most 32 of them, and converts below 2^32. The op also carries
+``ref_ok`` as ``ref_wait``. The decoder gives the session and first 45 of each
+op a cycle early, straight from the decode (``o_look_*``), and the map reads
+the slot then, three cycles after the last beat was accepted on exchange in.
+The write of that same cycle reaches the RAM too late for the read, so the map
+takes it from its write register instead. The compare is done in the cycle the
+op leaves the decoder. So a refusal accepted at cycle T sees exactly the
+messages accepted on exchange out up to cycle T + 2, the figure that the
+specification gives.
 
 Exchange in's hold beats and session flushes pass one register stage in the
-map on their way to the hold writer. The message end leaves that stage in the
-cycle the compare is done, so ``ref_found`` and ``ref_text`` go straight into
-its marks and ride with the message through the writer, the egress and the
+map on their way to the hold writer. The compare is done as the message end
+enters that stage, and its result is registered beside it, so ``ref_found``
+and ``ref_text`` leave in its marks and ride with the message through the writer, the egress and the
 merger to the client-out editor. Nothing waits in a table, so no number of
 later messages can separate a refusal from its result. The stage delays the
 writer's view of exchange in by one cycle. The writer's overflow flag of a
@@ -814,9 +824,16 @@ On client out the editor removes the four digits of 7000, inserts 12 and
 lowers 9 by two. A 45 of 6984 reads the same slot, finds 7000, and the refusal
 leaves unchanged and is counted.
 
-The refused order's entry is not ended yet. That needs the order index and a
-per-index tag on the D's decision, the lookup result in the risk unit as the
-op passes, and an end of entry by index in the decision pipeline.
+The map also hands issue one record (``ref_result_t``) for every op with
+``ref_ok``, in the cycle after the op leaves the decoder. That is the first
+cycle the op can be at the head of its issue queue, so the refusal does not
+wait for it. When the 45 names a forwarded D or G, the record has
+``found_order`` set and carries that order's ClOrdID, its two order hashes and
+the client's 34. We compute the hashes in the map from the key {session,
+ClOrdID}, exactly as the decoder hashes a client op of the same session, so
+issue can probe the order without a hash of its own. Every other record is all
+zeros. In the example above the map's entry is {7000, client, 12, D, its 11},
+and the 35=3 gives issue a record {found_order, that 11, its hashes, 12}.
 
 Host unit
 ---------
