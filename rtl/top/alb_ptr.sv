@@ -292,6 +292,8 @@ module alb_ptr
       .i_op_valid         (op_valid),
       .i_op               (op),
       .o_op_space_ok      (op_space_ok),
+      .i_ref_valid        (ref_valid),
+      .i_ref              (ref_result),
       .i_rej_credit_return(rej_credit_return),
       .i_cmd_valid        (cmd_valid),
       .i_cmd              (cmd),
