@@ -130,11 +130,15 @@ module alb_refseq_map
 
   // Lookup of each exchange op, read in the cycle before the op leaves the
   // decoder. The write of that cycle reaches the RAM too late for the read, so
-  // it is taken from its register instead.
+  // it is kept aside and taken instead when its address matches. We compare
+  // the addresses a cycle later, because the read address comes late from the
+  // decode.
   logic map_re;
   logic [MAP_ADDR_W-1:0] map_raddr;
   map_entry_t map_rdata;
-  logic bypass_r;
+  logic [MAP_ADDR_W-1:0] look_addr_r;
+  logic bypass_valid_r;
+  logic [MAP_ADDR_W-1:0] bypass_addr_r;
   map_entry_t bypass_entry_r;
   map_entry_t entry;
   logic look_found;
@@ -160,19 +164,21 @@ module alb_refseq_map
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bypass_r <= 1'b0;
+      bypass_valid_r <= 1'b0;
     end else if (i_look_valid) begin
-      bypass_r <= sent_valid_r && (sent_addr_r == map_raddr);
+      bypass_valid_r <= sent_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_look_valid) begin
+      look_addr_r    <= map_raddr;
+      bypass_addr_r  <= sent_addr_r;
       bypass_entry_r <= sent_entry_r;
     end
   end
 
-  assign entry = bypass_r ? bypass_entry_r : map_rdata;
+  assign entry = (bypass_valid_r && (bypass_addr_r == look_addr_r)) ? bypass_entry_r : map_rdata;
   assign look_found = i_op.ref_ok && entry.valid && entry.client && (entry.number == i_op.ref_text);
 
   // Message ends of exchange in, a cycle late, with the lookup in their marks
@@ -250,7 +256,6 @@ module alb_refseq_map
 `ifndef SYNTHESIS
   // Reads and ops of the cycle before
   logic look_valid_q;
-  logic [MAP_ADDR_W-1:0] look_addr_q;
   logic op_ok_q;
   logic [MAP_ADDR_W-1:0] op_addr;
 
@@ -261,7 +266,6 @@ module alb_refseq_map
 
   always_ff @(posedge i_clk) begin
     look_valid_q <= i_rst_n && i_look_valid;
-    look_addr_q  <= map_raddr;
     op_ok_q      <= i_rst_n && i_op_valid && i_op.ref_ok;
   end
 
@@ -276,7 +280,7 @@ module alb_refseq_map
 
   a_op_after_look :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_op_valid |-> look_valid_q && (look_addr_q == op_addr))
+    i_op_valid |-> look_valid_q && (look_addr_r == op_addr))
   else $error("alb_refseq_map: op without the read of its slot");
 
   a_record_per_op :
