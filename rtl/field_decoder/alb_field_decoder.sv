@@ -336,11 +336,18 @@ module alb_field_decoder
     o_op_valid |-> o_hold_valid && o_hold.msg_end && !o_hold.msg_garbled)
   else $error("alb_field_decoder: op without a clean message end");
 
-  a_lookup_only_refusals :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_op_valid && o_ref.ref_ok |->
-    (DIR == 1) && ((o_op.msg_type == MT_SESSION_REJ) || (o_op.msg_type == MT_BUSINESS_REJ)))
-  else $error("alb_field_decoder: map lookup for a message other than an exchange 3 or j");
+  // Only an exchange 3 or j is looked up
+  if (DIR == 0) begin : g_no_lookup
+    a_no_lookup :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid |-> !o_ref.ref_ok)
+    else $error("alb_field_decoder: map lookup for a client message");
+  end else begin : g_lookup
+    a_lookup_only_refusals :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_op_valid && o_ref.ref_ok |->
+      (o_op.msg_type == MT_SESSION_REJ) || (o_op.msg_type == MT_BUSINESS_REJ))
+    else $error("alb_field_decoder: map lookup for a message other than a 3 or j");
+  end
 
   a_wait_for_lookup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid |-> o_op.ref_wait == o_ref.ref_ok)
