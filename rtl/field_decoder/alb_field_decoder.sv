@@ -21,15 +21,18 @@ module alb_field_decoder
     input logic                 i_flush_valid,
     input logic [SESSION_W-1:0] i_flush_session,
 
-    output logic                      o_num_valid,
-    output num_beat_t                 o_num,
-    output logic                      o_hold_valid,
-    output hold_beat_t                o_hold,
-    output logic                      o_op_valid,
-    output op_t                       o_op,
-    output ref_op_t                   o_ref,
-    output logic       [         3:0] o_discard_bytes,
-    output logic       [COUNTERS-1:0] o_cnt_inc
+    output logic                        o_num_valid,
+    output num_beat_t                   o_num,
+    output logic                        o_hold_valid,
+    output hold_beat_t                  o_hold,
+    output logic                        o_op_valid,
+    output op_t                         o_op,
+    output ref_op_t                     o_ref,
+    output logic                        o_look_valid,
+    output logic       [ SESSION_W-1:0] o_look_session,
+    output logic       [SEQ_TEXT_W-1:0] o_look_text,
+    output logic       [           3:0] o_discard_bytes,
+    output logic       [  COUNTERS-1:0] o_cnt_inc
 );
 
   localparam int unsigned INDEX_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
@@ -171,15 +174,20 @@ module alb_field_decoder
       .o_garbled   (garbled_next)
   );
 
-  // Refusals are marked for the RefSeqNum map and counter 28
+  // Refusals are marked for the RefSeqNum map and counter 28, and a client D
+  // or G carries its 11 to the map entry that exchange out writes
   hold_beat_t hold_marked;
 
   always_comb begin
     msg_type_e msg_type;
+    logic order;
     msg_type = msg_type_of(msg_next.msg_type_str[7:0], msg_next.msg_type_long);
+    order = (DIR == 0) && op_valid_next && ((msg_type == MT_NEW_ORDER) || (msg_type == MT_REPLACE));
     hold_marked = hold_next;
     hold_marked.marks.refusal = (DIR == 1) &&
         ((msg_type == MT_SESSION_REJ) || (msg_type == MT_BUSINESS_REJ));
+    hold_marked.marks.order = order;
+    hold_marked.marks.cl_ord_id = (order && msg_next.seen[FLD_CL_ORD_ID]) ? msg_next.cl_ord_id : '0;
   end
 
   // Output registers
@@ -253,6 +261,8 @@ module alb_field_decoder
     end
   end
 
+  logic ref_ok;
+
   // Op from the registered message fields. The hashes are one XOR tree per
   // bit over registered key bits, and the type checks are a few gates.
   always_comb begin
@@ -291,6 +301,7 @@ module alb_field_decoder
     o_op.orig_cl_ord_id = orig_cl_ord_id;
     o_op.symbol         = symbol;
     o_op.account        = account;
+    o_op.ref_wait       = ref_ok;
     for (int way = 0; way < 2; way++) begin
       o_op.cl_ord_id_hash[way]      = h3_hash(HT_ORDER, way[0], order_key);
       o_op.orig_cl_ord_id_hash[way] = h3_hash(HT_ORDER, way[0], orig_key);
@@ -299,16 +310,24 @@ module alb_field_decoder
     end
   end
 
+  // The map reads the slot of the 45 a cycle ahead of the op, straight from
+  // the decode, so its record is ready by the time the op can issue
+  assign o_look_valid   = s1_valid_r && op_valid_next;
+  assign o_look_session = s1_scan_r.session;
+  assign o_look_text    = msg_next.ref_text;
+
   // Beside the op, its number and first 45 for the RefSeqNum map
   localparam logic [SEQ_TEXT_W-1:0] SEQ_TEXT_MAX = 40'h42_9496_7295;
+
+  assign ref_ok = o_hold.marks.refusal && msg_r.seen[FLD_REF_SEQ_NUM] && !msg_r.ref_lost &&
+      !msg_r.ref_nondigit && (msg_r.ref_len <= VALUE_LEN_W'(NUM_MAX_CHARS)) &&
+      (msg_r.ref_text <= SEQ_TEXT_MAX);
 
   always_comb begin
     o_ref = '0;
     o_ref.session = msg_session_r;
     o_ref.ref_text = msg_r.ref_text;
-    o_ref.ref_ok    = o_hold.marks.refusal && msg_r.seen[FLD_REF_SEQ_NUM] && !msg_r.ref_lost &&
-        !msg_r.ref_nondigit && (msg_r.ref_len <= VALUE_LEN_W'(NUM_MAX_CHARS)) &&
-        (msg_r.ref_text <= SEQ_TEXT_MAX);
+    o_ref.ref_ok = ref_ok;
   end
 
 `ifndef SYNTHESIS
@@ -316,6 +335,31 @@ module alb_field_decoder
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_op_valid |-> o_hold_valid && o_hold.msg_end && !o_hold.msg_garbled)
   else $error("alb_field_decoder: op without a clean message end");
+
+  // Only an exchange 3 or j is looked up
+  if (DIR == 0) begin : g_no_lookup
+    a_no_lookup :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid |-> !o_ref.ref_ok)
+    else $error("alb_field_decoder: map lookup for a client message");
+  end else begin : g_lookup
+    a_lookup_only_refusals :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_op_valid && o_ref.ref_ok |->
+      (o_op.msg_type == MT_SESSION_REJ) || (o_op.msg_type == MT_BUSINESS_REJ))
+    else $error("alb_field_decoder: map lookup for a message other than a 3 or j");
+  end
+
+  a_wait_for_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid |-> o_op.ref_wait == o_ref.ref_ok)
+  else $error("alb_field_decoder: op waits for a map record it does not get");
+
+  a_order_marks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hold_valid |->
+    (o_hold.marks.order == ((DIR == 0) && o_op_valid &&
+                            ((o_op.msg_type == MT_NEW_ORDER) || (o_op.msg_type == MT_REPLACE)))) &&
+    (o_hold.marks.cl_ord_id == (o_hold.marks.order ? o_op.cl_ord_id : '0)))
+  else $error("alb_field_decoder: order marks differ from the op");
 
   a_streams_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
