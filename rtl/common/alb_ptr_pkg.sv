@@ -566,6 +566,10 @@ package alb_ptr_pkg;
     logic [RECIP_W-1:0] lot_recip;
     // The slot behind is left empty for the second variant of a report
     logic variant_slot;
+    // Refusal that ends the entry of its named order: the client 34 of the
+    // D or G that the map found, in binary
+    logic ref_end;
+    logic [SEQ_W-1:0] ref_seq;
   } issue_t;
 
   typedef struct packed {
@@ -610,6 +614,9 @@ package alb_ptr_pkg;
     logic [ACCOUNT_W-1:0] account;
     logic [INSTR_INDEX_W-1:0] instrument;
     logic pending;
+    // Client 34 of the D or G that inserted the entry; clear for ORDER_INSERT
+    logic origin_valid;
+    logic [SEQ_W-1:0] origin_seq;
   } order_entry_t;
 
   // One op as it moves down the pipeline. orig_end marks the slot behind a
@@ -624,6 +631,8 @@ package alb_ptr_pkg;
     logic variant_slot;
     logic variant;
     logic [PIPE_TAG_W-1:0] variant_tag;
+    logic ref_end;
+    logic [SEQ_W-1:0] ref_seq;
     logic acting_orig;
     logic [PIPE_TAG_W-1:0] tag;
     logic host;

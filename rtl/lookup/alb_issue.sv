@@ -2,7 +2,9 @@
 // and host commands in a one-entry slot. Each cycle at most one op issues:
 // traffic round robin between the directions, a host command or the mover's
 // empty cycle when no traffic op is ready or after eight cycles of waiting.
-// A report keeps its distance to the ops on its key just ahead of it.
+// A report keeps its distance to the ops on its key just ahead of it. An
+// exchange refusal that the RefSeqNum map looked up waits for its record and
+// leaves as a 150=8 report on the ClOrdID of the order it names.
 module alb_issue
   import alb_ptr_pkg::*;
 #(
@@ -18,6 +20,10 @@ module alb_issue
     input  logic [1:0] i_op_valid,
     input  op_t  [1:0] i_op,
     output logic [1:0] o_op_space_ok,
+
+    // RefSeqNum map records, one per op with ref_wait, in op order
+    input logic        i_ref_valid,
+    input ref_result_t i_ref,
 
     input logic i_rej_credit_return,
 
@@ -43,6 +49,8 @@ module alb_issue
     output op_t                        o_issue_op,
     output logic      [PIPE_TAG_W-1:0] o_tag,
     output logic                       o_variant_slot,
+    output logic                       o_ref_end,
+    output logic      [SEQ_TEXT_W-1:0] o_ref_seq_text,
     output host_cmd_t                  o_cmd,
     output logic      [   RECIP_W-1:0] o_tick_recip,
     output logic      [   RECIP_W-1:0] o_lot_recip
@@ -54,6 +62,7 @@ module alb_issue
   localparam int unsigned TAGS = 2 ** PIPE_TAG_W;
   localparam int unsigned CREDIT_W = $clog2(REJECT_CREDITS + 1);
   localparam int unsigned INFLIGHT_W = PIPE_TAG_W + 1;
+  localparam int unsigned REF_DEPTH = 4;
 
   typedef enum logic [1:0] {
     SRC_CLIENT   = 2'd0,
@@ -126,6 +135,34 @@ module alb_issue
     assign queue_full[dir] = (queue_count[dir] >= QUEUE_COUNT_W'(QUEUE_DEPTH)) || behind_full;
     assign o_op_space_ok[dir] = (queue_count[dir] <= QUEUE_COUNT_W'(QUEUE_DEPTH - QUEUE_SPACE));
   end
+
+  // Map records. A record arrives two cycles after its op left the decoder,
+  // so it is taken straight from the input when the queue is empty.
+  logic ref_take;
+  logic ref_queue_empty;
+  logic ref_queue_full;
+  logic [$clog2(REF_DEPTH+1)-1:0] ref_queue_count;
+  ref_result_t ref_queue_head;
+  ref_result_t ref_head;
+  logic ref_avail;
+
+  alb_fifo #(
+      .DEPTH(REF_DEPTH),
+      .WIDTH($bits(ref_result_t))
+  ) u_ref_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_ref_valid && !(ref_take && ref_queue_empty)),
+      .i_data (i_ref),
+      .o_full (ref_queue_full),
+      .i_pop  (ref_take && !ref_queue_empty),
+      .o_data (ref_queue_head),
+      .o_empty(ref_queue_empty),
+      .o_count(ref_queue_count)
+  );
+
+  assign ref_avail = !ref_queue_empty || i_ref_valid;
+  assign ref_head  = ref_queue_empty ? i_ref : ref_queue_head;
 
   // Host command slot
   logic cmd_pending_r;
@@ -399,8 +436,31 @@ module alb_issue
   op_t exchange_op;
   logic client_join;
 
+  logic exchange_ref_wait;
+  logic exchange_ref_end;
+  logic [ORDER_KEY_W-1:0] no_orig_key;
+
   assign client_op = queue_head[DIR_CLIENT];
-  assign exchange_op = queue_head[DIR_EXCHANGE];
+  assign exchange_ref_wait = !queue_empty[DIR_EXCHANGE] && queue_head[DIR_EXCHANGE].ref_wait &&
+      !ref_avail;
+  assign exchange_ref_end = queue_head[DIR_EXCHANGE].ref_wait && ref_head.found_order;
+  assign no_orig_key = {queue_head[DIR_EXCHANGE].session, (CLORDID_CHARS * 8)'(0)};
+
+  // A refusal of a forwarded D or G issues as a 150=8 report on that order's
+  // 11, with no 41, so every interlock of a report applies to it
+  always_comb begin
+    exchange_op = queue_head[DIR_EXCHANGE];
+    if (exchange_ref_end) begin
+      exchange_op.msg_type = MT_EXEC_REPORT;
+      exchange_op.exec_type = "8";
+      exchange_op.cl_ord_id = ref_head.cl_ord_id;
+      exchange_op.cl_ord_id_hash = ref_head.cl_ord_id_hash;
+      exchange_op.orig_cl_ord_id = '0;
+      for (int way = 0; way < 2; way++) begin
+        exchange_op.orig_cl_ord_id_hash[way] = h3_hash(HT_ORDER, 1'(way), KEY_W'(no_orig_key));
+      end
+    end
+  end
   assign window_ok = ((INFLIGHT_W + 2)'(window_count) + {flight_order_count_r, 1'b0} +
                       (INFLIGHT_W + 2)'({order_issued_r, 1'b0}) + (INFLIGHT_W + 2)'(2)) <= (INFLIGHT_W + 2)'(WINDOW);
 
@@ -449,7 +509,8 @@ module alb_issue
     // the end of the report's 41 entry into that slot.
     blocked = !init_done_r || clear_bubble_r || replaced_bubble_r || variant_bubble_r;
     source_ready[SRC_CLIENT] = !blocked && !queue_empty[DIR_CLIENT] && client_credit_ok && !(client_order && client_hazard);
-    source_ready[SRC_EXCHANGE] = !blocked && !queue_empty[DIR_EXCHANGE] && !(exchange_report && exchange_hazard);
+    source_ready[SRC_EXCHANGE] = !blocked && !queue_empty[DIR_EXCHANGE] && !exchange_ref_wait &&
+        !(exchange_report && exchange_hazard);
     source_ready[SRC_HOST] = !blocked && cmd_pending_r &&
         (cmd_is_lookup ? (cmd_r.op != CMD_INSTR_WRITE || recip_ready_r == 2'b11) : !host_hazard);
   end
@@ -492,6 +553,7 @@ module alb_issue
 
   assign queue_pop[DIR_CLIENT] = issue_any && chosen == SRC_CLIENT;
   assign queue_pop[DIR_EXCHANGE] = issue_any && chosen == SRC_EXCHANGE;
+  assign ref_take = queue_pop[DIR_EXCHANGE] && queue_head[DIR_EXCHANGE].ref_wait;
   assign host_issue = issue_any && chosen == SRC_HOST;
   assign issue_op = (chosen == SRC_CLIENT) ? client_op :
                     (chosen == SRC_EXCHANGE) ? exchange_op : host_op;
@@ -600,6 +662,8 @@ module alb_issue
   assign o_issue_op = issue_op;
   assign o_tag = tag_r;
   assign o_variant_slot = issue_variant;
+  assign o_ref_end = queue_pop[DIR_EXCHANGE] && exchange_ref_end;
+  assign o_ref_seq_text = ref_head.seq_text;
   assign o_cmd = cmd_r;
   assign o_tick_recip = tick_recip_r;
   assign o_lot_recip = lot_recip_r;
@@ -610,6 +674,26 @@ module alb_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_op_valid[DIR_CLIENT] |-> !queue_full[DIR_CLIENT])
   else $error("alb_issue: client op queue overflow");
+  a_ref_queue_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ref_valid |-> !ref_queue_full)
+  else $error("alb_issue: map record queue overflow");
+  a_ref_only_refusals :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_op_valid[DIR_EXCHANGE] && i_op[DIR_EXCHANGE].ref_wait |->
+      i_op[DIR_EXCHANGE].dir == DIR_EXCHANGE &&
+      i_op[DIR_EXCHANGE].msg_type inside {MT_SESSION_REJ, MT_BUSINESS_REJ})
+  else $error("alb_issue: map lookup for an op other than a 3 or j");
+  a_ref_client_none :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_op_valid[DIR_CLIENT] |-> !i_op[DIR_CLIENT].ref_wait)
+  else $error("alb_issue: client op waits for a map record");
+  a_ref_no_orphan :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (32'(ref_queue_count) + 32'(i_ref_valid)) <= 32'(queue_count[DIR_EXCHANGE]))
+  else $error("alb_issue: map record without a waiting op");
+  a_ref_wait_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exchange_ref_wait |=> !exchange_ref_wait)
+  else $error("alb_issue: refusal waited more than one cycle for its map record");
   a_queue_exchange_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_op_valid[DIR_EXCHANGE] |-> !queue_full[DIR_EXCHANGE])

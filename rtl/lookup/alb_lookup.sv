@@ -17,6 +17,10 @@ module alb_lookup
     input  op_t  [1:0] i_op,
     output logic [1:0] o_op_space_ok,
 
+    // RefSeqNum map records for the refusals
+    input logic        i_ref_valid,
+    input ref_result_t i_ref,
+
     input logic i_rej_credit_return,
 
     // Host commands
@@ -84,6 +88,8 @@ module alb_lookup
   logic [WINDOW_W:0] window_count;
   logic claim_shared;
   logic claim_live;
+  logic ref_end;
+  logic [SEQ_TEXT_W-1:0] ref_seq_text;
 
   alb_issue #(
       .SESSIONS(SESSIONS),
@@ -95,6 +101,8 @@ module alb_lookup
       .i_op_valid         (i_op_valid),
       .i_op               (i_op),
       .o_op_space_ok      (o_op_space_ok),
+      .i_ref_valid        (i_ref_valid),
+      .i_ref              (i_ref),
       .i_rej_credit_return(i_rej_credit_return),
       .i_cmd_valid        (i_cmd_valid),
       .i_cmd              (i_cmd),
@@ -112,6 +120,8 @@ module alb_lookup
       .o_issue_op         (issue_op),
       .o_tag              (tag_r),
       .o_variant_slot     (variant_slot),
+      .o_ref_end          (ref_end),
+      .o_ref_seq_text     (ref_seq_text),
       .o_cmd              (cmd_r),
       .o_tick_recip       (tick_recip_r),
       .o_lot_recip        (lot_recip_r)
@@ -127,6 +137,8 @@ module alb_lookup
   logic p0_variant_slot;
   op_t p0_op;
   logic [PIPE_TAG_W-1:0] p0_tag;
+  logic p0_ref_end;
+  logic [SEQ_TEXT_W-1:0] p0_ref_text;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -138,6 +150,8 @@ module alb_lookup
       p0_variant_slot <= 1'b0;
       p0_op <= '0;
       p0_tag <= '0;
+      p0_ref_end <= 1'b0;
+      p0_ref_text <= '0;
     end else begin
       p0_valid <= issue_any;
       p0_risk <= issue_to_risk;
@@ -145,9 +159,13 @@ module alb_lookup
       p0_credit <= issue_credit;
       p0_claim_req <= claim_req_issue;
       p0_variant_slot <= variant_slot;
+      p0_ref_end <= ref_end;
       if (issue_any) begin
         p0_op  <= issue_op;
         p0_tag <= tag_r;
+      end
+      if (ref_end) begin
+        p0_ref_text <= ref_seq_text;
       end
     end
   end
@@ -265,6 +283,50 @@ module alb_lookup
       end
     end
   end
+
+  // Client 34 of a refused order, from ten BCD digits to binary over the
+  // lookup stages: digit pairs, then groups of four, then the top six digits
+  localparam int unsigned PAIR_W = 7;
+  localparam int unsigned QUAD_W = 14;
+  localparam int unsigned UPPER_W = 20;
+  localparam int unsigned PAIRS = SEQ_TEXT_DIGITS / 2;
+
+  logic s1_ref_end;
+  logic [PAIRS-1:0][PAIR_W-1:0] s1_ref_pair;
+  logic s2_ref_end;
+  logic [2:0][QUAD_W-1:0] s2_ref_quad;
+  logic s3_ref_end;
+  logic [UPPER_W-1:0] s3_ref_upper;
+  logic [QUAD_W-1:0] s3_ref_lower;
+  logic [SEQ_W-1:0] s3_ref_seq;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_ref_end   <= 1'b0;
+      s2_ref_end   <= 1'b0;
+      s3_ref_end   <= 1'b0;
+      s1_ref_pair  <= '0;
+      s2_ref_quad  <= '0;
+      s3_ref_upper <= '0;
+      s3_ref_lower <= '0;
+    end else begin
+      s1_ref_end <= p0_ref_end;
+      s2_ref_end <= s1_ref_end;
+      s3_ref_end <= s2_ref_end;
+      for (int pair = 0; pair < int'(PAIRS); pair++) begin
+        s1_ref_pair[pair] <= PAIR_W'(p0_ref_text[8*pair+4+:4]) * PAIR_W'(10) +
+            PAIR_W'(p0_ref_text[8*pair+:4]);
+      end
+      s2_ref_quad[0] <= QUAD_W'(s1_ref_pair[1]) * QUAD_W'(100) + QUAD_W'(s1_ref_pair[0]);
+      s2_ref_quad[1] <= QUAD_W'(s1_ref_pair[3]) * QUAD_W'(100) + QUAD_W'(s1_ref_pair[2]);
+      s2_ref_quad[2] <= QUAD_W'(s1_ref_pair[4]);
+      s3_ref_upper   <= UPPER_W'(s2_ref_quad[2]) * UPPER_W'(10_000) + UPPER_W'(s2_ref_quad[1]);
+      s3_ref_lower   <= s2_ref_quad[0];
+    end
+  end
+
+  // A client 34 is below 2^32, so the sum modulo 2^32 is exact
+  assign s3_ref_seq = SEQ_W'(s3_ref_upper) * SEQ_W'(10_000) + SEQ_W'(s3_ref_lower);
 
   // ClOrdID index
   order_probe_t probe_ord;
@@ -492,6 +554,8 @@ module alb_lookup
   always_comb begin
     s3_out = s3_issue;
     {s3_out.entry, s3_out.tick_recip, s3_out.lot_recip} = entry_rdata;
+    s3_out.ref_end = s3_ref_end;
+    s3_out.ref_seq = s3_ref_end ? s3_ref_seq : '0;
   end
 
   // The op leaves with the instrument entry straight from the RAM register
@@ -567,7 +631,7 @@ module alb_lookup
   // Fields of the op that the risk unit takes from the number record instead
   logic unused_op;
 
-  assign unused_op = ^{s1_op.garbled, s1_op.ord_status, s1_op.account,
+  assign unused_op = ^{s1_op.garbled, s1_op.ord_status, s1_op.account, s1_op.ref_wait,
                        s1_op.cl_ord_id_hash, s1_op.orig_cl_ord_id_hash, s1_op.symbol_hash,
                        s1_op.account_hash, probe_ord.attr.order_index, probe_orig.attr.order_index};
 

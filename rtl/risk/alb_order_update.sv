@@ -35,6 +35,7 @@ module alb_order_update
     logic signed [RISK_SUM_W-1:0] d_open;
     logic signed [RISK_QSUM_W-1:0] d_qty;
     logic order_like;
+    logic origin_ok;
 
     op = i_op;
     op.touch = 1'b0;
@@ -68,6 +69,8 @@ module alb_order_update
     op.entry_new.account = op.account;
     op.entry_new.instrument = op.instrument;
     op.entry_new.pending = !op.host && op.msg_type == MT_REPLACE;
+    op.entry_new.origin_valid = !op.host;
+    op.entry_new.origin_seq = op.host ? '0 : op.num.seq;
     if (!op.host && op.msg_type == MT_REPLACE) begin
       op.entry_new.side = op.buy ? "1" : "2";
     end
@@ -106,6 +109,18 @@ module alb_order_update
     op.report_malformed = (report8 || report9) && !well_formed;
     op.report_unknown = (report8 || report9) && well_formed && !known;
     use_orig = (op.exec_type == "E") || !op.ord.found;
+
+    // A refusal as a report has no fields of its own to check and counts
+    // nothing. It ends only the entry that its named D or G inserted.
+    origin_ok = 1'b1;
+    if (op.ref_end) begin
+      well_formed = 1'b1;
+      known = op.ord.found;
+      use_orig = 1'b0;
+      op.report_malformed = 1'b0;
+      op.report_unknown = 1'b0;
+      origin_ok = op.entry_ord.origin_valid && op.entry_ord.origin_seq == op.ref_seq;
+    end
     acting = use_orig ? op.entry_orig : op.entry_ord;
     acting_loc = use_orig ? op.orig.loc : op.ord.loc;
     acting_index = use_orig ? op.orig.attr.order_index : op.ord.attr.order_index;
@@ -119,7 +134,7 @@ module alb_order_update
       op.buy = (acting.side == "1");
     end
 
-    if (report8 && well_formed && known && !(op.exec_type == "E" && !op.orig.found)) begin
+    if (report8 && well_formed && known && origin_ok && !(op.exec_type == "E" && !op.orig.found)) begin
       op.touch = 1'b1;
       if (fill && op.exec_type != "E") begin
         op.d_filled = RISK_SUM_W'(op.notional);

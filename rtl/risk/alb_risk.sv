@@ -192,6 +192,8 @@ module alb_risk
     r0.place_wait = i_issue.place_wait;
     r0.place_tag = i_issue.place_tag;
     r0.variant_slot = i_issue.variant_slot;
+    r0.ref_end = i_issue.ref_end;
+    r0.ref_seq = i_issue.ref_seq;
     r0.max_qty = i_issue.entry.max_qty;
     r0.position_limit = i_issue.entry.position_limit;
     r0.band = i_issue.entry.band;

@@ -146,7 +146,7 @@ module alb_risk_decide
           cause  = ADM_SESSION_MSG;
           o_stop = 1'b1;
         end else if (i_op.dir == DIR_EXCHANGE) begin
-          if (i_op.msg_type inside {MT_SESSION_REJ, MT_BUSINESS_REJ}) begin
+          if (i_op.msg_type inside {MT_SESSION_REJ, MT_BUSINESS_REJ} || i_op.ref_end) begin
             action = ACT_FORWARD_ADMIN;
             cause  = ADM_EXCH_REJECT;
           end

@@ -20,6 +20,9 @@ typedef struct {
   int account;
   int instrument;
   bit pending;
+  // Client 34 of the D or G that inserted the order; clear for ORDER_INSERT
+  bit origin_valid;
+  bit [31:0] origin_seq;
   bit in_stash;
   int way;
   int bucket;
@@ -87,6 +90,10 @@ class pipe_model;
 
   longint unsigned counters[COUNTERS];
 
+  // Refusals that ended an order, and those that named one and changed nothing
+  int refusal_ends;
+  int refusal_misses;
+
   function new(int sessions, int orders, int instruments);
     this.sessions = sessions;
     this.orders = orders;
@@ -146,6 +153,8 @@ class pipe_model;
       stash_claim_free[e] = 0;
     end
     for (int c = 0; c < COUNTERS; c++) counters[c] = 0;
+    refusal_ends = 0;
+    refusal_misses = 0;
   endfunction
 
   function model_instr_t get_instr(int index);
@@ -307,9 +316,34 @@ class pipe_model;
     return status.present && !status.bad && !status.off_scale;
   endfunction
 
+  // Ten BCD digits, lowest digit in the lowest nibble
+  function longint unsigned bcd_value(logic [SEQ_TEXT_W-1:0] text);
+    longint unsigned value;
+    value = 0;
+    for (int digit = SEQ_TEXT_DIGITS - 1; digit >= 0; digit--) begin
+      value = value * 10 + longint'(text[4*digit+:4]);
+    end
+    return value;
+  endfunction
+
+  // A refusal of a forwarded D or G ends the order that this very message
+  // inserted, found by its key and the client 34 it carried
+  function void refusal_end(op_t op, ref_result_t rec, longint cyc);
+    order_key_t named;
+    if (!op.ref_wait || !rec.found_order) return;
+    named = {op.session, rec.cl_ord_id};
+    if (book.exists(named) && book[named].origin_valid &&
+        longint'(book[named].origin_seq) == longint'(bcd_value(rec.seq_text))) begin
+      end_order(named, cyc);
+      refusal_ends++;
+    end else begin
+      refusal_misses++;
+    end
+  endfunction
+
   // One op at its issue cycle
   function expect_t process(op_t op, num_record_t num, bit overflow, longint cyc,
-                            bit [63:0] session_kill, bit [255:0] account_kill);
+                            bit [63:0] session_kill, bit [255:0] account_kill, ref_result_t rec);
     expect_t result;
     int s;
     int d;
@@ -388,6 +422,7 @@ class pipe_model;
         if (op.msg_type inside {MT_SESSION_REJ, MT_BUSINESS_REJ}) begin
           action = ACT_FORWARD_ADMIN;
           cause  = ADM_EXCH_REJECT;
+          refusal_end(op, rec, cyc);
         end else if (op.msg_type inside {MT_EXEC_REPORT, MT_CANCEL_REJ}) begin
           report(op, num, key, orig_key, cyc);
         end
@@ -566,6 +601,8 @@ class pipe_model;
     order.account = account;
     order.instrument = instrument;
     order.pending = replace;
+    order.origin_valid = 1;
+    order.origin_seq = num.seq;
     order.in_stash = in_stash;
     order.way = way;
     order.bucket = bucket;
@@ -790,6 +827,8 @@ class pipe_model;
           order.instrument = cmd.data[192+:32];
           order.reservation = notional(order.price, order.qty, get_instr(order.instrument).mult);
           order.pending = 0;
+          order.origin_valid = 0;
+          order.origin_seq = 0;
           order.in_stash = in_stash;
           order.way = way;
           order.bucket = bucket;

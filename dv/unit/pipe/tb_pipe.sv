@@ -15,7 +15,9 @@ module tb_pipe
     // falls back to a 41 of another instrument. Parameters rather than
     // plusargs, so each build carries one sequence in its process.
     parameter bit STASH_TESTS = 1'b0,
-    parameter bit FALLBACK_MULTIPLIER = 1'b0
+    parameter bit FALLBACK_MULTIPLIER = 1'b0,
+    // Run only the refusals that end the entry of the order they name
+    parameter bit REFUSAL_TESTS = 1'b0
 );
 
   `include "pipe_model.svh"
@@ -48,6 +50,8 @@ module tb_pipe
   logic [1:0] op_valid;
   op_t [1:0] op;
   logic [1:0] op_space_ok;
+  logic ref_valid;
+  ref_result_t ref_result;
   logic rej_credit_return;
   logic cmd_valid;
   host_cmd_t cmd;
@@ -85,6 +89,8 @@ module tb_pipe
       .i_op_valid         (op_valid),
       .i_op               (op),
       .o_op_space_ok      (op_space_ok),
+      .i_ref_valid        (ref_valid),
+      .i_ref              (ref_result),
       .i_rej_credit_return(rej_credit_return),
       .i_cmd_valid        (cmd_valid),
       .i_cmd              (cmd),
@@ -143,10 +149,13 @@ module tb_pipe
   endfunction
 
   // Messages
+  // A refusal with op.ref_wait carries the record that the map gives for it
   typedef struct {
     op_t op;
     num_record_t num;
     bit overflow;
+    ref_result_t ref_record;
+    longint sent_cycle;
   } message_t;
 
   function automatic logic [CLORDID_CHARS*8-1:0] text20(string text);
@@ -199,6 +208,8 @@ module tb_pipe
     m.op = '0;
     m.num = '0;
     m.overflow = 1'b0;
+    m.ref_record = '0;
+    m.sent_cycle = 0;
     m.op.dir = dir;
     m.op.session = SESSION_W'(session);
     m.op.msg_type = msg_type;
@@ -296,6 +307,10 @@ module tb_pipe
   longint last_sent[2];
   int unsigned jitter[2];
   bit jitter_on;
+  // Map records follow their op by two cycles, or by one or two at random
+  ref_result_t ref_pipe[$];
+  longint ref_due[$];
+  bit ref_delay_random;
 
   task automatic send(message_t m);
     send_queue[m.op.dir].push_back(m);
@@ -305,14 +320,25 @@ module tb_pipe
     op_valid   <= '0;
     num_valid  <= '0;
     flag_valid <= '0;
+    ref_valid  <= 1'b0;
     if (rst_n && init_done) begin
+      if (ref_due.size() != 0 && ref_due[0] <= cycle) begin
+        void'(ref_due.pop_front());
+        ref_valid  <= 1'b1;
+        ref_result <= ref_pipe.pop_front();
+      end
       for (int dir = 0; dir < 2; dir++) begin
         if (send_queue[dir].size() != 0 && op_space_ok[dir] &&
             cycle - last_sent[dir] >= longint'(gap[dir] + jitter[dir])) begin
           message_t m;
           m = send_queue[dir].pop_front();
+          m.sent_cycle = cycle;
           op_valid[dir] <= 1'b1;
           op[dir] <= m.op;
+          if (m.op.ref_wait) begin
+            ref_pipe.push_back(m.ref_record);
+            ref_due.push_back(cycle + (ref_delay_random ? 1 + $urandom % 2 : 2));
+          end
           sent[dir].push_back(m);
           num_pipe[dir].push_back(m.num);
           num_due[dir].push_back(cycle + 2 + (m.op.session % 4));
@@ -347,6 +373,8 @@ module tb_pipe
   end
 
   // Issue monitor: the model takes ops and host commands in issue order
+  int refusals_issued;
+  longint ref_issue_max;
   expect_t expected_dec[2][$];
   host_rsp_t expected_rsp[$];
   bit [CMD_DATA_W-1:0] expected_care[$];
@@ -360,9 +388,15 @@ module tb_pipe
           message_t m;
           expect_t  result;
           m = sent[dir].pop_front();
-          result = model.process(m.op, m.num, m.overflow, cycle, 64'(session_kill), account_kill);
+          result = model.process(m.op, m.num, m.overflow, cycle, 64'(session_kill), account_kill,
+                                 m.ref_record);
           expected_dec[dir].push_back(result);
           issued_count++;
+          if (m.op.ref_wait) begin
+            refusals_issued++;
+            ref_issue_max = (cycle - m.sent_cycle > ref_issue_max) ? cycle - m.sent_cycle :
+                                                                     ref_issue_max;
+          end
         end
       end
       if (u_lookup.u_issue.host_issue) begin
@@ -381,6 +415,21 @@ module tb_pipe
                          u_lookup.u_order_index.move_push[push].bucket,
                          u_lookup.u_order_index.move_push[push].slot);
         end
+      end
+    end
+  end
+
+  // Cycles that a refusal at the head of its queue waits for its map record
+  int ref_wait_run;
+  int ref_wait_max;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_lookup.u_issue.exchange_ref_wait) begin
+        ref_wait_run++;
+        if (ref_wait_run > ref_wait_max) ref_wait_max = ref_wait_run;
+      end else begin
+        ref_wait_run = 0;
       end
     end
   end
@@ -537,6 +586,8 @@ module tb_pipe
       num_due[dir].delete();
       flag_pipe[dir].delete();
       flag_due[dir].delete();
+      ref_pipe.delete();
+      ref_due.delete();
       expected_dec[dir].delete();
       dec_arrival[dir].delete();
       last_sent[dir] = -100;
@@ -558,7 +609,7 @@ module tb_pipe
       @(negedge clk);
       if (send_queue[0].size() == 0 && send_queue[1].size() == 0 && sent[0].size() == 0 &&
           sent[1].size() == 0 && expected_dec[0].size() == 0 && expected_dec[1].size() == 0 &&
-          num_due[0].size() == 0 && num_due[1].size() == 0) begin
+          num_due[0].size() == 0 && num_due[1].size() == 0 && ref_due.size() == 0) begin
         quiet++;
       end else begin
         quiet = 0;
@@ -667,6 +718,7 @@ module tb_pipe
 
   `include "pipe_tests.svh"
   `include "pipe_stash_tests.svh"
+  `include "pipe_refusal_tests.svh"
 
   // Sequence
   initial begin
@@ -677,6 +729,13 @@ module tb_pipe
     cmd = '0;
     op_valid = '0;
     op = '0;
+    ref_valid = 1'b0;
+    ref_result = '0;
+    ref_delay_random = 1'b0;
+    refusals_issued = 0;
+    ref_issue_max = 0;
+    ref_wait_run = 0;
+    ref_wait_max = 0;
     num_valid = '0;
     num = '0;
     flag_valid = '0;
@@ -707,6 +766,8 @@ module tb_pipe
 
     if (STASH_TESTS) begin
       run_stash_tests();
+    end else if (REFUSAL_TESTS) begin
+      run_refusal_tests();
     end else if (FALLBACK_MULTIPLIER) begin
       case_name = "fallback multiplier: ";
       order_number = 0;
