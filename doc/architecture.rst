@@ -491,6 +491,10 @@ The number record and the overflow flag of an op are read from
 per-direction FIFOs in ``alb_risk`` at R1, at least six cycles after the op
 left the decoder, which covers the converter's five.
 
+A refusal whose 45 was looked up can issue one cycle after it reaches the head
+of the exchange queue at the earliest, when its map record arrives (see
+`Refusals of forwarded orders`_). The client queue is not held up meanwhile.
+
 Outcomes of abandoned messages
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -504,6 +508,50 @@ number alone. A client application message with the expected 34 is rejected
 with ``RSN_OVERFLOW`` and consumes its number, and no check runs. Every
 client op whose MsgType is not 0, 1, 2, 3, 4, 5 or A takes a reject credit at
 issue, H included, because the overflow flag is known only at R1.
+
+Refusals of forwarded orders
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An exchange 35=3 or 35=j whose 45 names a forwarded D or G ends the entry that
+this D or G inserted. The RefSeqNum map hands the issue stage one record
+(``ref_result_t``) for every op with ``ref_wait``, in op order. It says whether
+the 45 named a D or G and gives that order's 11 with its two H3 hashes and the
+client 34 as ten BCD digits. Issue keeps the records in a four-entry queue and
+also takes a record straight from its input. The record is valid two cycles
+after its op left the decoder, which is one cycle after the op reaches the head
+of the exchange queue, so the refusal waits one cycle at most. Every refusal
+with ``ref_wait`` pops its record as it issues, whatever the record says.
+
+When the record found an order, the refusal issues as a 150=8 report on that
+order's 11 with no 41, and ``ref_end`` is set. From there on the pipeline
+handles it as a report: it keeps the report spacing, can take a variant slot,
+probes the 11 and reads the entry at R0 and R6 through the forwarding. Three
+things differ:
+
+- The lookup stages convert the BCD digits to binary (digit pairs, groups of
+  four, the top six digits, and a last multiply-add on the way into R0).
+- At R6 the end is taken only if the entry's ``origin_valid`` is set and its
+  ``origin_seq`` equals that number.
+- The decision keeps the refusal's own outcome (forwarded with an admin copy),
+  and the unknown-order and malformed-report counters never count it.
+
+So the end needs an equal 34, no abandon, and the 11 present at the decision
+with every op ahead counted, like any 150=8. Its own 11, 41 and numbers are not
+read.
+
+Every order entry carries ``origin_valid`` and ``origin_seq``. A client D or G
+sets them from its own 34 when it inserts, and ORDER_INSERT clears them. A
+report copies the entry whole when it updates it, so the origin stays, and it
+travels with the rest of the entry through the forwarding. An insert still in
+flight therefore shows a refusal its own origin. An end does not write the
+entry, but an ended index is absent in every resolution, so we never compare
+its stale origin.
+
+For example, D 11=Q1 34=500 is forwarded and inserts Q1 with origin 500. A
+150=4 ends it, and D 11=Q1 34=600 inserts a new Q1, which may take the same
+order index. A 35=3 naming the first D issues right behind the second D, reads
+the new entry through the forwarding, finds origin 600 and changes nothing. A
+35=3 naming the second D ends it like a 150=8 would.
 
 Hold buffer, egress and editors
 -------------------------------
@@ -814,9 +862,8 @@ On client out the editor removes the four digits of 7000, inserts 12 and
 lowers 9 by two. A 45 of 6984 reads the same slot, finds 7000, and the refusal
 leaves unchanged and is counted.
 
-The refused order's entry is not ended yet. That needs the order index and a
-per-index tag on the D's decision, the lookup result in the risk unit as the
-op passes, and an end of entry by index in the decision pipeline.
+The map's record for each looked-up refusal ends the refused order's entry in
+the decision pipeline (see `Refusals of forwarded orders`_).
 
 Host unit
 ---------
