@@ -491,9 +491,10 @@ The number record and the overflow flag of an op are read from
 per-direction FIFOs in ``alb_risk`` at R1, at least six cycles after the op
 left the decoder, which covers the converter's five.
 
-A refusal whose 45 was looked up can issue one cycle after it reaches the head
-of the exchange queue at the earliest, when its map record arrives (see
-`Refusals of forwarded orders`_). The client queue is not held up meanwhile.
+A refusal whose 45 was looked up issues two cycles after it reaches the head
+of the exchange queue at the earliest, once its map record is in the record
+queue's head register (see `Refusals of forwarded orders`_). The client queue
+is not held up meanwhile.
 
 Outcomes of abandoned messages
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -516,11 +517,14 @@ An exchange 35=3 or 35=j whose 45 names a forwarded D or G ends the entry that
 this D or G inserted. The RefSeqNum map hands the issue stage one record
 (``ref_result_t``) for every op with ``ref_wait``, in op order. It says whether
 the 45 named a D or G and gives that order's 11 with its two H3 hashes and the
-client 34 as ten BCD digits. Issue keeps the records in a four-entry queue and
-also takes a record straight from its input. The record is valid two cycles
+client 34 as ten BCD digits. Issue keeps the records in a four-entry queue
+whose head is a register, like the op queues. The record is valid two cycles
 after its op left the decoder, which is one cycle after the op reaches the head
-of the exchange queue, so the refusal waits one cycle at most. Every refusal
-with ``ref_wait`` pops its record as it issues, whatever the record says.
+of the exchange queue, and it is in the head register a cycle later. So the
+refusal waits two cycles at most. We tried taking the record straight from the
+input to save a cycle, but the map's output then sits in front of the report
+interlocks and synthesis missed the clock by 605 ps. Every refusal with
+``ref_wait`` pops its record as it issues, whatever the record says.
 
 When the record found an order, the refusal issues as a 150=8 report on that
 order's 11 with no 41, and ``ref_end`` is set. From there on the pipeline

@@ -136,15 +136,20 @@ module alb_issue
     assign o_op_space_ok[dir] = (queue_count[dir] <= QUEUE_COUNT_W'(QUEUE_DEPTH - QUEUE_SPACE));
   end
 
-  // Map records. A record arrives two cycles after its op left the decoder,
-  // so it is taken straight from the input when the queue is empty.
+  // Map records, with the head in a register like the op queues. Taking a
+  // record straight from the input would put the map's output in front of
+  // the report interlocks, which does not close timing, so a refusal waits
+  // one cycle more for its record.
   logic ref_take;
   logic ref_queue_empty;
   logic ref_queue_full;
   logic [$clog2(REF_DEPTH+1)-1:0] ref_queue_count;
   ref_result_t ref_queue_head;
-  ref_result_t ref_head;
-  logic ref_avail;
+  logic ref_head_take;
+  logic ref_head_valid_r;
+  ref_result_t ref_head_r;
+
+  assign ref_head_take = !ref_head_valid_r || ref_take;
 
   alb_fifo #(
       .DEPTH(REF_DEPTH),
@@ -152,17 +157,28 @@ module alb_issue
   ) u_ref_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (i_ref_valid && !(ref_take && ref_queue_empty)),
+      .i_push (i_ref_valid && !(ref_head_take && ref_queue_empty)),
       .i_data (i_ref),
       .o_full (ref_queue_full),
-      .i_pop  (ref_take && !ref_queue_empty),
+      .i_pop  (ref_head_take && !ref_queue_empty),
       .o_data (ref_queue_head),
       .o_empty(ref_queue_empty),
       .o_count(ref_queue_count)
   );
 
-  assign ref_avail = !ref_queue_empty || i_ref_valid;
-  assign ref_head  = ref_queue_empty ? i_ref : ref_queue_head;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_head_valid_r <= 1'b0;
+      ref_head_r <= '0;
+    end else if (ref_head_take) begin
+      ref_head_valid_r <= !ref_queue_empty || i_ref_valid;
+      if (!ref_queue_empty) begin
+        ref_head_r <= ref_queue_head;
+      end else if (i_ref_valid) begin
+        ref_head_r <= i_ref;
+      end
+    end
+  end
 
   // Host command slot
   logic cmd_pending_r;
@@ -442,8 +458,8 @@ module alb_issue
 
   assign client_op = queue_head[DIR_CLIENT];
   assign exchange_ref_wait = !queue_empty[DIR_EXCHANGE] && queue_head[DIR_EXCHANGE].ref_wait &&
-      !ref_avail;
-  assign exchange_ref_end = queue_head[DIR_EXCHANGE].ref_wait && ref_head.found_order;
+      !ref_head_valid_r;
+  assign exchange_ref_end = queue_head[DIR_EXCHANGE].ref_wait && ref_head_r.found_order;
   assign no_orig_key = {queue_head[DIR_EXCHANGE].session, (CLORDID_CHARS * 8)'(0)};
 
   // A refusal of a forwarded D or G issues as a 150=8 report on that order's
@@ -453,8 +469,8 @@ module alb_issue
     if (exchange_ref_end) begin
       exchange_op.msg_type = MT_EXEC_REPORT;
       exchange_op.exec_type = "8";
-      exchange_op.cl_ord_id = ref_head.cl_ord_id;
-      exchange_op.cl_ord_id_hash = ref_head.cl_ord_id_hash;
+      exchange_op.cl_ord_id = ref_head_r.cl_ord_id;
+      exchange_op.cl_ord_id_hash = ref_head_r.cl_ord_id_hash;
       exchange_op.orig_cl_ord_id = '0;
       for (int way = 0; way < 2; way++) begin
         exchange_op.orig_cl_ord_id_hash[way] = h3_hash(HT_ORDER, 1'(way), KEY_W'(no_orig_key));
@@ -663,7 +679,7 @@ module alb_issue
   assign o_tag = tag_r;
   assign o_variant_slot = issue_variant;
   assign o_ref_end = queue_pop[DIR_EXCHANGE] && exchange_ref_end;
-  assign o_ref_seq_text = ref_head.seq_text;
+  assign o_ref_seq_text = ref_head_r.seq_text;
   assign o_cmd = cmd_r;
   assign o_tick_recip = tick_recip_r;
   assign o_lot_recip = lot_recip_r;
@@ -689,11 +705,12 @@ module alb_issue
   else $error("alb_issue: client op waits for a map record");
   a_ref_no_orphan :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (32'(ref_queue_count) + 32'(i_ref_valid)) <= 32'(queue_count[DIR_EXCHANGE]))
+    (32'(ref_queue_count) + 32'(ref_head_valid_r) + 32'(i_ref_valid)) <= 32'(queue_count[DIR_EXCHANGE]))
   else $error("alb_issue: map record without a waiting op");
-  a_ref_wait_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) exchange_ref_wait |=> !exchange_ref_wait)
-  else $error("alb_issue: refusal waited more than one cycle for its map record");
+  a_ref_wait_two_cycles :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    exchange_ref_wait ##1 exchange_ref_wait |=> !exchange_ref_wait)
+  else $error("alb_issue: refusal waited more than two cycles for its map record");
   a_queue_exchange_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_op_valid[DIR_EXCHANGE] |-> !queue_full[DIR_EXCHANGE])

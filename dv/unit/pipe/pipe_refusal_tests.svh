@@ -96,7 +96,7 @@ task automatic test_refusal_ends_order();
   fork
     send(refusal(0, MT_SESSION_REJ, "RQ1", seq));
     begin
-      repeat (2) @(negedge clk);
+      repeat (3) @(negedge clk);
       send(m);
     end
   join
@@ -446,8 +446,8 @@ task automatic run_refusal_tests();
   check(model.refusal_ends >= 20 && model.refusal_misses >= 20, $sformatf(
         "refusals ended %0d orders and missed %0d, too few of either", model.refusal_ends,
         model.refusal_misses));
-  check(ref_wait_max == 1, $sformatf(
-        "a refusal waited %0d cycles at the head of its queue for its record, expected 1",
+  check(ref_wait_max == 2, $sformatf(
+        "a refusal waited %0d cycles at the head of its queue for its record, expected 2",
         ref_wait_max));
   $display("refusals issued %0d, ended %0d orders, named one and changed nothing %0d",
            refusals_issued, model.refusal_ends, model.refusal_misses);
