@@ -491,8 +491,8 @@ The number record and the overflow flag of an op are read from
 per-direction FIFOs in ``alb_risk`` at R1, at least six cycles after the op
 left the decoder, which covers the converter's five.
 
-A refusal whose 45 was looked up issues two cycles after it reaches the head
-of the exchange queue at the earliest, once its map record is in the record
+A refusal whose 45 was looked up issues one cycle after it reaches the head of
+the exchange queue at the earliest, once its map record is in the record
 queue's head register (see `Refusals of forwarded orders`_). The client queue
 is not held up meanwhile.
 
@@ -518,12 +518,13 @@ this D or G inserted. The RefSeqNum map hands the issue stage one record
 (``ref_result_t``) for every op with ``ref_wait``, in op order. It says whether
 the 45 named a D or G and gives that order's 11 with its two H3 hashes and the
 client 34 as ten BCD digits. Issue keeps the records in a four-entry queue
-whose head is a register, like the op queues. The record is valid two cycles
-after its op left the decoder, which is one cycle after the op reaches the head
-of the exchange queue, and it is in the head register a cycle later. So the
-refusal waits two cycles at most. We tried taking the record straight from the
-input to save a cycle, but the map's output then sits in front of the report
-interlocks and synthesis missed the clock by 605 ps. Every refusal with
+whose head is a register, like the op queues. The record is valid in the cycle
+after its op left the decoder, the first cycle in which the op can be at the
+head of the exchange queue, and it is in the head register a cycle later. So
+the refusal waits one cycle for it, and an assertion in ``alb_issue`` fires if
+it ever waits two. We tried taking the record straight from the input to save
+that cycle, but the map's output then sits in front of the report interlocks
+and synthesis missed the clock by 605 ps. Every refusal with
 ``ref_wait`` pops its record as it issues, whatever the record says.
 
 When the record found an order, the refusal issues as a 150=8 report on that

@@ -62,7 +62,9 @@ module alb_issue
   localparam int unsigned TAGS = 2 ** PIPE_TAG_W;
   localparam int unsigned CREDIT_W = $clog2(REJECT_CREDITS + 1);
   localparam int unsigned INFLIGHT_W = PIPE_TAG_W + 1;
-  localparam int unsigned REF_DEPTH = 4;
+  // Records never outnumber the ops in the exchange queue, so the record
+  // queue and its head register hold as many as that queue
+  localparam int unsigned REF_DEPTH = QUEUE_DEPTH - 1;
 
   typedef enum logic [1:0] {
     SRC_CLIENT   = 2'd0,
@@ -707,10 +709,9 @@ module alb_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (32'(ref_queue_count) + 32'(ref_head_valid_r) + 32'(i_ref_valid)) <= 32'(queue_count[DIR_EXCHANGE]))
   else $error("alb_issue: map record without a waiting op");
-  a_ref_wait_two_cycles :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    exchange_ref_wait ##1 exchange_ref_wait |=> !exchange_ref_wait)
-  else $error("alb_issue: refusal waited more than two cycles for its map record");
+  a_ref_wait_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exchange_ref_wait |=> !exchange_ref_wait)
+  else $error("alb_issue: refusal waited more than one cycle for its map record");
   a_queue_exchange_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_op_valid[DIR_EXCHANGE] |-> !queue_full[DIR_EXCHANGE])

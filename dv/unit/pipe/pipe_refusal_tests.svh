@@ -270,6 +270,27 @@ task automatic test_refusal_races();
   read_checks(1, 0);
 endtask
 
+// Refusals faster than exchange in can send them, so that ops and their
+// records queue up behind the report interlocks
+task automatic test_refusal_burst();
+  int unsigned seqs[4];
+  for (int n = 0; n < 4; n++) begin
+    send_order(7, $sformatf("RQ6%0d", n), 1, seqs[n]);
+  end
+  wait_idle();
+  gap[DIR_EXCHANGE] = 0;
+  for (int n = 0; n < 12; n++) begin
+    send(refusal(7, (n % 2) ? MT_BUSINESS_REJ : MT_SESSION_REJ, $sformatf("RQ6%0d", n % 4),
+                 seqs[n%4]));
+  end
+  wait_idle();
+  gap[DIR_EXCHANGE] = OP_GAP;
+  for (int n = 0; n < 4; n++) begin
+    check(!open_in_model(7, $sformatf("RQ6%0d", n)), $sformatf("RQ6%0d still open", n));
+  end
+  read_checks(1, 0);
+endtask
+
 // Entries that no refusal ends: host inserts, and records that found no order
 task automatic test_refusal_no_origin();
   int unsigned seq;
@@ -353,13 +374,12 @@ task automatic test_refusal_reused_index();
   read_checks(1, 0);
 endtask
 
-// Orders, reports and refusals at random, with records one or two cycles
-// after their op, on both directions at the highest op rate
+// Orders, reports and refusals at random, on both directions at the highest
+// op rate
 task automatic test_refusal_random(int count);
   string ids[$];
   int sessions_of[$];
   int unsigned seqs[$];
-  ref_delay_random = 1'b1;
   jitter_on = 1'b1;
   for (int n = 0; n < count; n++) begin
     int kind;
@@ -416,7 +436,6 @@ task automatic test_refusal_random(int count);
   cancel_all();
   read_checks(1, 2);
   read_checks(2, 2);
-  ref_delay_random = 1'b0;
   jitter_on = 1'b0;
 endtask
 
@@ -436,6 +455,8 @@ task automatic run_refusal_tests();
   test_refusal_of_replace();
   $display("%0d: test_refusal_races", cycle);
   test_refusal_races();
+  $display("%0d: test_refusal_burst", cycle);
+  test_refusal_burst();
   $display("%0d: test_refusal_no_origin", cycle);
   test_refusal_no_origin();
   $display("%0d: test_refusal_reused_index", cycle);
@@ -446,11 +467,14 @@ task automatic run_refusal_tests();
   check(model.refusal_ends >= 20 && model.refusal_misses >= 20, $sformatf(
         "refusals ended %0d orders and missed %0d, too few of either", model.refusal_ends,
         model.refusal_misses));
-  check(ref_wait_max == 2, $sformatf(
-        "a refusal waited %0d cycles at the head of its queue for its record, expected 2",
+  check(ref_wait_max == 1, $sformatf(
+        "a refusal waited %0d cycles at the head of its queue for its record, expected 1",
         ref_wait_max));
   $display("refusals issued %0d, ended %0d orders, named one and changed nothing %0d",
            refusals_issued, model.refusal_ends, model.refusal_misses);
+  check(ref_queue_max >= 3, $sformatf(
+        "at most %0d map records waited behind the head register", ref_queue_max));
   $display("refusal wait for its record at the head of the queue: max %0d cycles", ref_wait_max);
+  $display("map records behind the head register: max %0d", ref_queue_max);
   $display("refusal issue after its op left the decoder: max %0d cycles", ref_issue_max);
 endtask

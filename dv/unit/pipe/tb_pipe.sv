@@ -307,10 +307,9 @@ module tb_pipe
   longint last_sent[2];
   int unsigned jitter[2];
   bit jitter_on;
-  // Map records follow their op by two cycles, or by one or two at random
+  // The map's record is valid in the cycle after its op
   ref_result_t ref_pipe[$];
   longint ref_due[$];
-  bit ref_delay_random;
 
   task automatic send(message_t m);
     send_queue[m.op.dir].push_back(m);
@@ -337,7 +336,7 @@ module tb_pipe
           op[dir] <= m.op;
           if (m.op.ref_wait) begin
             ref_pipe.push_back(m.ref_record);
-            ref_due.push_back(cycle + (ref_delay_random ? 1 + $urandom % 2 : 2));
+            ref_due.push_back(cycle + 1);
           end
           sent[dir].push_back(m);
           num_pipe[dir].push_back(m.num);
@@ -422,9 +421,13 @@ module tb_pipe
   // Cycles that a refusal at the head of its queue waits for its map record
   int ref_wait_run;
   int ref_wait_max;
+  int ref_queue_max;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (int'(u_lookup.u_issue.ref_queue_count) > ref_queue_max) begin
+        ref_queue_max = int'(u_lookup.u_issue.ref_queue_count);
+      end
       if (u_lookup.u_issue.exchange_ref_wait) begin
         ref_wait_run++;
         if (ref_wait_run > ref_wait_max) ref_wait_max = ref_wait_run;
@@ -731,11 +734,11 @@ module tb_pipe
     op = '0;
     ref_valid = 1'b0;
     ref_result = '0;
-    ref_delay_random = 1'b0;
     refusals_issued = 0;
     ref_issue_max = 0;
     ref_wait_run = 0;
     ref_wait_max = 0;
+    ref_queue_max = 0;
     num_valid = '0;
     num = '0;
     flag_valid = '0;
