@@ -867,8 +867,9 @@ On client out the editor removes the four digits of 7000, inserts 12 and
 lowers 9 by two. A 45 of 6984 reads the same slot, finds 7000, and the refusal
 leaves unchanged and is counted.
 
-The map's record for each looked-up refusal ends the refused order's entry in
-the decision pipeline (see `Refusals of forwarded orders`_).
+The refused order's entry is not ended yet. That needs the order index and a
+per-index tag on the D's decision, the lookup result in the risk unit as the
+op passes, and an end of entry by index in the decision pipeline.
 
 Host unit
 ---------
