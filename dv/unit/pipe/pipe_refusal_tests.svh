@@ -79,39 +79,55 @@ task automatic send_order(int session, string name, longint lots, output int uns
   send(m);
 endtask
 
-// The refused D ends, and a D with the same 11 right behind it is new
+// The refused D ends, and a D with the same 11 that completes after the
+// refusal is checked on its own. With both in the same cycle either can go
+// first.
 task automatic test_refusal_ends_order();
-  int unsigned seq;
-  int unsigned second_seq;
-  int unsigned dup_before;
-  int unsigned ends_before;
-  message_t m;
-  send_order(0, "RQ1", 3, seq);
-  wait_idle();
-  read_checks(1, 0);
-  dup_before = model.counters[CNT_REASON_BASE+RSN_DUP_CL_ORD_ID];
-  ends_before = model.refusal_ends;
-  m = order(0, "RQ1", "ACC1", "ESZ6", 0, 2 * LOT, ES_PRICE);
-  second_seq = m.num.seq;
-  fork
-    send(refusal(0, MT_SESSION_REJ, "RQ1", seq));
-    begin
-      repeat (3) @(negedge clk);
-      send(m);
+  for (int behind = 0; behind < 4; behind++) begin
+    int unsigned seq;
+    int unsigned second_seq;
+    int unsigned dup_before;
+    int unsigned ends_before;
+    string name;
+    message_t m;
+    name = $sformatf("RQ1%0d", behind);
+    send_order(0, name, 3, seq);
+    wait_idle();
+    read_checks(1, 0);
+    dup_before = model.counters[CNT_REASON_BASE+RSN_DUP_CL_ORD_ID];
+    ends_before = model.refusal_ends;
+    m = order(0, name, "ACC1", "ESZ6", 0, 2 * LOT, ES_PRICE);
+    second_seq = m.num.seq;
+    // An exchange op last leaves round robin to the client direction
+    send(message(DIR_EXCHANGE, 0, MT_HEARTBEAT));
+    wait_idle();
+    // Both wait for the same edge first, so the driver takes them exactly
+    // behind cycles apart
+    fork
+      begin
+        @(negedge clk);
+        send(refusal(0, MT_SESSION_REJ, name, seq));
+      end
+      begin
+        repeat (behind + 1) @(negedge clk);
+        send(m);
+      end
+    join
+    wait_idle();
+    if (behind > 0) begin
+      check(model.refusal_ends == ends_before + 1, $sformatf("refused D %s was not ended", name));
+      check(model.counters[CNT_REASON_BASE+RSN_DUP_CL_ORD_ID] == dup_before, $sformatf(
+            "the D %0d cycles behind the refusal of %s was taken for a duplicate", behind, name));
     end
-  join
-  wait_idle();
-  check(model.refusal_ends == ends_before + 1, "refused D RQ1 was not ended");
-  check(model.counters[CNT_REASON_BASE+RSN_DUP_CL_ORD_ID] == dup_before,
-        "the D behind the refusal of RQ1 was taken for a duplicate");
-  read_checks(1, 0);
-  read_order(0, "RQ1");
-  // A 35=j ends the second RQ1 as well, and nothing is left to read
-  send(refusal(0, MT_BUSINESS_REJ, "RQ1", second_seq));
-  wait_idle();
-  check(!open_in_model(0, "RQ1"), "second RQ1 still open");
-  read_checks(1, 0);
-  read_order(0, "RQ1");
+    read_checks(1, 0);
+    read_order(0, name);
+    // A 35=j ends the second order as well
+    send(refusal(0, MT_BUSINESS_REJ, name, second_seq));
+    wait_idle();
+    check(!open_in_model(0, name), $sformatf("second %s still open", name));
+    read_checks(1, 0);
+    read_order(0, name);
+  end
 endtask
 
 // A later order with the same 11 has another 34, so it stays
