@@ -88,15 +88,11 @@ module alb_issue
   op_t [1:0] queue_head;
   logic [1:0][QUEUE_COUNT_W-1:0] queue_count;
   logic [1:0] queue_full;
-  logic [1:0] queue_fresh;
 
   // Each queue keeps its head in a register, so the issue decision starts
-  // from flops rather than from the queue's read mux. A head loaded straight
-  // from the input in the last cycle is fresh: its op left the decoder in the
-  // cycle before, after every op behind which it could have waited.
+  // from flops rather than from the queue's read mux
   for (genvar dir = 0; dir < 2; dir++) begin : g_queue
     logic head_valid_r;
-    logic head_fresh_r;
     op_t head_r;
     op_t behind;
     logic behind_empty;
@@ -124,24 +120,19 @@ module alb_issue
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         head_valid_r <= 1'b0;
-        head_fresh_r <= 1'b0;
         head_r <= '0;
       end else if (take) begin
         head_valid_r <= !behind_empty || i_op_valid[dir];
-        head_fresh_r <= behind_empty && i_op_valid[dir];
         if (!behind_empty) begin
           head_r <= behind;
         end else if (i_op_valid[dir]) begin
           head_r <= i_op[dir];
         end
-      end else begin
-        head_fresh_r <= 1'b0;
       end
     end
 
     assign queue_head[dir] = head_r;
     assign queue_empty[dir] = !head_valid_r;
-    assign queue_fresh[dir] = head_fresh_r;
     assign queue_count[dir] = QUEUE_COUNT_W'(behind_count) + QUEUE_COUNT_W'(head_valid_r);
     assign queue_full[dir] = (queue_count[dir] >= QUEUE_COUNT_W'(QUEUE_DEPTH)) || behind_full;
     assign o_op_space_ok[dir] = (queue_count[dir] <= QUEUE_COUNT_W'(QUEUE_DEPTH - QUEUE_SPACE));
@@ -553,10 +544,13 @@ module alb_issue
   // HOST_WAIT cycles. A refusal that waited a cycle for its map record goes
   // ahead of a fresh client op, because that op completed after it and round
   // robin could put it first.
+  // The client head is fresh when it was loaded straight from the input in
+  // the last cycle, so its op left the decoder after the waiting refusal.
   logic ref_waited_r;
+  logic client_fresh_r;
   logic exchange_first;
 
-  assign exchange_first = ref_waited_r && queue_fresh[DIR_CLIENT];
+  assign exchange_first = ref_waited_r && client_fresh_r;
 
   always_comb begin
     logic host_now;
@@ -623,6 +617,7 @@ module alb_issue
       mover_wait_r <= '0;
       clear_bubble_r <= 1'b0;
       ref_waited_r <= 1'b0;
+      client_fresh_r <= 1'b0;
       replaced_bubble_r <= 1'b0;
       variant_bubble_r <= 1'b0;
       tag_r <= '0;
@@ -654,6 +649,9 @@ module alb_issue
       end
       clear_bubble_r <= host_issue && cmd_r.op == CMD_GROSS_CLEAR;
       ref_waited_r <= exchange_ref_wait;
+      client_fresh_r <= (queue_empty[DIR_CLIENT] || queue_pop[DIR_CLIENT]) &&
+          queue_count[DIR_CLIENT] == QUEUE_COUNT_W'(!queue_empty[DIR_CLIENT]) &&
+          i_op_valid[DIR_CLIENT];
       replaced_bubble_r <= issue_report && issue_op.msg_type == MT_EXEC_REPORT &&
           issue_op.exec_type == "5" && issue_op.orig_cl_ord_id != '0;
       variant_bubble_r <= issue_variant;
