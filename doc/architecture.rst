@@ -491,6 +491,11 @@ The number record and the overflow flag of an op are read from
 per-direction FIFOs in ``alb_risk`` at R1, at least six cycles after the op
 left the decoder, which covers the converter's five.
 
+A refusal whose 45 was looked up issues one cycle after it reaches the head of
+the exchange queue at the earliest, once its map record is in the record
+queue's head register (see `Refusals of forwarded orders`_). The client queue
+is not held up meanwhile.
+
 Outcomes of abandoned messages
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -504,6 +509,54 @@ number alone. A client application message with the expected 34 is rejected
 with ``RSN_OVERFLOW`` and consumes its number, and no check runs. Every
 client op whose MsgType is not 0, 1, 2, 3, 4, 5 or A takes a reject credit at
 issue, H included, because the overflow flag is known only at R1.
+
+Refusals of forwarded orders
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An exchange 35=3 or 35=j whose 45 names a forwarded D or G ends the entry that
+this D or G inserted. The RefSeqNum map hands the issue stage one record
+(``ref_result_t``) for every op with ``ref_wait``, in op order. It says whether
+the 45 named a D or G and gives that order's 11 with its two H3 hashes and the
+client 34 as ten BCD digits. Issue keeps the records in a four-entry queue
+whose head is a register, like the op queues. The record is valid in the cycle
+after its op left the decoder, the first cycle in which the op can be at the
+head of the exchange queue, and it is in the head register a cycle later. So
+the refusal waits one cycle for it, and an assertion in ``alb_issue`` fires if
+it ever waits two. We tried taking the record straight from the input to save
+that cycle, but the map's output then sits in front of the report interlocks
+and synthesis missed the clock by 605 ps. Every refusal with
+``ref_wait`` pops its record as it issues, whatever the record says.
+
+When the record found an order, the refusal issues as a 150=8 report on that
+order's 11 with no 41, and ``ref_end`` is set. From there on the pipeline
+handles it as a report: it keeps the report spacing, can take a variant slot,
+probes the 11 and reads the entry at R0 and R6 through the forwarding. Three
+things differ:
+
+- The lookup stages convert the BCD digits to binary (digit pairs, groups of
+  four, the top six digits, and a last multiply-add on the way into R0).
+- At R6 the end is taken only if the entry's ``origin_valid`` is set and its
+  ``origin_seq`` equals that number.
+- The decision keeps the refusal's own outcome (forwarded with an admin copy),
+  and the unknown-order and malformed-report counters never count it.
+
+So the end needs an equal 34, no abandon, and the 11 present at the decision
+with every op ahead counted, like any 150=8. Its own 11, 41 and numbers are not
+read.
+
+Every order entry carries ``origin_valid`` and ``origin_seq``. A client D or G
+sets them from its own 34 when it inserts, and ORDER_INSERT clears them. A
+report copies the entry whole when it updates it, so the origin stays, and it
+travels with the rest of the entry through the forwarding. An insert still in
+flight therefore shows a refusal its own origin. An end does not write the
+entry, but an ended index is absent in every resolution, so we never compare
+its stale origin.
+
+For example, D 11=Q1 34=500 is forwarded and inserts Q1 with origin 500. A
+150=4 ends it, and D 11=Q1 34=600 inserts a new Q1, which may take the same
+order index. A 35=3 naming the first D issues right behind the second D, reads
+the new entry through the forwarding, finds origin 600 and changes nothing. A
+35=3 naming the second D ends it like a 150=8 would.
 
 Hold buffer, egress and editors
 -------------------------------
