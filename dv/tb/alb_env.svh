@@ -41,6 +41,9 @@ class alb_env;
   int decisions[2];
   // Completion to issue, used only in completion order
   longint issue_offset = 6;
+  // Every complete op in completion order, kept only when a test asks
+  bit keep_ops;
+  alb_rx_msg op_log[$];
 
   // Traffic shaping per input
   string stream[2][64];
@@ -110,6 +113,7 @@ class alb_env;
     client_out.reset();
     admin.reset();
     if (copy != null) copy.reset();
+    op_log.delete();
     for (int d = 0; d < 2; d++) begin
       decision_pending[d].delete();
       for (int s = 0; s < 64; s++) begin
@@ -172,6 +176,7 @@ class alb_env;
     while (parser[dir].done.size() > 0) begin
       alb_rx_msg m = parser[dir].done.pop_front();
       if (!m.garbled) begin
+        if (keep_ops) op_log.push_back(m);
         decision_pending[dir].push_back(m);
         done_cycle[dir].push_back(m.cycle);
         done_length[dir].push_back(m.text.len());
@@ -193,6 +198,7 @@ class alb_env;
       return;
     end
     m = decision_pending[dir].pop_front();
+    m.decided = g_cycle;
     if (key_in_flight(m)) model.hit("ClOrdID match in flight");
     if (order_by_probe) model.process(m, g_cycle);
     latency = g_cycle - m.cycle;

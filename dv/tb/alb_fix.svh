@@ -91,6 +91,8 @@ class alb_rx_msg;
   int id;
   // Set when the hold buffer gave up storing it
   bit abandoned;
+  // Cycle of its decision on the probe, -1 before
+  longint decided = -1;
 
   function bit has(int tag);
     foreach (field_tags[i]) if (field_tags[i] == tag) return 1;

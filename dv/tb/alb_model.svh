@@ -11,6 +11,9 @@ class alb_order;
   s192_t reservation;
   bit pending;
   int bucket[2];
+  // Client 34 of the D or G that inserted the entry; clear for ORDER_INSERT
+  bit origin_valid;
+  longint unsigned origin_seq;
 endclass
 
 class alb_instrument;
@@ -261,7 +264,8 @@ class alb_model;
   endfunction
 
   function alb_order insert_order(int session, string cl_ord_id, int account, int instrument_index,
-                                  byte side, s192_t price, s192_t quantity, bit pending);
+                                  byte side, s192_t price, s192_t quantity, bit pending,
+                                  bit origin_valid = 0, longint unsigned origin_seq = 0);
     alb_order order = new();
     order.session = session;
     order.cl_ord_id = cl_ord_id;
@@ -271,6 +275,8 @@ class alb_model;
     order.price = price;
     order.quantity = quantity;
     order.pending = pending;
+    order.origin_valid = origin_valid;
+    order.origin_seq = origin_seq;
     order.reservation = notional(price, quantity, instrument(instrument_index).multiplier);
     for (int way = 0; way < 2; way++) order.bucket[way] = order_bucket(session, cl_ord_id, way);
     index_count(order.bucket, 1);
@@ -496,9 +502,9 @@ class alb_model;
 
   // An exchange refusal names our outbound 34 in its first 45. The lookup sees every message
   // whose first beat left exchange out by two cycles after the refusal's last input beat. When
-  // the slot holds that number for a client message, the client sees its own 34, and the entry
-  // that a refused D or G inserted ends, unless it has ended already or its ClOrdID was entered
-  // again.
+  // the slot holds that number for a client message, the client sees its own 34. When that
+  // message was a D or G, the open entry of its session and 11 ends if a D or G with the same
+  // client 34 inserted it, whichever order that is now.
   function string translate_refusal(alb_rx_msg m);
     num_t named;
     alb_sent_entry sent;
@@ -537,17 +543,21 @@ class alb_model;
       return "";
     end
     hit("refusal of a forwarded message");
+    client_seq = convert_number(sent.client_seq, NUM_INT, price_scale);
     if (sent.order != null) begin
-      alb_order order = sent.order;
-      string key = order_key(order.session, order.cl_ord_id);
-      if (order_table.exists(key) && order_table[key] == order) begin
-        hit("refusal ends an open entry");
-        end_order(order);
-      end else begin
+      alb_order order = find_order(sent.order.session, sent.order.cl_ord_id);
+      if (order == null) begin
         hit("refusal of an order already ended");
+      end else if (!order.origin_valid) begin
+        hit("refusal of a ClOrdID entered by the host");
+      end else if (order.origin_seq != client_seq.value) begin
+        hit("refusal of a ClOrdID entered again");
+      end else begin
+        hit(order == sent.order ? "refusal ends an open entry" :
+                "refusal ends a later order with the same 34");
+        end_order(order);
       end
     end
-    client_seq = convert_number(sent.client_seq, NUM_INT, price_scale);
     return frame_message(replace_field(m.text, "45", $sformatf("%0d", client_seq.value)));
   endfunction
 
@@ -804,7 +814,8 @@ class alb_model;
     if (!take_token(s, issue_cycle)) return RSN_THROTTLE;
 
     last_inserted = insert_order(
-        s, m.value(11), account, instrument_index, side, price.value, quantity.value, is_replace
+        s, m.value(11), account, instrument_index, side, price.value, quantity.value, is_replace, 1,
+        number(m, 34, NUM_INT).value
     );
     return 0;
   endfunction
