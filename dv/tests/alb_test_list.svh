@@ -38,6 +38,9 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_gap_fill gap_fill;
   alb_test_rejected_claim rejected_claim;
   alb_test_report_rules report_rules;
+  alb_test_refusal_end refusal_end;
+  alb_test_refusal_reuse refusal_reuse;
+  alb_test_refusal_load refusal_load;
   case (name)
     "copy_stream": begin
       copy_stream = new(env);
@@ -182,6 +185,18 @@ function automatic alb_test create_test(string name, alb_env env);
     "refseq_translation": begin
       refseq_translation = new(env);
       return refseq_translation;
+    end
+    "refusal_end": begin
+      refusal_end = new(env);
+      return refusal_end;
+    end
+    "refusal_reuse": begin
+      refusal_reuse = new(env);
+      return refusal_reuse;
+    end
+    "refusal_load": begin
+      refusal_load = new(env);
+      return refusal_load;
     end
     "exchange_quanta": begin
       exchange_quanta = new(env);

@@ -506,7 +506,10 @@ class alb_test_throughput extends alb_test;
   // Link pacing and the latency checks of the target load
   bit paced = 1;
   bit check_latency = 1;
+  bit check_first_byte = 1;
   int per_session = 12;
+  // Share of the cancels from the ninth order on that are refusals of the order instead
+  int refusal_percent = 0;
 
   function new(alb_env env);
     super.new(env);
@@ -534,7 +537,8 @@ class alb_test_throughput extends alb_test;
         alb_fix_msg order = new_order(
             s, $sformatf("L%0d_%0d", s, n), "LOADACC", "LOAD", "1", "1", "50.25"
         );
-        alb_fix_msg report = header(DIR_EXCHANGE, s, "8");
+        bit refused = refusal_percent > 0 && n >= 8 && $urandom_range(99) < refusal_percent;
+        alb_fix_msg report = header(DIR_EXCHANGE, s, refused ? (n % 2 ? "3" : "j") : "8");
         int target;
         // Neighbouring lengths stay within 48 bytes
         length[s] += $urandom_range(96) - 48;
@@ -544,13 +548,24 @@ class alb_test_throughput extends alb_test;
         order.add("58", "x");
         order.set("58", pad_to(order, target));
         env.send(DIR_CLIENT, s, order.build());
-        // From the ninth on, a report cancels the order eight back, so the table holds
-        report.add("37", "X");
-        report.add("11", n >= 8 ? $sformatf("L%0d_%0d", s, n - 8) : $sformatf("U%0d_%0d", s, n));
-        report.add("17", "E");
-        report.add("150", n >= 8 ? "4" : "0");
-        report.add("39", n >= 8 ? "4" : "0");
-        report.add("151", n >= 8 ? "0" : "1");
+        // From the ninth on, a report cancels the order eight back, so the table holds. Exchange
+        // out numbers each session's orders from 1, so that order left as n - 7.
+        if (refused) begin
+          report.add("45", $sformatf("%0d", n - 7));
+          if (n % 2) begin
+            report.add("373", "5");
+          end else begin
+            report.add("372", "D");
+            report.add("380", "3");
+          end
+        end else begin
+          report.add("37", "X");
+          report.add("11", n >= 8 ? $sformatf("L%0d_%0d", s, n - 8) : $sformatf("U%0d_%0d", s, n));
+          report.add("17", "E");
+          report.add("150", n >= 8 ? "4" : "0");
+          report.add("39", n >= 8 ? "4" : "0");
+          report.add("151", n >= 8 ? "0" : "1");
+        end
         report.add("58", "x");
         report.set("58", pad_to(report, target));
         env.send(DIR_EXCHANGE, s, report.build());
@@ -570,8 +585,9 @@ class alb_test_throughput extends alb_test;
       alb_log::check(
           env.decision_max[0] <= 24 && env.decision_max[1] <= 24, $sformatf(
           "decision latency %0d / %0d cycles exceeds 24", env.decision_max[0], env.decision_max[1]));
-      alb_log::check(env.sb.first_byte_max <= 28, $sformatf(
-                     "first-byte latency %0d cycles exceeds 28", env.sb.first_byte_max));
+      if (check_first_byte)
+        alb_log::check(env.sb.first_byte_max <= 28, $sformatf(
+                       "first-byte latency %0d cycles exceeds 28", env.sb.first_byte_max));
     end
     alb_log::check(
         env.decisions[0] == sessions * per_session && env.decisions[1] == sessions * per_session,
