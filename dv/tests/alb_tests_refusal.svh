@@ -267,6 +267,67 @@ class alb_test_refusal_end extends alb_test_refseq_translation;
     expect_entry("Y2", 1, number_text(env.next_seq[DIR_CLIENT][s] - 1), "a fill carrying 45");
     check_case("fill with a 45 naming another D");
 
+    // Two refusals of one D back to back: the first ends it, the second finds it gone
+    ids.push_back("B1");
+    forward_client(order("B1", "10"), number);
+    env.send(DIR_EXCHANGE, s, refusal("3", number).build());
+    env.send(DIR_EXCHANGE, s, refusal("j", number).build());
+    env.emit(DIR_EXCHANGE);
+    env.drain();
+    expect_entry("B1", 0, "", "two refusals of one D");
+    check_case("two refusals of one D back to back");
+
+    // Two orders with one ClOrdID, the first canceled, refused back to back: only the refusal
+    // of the second ends it
+    ids.push_back("C1");
+    forward_client(order("C1", "3"), number);
+    exchange(env.execution(s, "C1", "", "4", "4", "ESZ6", "1", 0));
+    forward_client(order("C1", "7"), other_number);
+    env.send(DIR_EXCHANGE, s, refusal("j", number).build());
+    env.send(DIR_EXCHANGE, s, refusal("3", other_number).build());
+    env.emit(DIR_EXCHANGE);
+    env.drain();
+    expect_entry("C1", 0, "", "refusals of two orders with one ClOrdID");
+    check_case("refusals of a canceled order and its successor back to back");
+
+    // A refusal of the target of a live G finds it ended, and the G stays
+    ids.push_back("E1");
+    ids.push_back("E2");
+    forward_client(order("E1", "10"), number);
+    forward_client(replace(s, "E2", "E1", "ACC3", "ESZ6", "1", "9", "6012.25"), other_number);
+    exchange(env.execution(s, "E2", "E1", "5", "0", "ESZ6", "1", 9));
+    exchange(refusal("3", number));
+    expect_entry("E2", 1, number_text(env.next_seq[DIR_CLIENT][s] - 1),
+                 "a refusal of a replaced D");
+    check_case("refusal of the target of a live G");
+
+    // A killed session still takes the refusal's end
+    ids.push_back("V1");
+    forward_client(order("V1", "10"), number);
+    env.set_session_kill(s, 1);
+    exchange(refusal("j", number));
+    env.set_session_kill(s, 0);
+    expect_entry("V1", 0, "", "a refusal on a killed session");
+    check_case("refusal on a killed session");
+
+    // After a SequenceReset lowered the client's numbers, a D that repeats the ClOrdID and 34 of
+    // a canceled D is ended by a refusal of the first one
+    ids.push_back("T1");
+    forward_client(order("T1", "4"), number);
+    exchange(env.execution(s, "T1", "", "4", "4", "ESZ6", "1", 0));
+    m = header(DIR_CLIENT, s, "4");
+    m.add("36", number_text(env.next_seq[DIR_CLIENT][s] - 2));
+    m.add("123", "N");
+    send_client(s, m);
+    env.drain();
+    env.release_session(s);
+    env.next_seq[DIR_CLIENT][s] -= 2;
+    forward_client(order("T1", "6"), other_number);
+    check_case("D repeating ClOrdID and 34 after a SequenceReset");
+    exchange(refusal("3", number));
+    expect_entry("T1", 0, "", "a refusal naming an order with the same ClOrdID and 34");
+    check_case("refusal naming an earlier order with the same ClOrdID and 34");
+
     alb_log::check(env.model.counters[CNT_REFSEQ_MISSES] == 0, $sformatf(
                    "model: counter 28 is %0d, every refusal named a forwarded message",
                    env.model.counters[CNT_REFSEQ_MISSES]));
