@@ -92,6 +92,8 @@ class alb_test_refusal_end extends alb_test_refseq_translation;
       alb_log::check(0, $sformatf("race at offset %0d: an op is missing from the log", offset));
       return;
     end
+    $display("%s: race at offset %0d, refusal last beat %0d decision %0d, D last beat %0d decision %0d",
+             name, offset, refused_op.cycle, refused_op.decided, again_op.cycle, again_op.decided);
     alb_log::check(again_op.cycle - refused_op.cycle == offset, $sformatf(
                    "race at offset %0d: the D ended %0d cycles after the refusal", offset,
                    again_op.cycle - refused_op.cycle));
@@ -139,6 +141,27 @@ class alb_test_refusal_end extends alb_test_refseq_translation;
                                  -offsets[k]));
       end
       check_case($sformatf("D resubmitted %0d cycles after the refusal", offsets[k]));
+    end
+
+    // The same one cycle apart, with the last beats of both messages filled to every length
+    for (int fill = 0; fill < 16; fill++) begin
+      string id = $sformatf("A%0d", fill);
+      string text = "";
+      ids.push_back(id);
+      forward_client(order(id, "10"), number);
+      refused = refusal(fill % 2 ? "3" : "j", number);
+      for (int k = 0; k < fill / 2; k++) text = {text, "r"};
+      refused.add("58", {"x", text});
+      again = order(id, "5", "6012.50");
+      text = "";
+      for (int k = 0; k < fill % 8; k++) text = {text, "d"};
+      again.add("58", {"x", text});
+      duplicates = env.model.counters[CNT_REASON_BASE+RSN_DUPLICATE];
+      race(refused, again, 1);
+      expect_entry(id, 1, again.get("34"), "a D one cycle after the refusal");
+      alb_log::check(env.model.counters[CNT_REASON_BASE+RSN_DUPLICATE] == duplicates,
+                     "model: the D one cycle after the refusal is a duplicate");
+      check_case($sformatf("D one cycle after the refusal, fill %0d", fill));
     end
 
     // A refusal that is a sequence gap stops the session and ends nothing. Its replay with the
@@ -327,6 +350,23 @@ class alb_test_refusal_end extends alb_test_refseq_translation;
     exchange(refusal("3", number));
     expect_entry("T1", 0, "", "a refusal naming an order with the same ClOrdID and 34");
     check_case("refusal naming an earlier order with the same ClOrdID and 34");
+
+    // The same after a 150=8, with the D one cycle behind the refusal: the refusal is decided
+    // first and finds nothing, so the D's order stays open
+    ids.push_back("T2");
+    forward_client(order("T2", "4"), number);
+    exchange(env.execution(s, "T2", "", "8", "8", "ESZ6", "1", 0));
+    m = header(DIR_CLIENT, s, "4");
+    m.add("36", number_text(env.next_seq[DIR_CLIENT][s] - 2));
+    m.add("123", "N");
+    send_client(s, m);
+    env.drain();
+    env.release_session(s);
+    env.next_seq[DIR_CLIENT][s] -= 2;
+    again = order("T2", "6");
+    race(refusal("j", number), again, 1);
+    expect_entry("T2", 1, again.get("34"), "a D repeating ClOrdID and 34 just behind a refusal");
+    check_case("D repeating ClOrdID and 34 one cycle behind a refusal of the first");
 
     alb_log::check(env.model.counters[CNT_REFSEQ_MISSES] == 0, $sformatf(
                    "model: counter 28 is %0d, every refusal named a forwarded message",
