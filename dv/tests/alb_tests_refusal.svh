@@ -368,6 +368,35 @@ class alb_test_refusal_end extends alb_test_refseq_translation;
     expect_entry("T2", 1, again.get("34"), "a D repeating ClOrdID and 34 just behind a refusal");
     check_case("D repeating ClOrdID and 34 one cycle behind a refusal of the first");
 
+    // A SESSION_WRITE that lowers the client's expected 34 has the same effect
+    ids.push_back("W1");
+    forward_client(order("W1", "4"), number);
+    exchange(env.execution(s, "W1", "", "4", "4", "ESZ6", "1", 0));
+    env.next_seq[DIR_CLIENT][s]--;
+    env.session_write(s, 1, env.next_seq[DIR_CLIENT][s], 0);
+    forward_client(order("W1", "5"), other_number);
+    exchange(refusal("3", number));
+    expect_entry("W1", 0, "", "a refusal naming an order with the same ClOrdID and 34");
+    check_case("refusal after a SESSION_WRITE lowered the client's 34");
+
+    // The refusal's own 11, 41, 150, 39 and 151 are ignored, also when 11 appears twice
+    ids.push_back("F1");
+    ids.push_back("F2");
+    forward_client(order("F1", "10"), number);
+    forward_client(order("F2", "10"), other_number);
+    m = refusal("j", number);
+    m.add("11", "F2");
+    m.add("41", "F2");
+    m.add("150", "4");
+    m.add("39", "4");
+    m.add("151", "0");
+    m.add("11", "F2");
+    exchange(m);
+    expect_entry("F1", 0, "", "a refusal carrying 11, 41 and 150 of another order");
+    expect_entry("F2", 1, number_text(env.next_seq[DIR_CLIENT][s] - 1),
+                 "a refusal carrying 11, 41 and 150 of another order");
+    check_case("refusal carrying the fields of a cancel of another order");
+
     alb_log::check(env.model.counters[CNT_REFSEQ_MISSES] == 0, $sformatf(
                    "model: counter 28 is %0d, every refusal named a forwarded message",
                    env.model.counters[CNT_REFSEQ_MISSES]));
