@@ -119,7 +119,7 @@ class alb_test_random_base extends alb_test;
     endcase
   endfunction
 
-  function alb_fix_msg random_message(int s);
+  virtual function alb_fix_msg random_message(int s);
     int kind = $urandom_range(99);
     int pick = $urandom_range(instrument_count - 1);
     alb_instrument entry = env.model.instrument(instrument_index[pick]);
@@ -253,6 +253,9 @@ class alb_test_refusal_random extends alb_test_random_orders;
   string refused_ids[$];
   int refused_sessions[$];
   int refusals;
+  // ClOrdIDs of refused open entries that a later D of the session takes again
+  string resubmit[64][$];
+  int resubmitted;
 
   function new(alb_env env);
     super.new(env);
@@ -297,6 +300,7 @@ class alb_test_refusal_random extends alb_test_random_orders;
       alb_sent_entry entry = open_entries[$urandom_range(open_entries.size()-1)];
       refused_ids.push_back(entry.order.cl_ord_id);
       refused_sessions.push_back(s);
+      resubmit[s].push_back(entry.order.cl_ord_id);
       return $sformatf("%0d", entry.number);
     end
     if (kind < 50 && host_entries.size() > 0)
@@ -309,6 +313,15 @@ class alb_test_refusal_random extends alb_test_random_orders;
     if (kind < 92) return $sformatf("%0d", next + 200 + $urandom_range(1000));
     if (kind < 96) return "";
     return "12X";
+  endfunction
+
+  virtual function alb_fix_msg random_message(int s);
+    alb_fix_msg m = super.random_message(s);
+    if (m.get("35") == "D" && resubmit[s].size() > 0 && $urandom_range(1)) begin
+      m.set("11", resubmit[s].pop_front());
+      resubmitted++;
+    end
+    return m;
   endfunction
 
   task refuse(int s);
@@ -406,7 +419,8 @@ class alb_test_refusal_random extends alb_test_random_orders;
     env.check_account(40);
     env.check_position(3);
     for (int offset = 0; offset <= 40; offset++) order_read(0, $sformatf("W%0d", offset));
-    $display("%0d refusals, %0d of them naming an open entry", refusals, refused_ids.size());
+    $display("%0d refusals, %0d of them naming an open entry, %0d of those ClOrdIDs sent again",
+             refusals, refused_ids.size(), resubmitted);
     check_all_exposure();
     for (int k = 0; k < refused_ids.size() && k < 40; k++)
       order_read(refused_sessions[k], refused_ids[k]);
