@@ -164,6 +164,27 @@ class alb_test_refusal_end extends alb_test_refseq_translation;
       check_case($sformatf("D one cycle after the refusal, fill %0d", fill));
     end
 
+    // A G on the refused order one cycle behind the refusal finds no target. One cycle ahead of
+    // it the G is accepted, and the refusal then ends only the D's entry.
+    ids.push_back("U1");
+    ids.push_back("U2");
+    forward_client(order("U1", "10"), number);
+    again = replace(s, "U2", "U1", "ACC3", "ESZ6", "1", "8", "6012.25");
+    duplicates = env.model.counters[CNT_REASON_BASE+RSN_UNKNOWN_TARGET];
+    race(refusal("3", number), again, 1);
+    expect_entry("U2", 0, "", "a G one cycle after the refusal of its target");
+    alb_log::check(env.model.counters[CNT_REASON_BASE+RSN_UNKNOWN_TARGET] == duplicates + 1,
+                   "model: the G one cycle after the refusal of its target found it");
+    check_case("G one cycle after the refusal of its target");
+    ids.push_back("U3");
+    ids.push_back("U4");
+    forward_client(order("U3", "10"), number);
+    again = replace(s, "U4", "U3", "ACC3", "ESZ6", "1", "8", "6012.25");
+    race(refusal("j", number), again, -1);
+    expect_entry("U3", 0, "", "a G one cycle ahead of the refusal of its target");
+    expect_entry("U4", 1, again.get("34"), "a G one cycle ahead of the refusal of its target");
+    check_case("G one cycle ahead of the refusal of its target");
+
     // A refusal that is a sequence gap stops the session and ends nothing. Its replay with the
     // expected 34 ends the entry, although the session is stopped.
     ids.push_back("S1");
@@ -401,6 +422,18 @@ class alb_test_refusal_end extends alb_test_refseq_translation;
                    "model: counter 28 is %0d, every refusal named a forwarded message",
                    env.model.counters[CNT_REFSEQ_MISSES]));
     check_refusal_latency(env, name);
+
+    // Reset clears the map, so a number sent before it is not found
+    forward_client(order("N1", "10"), number);
+    env.reset_dut(20);
+    env.wait_init();
+    setup_example(s, 300);
+    exchange(refusal("3", number));
+    alb_log::check(env.model.counters[CNT_REFSEQ_MISSES] == 1, $sformatf(
+                   "model: counter 28 is %0d after a refusal of a number sent before reset",
+                   env.model.counters[CNT_REFSEQ_MISSES]));
+    ids = '{"N1"};
+    check_case("refusal of a number sent before reset");
   endtask
 endclass
 
