@@ -119,7 +119,7 @@ class alb_test_random_base extends alb_test;
     endcase
   endfunction
 
-  function alb_fix_msg random_message(int s);
+  virtual function alb_fix_msg random_message(int s);
     int kind = $urandom_range(99);
     int pick = $urandom_range(instrument_count - 1);
     alb_instrument entry = env.model.instrument(instrument_index[pick]);
@@ -253,6 +253,9 @@ class alb_test_refusal_random extends alb_test_random_orders;
   string refused_ids[$];
   int refused_sessions[$];
   int refusals;
+  // ClOrdIDs of refused open entries that a later D of the session takes again
+  string resubmit[64][$];
+  int resubmitted;
 
   function new(alb_env env);
     super.new(env);
@@ -297,6 +300,7 @@ class alb_test_refusal_random extends alb_test_random_orders;
       alb_sent_entry entry = open_entries[$urandom_range(open_entries.size()-1)];
       refused_ids.push_back(entry.order.cl_ord_id);
       refused_sessions.push_back(s);
+      resubmit[s].push_back(entry.order.cl_ord_id);
       return $sformatf("%0d", entry.number);
     end
     if (kind < 50 && host_entries.size() > 0)
@@ -309,6 +313,15 @@ class alb_test_refusal_random extends alb_test_random_orders;
     if (kind < 92) return $sformatf("%0d", next + 200 + $urandom_range(1000));
     if (kind < 96) return "";
     return "12X";
+  endfunction
+
+  virtual function alb_fix_msg random_message(int s);
+    alb_fix_msg m = super.random_message(s);
+    if (m.get("35") == "D" && resubmit[s].size() > 0 && $urandom_range(1)) begin
+      m.set("11", resubmit[s].pop_front());
+      resubmitted++;
+    end
+    return m;
   endfunction
 
   task refuse(int s);
@@ -406,7 +419,8 @@ class alb_test_refusal_random extends alb_test_random_orders;
     env.check_account(40);
     env.check_position(3);
     for (int offset = 0; offset <= 40; offset++) order_read(0, $sformatf("W%0d", offset));
-    $display("%0d refusals, %0d of them naming an open entry", refusals, refused_ids.size());
+    $display("%0d refusals, %0d of them naming an open entry, %0d of those ClOrdIDs sent again",
+             refusals, refused_ids.size(), resubmitted);
     check_all_exposure();
     for (int k = 0; k < refused_ids.size() && k < 40; k++)
       order_read(refused_sessions[k], refused_ids[k]);
@@ -506,7 +520,10 @@ class alb_test_throughput extends alb_test;
   // Link pacing and the latency checks of the target load
   bit paced = 1;
   bit check_latency = 1;
+  bit check_first_byte = 1;
   int per_session = 12;
+  // Share of the cancels from the ninth order on that are refusals of the order instead
+  int refusal_percent = 0;
 
   function new(alb_env env);
     super.new(env);
@@ -534,7 +551,8 @@ class alb_test_throughput extends alb_test;
         alb_fix_msg order = new_order(
             s, $sformatf("L%0d_%0d", s, n), "LOADACC", "LOAD", "1", "1", "50.25"
         );
-        alb_fix_msg report = header(DIR_EXCHANGE, s, "8");
+        bit refused = refusal_percent > 0 && n >= 8 && $urandom_range(99) < refusal_percent;
+        alb_fix_msg report = header(DIR_EXCHANGE, s, refused ? (n % 2 ? "3" : "j") : "8");
         int target;
         // Neighbouring lengths stay within 48 bytes
         length[s] += $urandom_range(96) - 48;
@@ -544,13 +562,24 @@ class alb_test_throughput extends alb_test;
         order.add("58", "x");
         order.set("58", pad_to(order, target));
         env.send(DIR_CLIENT, s, order.build());
-        // From the ninth on, a report cancels the order eight back, so the table holds
-        report.add("37", "X");
-        report.add("11", n >= 8 ? $sformatf("L%0d_%0d", s, n - 8) : $sformatf("U%0d_%0d", s, n));
-        report.add("17", "E");
-        report.add("150", n >= 8 ? "4" : "0");
-        report.add("39", n >= 8 ? "4" : "0");
-        report.add("151", n >= 8 ? "0" : "1");
+        // From the ninth on, a report cancels the order eight back, so the table holds. Exchange
+        // out numbers each session's orders from 1, so that order left as n - 7.
+        if (refused) begin
+          report.add("45", $sformatf("%0d", n - 7));
+          if (n % 2) begin
+            report.add("373", "5");
+          end else begin
+            report.add("372", "D");
+            report.add("380", "3");
+          end
+        end else begin
+          report.add("37", "X");
+          report.add("11", n >= 8 ? $sformatf("L%0d_%0d", s, n - 8) : $sformatf("U%0d_%0d", s, n));
+          report.add("17", "E");
+          report.add("150", n >= 8 ? "4" : "0");
+          report.add("39", n >= 8 ? "4" : "0");
+          report.add("151", n >= 8 ? "0" : "1");
+        end
         report.add("58", "x");
         report.set("58", pad_to(report, target));
         env.send(DIR_EXCHANGE, s, report.build());
@@ -570,8 +599,9 @@ class alb_test_throughput extends alb_test;
       alb_log::check(
           env.decision_max[0] <= 24 && env.decision_max[1] <= 24, $sformatf(
           "decision latency %0d / %0d cycles exceeds 24", env.decision_max[0], env.decision_max[1]));
-      alb_log::check(env.sb.first_byte_max <= 28, $sformatf(
-                     "first-byte latency %0d cycles exceeds 28", env.sb.first_byte_max));
+      if (check_first_byte)
+        alb_log::check(env.sb.first_byte_max <= 28, $sformatf(
+                       "first-byte latency %0d cycles exceeds 28", env.sb.first_byte_max));
     end
     alb_log::check(
         env.decisions[0] == sessions * per_session && env.decisions[1] == sessions * per_session,
