@@ -696,26 +696,89 @@ Review of the RefSeqNum translation
    * - A per-index tag that wraps, or a tag made of session and 34, lets a
        refusal end a later order on the same index.
      - medium
-     - Open. The end of entry is not built. The tag must be a generation
-       count whose bound the specification states.
-     - not covered
+     - There is no tag. The map keeps the ClOrdID of a forwarded D or G,
+       and the refusal checks the found entry's origin (the client's 34 of
+       the D or G that inserted it). The specification states the one
+       exception, a later order that repeats ClOrdID and 34 after the
+       client's 34 was lowered or wrapped.
+     - pipeline unit test ``-GREFUSAL_TESTS=1`` (other origin, reused
+       index); ``refusal_end``, ``refusal_reuse``
    * - A refusal has no key to remove the index entry of the order it ends.
      - medium
-     - Open. Needs the slot of each order index kept through inserts and
-       mover moves, or the ClOrdID in the map.
-     - not covered
+     - The ClOrdID rides in the edit marks to the map, and the refusal
+       issues as a 150=8 report on it, so the index entry is probed and
+       removed like any report's, with the forwarding of ops in flight.
+     - pipeline unit test ``-GREFUSAL_TESTS=1`` (a D with the refused
+       ClOrdID right behind the refusal); ``refusal_end`` (the client
+       resubmits the refused ClOrdID 1 to 8 cycles after the refusal)
    * - A refusal that is diverted as a gap, dropped as PossDup or abandoned
        would still end its entry.
      - medium
      - Counter 28 counts a refusal only as it is forwarded, and the
        specification now says that such a refusal has no effect. The end of
-       entry, when built, must be gated the same way.
-     - ``session_admin``
+       entry is gated the same way, by the sequence check, the PossDup drop
+       and the abandonment.
+     - ``session_admin``; ``refusal_end`` (gap, replay and PossDup
+       refusals); pipeline unit test ``-GREFUSAL_TESTS=1``
    * - 34 and a translated 45 in one beat both change the length.
      - low
      - The packer takes one pass per rewritten field in a beat, so such a
        beat costs one more cycle on client out.
      - editor unit test, ``-GOUT=1``
+
+Review of the end of a refused entry
+------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - With one order entry free, D 11=Q1 34=500 is forwarded and ended by
+       a 150=8, a new D 11=Q1 34=600 takes the same entry and completes a
+       cycle before the exchange refuses the first Q1. The refusal compares
+       against the ended entry's origin, still in the RAM, and ends the new
+       Q1.
+     - high
+     - The origin (the client's 34 of the inserting D or G) is part of the
+       entry and travels with every forwarding path, an undecided insert in
+       flight included, so the refusal compares against the new Q1's own 34.
+     - pipeline unit test ``-GREFUSAL_TESTS=1`` (reused index);
+       ``refusal_reuse``
+   * - A 35=8 that carries a 45 naming a forwarded D would be taken for a
+       refusal and end that D instead of applying its fill.
+     - medium
+     - Only an exchange 35=3 or 35=j whose first 45 is a valid number is
+       looked up and waits for a record. Issue asserts this.
+     - front unit test (ref_wait only on refusals); ``refusal_end``
+   * - A refusal that waits at issue for its record delays the client op
+       that completed right after it, and neither decision is shown within
+       24 cycles.
+     - medium
+     - The map is read a cycle earlier, with a bypass of a write in the same
+       cycle, so the record is valid when the op can first be at the head of
+       its queue. The record queue's head is a register for timing, so a
+       refusal still waits one cycle, and a refusal that waited goes ahead
+       of a client op that completed after it. The decision maxima stay at
+       21 cycles with refusals under the target load.
+     - ``refusal_end`` (a D one cycle behind the refusal at every alignment
+       of both last beats, with decision cycles), ``refusal_reuse``,
+       ``refusal_load``
+   * - The same session, ClOrdID and 34 recur after the host lowers the
+       client's expected 34 with SESSION_WRITE, not only after a
+       SequenceReset, and the refusal then ends the later order.
+     - low
+     - The specification states the exception for any lowered or wrapped
+       34. An exact serial would have to ride with the decision to the map.
+     - ``refusal_end`` (SequenceReset and SESSION_WRITE cases against the
+       model)
+   * - The cost of the change is not added up.
+     - low
+     - The architecture gives the map, marks and order-table growth.
+     - not a test
 
 Review of the mover and the table-full rule
 -------------------------------------------

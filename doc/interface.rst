@@ -617,11 +617,10 @@ number and a client message.
 - Found: the forwarded refusal has its 45 replaced by the client's original
   34, in decimal without leading zeros, and its 9 and 10 recomputed with the
   rest of the outbound editing. When the named message was a D or G and the
-  entry it inserted is still open, that entry ends as for a 35=8 with 150=8:
-  its reservation is released and its index entry removed. For a G this is
-  the new order of its 11; the order named by its 41 is untouched. An entry
-  that has already ended, or a later order that reuses its index or ClOrdID,
-  is never touched.
+  entry it inserted is still open, that entry ends as a 35=8 with 150=8 on
+  that D's or G's own 11 would end it: its reservation is released and its
+  index entry removed. For a G this is the new order of its 11, also after a
+  150=5 made it live; the order named by its 41 is untouched.
 - Not found (a number older than the last 16 of the session, a number never
   sent, a host message, a 45 missing or not a valid number): the refusal is
   forwarded with its 45 unchanged and counted in counter 28.
@@ -635,6 +634,20 @@ translated, no entry ends and counter 28 does not count it. A refusal ends
 its entry as a 150=8 report would, whatever the exchange reported before,
 since an exchange does not refuse a message that it has acknowledged. A
 refusal changes no other exposure, and it never stops the session.
+
+An entry is told apart by its session, its ClOrdID and the client's 34 of
+the message that inserted it. An entry that has already ended, an entry
+inserted by ``ORDER_INSERT`` and a later order with the same ClOrdID are not
+touched. The one exception is a later order of the session that repeats both
+the ClOrdID and the 34, which can only happen after the client's expected 34
+was lowered (by a SequenceReset or ``SESSION_WRITE``) or wrapped; that order
+is ended in its place. The refusal's own 11, 41, 150, 39 and quantities play
+no part, a malformed refusal that is forwarded ends the entry as well, and
+counters 12 and 26 never count it. The end takes effect in the refusal's
+place in issue order, like any op's. So when it applies, a D that completes
+on client in after the refusal and reuses the refused ClOrdID is checked on
+its own and is not a duplicate.
+
 For example, when the client sends a D with 34=12 that leaves as 34=7000, and
 the exchange answers 35=3 with 45=7000, the client receives 45=12, the D's
 order entry ends and its reservation is released.
@@ -1197,13 +1210,4 @@ at 66. With decisions at 24 cycles, A cannot start before 45 and X must cut
 in by 82. From cycle 45 A and X need 63 beats, so whichever ends last ends at
 107 or later, while B and Y must start by 100 (one cut-in each). One
 of the two followers is at least 8 cycles late under any schedule.
-
-Rules not yet built
--------------------
-
-These rules are part of the specification but the current design does not
-implement them yet. The project's known-issues list carries each one.
-
-- The end of the refused order's entry in `RefSeqNum translation`_. The 45 is
-  translated and counter 28 counts, but the entry stays open.
 
