@@ -527,6 +527,14 @@ that cycle, but the map's output then sits in front of the report interlocks
 and synthesis missed the clock by 605 ps. Every refusal with
 ``ref_wait`` pops its record as it issues, whatever the record says.
 
+The wait must not let a later client op pass the refusal. A client op that
+left the decoder a cycle after the refusal reaches its head just as the
+refusal becomes ready, and round robin could pick it. So in the cycle after a
+refusal waited, it goes ahead of a client head that was loaded straight from
+the decoder. For example, a 35=3 naming Q1 completes at T and a client D
+11=Q1 at T+1. The refusal issues at T+6 and ends Q1, and the D issues at T+7
+and is checked as a new order.
+
 When the record found an order, the refusal issues as a 150=8 report on that
 order's 11 with no 41, and ``ref_end`` is set. From there on the pipeline
 handles it as a report: it keeps the report spacing, can take a variant slot,
