@@ -199,6 +199,15 @@ class alb_env;
     end
     m = decision_pending[dir].pop_front();
     m.decided = g_cycle;
+    // Only exchange ops may pass a client op (one waiting for a reject credit), never the reverse
+    if (dir == DIR_CLIENT && decision_pending[DIR_EXCHANGE].size() > 0 &&
+        decision_pending[DIR_EXCHANGE][0].cycle < m.cycle)
+      alb_log::check(0, $sformatf(
+                     "client op 35=%s of session %0d (last beat %0d) decided at %0d ahead of an exchange op 35=%s of session %0d (last beat %0d)",
+                     m.value(35), m.session, m.cycle, g_cycle,
+                     decision_pending[DIR_EXCHANGE][0].value(35),
+                     decision_pending[DIR_EXCHANGE][0].session,
+                     decision_pending[DIR_EXCHANGE][0].cycle));
     if (key_in_flight(m)) model.hit("ClOrdID match in flight");
     if (order_by_probe) model.process(m, g_cycle);
     latency = g_cycle - m.cycle;

@@ -164,6 +164,20 @@ class alb_test_refusal_end extends alb_test_refseq_translation;
       check_case($sformatf("D one cycle after the refusal, fill %0d", fill));
     end
 
+    // An unrelated D one cycle behind a refusal is decided after it
+    for (int fill = 0; fill < 8; fill++) begin
+      string id = $sformatf("M%0d", fill);
+      string text = "";
+      ids.push_back(id);
+      forward_client(order($sformatf("K%0d", fill), "1"), number);
+      ids.push_back($sformatf("K%0d", fill));
+      for (int k = 0; k < fill; k++) text = {text, "d"};
+      again = order(id, "2");
+      again.add("58", {"x", text});
+      race(refusal(fill % 2 ? "3" : "j", number), again, 1);
+      check_case($sformatf("unrelated D one cycle after a refusal, fill %0d", fill));
+    end
+
     // A G on the refused order one cycle behind the refusal finds no target. One cycle ahead of
     // it the G is accepted, and the refusal then ends only the D's entry.
     ids.push_back("U1");
