@@ -41,6 +41,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_refusal_end refusal_end;
   alb_test_refusal_reuse refusal_reuse;
   alb_test_refusal_load refusal_load;
+  alb_test_refusal_abandoned refusal_abandoned;
   case (name)
     "copy_stream": begin
       copy_stream = new(env);
@@ -193,6 +194,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "refusal_reuse": begin
       refusal_reuse = new(env);
       return refusal_reuse;
+    end
+    "refusal_abandoned": begin
+      refusal_abandoned = new(env);
+      return refusal_abandoned;
     end
     "refusal_load": begin
       refusal_load = new(env);

@@ -521,3 +521,56 @@ class alb_test_refusal_load extends alb_test_throughput;
       for (int n = 0; n < per_session; n++) order_read(s, $sformatf("L%0d_%0d", s, n));
   endtask
 endclass
+
+// A refusal that the hold buffer abandons ends nothing, and its replay after the release does
+class alb_test_refusal_abandoned extends alb_test_pool_exhaustion;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    int s = VICTIM_REPORT;
+    int victims[$];
+    longint unsigned number;
+    alb_fix_msg refused;
+    env.wait_init();
+    if (sessions < 64) begin
+      alb_log::check(0, "refusal_abandoned needs 64 sessions to fill the pool");
+      return;
+    end
+    setup_load(sessions);
+    send_client(s, new_order(s, "A63", "ACC3", "ESZ6", "1", "10", "6012.25"));
+    env.drain();
+    number = env.sb.next_seq[OUT_EXCHANGE][s] - 1;
+    env.check_account(3);
+
+    victims = '{s};
+    fill_pool(DIR_EXCHANGE, victims);
+    env.wait_inputs_idle();
+    repeat (200) @(posedge env.ctrl_vif.clk);
+    refused = header(DIR_EXCHANGE, s, "3");
+    refused.add("45", $sformatf("%0d", number));
+    refused.add("373", "5");
+    send_victim(DIR_EXCHANGE, s, refused.copy());
+    env.drain();
+    alb_log::check(env.parser[1].abandoned_count == 1 && env.model.stopped[s] &&
+                       env.model.find_order(s, "A63") != null,
+                   "model: the refusal was not abandoned, or it ended the order");
+    check_stopped();
+    env.check_account(3);
+    env.check_position(17);
+    order_read(s, "A63");
+
+    // The fillers complete; the exchange replays the refusal with its number
+    finish_fillers(DIR_EXCHANGE);
+    env.drain();
+    env.release_session(s);
+    env.send_exchange(s, refused);
+    env.drain();
+    alb_log::check(env.model.find_order(s, "A63") == null,
+                   "model: the replayed refusal did not end the order");
+    env.check_account(3);
+    env.check_position(17);
+    order_read(s, "A63");
+  endtask
+endclass
