@@ -600,7 +600,7 @@ RefSeqNum translation
 Each session keeps a map of the last 16 numbers it sent on exchange out. The
 entry for outbound number n sits in slot n mod 16 of the session and holds n,
 whether the message came from the client or the host, the client's original
-34 and, for a forwarded D or G, the order entry that the message inserted.
+34 and, for a forwarded D or G, its ClOrdID.
 Every message renumbered on exchange out writes its slot when its first beat
 is accepted there, forwarded client messages and host messages sent with the
 renumber bit alike. Host messages sent without the renumber bit write
