@@ -21,18 +21,15 @@ module alb_field_decoder
     input logic                 i_flush_valid,
     input logic [SESSION_W-1:0] i_flush_session,
 
-    output logic                        o_num_valid,
-    output num_beat_t                   o_num,
-    output logic                        o_hold_valid,
-    output hold_beat_t                  o_hold,
-    output logic                        o_op_valid,
-    output op_t                         o_op,
-    output ref_op_t                     o_ref,
-    output logic                        o_look_valid,
-    output logic       [ SESSION_W-1:0] o_look_session,
-    output logic       [SEQ_TEXT_W-1:0] o_look_text,
-    output logic       [           3:0] o_discard_bytes,
-    output logic       [  COUNTERS-1:0] o_cnt_inc
+    output logic                      o_num_valid,
+    output num_beat_t                 o_num,
+    output logic                      o_hold_valid,
+    output hold_beat_t                o_hold,
+    output logic                      o_op_valid,
+    output op_t                       o_op,
+    output ref_op_t                   o_ref,
+    output logic       [         3:0] o_discard_bytes,
+    output logic       [COUNTERS-1:0] o_cnt_inc
 );
 
   localparam int unsigned INDEX_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
@@ -309,12 +306,6 @@ module alb_field_decoder
       o_op.account_hash[way]        = h3_hash(HT_ACCOUNT, way[0], account_key);
     end
   end
-
-  // The map reads the slot of the 45 a cycle ahead of the op, straight from
-  // the decode, so its record is ready by the time the op can issue
-  assign o_look_valid   = s1_valid_r && op_valid_next;
-  assign o_look_session = s1_scan_r.session;
-  assign o_look_text    = msg_next.ref_text;
 
   // Beside the op, its number and first 45 for the RefSeqNum map
   localparam logic [SEQ_TEXT_W-1:0] SEQ_TEXT_MAX = 40'h42_9496_7295;

@@ -1,11 +1,10 @@
 // RefSeqNum map of exchange out.
 // Every renumbered message writes slot n mod 16 of its session when its first
 // beat is taken on exchange out, and a client D or G also leaves its 11 there.
-// Every exchange op reads the slot of its 45 in the cycle before it leaves the
-// decoder. The message end, held back one cycle, carries the result and the
-// client's 34 in its marks to the client-out editor, and in the same cycle a
-// looked-up refusal hands issue a record of the order it names. Numbers stay
-// in BCD throughout.
+// Every exchange op reads the slot of its 45 as it leaves the decoder. In the
+// next cycle the message end carries the result and the client's 34 in its
+// marks to the client-out editor, and a looked-up refusal hands issue a record
+// of the order it names. Numbers stay in BCD throughout.
 module alb_refseq_map
   import alb_ptr_pkg::*;
 #(
@@ -22,11 +21,6 @@ module alb_refseq_map
     input logic [     SEQ_TEXT_W-1:0] i_sent_seq_text,
     input logic                       i_sent_order,
     input logic [CLORDID_CHARS*8-1:0] i_sent_cl_ord_id,
-
-    // Slot read for the op of the next cycle
-    input logic                  i_look_valid,
-    input logic [ SESSION_W-1:0] i_look_session,
-    input logic [SEQ_TEXT_W-1:0] i_look_text,
 
     // Exchange ops and message bytes as they leave the decoder, and the
     // session flush, all a cycle late toward the hold writer
@@ -88,10 +82,9 @@ module alb_refseq_map
     end
   end
 
-  // Sessions above SESSIONS never reach the outputs, and a slot needs only
-  // the low digits
-  logic unused_look;
-  assign unused_look = ^{i_sent_session, i_look_session, i_look_text};
+  // Sessions above SESSIONS never reach the outputs
+  logic unused_session;
+  assign unused_session = ^i_sent_session;
 
   // Map writes, a cycle after the editor's first beat
   logic sent_valid_r;
@@ -128,25 +121,21 @@ module alb_refseq_map
   assign map_waddr = sweep_r ? sweep_addr_r : sent_addr_r;
   assign map_wdata = sweep_r ? '0 : sent_entry_r;
 
-  // Lookup of each exchange op, read in the cycle before the op leaves the
-  // decoder. The write of that cycle reaches the RAM too late for the read, so
-  // it is kept aside and taken instead when its address matches. We compare
-  // the addresses a cycle later, because the read address comes late from the
-  // decode.
+  // Lookup of each exchange op. A write in the cycle of the read returns the
+  // old word, which is what the T+2 rule needs, so there is no bypass.
   logic map_re;
   logic [MAP_ADDR_W-1:0] map_raddr;
   map_entry_t map_rdata;
-  logic [MAP_ADDR_W-1:0] look_addr_r;
-  logic bypass_valid_r;
-  logic [MAP_ADDR_W-1:0] bypass_addr_r;
-  map_entry_t bypass_entry_r;
-  map_entry_t entry;
+  logic look_valid_r;
+  logic look_ok_r;
+  logic [SEQ_TEXT_W-1:0] look_text_r;
+  logic [SESSION_W-1:0] look_session_r;
   logic look_found;
 
-  assign map_re = i_look_valid;
+  assign map_re = i_op_valid;
   assign map_raddr = {
-    i_look_session[SESSION_INDEX_W-1:0],
-    slot_of(i_look_text[3:0], i_look_text[7:4], i_look_text[9:8], i_look_text[12])
+    i_op.session[SESSION_INDEX_W-1:0],
+    slot_of(i_op.ref_text[3:0], i_op.ref_text[7:4], i_op.ref_text[9:8], i_op.ref_text[12])
   };
 
   alb_ram_1r1w #(
@@ -164,27 +153,25 @@ module alb_refseq_map
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bypass_valid_r <= 1'b0;
-    end else if (i_look_valid) begin
-      bypass_valid_r <= sent_valid_r;
+      look_valid_r <= 1'b0;
+    end else begin
+      look_valid_r <= i_op_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_look_valid) begin
-      look_addr_r    <= map_raddr;
-      bypass_addr_r  <= sent_addr_r;
-      bypass_entry_r <= sent_entry_r;
+    if (i_op_valid) begin
+      look_ok_r      <= i_op.ref_ok;
+      look_text_r    <= i_op.ref_text;
+      look_session_r <= i_op.session;
     end
   end
 
-  assign entry = (bypass_valid_r && (bypass_addr_r == look_addr_r)) ? bypass_entry_r : map_rdata;
-  assign look_found = i_op.ref_ok && entry.valid && entry.client && (entry.number == i_op.ref_text);
+  assign look_found = look_ok_r && map_rdata.valid && map_rdata.client &&
+      (map_rdata.number == look_text_r);
 
   // Message ends of exchange in, a cycle late, with the lookup in their marks
   hold_beat_t hold_r;
-  logic found_r;
-  logic [SEQ_TEXT_W-1:0] found_text_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -198,48 +185,33 @@ module alb_refseq_map
 
   always_ff @(posedge i_clk) begin
     if (i_hold_valid) begin
-      hold_r       <= i_hold;
-      found_r      <= i_op_valid && look_found;
-      found_text_r <= entry.seq_text;
+      hold_r <= i_hold;
     end
     o_flush_session <= i_flush_session;
   end
 
   always_comb begin
     o_hold = hold_r;
-    o_hold.marks.ref_found = found_r;
-    o_hold.marks.ref_text = found_text_r;
+    o_hold.marks.ref_found = look_valid_r && look_found;
+    o_hold.marks.ref_text = map_rdata.seq_text;
   end
 
-  // Record of the named order. The hashes use the key that the client op of
-  // this session had, so issue can probe the 11 without hashing it again.
-  ref_result_t ref_next;
+  // Record of the named order, left unregistered because issue registers it.
+  // The hashes use the key that the client op of this session had, so issue
+  // can probe the 11 without hashing it again.
+  assign o_ref_valid = look_valid_r && look_ok_r;
 
   always_comb begin
     logic [KEY_W-1:0] order_key;
-    order_key = {2'b00, i_op.session, entry.cl_ord_id};
-    ref_next  = '0;
-    if (look_found && entry.order) begin
-      ref_next.found_order = 1'b1;
-      ref_next.cl_ord_id   = entry.cl_ord_id;
-      ref_next.seq_text    = entry.seq_text;
+    order_key = {2'b00, look_session_r, map_rdata.cl_ord_id};
+    o_ref = '0;
+    if (look_found && map_rdata.order) begin
+      o_ref.found_order = 1'b1;
+      o_ref.cl_ord_id   = map_rdata.cl_ord_id;
+      o_ref.seq_text    = map_rdata.seq_text;
       for (int way = 0; way < 2; way++) begin
-        ref_next.cl_ord_id_hash[way] = h3_hash(HT_ORDER, way[0], order_key);
+        o_ref.cl_ord_id_hash[way] = h3_hash(HT_ORDER, way[0], order_key);
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_ref_valid <= 1'b0;
-    end else begin
-      o_ref_valid <= i_op_valid && i_op.ref_ok;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_op_valid && i_op.ref_ok) begin
-      o_ref <= ref_next;
     end
   end
 
@@ -254,34 +226,15 @@ module alb_refseq_map
   end
 
 `ifndef SYNTHESIS
-  // Reads and ops of the cycle before
-  logic look_valid_q;
   logic op_ok_q;
-  logic [MAP_ADDR_W-1:0] op_addr;
-
-  assign op_addr = {
-    i_op.session[SESSION_INDEX_W-1:0],
-    slot_of(i_op.ref_text[3:0], i_op.ref_text[7:4], i_op.ref_text[9:8], i_op.ref_text[12])
-  };
 
   always_ff @(posedge i_clk) begin
-    look_valid_q <= i_rst_n && i_look_valid;
-    op_ok_q      <= i_rst_n && i_op_valid && i_op.ref_ok;
+    op_ok_q <= i_rst_n && i_op_valid && i_op.ref_ok;
   end
 
   a_no_traffic_in_sweep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sweep_r |-> !i_sent_valid && !i_look_valid && !i_op_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_r |-> !i_sent_valid && !i_op_valid)
   else $error("alb_refseq_map: traffic before the map is cleared");
-
-  a_look_then_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_look_valid |=> i_op_valid)
-  else $error("alb_refseq_map: slot read without its op");
-
-  a_op_after_look :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_op_valid |-> look_valid_q && (look_addr_r == op_addr))
-  else $error("alb_refseq_map: op without the read of its slot");
 
   a_record_per_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_valid && i_op.ref_ok |=> o_ref_valid)

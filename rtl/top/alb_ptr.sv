@@ -112,9 +112,6 @@ module alb_ptr
   logic [DIRS-1:0] op_valid;
   op_t [DIRS-1:0] op;
   ref_op_t [DIRS-1:0] ref_op;
-  logic [DIRS-1:0] look_valid;
-  logic [DIRS-1:0][SESSION_W-1:0] look_session;
-  logic [DIRS-1:0][SEQ_TEXT_W-1:0] look_text;
   logic [DIRS-1:0] num_rec_valid;
   num_record_t [DIRS-1:0] num_rec;
   logic [DIRS-1:0][3:0] discard_bytes;
@@ -258,9 +255,6 @@ module alb_ptr
         .o_op_valid     (op_valid[dir]),
         .o_op           (op[dir]),
         .o_ref          (ref_op[dir]),
-        .o_look_valid   (look_valid[dir]),
-        .o_look_session (look_session[dir]),
-        .o_look_text    (look_text[dir]),
         .o_discard_bytes(discard_bytes[dir]),
         .o_cnt_inc      (cnt_decoder[dir])
     );
@@ -435,10 +429,10 @@ module alb_ptr
 
   assign forward_start = egress_valid && egress_ready && egress_beat.first;
 
-  // Exchange out writes the map, and exchange ops read it a cycle before they
-  // leave the decoder. Exchange in's message ends reach the hold writer a
-  // cycle late with the result, and issue gets a record of each looked-up
-  // refusal in the same cycle.
+  // Exchange out writes the map, and exchange ops read it as they leave the
+  // decoder. Exchange in's message ends reach the hold writer a cycle late
+  // with the result, and issue gets a record of each looked-up refusal in that
+  // same cycle, straight from the map's RAM.
   alb_refseq_map #(
       .SESSIONS(SESSIONS)
   ) u_refseq_map (
@@ -451,9 +445,6 @@ module alb_ptr
       .i_sent_seq_text  (sent_seq_text[DIR_CLIENT]),
       .i_sent_order     (sent_order[DIR_CLIENT]),
       .i_sent_cl_ord_id (sent_cl_ord_id[DIR_CLIENT]),
-      .i_look_valid     (look_valid[DIR_EXCHANGE]),
-      .i_look_session   (look_session[DIR_EXCHANGE]),
-      .i_look_text      (look_text[DIR_EXCHANGE]),
       .i_op_valid       (op_valid[DIR_EXCHANGE]),
       .i_op             (ref_op[DIR_EXCHANGE]),
       .i_hold_valid     (hold_beat_valid[DIR_EXCHANGE]),
@@ -477,8 +468,7 @@ module alb_ptr
   assign unused_refseq = ^{sent_valid[DIR_EXCHANGE], sent_session[DIR_EXCHANGE],
                            sent_number[DIR_EXCHANGE], sent_client[DIR_EXCHANGE],
                            sent_seq_text[DIR_EXCHANGE], sent_order[DIR_EXCHANGE],
-                           sent_cl_ord_id[DIR_EXCHANGE], ref_op[DIR_CLIENT], look_valid[DIR_CLIENT],
-                           look_session[DIR_CLIENT], look_text[DIR_CLIENT]};
+                           sent_cl_ord_id[DIR_EXCHANGE], ref_op[DIR_CLIENT]};
 
   // Client out and its copy leave together
   alb_host_copy u_copy (

@@ -59,9 +59,6 @@ module tb_front #(
   logic [DIRS-1:0] op_valid;
   op_t [DIRS-1:0] op;
   ref_op_t [DIRS-1:0] ref_op;
-  logic [DIRS-1:0] look_valid;
-  logic [DIRS-1:0][SESSION_W-1:0] look_session;
-  logic [DIRS-1:0][SEQ_TEXT_W-1:0] look_text;
   logic [DIRS-1:0][3:0] discard;
   logic [DIRS-1:0][COUNTERS-1:0] decoder_cnt;
 
@@ -104,9 +101,6 @@ module tb_front #(
         .o_op_valid     (op_valid[d]),
         .o_op           (op[d]),
         .o_ref          (ref_op[d]),
-        .o_look_valid   (look_valid[d]),
-        .o_look_session (look_session[d]),
-        .o_look_text    (look_text[d]),
         .o_discard_bytes(discard[d]),
         .o_cnt_inc      (decoder_cnt[d])
     );
@@ -538,16 +532,6 @@ module tb_front #(
   endfunction
 
   for (genvar d = 0; d < DIRS; d++) begin : g_monitor
-    logic look_valid_q;
-    logic [SESSION_W-1:0] look_session_q;
-    logic [SEQ_TEXT_W-1:0] look_text_q;
-
-    always @(posedge clk) begin
-      look_valid_q   <= rst_n && look_valid[d];
-      look_session_q <= look_session[d];
-      look_text_q    <= look_text[d];
-    end
-
     always @(posedge clk) begin
       if (rst_n) begin
         if (framed_valid[d]) begin
@@ -568,20 +552,6 @@ module tb_front #(
         end
         if (hold_valid[d]) on_decoder(d);
         else check(!op_valid[d], $sformatf("dir %0d: op without a hold beat", d));
-        // The map's read comes a cycle ahead of each op, with its 45
-        if (op_valid[d] || look_valid_q)
-          check(
-              (op_valid[d] == look_valid_q) &&
-                  (!op_valid[d] || ((ref_op[d].session == look_session_q) &&
-                                    (ref_op[d].ref_text == look_text_q))),
-              $sformatf(
-              "dir %0d: op %0d after map read %0d of session %0d, 45 %h",
-              d,
-              op_valid[d],
-              look_valid_q,
-              look_session_q,
-              look_text_q
-              ));
         if (flush_valid[d]) begin
           int s;
           s = flush_session[d];

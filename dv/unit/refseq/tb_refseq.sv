@@ -22,9 +22,6 @@ module tb_refseq #(
   logic [SEQ_TEXT_W-1:0] sent_seq_text;
   logic sent_order;
   logic [CLORDID_CHARS*8-1:0] sent_cl_ord_id;
-  logic look_valid;
-  logic [SESSION_W-1:0] look_session;
-  logic [SEQ_TEXT_W-1:0] look_text;
   logic op_valid;
   ref_op_t op;
   logic hold_valid;
@@ -54,9 +51,6 @@ module tb_refseq #(
       .i_sent_seq_text  (sent_seq_text),
       .i_sent_order     (sent_order),
       .i_sent_cl_ord_id (sent_cl_ord_id),
-      .i_look_valid     (look_valid),
-      .i_look_session   (look_session),
-      .i_look_text      (look_text),
       .i_op_valid       (op_valid),
       .i_op             (op),
       .i_hold_valid     (hold_valid),
@@ -128,6 +122,7 @@ module tb_refseq #(
   int other_found_count = 0;
   int record_count = 0;
   int unseen_count = 0;
+  int collision_count = 0;
   int boundary_count = 0;
   int last_write_session = 0;
   longint last_write_number = 0;
@@ -179,31 +174,20 @@ module tb_refseq #(
 
   // Stimulus and model, one cycle at a time. Every cycle may bring a number
   // sent on exchange out, a decoder beat (a message end with an op, or not),
-  // a flush, and a forwarded first beat for counter 28. Each op is planned a
-  // cycle ahead, because the map reads its slot in the cycle before the op.
+  // a flush, and a forwarded first beat for counter 28.
   task automatic drive(input int ops);
     int op_count;
-    bit plan_hold_valid;
-    hold_beat_t plan_hold;
-    bit plan_op_valid;
-    ref_op_t plan_op;
-    expect_t plan_expect;
-    record_t plan_record;
-    bit plan_record_valid;
     op_count = 0;
-    plan_hold_valid = 1'b0;
-    plan_op_valid = 1'b0;
-    plan_record_valid = 1'b0;
-    while ((op_count < ops) || plan_hold_valid) begin
+    while (op_count < ops) begin
       expect_t e;
       @(negedge clk);
 
-      // Writes that the op of the next cycle sees
+      // Writes that the op of this cycle sees
       just_seen.delete();
-      while ((pending.size() != 0) && (pending[0].cycle + SENT_VISIBLE <= cycle + 1)) begin
+      while ((pending.size() != 0) && (pending[0].cycle + SENT_VISIBLE <= cycle)) begin
         write_t w;
         w = pending.pop_front();
-        if (w.cycle + SENT_VISIBLE == cycle + 1) just_seen.push_back(w);
+        if (w.cycle + SENT_VISIBLE == cycle) just_seen.push_back(w);
         model[w.session][w.number%16] = '{
             1'b1,
             w.number,
@@ -214,21 +198,78 @@ module tb_refseq #(
         };
       end
 
-      // Beat and op planned in the cycle before, and a flush
-      hold_valid = plan_hold_valid;
-      hold = plan_hold;
-      op_valid = plan_op_valid;
-      op = plan_op;
-      e = plan_expect;
+      // Beat and op
+      hold_valid = ($urandom_range(99) < 70);
+      hold = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      hold.marks.ref_found = 1'b0;
+      hold.marks.ref_text = '0;
+      op_valid = hold_valid && ($urandom_range(99) < 50);
+      e.op = op_valid;
+      e.found = 1'b0;
+      e.seq = 0;
+      if (op_valid) begin
+        longint ask;
+        int session;
+        bit found;
+        session = $urandom_range(SESSIONS - 1);
+        // Mostly numbers sent lately, some older, some never sent, and some
+        // just sent, whose writes are seen from two cycles on
+        if ($urandom_range(5) == 0) session = last_write_session;
+        case ($urandom_range(
+            6
+        ))
+          0: ask = next_number[session] + $urandom_range(3);
+          1: ask = (session == last_write_session) ? last_write_number : next_number[session];
+          2: ask = (next_number[session] > 40) ? next_number[session] - 17 - $urandom_range(20) : 0;
+          default:
+          ask = (next_number[session] > 1) ? next_number[session] - 1 - $urandom_range(15) : 1;
+        endcase
+        if (ask < 0) ask = 0;
+        op = '0;
+        op.session = SESSION_W'(session);
+        op.ref_ok = ($urandom_range(9) != 0);
+        op.ref_text = to_bcd(ask);
+        hold.session = op.session;
+        hold.msg_end = 1'b1;
+        found = op.ref_ok && model[session][ask%16].valid && model[session][ask%16].client &&
+            (model[session][ask%16].number == ask);
+        e.found = found;
+        e.seq = found ? model[session][ask%16].seq : 0;
+        if (found) found_count++;
+        else missed_count++;
+        if (op.ref_ok) begin
+          record_t record;
+          record.cycle  = cycle + 1;
+          record.record = record_of(session, found, model[session][ask%16]);
+          records.push_back(record);
+          if (record.record.found_order) order_count++;
+          else if (found) other_found_count++;
+        end
+        // Lookups of a write too early to see it, among them a write of the
+        // same slot in the cycle of the read, and of one just in time
+        foreach (pending[i]) begin
+          if ((pending[i].session == session) && (pending[i].number == ask) && pending[i].client) begin
+            unseen_count++;
+          end
+          if ((pending[i].session == session) && (pending[i].number % 16 == ask % 16) &&
+              (pending[i].cycle + 1 == cycle)) begin
+            collision_count++;
+          end
+        end
+        foreach (just_seen[i]) begin
+          if ((just_seen[i].session == session) && (just_seen[i].number == ask) && found) begin
+            boundary_count++;
+          end
+        end
+        op_count++;
+      end
+      e.beat = hold;
+      e.hold = hold_valid;
       flush_valid = ($urandom_range(99) < 5);
       flush_session = SESSION_W'($urandom);
       e.flush = flush_valid;
       e.flush_session = flush_session;
       if (hold_valid || flush_valid) expected.push_back(e);
-      if (plan_record_valid) begin
-        plan_record.cycle = cycle + 1;
-        records.push_back(plan_record);
-      end
 
       // Number sent on exchange out
       sent_valid = ($urandom_range(99) < 40);
@@ -255,82 +296,13 @@ module tb_refseq #(
         sent_cl_ord_id     = w.cl_ord_id;
       end
 
-      // Beat and op of the next cycle, whose slot is read now
-      plan_hold_valid = (op_count < ops) && ($urandom_range(99) < 70);
-      plan_hold = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
-      plan_hold.marks.ref_found = 1'b0;
-      plan_hold.marks.ref_text = '0;
-      plan_op_valid = plan_hold_valid && ($urandom_range(99) < 50);
-      plan_record_valid = 1'b0;
-      plan_expect.op = plan_op_valid;
-      plan_expect.found = 1'b0;
-      plan_expect.seq = 0;
-      look_valid = plan_op_valid;
-      look_session = SESSION_W'($urandom);
-      look_text = {$urandom, $urandom};
-      if (plan_op_valid) begin
-        longint ask;
-        int session;
-        bit found;
-        session = $urandom_range(SESSIONS - 1);
-        // Mostly numbers sent lately, some older, some never sent, and some
-        // just sent, whose writes are seen from two cycles on
-        if ($urandom_range(5) == 0) session = last_write_session;
-        case ($urandom_range(
-            6
-        ))
-          0: ask = next_number[session] + $urandom_range(3);
-          1: ask = (session == last_write_session) ? last_write_number : next_number[session];
-          2: ask = (next_number[session] > 40) ? next_number[session] - 17 - $urandom_range(20) : 0;
-          default:
-          ask = (next_number[session] > 1) ? next_number[session] - 1 - $urandom_range(15) : 1;
-        endcase
-        if (ask < 0) ask = 0;
-        plan_op = '0;
-        plan_op.session = SESSION_W'(session);
-        plan_op.ref_ok = ($urandom_range(9) != 0);
-        plan_op.ref_text = to_bcd(ask);
-        look_session = plan_op.session;
-        look_text = plan_op.ref_text;
-        plan_hold.session = plan_op.session;
-        plan_hold.msg_end = 1'b1;
-        found = plan_op.ref_ok && model[session][ask%16].valid && model[session][ask%16].client &&
-            (model[session][ask%16].number == ask);
-        plan_expect.found = found;
-        plan_expect.seq = found ? model[session][ask%16].seq : 0;
-        if (found) found_count++;
-        else missed_count++;
-        if (plan_op.ref_ok) begin
-          plan_record_valid  = 1'b1;
-          plan_record.record = record_of(session, found, model[session][ask%16]);
-          if (plan_record.record.found_order) order_count++;
-          else if (found) other_found_count++;
-        end
-        // Lookups of a write one cycle too early to see it, and of one just
-        // in time, which the map takes from its write register
-        foreach (pending[i]) begin
-          if ((pending[i].session == session) && (pending[i].number == ask) && pending[i].client) begin
-            unseen_count++;
-          end
-        end
-        foreach (just_seen[i]) begin
-          if ((just_seen[i].session == session) && (just_seen[i].number == ask) && found) begin
-            boundary_count++;
-          end
-        end
-        op_count++;
-      end
-      plan_expect.beat = plan_hold;
-      plan_expect.hold = plan_hold_valid;
-
-      forward_start = ($urandom_range(99) < 30);
+      forward_start   = ($urandom_range(99) < 30);
       forward_refusal = 1'($urandom);
-      forward_found = 1'($urandom);
+      forward_found   = 1'($urandom);
       if (forward_start && forward_refusal && !forward_found) counted_expected++;
     end
     @(negedge clk);
     sent_valid = 1'b0;
-    look_valid = 1'b0;
     op_valid = 1'b0;
     hold_valid = 1'b0;
     flush_valid = 1'b0;
@@ -396,7 +368,6 @@ module tb_refseq #(
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     sent_valid = 1'b0;
-    look_valid = 1'b0;
     op_valid = 1'b0;
     hold_valid = 1'b0;
     flush_valid = 1'b0;
@@ -417,7 +388,9 @@ module tb_refseq #(
     if (expected.size() != 0) fail("beats left in the map");
     if (records.size() != 0) fail("records left in the map");
     if ((order_count == 0) || (other_found_count == 0)) fail("records of one kind only");
-    if ((boundary_count == 0) || (unseen_count == 0)) fail("no lookup at the write boundary");
+    if ((boundary_count == 0) || (unseen_count == 0) || (collision_count == 0)) begin
+      fail("no lookup at the write boundary");
+    end
     if (counted != counted_expected) begin
       fail($sformatf("counter 28 counted %0d, expected %0d", counted, counted_expected));
     end
@@ -428,6 +401,7 @@ module tb_refseq #(
              other_found_count);
     $display("lookups of a write seen just in time %0d, one not yet seen %0d", boundary_count,
              unseen_count);
+    $display("reads of a slot written in the same cycle %0d", collision_count);
     $display("%0d passed, %0d failed", (errors == 0) ? 1 : 0, (errors == 0) ? 0 : 1);
     $finish;
   end
