@@ -848,19 +848,19 @@ them only for client messages.
 Beside every exchange op the decoder sends a ``ref_op_t`` with the first 45 as
 ten BCD digits and ``ref_ok``, which is set for a 35=3 or 35=j whose 45 holds
 only digits, at most 32 of them, and converts below 2^32. The op also carries
-``ref_ok`` as ``ref_wait``. The decoder gives the session and first 45 of each
-op a cycle early, straight from the decode (``o_look_*``), and the map reads
-the slot then, three cycles after the last beat was accepted on exchange in.
-The write of that same cycle reaches the RAM too late for the read, so the map
-takes it from its write register instead. The compare is done in the cycle the
-op leaves the decoder. So a refusal accepted at cycle T sees exactly the
-messages accepted on exchange out up to cycle T + 2, the figure that the
-specification gives.
+``ref_ok`` as ``ref_wait``. The map reads the slot of that 45 in the cycle the
+op leaves the decoder, four cycles after the last beat was accepted on exchange
+in, and compares the next cycle. The address comes from the decoder's output
+registers. A write to the word being read in the same cycle returns the old
+word, so a refusal accepted at cycle T sees exactly the messages accepted on
+exchange out up to cycle T + 2, the figure that the specification gives. For
+example, a first beat accepted at cycle s is written at s + 1 and is seen by
+an op that leaves the decoder at s + 2, but not by one that leaves at s + 1.
 
 Exchange in's hold beats and session flushes pass one register stage in the
-map on their way to the hold writer. The compare is done as the message end
-enters that stage, and its result is registered beside it, so ``ref_found``
-and ``ref_text`` leave in its marks and ride with the message through the writer, the egress and the
+map on their way to the hold writer. The message end leaves that stage in the
+cycle the compare is done, so ``ref_found`` and ``ref_text`` go straight into
+its marks and ride with the message through the writer, the egress and the
 merger to the client-out editor. Nothing waits in a table, so no number of
 later messages can separate a refusal from its result. The stage delays the
 writer's view of exchange in by one cycle. The writer's overflow flag of a
@@ -878,9 +878,11 @@ lowers 9 by two. A 45 of 6984 reads the same slot, finds 7000, and the refusal
 leaves unchanged and is counted.
 
 The map also hands issue one record (``ref_result_t``) for every op with
-``ref_ok``, in the cycle after the op leaves the decoder. That is the first
-cycle the op can be at the head of its issue queue, so the refusal does not
-wait for it. When the 45 names a forwarded D or G, the record has
+``ref_ok``, in the cycle after the op leaves the decoder. The record is not
+registered in the map. It is formed from the compare and the RAM's read data,
+and issue registers it. So a refusal that leaves the decoder at cycle c issues
+at c + 2 at the earliest, one cycle after it can first be at the head of its
+queue. When the 45 names a forwarded D or G, the record has
 ``found_order`` set and carries that order's ClOrdID, its two order hashes and
 the client's 34. We compute the hashes in the map from the key {session,
 ClOrdID}, exactly as the decoder hashes a client op of the same session, so
