@@ -62,7 +62,7 @@ module tb_hold;
   int unsigned tests_failed;
   int unsigned load_count;
   int unsigned load_latency;
-  int load_after_earlier;
+  int load_past_unit;
   int unsigned load_late;
   int load_excess;
 
@@ -182,7 +182,7 @@ module tb_hold;
     run_phase("load");
     load_count = u_client.load_latency_count;
     load_latency = u_client.load_latency_max;
-    load_after_earlier = u_client.load_excess_max;
+    load_past_unit = u_client.load_excess_max;
     load_late = u_client.load_budget_misses;
     load_excess = u_client.load_budget_excess;
     run_phase("load_21");
@@ -204,8 +204,8 @@ module tb_hold;
     $display("in-phase orders: first beat on exchange out at most %0d cycles after the decision",
              u_client.in_phase_latency_max);
     $display(
-        "target load: first beat on exchange out at most %0d cycles after the decision, %0d after the decision and the rest of the message before it in its session",
-        load_latency, load_after_earlier);
+        "target load: first beat on exchange out at most %0d cycles after the decision, %0d cycles past the unit bound",
+        load_latency, load_past_unit);
     start_failures = u_client.failed;
     u_client.check(u_client.in_phase_latency_count == SESSIONS * 3, $sformatf(
                    "%0d in-phase orders measured", u_client.in_phase_latency_count));
@@ -218,9 +218,9 @@ module tb_hold;
     start_failures = u_client.failed;
     u_client.check(load_count == SESSIONS * 12, $sformatf(
                    "%0d orders measured under the target load", load_count));
-    u_client.check(load_after_earlier <= LATENCY_BOUND, $sformatf(
-                   "target load: first beat %0d cycles after the decision and the earlier message of its session, bound %0d",
-                   load_after_earlier,
+    u_client.check(load_past_unit <= 0, $sformatf(
+                   "target load: first beat %0d cycles past the later of the decision and the earlier message of its session, plus %0d, and that message's last beat plus 5",
+                   load_past_unit,
                    LATENCY_BOUND
                    ));
     result("first-beat latency, target load", start_failures, u_client.failed);

@@ -18,6 +18,8 @@ module tb_hold_env
   // earlier one's last beat on exchange out.
   localparam int BUDGET_AFTER_HOLD_BEAT = 24;
   localparam int AFTER_EARLIER = 5;
+  // Unit bound from the decision to the first beat: 28 less a decision at 20
+  localparam int AFTER_DECISION = 8;
   localparam int unsigned FRONT_DELAY = 6;
   localparam int unsigned MSG_MIN = 40;
 
@@ -793,7 +795,10 @@ module tb_hold_env
           int prev;
           msgs[id].first_cycle = got_cycle;
           // A message waits for the rest of the one before it in its session,
-          // which leaves at one beat a cycle from its own first beat at best
+          // which leaves at one beat a cycle from its own first beat at best.
+          // That one may also have taken spare quanta among other sessions
+          // before this message ended, and then the follower bound of five
+          // cycles after its last beat applies.
           base = msgs[id].dec_cycle;
           prev = msgs[id].prev_id;
           if (prev >= 0 && msgs[prev].first_cycle != 0
@@ -804,9 +809,17 @@ module tb_hold_env
             out_latency_max   = got_cycle - msgs[id].dec_cycle;
             out_latency_worst = id;
           end
-          if (int'(got_cycle) - int'(base) > out_excess_max) begin
-            out_excess_max   = int'(got_cycle) - int'(base);
-            out_excess_worst = id;
+          begin
+            int unit_bound;
+            unit_bound = int'(base) + AFTER_DECISION;
+            if (prev >= 0 && msgs[prev].first_cycle != 0
+                && int'(port_last_cycle[s]) + AFTER_EARLIER > unit_bound) begin
+              unit_bound = int'(port_last_cycle[s]) + AFTER_EARLIER;
+            end
+            if (int'(got_cycle) - unit_bound > out_excess_max) begin
+              out_excess_max   = int'(got_cycle) - unit_bound;
+              out_excess_worst = id;
+            end
           end
           out_latency_count++;
 
@@ -1088,7 +1101,7 @@ module tb_hold_env
     latency_count = 0;
     out_latency_max = 0;
     out_latency_count = 0;
-    out_excess_max = 0;
+    out_excess_max = -1000;
     start_budget();
     foreach (length[s]) length[s] = $urandom_range(100, 400);
     for (int n = 0; n < per_session; n++) begin
@@ -1145,7 +1158,7 @@ module tb_hold_env
     measure_latency = 1'b1;
     out_latency_max = 0;
     out_latency_count = 0;
-    out_excess_max = 0;
+    out_excess_max = -1000;
     seq_max = 9;
     start_budget();
     for (int k = 0; k < rounds; k++) begin
@@ -1179,7 +1192,7 @@ module tb_hold_env
     latency_count = 0;
     out_latency_max = 0;
     out_latency_count = 0;
-    out_excess_max = 0;
+    out_excess_max = -1000;
     for (int k = 0; k < rounds; k++) begin
       for (int s = 0; s < SESSIONS; s++) queue_message(s, 400, 0);
     end
