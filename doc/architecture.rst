@@ -651,15 +651,16 @@ Cut-in
 A new message cannot always wait for the end of the current quantum. Its
 effective deadline is its own, or, when a later message of its session is
 waiting, that one's deadline less its own beats and one cycle, whichever is
-earlier. Waiting costs the beats left in the current quantum, one more when
-that is a first quantum (where 9 or 34 may gain a digit and the editor holds
-the scheduler for a cycle), and a whole quantum plus one when a run waits for
-its next line. When waiting would miss the effective deadline, the new
+earlier. Waiting costs the beats left in the current quantum, the beats that
+the editor may still add (below), and a whole quantum plus one when a run
+waits for its next line. When waiting would miss the effective deadline, the new
 message's first beat leaves in the same cycle as the offer, in place of the
 current quantum's next beat, even when that was its last. A message already
 past its effective deadline does not cut in, because that would only split
-the quantum in progress, so it waits for the next quantum boundary. The beat in the
-output register then ends its segment. A stalled beat is never changed, so a
+the quantum in progress, so it waits for the next quantum boundary. The
+exception is a message that would then miss its own deadline, which it can
+still meet, while no run is on. The beat in the output register then ends
+its segment. A stalled beat is never changed, so a
 cut that needs to end a stalled beat's segment waits a cycle. The rest of the
 new message's first line goes into the line buffer, in place of whatever was
 there.
@@ -677,6 +678,26 @@ A segment ends at the end of a message, where the next quantum is of another
 session, and around a cut-in. The editor may add a beat to a segment when 9 or
 34 grows.
 
+Added beats
+~~~~~~~~~~~
+
+The editor adds a beat for every 8 bytes that 9 and 34 gain in a segment, and
+it holds the scheduler for a cycle per added beat, about three cycles after
+the segment's last beat leaves the scheduler. By then the scheduler is often
+in the next quantum, so it keeps the count with the segment rather than the
+quantum. A first line counts two beats when its 34 has one digit, or two
+digits while 9 is within 8 of gaining a digit, because a ten-digit outbound
+34 then adds nine or eight bytes and 9 one more. Any other first line counts
+one beat. For example, an order with ``9=95`` and ``34=5`` against an
+outbound counter at 1,000,000,000 leaves with ``9=104`` and a ten-digit 34,
+ten bytes longer, so its first line of four beats takes six on exchange out.
+
+When the segment ends, its count moves through two registers, matching the
+editor's delay, and then runs down by one a cycle while the editor adds the
+beats. Waiting costs the count of the open segment, the two registers and
+what is left of the count that runs down. The rest of a cut-in's first line
+is read back later without its marks, so it counts two beats.
+
 First-byte budget
 ~~~~~~~~~~~~~~~~~
 
@@ -692,10 +713,9 @@ on exchange out, for a message whose session has nothing before it.
      - 18 to 21, target 24
    * - egress pairing and offer (same cycle as the decision)
      - 0
-   * - wait for the end of the current quantum, or a cut-in
+   * - wait for the end of the current quantum and the editor's added
+       beats, or a cut-in
      - 0 to 3
-   * - the editor holding the scheduler for a grown beat
-     - 0 to 1
    * - scheduler output register
      - 1
    * - editor and output register

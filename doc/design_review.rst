@@ -478,12 +478,13 @@ its RTL, by a reviewer who had the requirements, the plan and the note.
        quantum left waits for it. The editor holds the scheduler for the extra
        beat, and the order reaches exchange out at 29.
      - high
-     - Waiting counts one beat more when the current quantum is a message's
-       first, where 9 or 34 can grow, and the order cuts in when that would
-       miss its deadline.
+     - Waiting counts the beats that the editor may still add, two for a
+       first line whose 34 can gain nine digits, and the order cuts in when
+       that would miss its deadline.
      - hold unit test, ``pairs`` phase, where every order has a one-digit 34
        against a two-digit outbound counter, so every first quantum grows
-       (first-byte bound per order)
+       (first-byte bound per order), and ``grown`` phase, where a one-digit
+       34 meets a ten-digit counter
    * - An order decided at 23 is offered while the third beat of another
        session's quantum leaves. With "at least two beats remain" it may not
        cut in, and reaches exchange out at 29.

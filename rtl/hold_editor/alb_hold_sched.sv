@@ -65,10 +65,27 @@ module alb_hold_sched
   localparam int unsigned BEAT_W = $clog2(BEATS_PER_LINE);
   localparam int unsigned MSG_BEATS_W = MSG_LEN_W - 3;
 
-  // A first quantum that the editor lengthens, where 9 or 34 gains a digit,
-  // holds the scheduler for a cycle, so waiting counts one beat more than
-  // such a quantum has left
-  localparam int unsigned GROWN_BEATS = 1;
+  localparam int unsigned GROW_W = 3;
+
+  // Every beat that the editor adds to a segment, where 9 or 34 gains
+  // digits, holds the scheduler for a cycle when the segment ends. A 34 of
+  // one digit can gain nine and 9 one more, which is two beats, and a 34 of
+  // two digits only when 9 gains one too.
+  function automatic logic [GROW_W-1:0] grown_beats(input logic [FIELD_LEN_W-1:0] seq_len,
+                                                    input logic [MSG_LEN_W-1:0] body_length,
+                                                    input logic [FIELD_LEN_W-1:0] body_length_len);
+    logic body_carry;
+    case (body_length_len)
+      FIELD_LEN_W'(1): body_carry = (body_length + MSG_LEN_W'(8) >= MSG_LEN_W'(10));
+      FIELD_LEN_W'(2): body_carry = (body_length + MSG_LEN_W'(8) >= MSG_LEN_W'(100));
+      FIELD_LEN_W'(3): body_carry = (body_length + MSG_LEN_W'(8) >= MSG_LEN_W'(1000));
+      default:         body_carry = 1'b0;
+    endcase
+    if ((seq_len <= FIELD_LEN_W'(1)) || ((seq_len == FIELD_LEN_W'(2)) && body_carry)) begin
+      return GROW_W'(2);
+    end
+    return GROW_W'(1);
+  endfunction
 
   typedef struct packed {
     logic host;
@@ -77,7 +94,7 @@ module alb_hold_sched
     logic [BEAT_W-1:0] index;
     logic [MSG_LEN_W-1:0] remaining;
     logic first;
-    logic grows;
+    logic [GROW_W-1:0] grow;
     edit_marks_t marks;
   } quantum_t;
 
@@ -202,14 +219,27 @@ module alb_hold_sched
   logic [CTX_W-1:0] target;
   logic read_want;
   logic read_go;
-  logic [WMARK_W+TIME_W+1:0] unused_desc_bits;
-  logic unused_grows;
+  logic [WMARK_W+1:0] unused_desc_bits;
+  logic [GROW_W-1:0] unused_grow;
+
+  // Beats the editor may still add: to the segment being loaded, to the
+  // segments that ended in the last two cycles, and to those it flushes now
+  logic [GROW_W-1:0] seg_grow_r;
+  logic [GROW_W-1:0] ended_grow_r[2];
+  logic [GROW_W-1:0] owed_r;
+  logic [GROW_W-1:0] seg_grow_next;
+  logic [GROW_W-1:0] ended_grow;
+  logic seg_ends;
+  logic [GROW_W-1:0] buf_grow_r;
+  logic [TIME_W:0] grow_wait;
 
   // Cut-in
   logic [BEAT_W:0] quantum_left;
   logic [TIME_W:0] wait_cycles;
   logic [TIME_W-1:0] new_slack;
+  logic [TIME_W-1:0] own_slack;
   logic new_late;
+  logic own_late;
   logic patch_needed;
   logic cut_want;
   logic cut_now;
@@ -219,10 +249,8 @@ module alb_hold_sched
   logic held_valid_r;
   quantum_t held_r;
 
-  assign unused_desc_bits = {
-    i_new_desc.garbled, i_new_desc.overflow, i_new_desc.wmark, i_new_desc.deadline
-  };
-  assign unused_grows = cur.grows;
+  assign unused_desc_bits = {i_new_desc.garbled, i_new_desc.overflow, i_new_desc.wmark};
+  assign unused_grow = cur.grow;
   assign new_session = CTX_W'(i_new_desc.session);
   assign buf_session = buf_session_r;
 
@@ -280,16 +308,18 @@ module alb_hold_sched
     picked = '0;
     case (pick)
       PICK_NEW_LINE: begin
-        picked.session   = i_new_desc.session;
-        picked.line      = i_new_line;
+        picked.session = i_new_desc.session;
+        picked.line = i_new_line;
         picked.remaining = i_new_desc.length;
-        picked.first     = 1'b1;
-        picked.grows     = 1'b1;
-        picked.marks     = i_new_desc.marks;
+        picked.first = 1'b1;
+        picked.grow = grown_beats(i_new_desc.marks.seq_len, i_new_desc.marks.body_length,
+                                  i_new_desc.marks.body_length_len);
+        picked.marks = i_new_desc.marks;
       end
       PICK_NEW_HOST: begin
-        picked.host    = 1'b1;
-        picked.grows   = 1'b1;
+        picked.host = 1'b1;
+        picked.grow = grown_beats(i_src.desc.marks.seq_len, i_src.desc.marks.body_length,
+                                  i_src.desc.marks.body_length_len);
         picked.session = i_src.desc.session;
       end
       PICK_HOST: begin
@@ -302,18 +332,22 @@ module alb_hold_sched
         picked.line      = buf_line_r;
         picked.index     = buf_beat_r;
         picked.remaining = buf_remaining;
+        picked.grow      = buf_grow_r;
       end
       default:   ;
     endcase
   end
 
   // Cut-in. Waiting for the end of the current quantum costs the beats it
-  // has left, one more if the editor may lengthen it, and a whole quantum
-  // when a run waits for its next line. The first beat then goes in this
+  // has left, the beats the editor may still add, and a whole quantum plus
+  // one when a run waits for its next line. The first beat then goes in this
   // cycle, and the beat now in the output register ends its segment. A
   // stalled beat is never changed, so a cut that would have to change one
   // waits a cycle. The last quantum of a message no longer counts as busy,
   // so its session's next message must not cut into it.
+  assign grow_wait = (TIME_W + 1)'(seg_grow_r) + (TIME_W + 1)'(ended_grow_r[0])
+      + (TIME_W + 1)'(ended_grow_r[1]) + (TIME_W + 1)'(owed_r);
+
   always_comb begin
     logic [MSG_BEATS_W-1:0] message_left;
     message_left = beats_of_length(q_r.remaining);
@@ -322,20 +356,25 @@ module alb_hold_sched
       quantum_left = (BEAT_W + 1)'(message_left);
     end
     if (q_active_r) begin
-      wait_cycles = (TIME_W + 1)'(quantum_left) + (q_r.grows ? (TIME_W + 1)'(GROWN_BEATS) : '0);
+      wait_cycles = (TIME_W + 1)'(quantum_left) + grow_wait;
     end else begin
-      wait_cycles = (TIME_W + 1)'(BEATS_PER_LINE + GROWN_BEATS);
+      wait_cycles = (TIME_W + 1)'(BEATS_PER_LINE + 1) + grow_wait;
     end
   end
 
   // The offer's deadline takes a waiting follower into account. A message
-  // already past it gains nothing by cutting in, and would only split the
-  // quantum in progress, so it waits for the quantum's end.
+  // already past it cuts in only when waiting would also miss its own
+  // deadline, which it can still meet, and no run is on. Otherwise cutting in
+  // would only split the quantum in progress, or take a beat from the run
+  // while the rest of the line waits for it, so it waits for the quantum's
+  // end.
   assign new_slack = i_new_deadline - i_now;
+  assign own_slack = i_new_desc.deadline - i_now;
   assign new_late = new_slack[TIME_W-1] || ({1'b0, new_slack} < wait_cycles);
+  assign own_late = !run_valid_r && !own_slack[TIME_W-1] && ({1'b0, own_slack} < wait_cycles);
   assign patch_needed = out_valid_r && !out_r.seg_end;
   assign cut_want = INTERLEAVE && i_new_valid && (i_new_desc.length > MSG_LEN_W'(KEEP_W))
-      && (q_active_r || run_valid_r) && new_late && !new_slack[TIME_W-1]
+      && (q_active_r || run_valid_r) && ((new_late && !new_slack[TIME_W-1]) || own_late)
       && !(patch_needed && stalled_r)
       && !(q_active_r && CTX_W'(q_r.session) == new_session);
   assign cut_now = cut_want && can_load;
@@ -376,6 +415,8 @@ module alb_hold_sched
   assign emit = can_load && !cut_now && cur_valid && (!cur.host || i_src_valid);
   assign beat_last = beat.last;
   assign quantum_end = emit && (beat_last || (cur.index == BEAT_W'(BEATS_PER_LINE - 1)));
+  assign seg_ends = emit && (beat_last || (INTERLEAVE && quantum_end
+      && !(q_active_r && choosing && picked.session == cur.session)));
   assign o_src_ready = emit && cur.host;
 
   // A pick is taken when idle, or at the end of the quantum in progress
@@ -693,12 +734,16 @@ module alb_hold_sched
       buf_beat_r    <= '0;
       buf_urgent_r  <= 1'b0;
       buf_last_r    <= 1'b0;
+      buf_grow_r    <= '0;
     end else if (cut_load) begin
-      buf_state_r   <= BUF_FULL;
+      buf_state_r <= BUF_FULL;
       buf_session_r <= new_session;
-      buf_beat_r    <= BEAT_W'(1);
-      buf_urgent_r  <= i_new_has_follower;
-      buf_last_r    <= (i_new_desc.length <= MSG_LEN_W'(LINE_BYTES));
+      buf_beat_r <= BEAT_W'(1);
+      buf_urgent_r <= i_new_has_follower;
+      buf_last_r <= (i_new_desc.length <= MSG_LEN_W'(LINE_BYTES));
+      buf_grow_r <= grown_beats(
+          i_new_desc.marks.seq_len, i_new_desc.marks.body_length, i_new_desc.marks.body_length_len
+      );
     end else begin
       case (buf_state_r)
         BUF_EMPTY: begin
@@ -706,6 +751,9 @@ module alb_hold_sched
             buf_state_r   <= BUF_PENDING;
             buf_session_r <= target_r;
             buf_beat_r    <= link_forward ? '0 : open_beat_r[target_r];
+            // Only the rest of a cut-in's first line starts past its first
+            // beat. Its marks are gone by now, so it counts the most.
+            buf_grow_r    <= (!link_forward && open_beat_r[target_r] != '0) ? GROW_W'(2) : '0;
           end
         end
         BUF_PENDING: begin
@@ -787,6 +835,50 @@ module alb_hold_sched
     end
   end
 
+  // Editor growth. A quantum's beats count for its segment, and when the
+  // segment ends the editor adds them in consecutive cycles about three
+  // cycles later, holding the scheduler if it has a beat. So the count runs
+  // down by one a cycle from then on. A cut ends the segment in the output
+  // register, and the cut beat itself holds no edit.
+  function automatic logic [GROW_W-1:0] grow_sum(input logic [GROW_W-1:0] a,
+                                                 input logic [GROW_W-1:0] b);
+    logic [GROW_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[GROW_W] ? '1 : sum[GROW_W-1:0];
+  endfunction
+
+  always_comb begin
+    logic [GROW_W-1:0] current;
+    logic [GROW_W-1:0] picked_grow;
+    picked_grow = choosing ? picked.grow : '0;
+    current = q_active_r ? seg_grow_r : grow_sum(seg_grow_r, picked_grow);
+    seg_grow_next = seg_grow_r;
+    ended_grow = '0;
+    if (cut_now) begin
+      ended_grow    = seg_grow_r;
+      seg_grow_next = '0;
+    end else if (seg_ends) begin
+      ended_grow    = current;
+      seg_grow_next = q_active_r ? picked_grow : '0;
+    end else if (emit) begin
+      seg_grow_next = q_active_r ? grow_sum(current, picked_grow) : current;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seg_grow_r      <= '0;
+      ended_grow_r[0] <= '0;
+      ended_grow_r[1] <= '0;
+      owed_r          <= '0;
+    end else begin
+      seg_grow_r <= seg_grow_next;
+      ended_grow_r[0] <= ended_grow;
+      ended_grow_r[1] <= ended_grow_r[0];
+      owed_r <= grow_sum(owed_r - GROW_W'(owed_r != '0), ended_grow_r[1]);
+    end
+  end
+
   // Output register; a segment ends where the next quantum is another
   // session, and before and after a cut-in
   always_ff @(posedge i_clk) begin
@@ -802,8 +894,7 @@ module alb_hold_sched
           out_r <= cut_beat;
         end else if (emit) begin
           out_r <= beat;
-          out_r.seg_end <= beat_last || (INTERLEAVE && quantum_end
-              && !(q_active_r && choosing && picked.session == cur.session));
+          out_r.seg_end <= seg_ends;
         end
       end else if (cut_want) begin
         out_r.seg_end <= 1'b1;

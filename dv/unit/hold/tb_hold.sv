@@ -79,7 +79,8 @@ module tb_hold;
 
   // Every instance runs the same phase at once. Eight sessions can never
   // hold the whole pool with unfinished messages, so the small build skips
-  // the exhaustion phase.
+  // the exhaustion phase. Only the client direction renumbers, so only it
+  // runs the grown-quantum phase.
   `define TB_HOLD_PHASE(ENV, NAME) \
     case (NAME) \
       "random":   ENV.phase_random(600); \
@@ -91,6 +92,7 @@ module tb_hold;
       "load":     ENV.phase_load(12, 17); \
       "load_21":  ENV.phase_load(12, 14); \
       "pairs":    ENV.phase_pairs(4); \
+      "grown":    if (ENV.CLIENT) ENV.phase_grown(2); \
       default:    ; \
     endcase
 
@@ -118,9 +120,11 @@ module tb_hold;
       end
     join
     result({name, " client"}, failures[0], u_client.failed);
-    result({name, " exchange"}, failures[1], u_exchange.failed);
+    if (name != "grown") result({name, " exchange"}, failures[1], u_exchange.failed);
     if (name != "exhaust") begin
       result({name, " client, 8 sessions"}, failures[2], u_small_client.failed);
+    end
+    if (name != "exhaust" && name != "grown") begin
       result({name, " exchange, 8 sessions"}, failures[3], u_small_exchange.failed);
     end
   endtask
@@ -187,6 +191,7 @@ module tb_hold;
     load_excess = u_client.load_budget_excess;
     run_phase("load_21");
     run_phase("pairs");
+    run_phase("grown");
 
     run_reset();
 

@@ -50,6 +50,8 @@ module tb_hold_env
   logic admin_last;
   logic flush_valid;
   logic [SESSION_W-1:0] flush_session;
+  logic cmd_valid;
+  host_cmd_t cmd;
   logic rsp_valid;
   host_rsp_t rsp;
   logic [COUNTERS-1:0] cnt_inc;
@@ -86,8 +88,8 @@ module tb_hold_env
       .o_admin_last    (admin_last),
       .i_flush_valid   (flush_valid),
       .i_flush_session (flush_session),
-      .i_cmd_valid     (1'b0),
-      .i_cmd           ('0),
+      .i_cmd_valid     (cmd_valid),
+      .i_cmd           (cmd),
       .o_rsp_valid     (rsp_valid),
       .o_rsp           (rsp),
       .o_cnt_inc       (cnt_inc)
@@ -133,6 +135,9 @@ module tb_hold_env
   int dec_id[$];
   int unsigned dec_due[$];
   action_e dec_action[$];
+
+  // Decision delays that a phase sets for the next messages, without jitter
+  int unsigned forced_delay[$];
 
   int unsigned passed;
   int unsigned failed;
@@ -379,7 +384,11 @@ module tb_hold_env
         msgs[id].overflow = flag_overflow;
         if (flag_overflow) overflowed++;
         dec_id.push_back(id);
-        dec_due.push_back(msgs[id].end_cycle + decision_delay + $urandom_range(0, 3));
+        if (forced_delay.size() != 0) begin
+          dec_due.push_back(msgs[id].end_cycle + forced_delay.pop_front());
+        end else begin
+          dec_due.push_back(msgs[id].end_cycle + decision_delay + $urandom_range(0, 3));
+        end
         dec_action.push_back(flag_overflow ? abandoned_action() : pick_action());
       end
     end
@@ -1048,6 +1057,7 @@ module tb_hold_env
     exp_cause.delete();
     record_word.delete();
     forced_action.delete();
+    forced_delay.delete();
     exp_out_host.delete();
     dec_id.delete();
     dec_due.delete();
@@ -1206,6 +1216,99 @@ module tb_hold_env
     seg_beats_min = 1;
   endtask
 
+  // Host write of a session's next outbound 34
+  task automatic set_out_seq(int session, int value);
+    @(negedge clk);
+    cmd_valid = 1'b1;
+    cmd = '0;
+    cmd.op = CMD_OUT_SEQ_WRITE;
+    cmd.index = CMD_INDEX_W'(session);
+    cmd.data[0] = !CLIENT;
+    cmd.data[32+:SEQ_W] = SEQ_W'(value);
+    @(negedge clk);
+    cmd_valid = 1'b0;
+    while (!rsp_valid) @(negedge clk);
+    check(rsp.status == CST_OK, $sformatf("outbound 34 write of session %0d refused", session));
+    out_seq[session] = value;
+  endtask
+
+  // Where a first quantum stood when a message of another session was offered
+  int unsigned grown_probe_session;
+  int unsigned grown_probe_length;
+  int grown_probe_index;
+  bit grown_probe_on;
+  always @(posedge clk) begin
+    if (grown_probe_on && grown_probe_index < 0 && u_dut.u_sched.i_new_valid
+        && u_dut.u_sched.i_new_desc.session != SESSION_W'(grown_probe_session)) begin
+      grown_probe_index = 4;
+      if (u_dut.u_sched.q_active_r && u_dut.u_sched.q_r.session == SESSION_W'(grown_probe_session)
+          && u_dut.u_sched.q_r.remaining > MSG_LEN_W'(grown_probe_length - 32)) begin
+        grown_probe_index = u_dut.u_sched.q_r.index;
+      end
+    end
+  end
+
+  // An order A whose 34 goes from one digit to ten, and whose 9 goes from 95
+  // to 104, so its first quantum leaves with two beats more. The editor adds
+  // them after that quantum has left the scheduler, often while A's second
+  // quantum is going out. An order B of another session ends 13 beats after
+  // A and is decided 21 cycles after its last input beat, and must still
+  // leave by its own 28 cycles. The decision of A sweeps from 9 cycles before
+  // B's to 1 cycle before it, so that B is offered at beats 1 to 3 of A's
+  // first quantum and during the quanta after it.
+  int unsigned grown_offers[5];
+
+  task automatic phase_grown(int rounds);
+    if (!CLIENT) return;
+    set_mix(100, 0, 0, 0);
+    round_robin = 1'b1;
+    seg_beats_min = 32;
+    seg_beats_max = 32;
+    idle_after_seg = 0;
+    ready_pct = 100;
+    seq_max = 9;
+    grown_offers = '{default: 0};
+    for (int k = 0; k < rounds; k++) begin
+      for (int delay = 21; delay <= 29; delay++) begin
+        int a;
+        int b;
+        int id;
+        int late;
+        a = k % SESSIONS;
+        b = (k + 1) % SESSIONS;
+        set_out_seq(a, 1000000000 + 1000 * k + delay);
+        forced_delay = '{delay, 17};
+        rr_next = a;
+        queue_message(a, 117, 0);
+        queue_message(b, 100, 0);
+        grown_probe_session = a;
+        grown_probe_length = msgs[last_queued[a]].bytes.size();
+        grown_probe_index = -1;
+        grown_probe_on = 1'b1;
+        measure_latency = 1'b1;
+        wait_drained(20000, "grown first quantum");
+        measure_latency = 1'b0;
+        grown_probe_on = 1'b0;
+        if (grown_probe_index >= 0) grown_offers[grown_probe_index]++;
+        id = last_queued[b];
+        late = int'(msgs[id].first_cycle) - int'(msgs[id].end_cycle) - BUDGET_AFTER_HOLD_BEAT;
+        check(msgs[id].first_cycle != 0 && msgs[id].dec_cycle - msgs[id].end_cycle == 17,
+              $sformatf("grown first quantum: order %0d not measured", id));
+        if (SESSIONS == 64) begin
+          $display("grown first quantum: A decided %0d cycles after its end, B offered at beat %0d, first beat %0d cycles past its bound",
+                   delay, grown_probe_index, late);
+        end
+        check(late <= 0, $sformatf(
+              "grown first quantum: first beat %0d cycles past its own bound, A decided %0d cycles after its end, B offered at beat %0d",
+              late, delay, grown_probe_index));
+      end
+    end
+    check(grown_offers[2] != 0, "grown first quantum: no order offered with two beats of it left");
+    seq_max = 9999;
+    idle_after_seg = 0;
+    seg_beats_min = 1;
+  endtask
+
   initial begin
     flush_request = -1;
     seg_left = 0;
@@ -1229,6 +1332,9 @@ module tb_hold_env
     flushes = 0;
     force_beat = 1'b0;
     space_dropped = 1'b0;
+    cmd_valid = 1'b0;
+    cmd = '0;
+    grown_probe_on = 1'b0;
   end
 
 endmodule
