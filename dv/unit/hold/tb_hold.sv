@@ -62,7 +62,7 @@ module tb_hold;
   int unsigned tests_failed;
   int unsigned load_count;
   int unsigned load_latency;
-  int load_after_earlier;
+  int load_past_unit;
   int unsigned load_late;
   int load_excess;
 
@@ -79,7 +79,8 @@ module tb_hold;
 
   // Every instance runs the same phase at once. Eight sessions can never
   // hold the whole pool with unfinished messages, so the small build skips
-  // the exhaustion phase.
+  // the exhaustion phase. Only the client direction renumbers, so only it
+  // runs the grown-quantum phase.
   `define TB_HOLD_PHASE(ENV, NAME) \
     case (NAME) \
       "random":   ENV.phase_random(600); \
@@ -91,6 +92,7 @@ module tb_hold;
       "load":     ENV.phase_load(12, 17); \
       "load_21":  ENV.phase_load(12, 14); \
       "pairs":    ENV.phase_pairs(4); \
+      "grown":    if (ENV.CLIENT) ENV.phase_grown(2); \
       default:    ; \
     endcase
 
@@ -118,9 +120,11 @@ module tb_hold;
       end
     join
     result({name, " client"}, failures[0], u_client.failed);
-    result({name, " exchange"}, failures[1], u_exchange.failed);
+    if (name != "grown") result({name, " exchange"}, failures[1], u_exchange.failed);
     if (name != "exhaust") begin
       result({name, " client, 8 sessions"}, failures[2], u_small_client.failed);
+    end
+    if (name != "exhaust" && name != "grown") begin
       result({name, " exchange, 8 sessions"}, failures[3], u_small_exchange.failed);
     end
   endtask
@@ -182,11 +186,12 @@ module tb_hold;
     run_phase("load");
     load_count = u_client.load_latency_count;
     load_latency = u_client.load_latency_max;
-    load_after_earlier = u_client.load_excess_max;
+    load_past_unit = u_client.load_excess_max;
     load_late = u_client.load_budget_misses;
     load_excess = u_client.load_budget_excess;
     run_phase("load_21");
     run_phase("pairs");
+    run_phase("grown");
 
     run_reset();
 
@@ -204,8 +209,8 @@ module tb_hold;
     $display("in-phase orders: first beat on exchange out at most %0d cycles after the decision",
              u_client.in_phase_latency_max);
     $display(
-        "target load: first beat on exchange out at most %0d cycles after the decision, %0d after the decision and the rest of the message before it in its session",
-        load_latency, load_after_earlier);
+        "target load: first beat on exchange out at most %0d cycles after the decision, %0d cycles past the unit bound",
+        load_latency, load_past_unit);
     start_failures = u_client.failed;
     u_client.check(u_client.in_phase_latency_count == SESSIONS * 3, $sformatf(
                    "%0d in-phase orders measured", u_client.in_phase_latency_count));
@@ -218,9 +223,9 @@ module tb_hold;
     start_failures = u_client.failed;
     u_client.check(load_count == SESSIONS * 12, $sformatf(
                    "%0d orders measured under the target load", load_count));
-    u_client.check(load_after_earlier <= LATENCY_BOUND, $sformatf(
-                   "target load: first beat %0d cycles after the decision and the earlier message of its session, bound %0d",
-                   load_after_earlier,
+    u_client.check(load_past_unit <= 0, $sformatf(
+                   "target load: first beat %0d cycles past the later of the decision and the earlier message of its session, plus %0d, and that message's last beat plus 5",
+                   load_past_unit,
                    LATENCY_BOUND
                    ));
     result("first-beat latency, target load", start_failures, u_client.failed);
