@@ -79,9 +79,9 @@ client's numbering (`doc/architecture.rst`, RefSeqNum map).
   (35=8, 35=9, 35=j), admin queue, host transmit queue, a lossless copy of
   client out for the host, 64 counters.
 - RefSeqNum translation: each session maps its last 16 outbound numbers on
-  exchange out back to the client's own 34, and an exchange 35=3 or 35=j
-  reaches the client with its 45 rewritten (see known issue 7 for what is
-  not built yet).
+  exchange out back to the client's own 34, an exchange 35=3 or 35=j
+  reaches the client with its 45 rewritten, and a refusal of a forwarded D or
+  G ends the order entry that it inserted and releases its exposure.
 - A ClOrdID mover that tries every stash entry in turn and reaches a third
   level of relocation, and table full decided from the outcomes of earlier
   ops, so the claim of a rejected order does not refuse the order right
@@ -129,21 +129,22 @@ requirements' figures.
 | input tready under the target load (64 sessions, 256-byte segments, link pacing, both directions) | never drops | never dropped | `make test TEST=throughput` |
 | decision latency, maximum under the target load, 3,008 orders per direction on two seeds | 24 cycles | 21 client in, 21 exchange in (also at 8 sessions); 20 with exchange traffic only; 21 with host polling | `make test TEST=throughput`, `TEST=throughput_xonly`, `TEST=throughput_host` |
 | decision latency with ClOrdID matches in flight, and under host table writes | 24 cycles | 24 client, 22 exchange (`hash_match_flight`); 21 and 21 (`register_order`) | `make test TEST=hash_match_flight`, `TEST=register_order` |
+| decision latency under the target load with 782 exchange refusals that end their orders | 24 cycles | 21 client, 21 exchange, 21 for every refusal | `make test TEST=refusal_load` |
 | first forwarded byte, maximum under the target load | 28 cycles | 28 with equal 100-byte orders (3,072 orders, two seeds); 35 with mixed lengths (33 at seed 3, 36 at 8 sessions), missed, known issue 2 | `make test TEST=throughput_same`, `TEST=throughput` |
-| first forwarded byte with all sessions completing in phase | 28 cycles or the follower bound | 124 cycles at seed 1 and 78 at seed 2; 505 and 182 orders past their bound, missed, known issue 1 | `make test TEST=in_phase` |
+| first forwarded byte with all sessions completing in phase | 28 cycles or the follower bound | 130 cycles at seed 1 and 78 at seed 2; 503 and 181 orders past their bound (worst 91 and 38 cycles past), missed, known issue 1 | `make test TEST=in_phase` |
 | input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 41 cycles at the burst's end, where the output still owes 1,528 beats (known issue 3) | `make test TEST=line_rate_burst` |
 | order table filled with random ClOrdIDs | no table full below 90% of ORDERS | none at 1,024 and 8,192 orders; only the test's two forced stash overflows are refused | `make test TEST=order_occupancy` |
-| synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -378 ps (exposure L1 and the risk engine's variant slot); with the layout buffering that synthesis estimates, met with 25 ps to spare (known issue 9) | `make synth` |
-| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -790 ps (the risk engine's variant slot from its W stage); estimate met with 17 ps to spare (known issue 9) | `make synth` |
+| synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -378 ps (exposure L1 and the risk engine's variant slot); with the layout buffering that synthesis estimates, met with 25 ps to spare (known issue 8) | `make synth` |
+| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -790 ps (the risk engine's variant slot from its W stage); estimate met with 17 ps to spare (known issue 8) | `make synth` |
 | cells, default build | | 1,044,577 cells (2,099 macros), 190,568 registers, 746,035 um2 | `make synth` |
 | cells, smallest build | | 891,409 cells (304 macros), 181,350 registers, 232,283 um2 | `make synth` |
-| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | 22 of 28 units clean, among them the decision pipeline units laid out for the first time (session state, order update, risk numbers, risk arithmetic, order forwarding, risk decision, issue stage, order mover) and the scheduler, hold writer and egress laid out again; 5 units with register-file macros keep router DRC violations and the order index is not laid out (known issue 8). The units were laid out before this build's last changes to the editors, issue stage, mover, scheduler and egress, and the RefSeqNum map has not been laid out | `make pnr` |
+| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | 22 of 28 units clean, among them the decision pipeline units laid out for the first time (session state, order update, risk numbers, risk arithmetic, order forwarding, risk decision, issue stage, order mover) and the scheduler, hold writer and egress laid out again; 5 units with register-file macros keep router DRC violations and the order index is not laid out (known issue 7). The units were laid out before this build's last changes to the editors, issue stage, mover, scheduler and egress, and the RefSeqNum map has not been laid out | `make pnr` |
 | equivalence of each routed netlist with its RTL | proven | proven for every clean unit and the field decoder, on the same tree as its layout | `make pnr` |
 | gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes on the netlist (104 checks); every control output known in the 2,747 cycles after reset | `make gates` |
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
 | mutants | all killed or proved equal, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
 | line and branch coverage of the RTL | 90% | 97.1% lines, 94.6% branches; every unit at least 95.5% lines and 92.4% branches; 59 of 59 cover points of the test plan | `make coverage` |
-| exposure against the model over 2 million messages | equal at every drained point | not run on this build (it takes over an hour on 8 cores); the build before it was equal at all 204 drained points of 2,000,000 messages (6 seeds, 101 to 106), and this build's regrouped exposure forwarding and report variants are checked by the regression's tests only | `make exposure-long EXPOSURE_SEEDS=6 SEED=101` |
+| exposure against the model over 2 million messages | equal at every drained point | equal at all 200 drained points of 2,000,000 messages (8 seeds, 101 to 108), run on this build before its last two changes (the scheduler's count of added beats and the RefSeqNum map's read cycle), which touch no exposure logic | `make exposure-long EXPOSURE_SEEDS=8 SEED=101` |
 
 Cells and registers by unit, from `make synth`:
 
@@ -169,9 +170,9 @@ that it does not fail CI while any other failure does.
    phase (`in_phase`). With sessions alternating 400 and 100-byte orders the
    follower bound T_A + 28 + N_A + C_A + 4 cannot always be met (the
    specification shows a layout of two segments that is at least 8 cycles
-   late under any schedule), and the scheduler leaves 505 orders past it at
-   seed 1 (worst 91 cycles past, first byte 124 cycles after the last input
-   beat) and 182 at seed 2 (31 past, first byte 78). The cause is that a
+   late under any schedule), and the scheduler leaves 503 orders past it at
+   seed 1 (worst 91 cycles past, first byte 130 cycles after the last input
+   beat) and 181 at seed 2 (38 past, first byte 78). The cause is that a
    message that cuts into a run waits for the whole run. Two scheduler
    designs were tried (deadline keys, then due cycles with runs and
    take-over), and neither reached the bound.
@@ -196,7 +197,11 @@ that it does not fail CI while any other failure does.
    its entries. A G whose 41 is claimed by two D in flight waits for them. A
    replaced report and a report with two variants each take one more issue
    cycle. Under the target load the decision maximum stays at 21 to 22; with
-   ClOrdID matches in flight it reaches 24 (`hash_match_flight`).
+   ClOrdID matches in flight it reaches 24 (`hash_match_flight`). A refusal
+   that ends an order issues as a report on that order's 11, so it is held
+   the same way, and a client op that completes after it can then pass it.
+   Only the one cycle in which a refusal waits for its map record keeps
+   completion order toward the client side.
 5. A fill whose 11 names an order refused in flight falls back to its 41,
    and when the 41's order is on another instrument its leaves and fill
    notional take the multiplier of the 11's instrument (pipeline unit test
@@ -208,12 +213,7 @@ that it does not fail CI while any other failure does.
    refused while an older held place is freed, and a slot that an op in
    flight will delete counts as taken. Both need a stash within one or two
    entries of full, which random keys do not reach (`order_occupancy`).
-7. RefSeqNum translation rewrites 45 and counts misses, but a refusal that
-   names a forwarded D or G does not yet end that order's entry or release
-   its exposure (`refseq_translation`, `refusal_random`). Ending an entry by
-   order index needs each index's location in the ClOrdID table and an
-   exact per-index tag, which are not built.
-8. Layout: units with register-file macros keep router DRC violations at the
+7. Layout: units with register-file macros keep router DRC violations at the
    macro pins (field decoder 4, host reject generator 500, free list 867,
    exposure 2,171, key table 1,289), and exposure and the key table stop at
    extraction, so they have no sign-off slack or equivalence result. The
@@ -222,32 +222,38 @@ that it does not fail CI while any other failure does.
    cannot be laid out apart from their submodules. Equivalence runs per
    unit, with registers matched freely rather than one to one, and not on
    the whole gate.
-9. Synthesis of the netlist as written misses 2,560 ps by 378 ps at the
+8. Synthesis of the netlist as written misses 2,560 ps by 378 ps at the
    default build and 790 ps at the smallest (`make synth`). The worst paths
    are unbuffered fan-out: the exposure unit's L1 select behind its RAM row
    and the risk engine's variant slot, fed from the W stage record through
    about 60 cells with nets of up to 29 loads. The estimate with the
    buffering that layout adds meets the clock, with 25 ps and 17 ps to spare.
-10. The editors' 34 counters are still held in registers (2,560 bits per
-    editor), because the session of a message's first beat on client out is
-    not known a cycle ahead. The other per-session state of the editors is in
-    register files.
-11. When an outbound 34 gains digits, a first quantum can grow by two beats
-    while the scheduler counts one, so a message decided at 21 cycles behind
-    it can leave one cycle late. No test reaches it.
-12. A kill-bit write that waits behind a busy command, and an INSTR_WRITE
+9. The editors' 34 counters are still held in registers (2,560 bits per
+   editor), because the session of a message's first beat on client out is
+   not known a cycle ahead. The other per-session state of the editors is in
+   register files.
+10. The scheduler counts the beats that the editor adds where 9 or 34 gain
+    digits (two for a first line whose 34 can gain nine digits, one for any
+    other) and keeps counting them after the segment ends until the editor has
+    added them. It cannot see the outbound counter, so it counts them for every
+    first line, which makes some cut-ins earlier than needed, and a 34 placed
+    after the first 32 stored bytes grows a later line that is not counted. No
+    test reaches that case.
+11. A kill-bit write that waits behind a busy command, and an INSTR_WRITE
     waiting for its reciprocals, have no test yet.
-13. The copy port has no enable bit. A host that does not read `m_copy` while
+12. The copy port has no enable bit. A host that does not read `m_copy` while
     it writes `s_host` stalls client out.
-14. With loop unrolling fully off, Verilator fails the host unit test on a
+13. With loop unrolling fully off, Verilator fails the host unit test on a
     header length and the pipeline unit test with a time-out in
     `test_replace_races`, where the simulator passes both. Coverage builds
     unroll up to 8 passes, with which both pass. The cause is not known.
-15. `make exposure-long` (2 million messages) was not run on this build. The
-    build before it passed, and the exposure changes of this build are
-    checked by the regression's random and directed tests only.
-16. In the coverage build's random stream the hold unit test sees one order
-    whose first beat leaves exchange out 17 cycles after its decision and its
-    session's earlier message, against the unit bound of 8 (the simulator's
-    seed passes). The cause is not found yet. The likely one is this build's
-    rule that a message already past its target does not cut in.
+14. A refusal names the entry to end by session, ClOrdID and the client's 34
+    of the inserting D or G. After the client's expected 34 was lowered (a
+    SequenceReset or `SESSION_WRITE`) or wrapped, a later order that repeats
+    all three is ended in place of the refused one, as the specification
+    states. An exact name would need a serial carried with the decision to the
+    RefSeqNum map.
+15. The top-level testbench checks decision order across directions only for a
+    client op that passes an earlier exchange op. An exchange op that passes an
+    earlier client op is not flagged, because a client op waiting for a reject
+    credit is allowed to be passed.
