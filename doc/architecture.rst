@@ -517,8 +517,9 @@ An exchange 35=3 or 35=j whose 45 names a forwarded D or G ends the entry that
 this D or G inserted. The RefSeqNum map hands the issue stage one record
 (``ref_result_t``) for every op with ``ref_wait``, in op order. It says whether
 the 45 named a D or G and gives that order's 11 with its two H3 hashes and the
-client 34 as ten BCD digits. Issue keeps the records in a four-entry queue
-whose head is a register, like the op queues. The record is valid in the cycle
+client 34 as ten BCD digits. Issue keeps the records in a queue of seven
+entries and a head register, like the op queues. Records never outnumber the
+ops in the exchange queue, so it cannot overflow. The record is valid in the cycle
 after its op left the decoder, the first cycle in which the op can be at the
 head of the exchange queue, and it is in the head register a cycle later. So
 the refusal waits one cycle for it, and an assertion in ``alb_issue`` fires if
