@@ -49,5 +49,8 @@ export HOLD_SLACK_MARGIN  = 20
 # Hold repair with a larger buffer budget after the clock tree
 export POST_CTS_TCL = $(ALB_ROOT)/syn/pnr/hold_repair.tcl
 
+# Further detailed routing while violations are left
+export POST_DETAIL_ROUTE_TCL = $(ALB_ROOT)/syn/pnr/route_again.tcl
+
 # Timing of both corners after extraction
 export POST_FINAL_REPORT_TCL = $(ALB_ROOT)/syn/pnr/signoff.tcl
