@@ -1,8 +1,7 @@
 # Units laid out alone, each with its top, file list and parameters. Blocks
 # past 40,000 cells are taken at their smallest parameters or split into
 # their submodules, and the few that neither brings under it name a limit of
-# their own. The order index (149,000 cells at its smallest) has none, so it
-# stops after synthesis.
+# their own.
 
 PNR_UNITS ?= framer collar_check token_refill recip_div notional_mul mod_check decimal field_decoder \
              editor hold_writer hold_sched hold_egress host_regs host_reject host_tx host_admin \
@@ -118,9 +117,15 @@ PNR_LIST_issue           := syn/pnr/lookup.f
 PNR_PARAMS_issue         := SESSIONS=8 WINDOW=32
 PNR_CELLS_issue          := 70000
 
+# The order index has no submodule but its RAMs, and its logic (claims by
+# tag, the write window and the stash) does not shrink with ORDERS: 149,000
+# cells at 1,024 orders and 157,000 at 256. We lay it out at 256 orders,
+# below the smallest build, because that cuts its register-file macros from
+# 128 to 32 and the die with them, and give it a limit of its own.
 PNR_TOP_order_index      := alb_order_index
 PNR_LIST_order_index     := syn/pnr/lookup.f
-PNR_PARAMS_order_index   := ORDERS=1024 WINDOW=32
+PNR_PARAMS_order_index   := ORDERS=256 WINDOW=32
+PNR_CELLS_order_index    := 160000
 
 PNR_TOP_key_table        := alb_key_table
 PNR_LIST_key_table       := syn/pnr/lookup.f
