@@ -37,6 +37,13 @@ endif
 ifeq ($(ALB_UNIT),order_mover)
 export CORE_UTILIZATION ?= 10
 endif
+
+# The order index (157,000 cells) is packed tighter than the rest, so that its
+# clock tree and the wires of its probe outputs stay short
+ifeq ($(ALB_UNIT),order_index)
+export CORE_UTILIZATION ?= 50
+export PLACE_DENSITY    ?= 0.62
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55
 export CORE_MARGIN       = 2
