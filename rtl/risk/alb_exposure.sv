@@ -121,6 +121,9 @@ module alb_exposure
     logic [QTY_W-1:0] qty;
     logic buy;
     logic [QTY_W-1:0] position_limit;
+    // Position of each side that this op leaves to the op behind it
+    logic signed [QSUM_W-1:0] held_buy;
+    logic signed [QSUM_W-1:0] held_sell;
   } op_t;
 
   // Sums for one assumption about the op ahead
@@ -182,6 +185,8 @@ module alb_exposure
     l0_op.qty = i_qty;
     l0_op.buy = i_buy;
     l0_op.position_limit = i_position_limit;
+    l0_op.held_buy = i_d_net + i_d_open_buy;
+    l0_op.held_sell = i_d_open_sell - i_d_net;
   end
 
   // Picks one of two words slice by slice, each slice under its own copy of
@@ -211,9 +216,8 @@ module alb_exposure
     ahead_sum_nxt.new_open = l1_op.d_open + l0_op.d_open;
     ahead_sum_nxt.new_filled = l1_op.d_filled + l0_op.d_filled;
     ahead_sum_nxt.new_gross = l1_op.d_gross + l0_op.d_gross;
-    ahead_sum_nxt.position = l0_op.buy ?
-        l1_op.d_net + l1_op.d_open_buy + QSUM_W'(l0_op.qty) :
-        l1_op.d_open_sell - l1_op.d_net + QSUM_W'(l0_op.qty);
+    ahead_sum_nxt.position = (l0_op.buy ? l1_op.held_buy : l1_op.held_sell) +
+        QSUM_W'(l0_op.qty);
     ahead_sum_nxt.new_net = l1_op.d_net + l0_op.d_net;
     ahead_sum_nxt.new_open_buy = l1_op.d_open_buy + l0_op.d_open_buy;
     ahead_sum_nxt.new_open_sell = l1_op.d_open_sell + l0_op.d_open_sell;
@@ -540,6 +544,7 @@ module alb_exposure
   logic unused_operands;
 
   assign unused_operands = ^{l2_op.notional, l2_op.qty, l2_op.buy, l2_op.clear_filled,
+                             l2_op.held_buy, l2_op.held_sell,
                              w1_r.valid, w1_r.touch, w1_r.account, w1_r.instrument,
                              chosen.open_sum, chosen.gross_sum, chosen.position_sum};
 
