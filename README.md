@@ -117,7 +117,9 @@ what one layout run takes, so `make pnr` lays out units alone at the smallest
 parameters (8 sessions, 1,024 orders, 256 instruments, PRICE_SCALE 4) from
 one configuration and SDC in `syn/pnr/`. Units that are still past 40,000
 cells there (the hold buffers, the host unit, lookup and the risk engine) are
-laid out by their submodules.
+laid out by their submodules. The order index, which no parameter brings
+under 40,000 cells and which has no submodules but its RAMs, is laid out at
+256 orders.
 
 ## Measured results
 
@@ -134,12 +136,12 @@ requirements' figures.
 | first forwarded byte with all sessions completing in phase | 28 cycles or the follower bound | 130 cycles at seed 1 and 78 at seed 2; 503 and 181 orders past their bound (worst 91 and 38 cycles past), missed, known issue 1 | `make test TEST=in_phase` |
 | input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 41 cycles at the burst's end, where the output still owes 1,528 beats (known issue 3) | `make test TEST=line_rate_burst` |
 | order table filled with random ClOrdIDs | no table full below 90% of ORDERS | none at 1,024 and 8,192 orders; only the test's two forced stash overflows are refused | `make test TEST=order_occupancy` |
-| synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -378 ps (exposure L1 and the risk engine's variant slot); with the layout buffering that synthesis estimates, met with 25 ps to spare (known issue 8) | `make synth` |
-| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -790 ps (the risk engine's variant slot from its W stage); estimate met with 17 ps to spare (known issue 8) | `make synth` |
-| cells, default build | | 1,044,577 cells (2,099 macros), 190,568 registers, 746,035 um2 | `make synth` |
-| cells, smallest build | | 891,409 cells (304 macros), 181,350 registers, 232,283 um2 | `make synth` |
-| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | 22 of 28 units clean, among them the decision pipeline units laid out for the first time (session state, order update, risk numbers, risk arithmetic, order forwarding, risk decision, issue stage, order mover) and the scheduler, hold writer and egress laid out again; 5 units with register-file macros keep router DRC violations and the order index is not laid out (known issue 7). The units were laid out before this build's last changes to the editors, issue stage, mover, scheduler and egress, and the RefSeqNum map has not been laid out | `make pnr` |
-| equivalence of each routed netlist with its RTL | proven | proven for every clean unit and the field decoder, on the same tree as its layout | `make pnr` |
+| synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -525 ps (the risk engine's W stage record into its variant slot and R6); with the layout buffering that synthesis estimates, missed by 6 ps on the notional multiplier's leaf product (known issue 8) | `make synth` |
+| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -478 ps (the same risk engine paths); estimate met with 49 ps to spare (known issue 8) | `make synth` |
+| cells, default build | | 1,102,777 cells (2,115 macros), 208,753 registers, 759,573 um2 | `make synth` |
+| cells, smallest build | | 957,082 cells (306 macros), 199,512 registers, 242,858 um2 | `make synth` |
+| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | 27 of 28 units clean. The five units with register-file macros (field decoder, host reject generator, free list, exposure, key table) were laid out again with their macros set on the M5 track grid, and the host admin and host transmit units checked again. The order index, laid out at 256 orders, routes with no violation but misses setup at the slow corner by 43 ps (known issue 7). The units were laid out before this build's last changes to the editors, issue stage, mover, scheduler, egress and field decoder, and the RefSeqNum map has not been laid out | `make pnr` |
+| equivalence of each routed netlist with its RTL | proven | proven for every clean unit and the order index, on the same tree as its layout | `make pnr` |
 | gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes on the netlist (104 checks); every control output known in the 2,747 cycles after reset | `make gates` |
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
 | mutants | all killed or proved equal, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
@@ -150,15 +152,15 @@ Cells and registers by unit, from `make synth`:
 
 | Unit | Cells, default | Registers, default | Macros, default | Cells, smallest | Registers, smallest | Macros, smallest |
 |---|---|---|---|---|---|---|
-| lookup | 287,607 | 39,588 | 1,452 | 237,030 | 38,911 | 166 |
-| risk | 267,426 | 57,416 | 542 | 213,340 | 47,208 | 86 |
-| hold, exchange direction | 168,308 | 35,679 | 13 | 135,404 | 31,544 | 4 |
-| hold, client direction | 161,797 | 33,417 | 12 | 127,061 | 28,575 | 4 |
-| host | 54,220 | 10,885 | 16 | 61,056 | 13,078 | 12 |
-| decimal (each) | 23,553 | 2,946 | 9 | 32,193 | 7,291 | 0 |
-| field decoder (each) | 25,724 | 3,403 | 15 | 24,742 | 3,344 | 15 |
-| framer (each) | 1,294 | 260 | 0 | 828 | 204 | 0 |
-| RefSeqNum map | 368 | 368 | 16 | 359 | 359 | 2 |
+| lookup | 291,406 | 41,589 | 1,452 | 243,030 | 40,888 | 166 |
+| risk | 271,877 | 58,286 | 542 | 217,280 | 48,078 | 86 |
+| hold, exchange direction | 188,590 | 42,602 | 13 | 158,291 | 38,467 | 4 |
+| hold, client direction | 188,737 | 41,162 | 12 | 154,840 | 36,319 | 4 |
+| host | 55,324 | 11,046 | 16 | 62,242 | 13,239 | 12 |
+| decimal (each) | 23,548 | 2,946 | 9 | 32,089 | 7,292 | 0 |
+| field decoder (each) | 25,690 | 3,558 | 15 | 25,782 | 3,499 | 15 |
+| framer (each) | 1,284 | 260 | 0 | 828 | 204 | 0 |
+| RefSeqNum map | 693 | 693 | 32 | 687 | 687 | 4 |
 
 ## Known issues
 
@@ -213,21 +215,29 @@ that it does not fail CI while any other failure does.
    refused while an older held place is freed, and a slot that an op in
    flight will delete counts as taken. Both need a stash within one or two
    entries of full, which random keys do not reach (`order_occupancy`).
-7. Layout: units with register-file macros keep router DRC violations at the
-   macro pins (field decoder 4, host reject generator 500, free list 867,
-   exposure 2,171, key table 1,289), and exposure and the key table stop at
-   extraction, so they have no sign-off slack or equivalence result. The
-   order index (149,000 cells with 128 macros at the smallest build) did not
-   finish detailed routing and is not laid out, and the lookup and risk glue
-   cannot be laid out apart from their submodules. Equivalence runs per
+7. Layout: the order index is laid out at 256 orders (157,000 cells, 32
+   macros), below the smallest build, because its claim, window and stash
+   logic does not shrink with ORDERS. It routes with no violation and is
+   proven equal to its RTL, but its probe outputs miss setup at the slow
+   corner by 43 ps: the path from its bucket register through the window and
+   claim compares takes 1,829 ps after 574 ps of clock tree at the launching
+   register, against an output delay of 200 ps. Two earlier packings missed
+   by 109 ps (40%) and 68 ps with 18 violations (55%). The lookup and risk
+   glue cannot be laid out apart from their submodules. Equivalence runs per
    unit, with registers matched freely rather than one to one, and not on
    the whole gate.
-8. Synthesis of the netlist as written misses 2,560 ps by 378 ps at the
-   default build and 790 ps at the smallest (`make synth`). The worst paths
-   are unbuffered fan-out: the exposure unit's L1 select behind its RAM row
-   and the risk engine's variant slot, fed from the W stage record through
-   about 60 cells with nets of up to 29 loads. The estimate with the
-   buffering that layout adds meets the clock, with 25 ps and 17 ps to spare.
+8. Synthesis of the netlist as written misses 2,560 ps by 525 ps at the
+   default build and 478 ps at the smallest (`make synth`). The worst paths
+   are unbuffered fan-out in the risk engine, from its W stage record into
+   the variant slot and R6, through about 60 cells with nets of up to 29
+   loads. With the buffering that layout adds, the estimate meets the clock
+   at the smallest build with 49 ps to spare and misses it at the default
+   build by 6 ps, on the final adder of a leaf product of the notional
+   multiplier. That path did not change in this build, and the multiplier
+   laid out alone meets the clock. Several paths sit within about 10 ps of
+   the clock in the estimate, so small changes elsewhere move the worst one:
+   the run before the exposure change of this build missed by 9 ps on the
+   exposure unit's position sum, which that change shortened.
 9. The editors' 34 counters are still held in registers (2,560 bits per
    editor), because the session of a message's first beat on client out is
    not known a cycle ahead. The other per-session state of the editors is in
@@ -257,3 +267,9 @@ that it does not fail CI while any other failure does.
     client op that passes an earlier exchange op. An exchange op that passes an
     earlier client op is not flagged, because a client op waiting for a reject
     credit is allowed to be passed.
+16. The ClOrdID of a client D or G rides in the edit marks of its message to
+    exchange out, where the RefSeqNum map keeps it (161 bits a message). In
+    `make synth` each direction's hold buffer grew by about 7,000 registers
+    with it, the exchange direction too, which carries the field as zeros.
+    Carrying it in the client direction only, or an order index with a
+    serial in its place, would save most of that.
