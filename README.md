@@ -140,7 +140,7 @@ requirements' figures.
 | synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -478 ps (the same risk engine paths); estimate met with 49 ps to spare (known issue 8) | `make synth` |
 | cells, default build | | 1,102,777 cells (2,115 macros), 208,753 registers, 759,573 um2 | `make synth` |
 | cells, smallest build | | 957,082 cells (306 macros), 199,512 registers, 242,858 um2 | `make synth` |
-| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | 27 of 28 units clean. The five units with register-file macros (field decoder, host reject generator, free list, exposure, key table) were laid out again with their macros set on the M5 track grid, and the host admin and host transmit units checked again. The order index, laid out at 256 orders, routes with no violation but misses setup at the slow corner by 43 ps (known issue 7). The units were laid out before this build's last changes to the editors, issue stage, mover, scheduler, egress and field decoder, and the RefSeqNum map has not been laid out | `make pnr` |
+| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | 27 of 28 units clean. The five units with register-file macros (field decoder, host reject generator, free list, exposure, key table) were laid out again with their macros set on the M5 track grid, and the host admin and host transmit units checked again. The order index, laid out at 256 orders, routes with no violation but misses setup at the slow corner by 43 ps (known issue 7). The units were laid out before this build's last changes to the editors, issue stage, mover, scheduler, egress, field decoder and exposure unit, and the RefSeqNum map has not been laid out | `make pnr` |
 | equivalence of each routed netlist with its RTL | proven | proven for every clean unit and the order index, on the same tree as its layout | `make pnr` |
 | gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes on the netlist (104 checks); every control output known in the 2,747 cycles after reset | `make gates` |
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
@@ -271,5 +271,4 @@ that it does not fail CI while any other failure does.
     exchange out, where the RefSeqNum map keeps it (161 bits a message). In
     `make synth` each direction's hold buffer grew by about 7,000 registers
     with it, the exchange direction too, which carries the field as zeros.
-    Carrying it in the client direction only, or an order index with a
-    serial in its place, would save most of that.
+    Carrying it in the client direction only would save half of that.
