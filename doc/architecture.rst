@@ -401,7 +401,10 @@ R6, so it joins this scheme like any other.
 
 The sums are arranged so that no address compare and no wide select sits in
 front of a 133-bit add. At L0 the change of the op ahead is added to ours
-whether or not it touches the same entry. The address matches are registered,
+whether or not it touches the same entry. Each op also forms, at its own L0,
+the position of each side that it leaves to the op behind it (net plus open
+buys, or open sells less net), so the position sum of the op behind adds two
+operands and not three. The address matches are registered,
 in one copy for every 32 bits that they steer, and pick that sum at L1 on the
 operand that arrives early, while the state from the RAM is the late one. At
 L2 both candidates are checked against the limits, and only the three result
