@@ -131,6 +131,8 @@ module exposure_formal
     logic [QTY_W-1:0] qty;
     logic buy;
     logic [QTY_W-1:0] position_limit;
+    logic signed [QSUM_W-1:0] held_buy;
+    logic signed [QSUM_W-1:0] held_sell;
   } op_t;
 
   op_t  op_in;
@@ -154,6 +156,8 @@ module exposure_formal
     op_in.qty = i_qty;
     op_in.buy = i_buy;
     op_in.position_limit = i_position_limit;
+    op_in.held_buy = i_d_net + i_d_open_buy;
+    op_in.held_sell = i_d_open_sell - i_d_net;
   end
 
   always_ff @(posedge i_clk) begin

@@ -1263,7 +1263,10 @@ module tb_editor #(
     check_streams();
     check_counter(2, OUT, 2);
     check_counter(3, OUT, 2);
-    check_counter(4, OUT, 1);
+    // A counter that moved as reset ended shows on a session left idle
+    for (int session = 0; session < SESSIONS; session++) begin
+      if (session != 2 && session != 3) check_counter(session, OUT, 1);
+    end
     finish_test("reset", errors_before);
   endtask
 
