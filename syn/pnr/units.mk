@@ -3,7 +3,7 @@
 # their submodules, and the few that neither brings under it name a limit of
 # their own.
 
-PNR_UNITS ?= framer collar_check token_refill recip_div notional_mul mod_check decimal field_decoder \
+PNR_UNITS ?= framer collar_check token_refill recip_div notional_mul mod_check decimal field_decoder refseq_map \
              editor hold_writer hold_sched hold_egress host_regs host_reject host_tx host_admin \
              exposure free_list session_state order_update risk_numbers risk_arith \
              issue order_index key_table order_mover order_forward risk_decide
@@ -34,6 +34,10 @@ PNR_PARAMS_decimal    := SESSIONS=8 PRICE_SCALE=4
 PNR_TOP_field_decoder    := alb_field_decoder
 PNR_LIST_field_decoder   := syn/front/front.f
 PNR_PARAMS_field_decoder := SESSIONS=8
+
+PNR_TOP_refseq_map    := alb_refseq_map
+PNR_LIST_refseq_map   := syn/pnr/refseq.f
+PNR_PARAMS_refseq_map := SESSIONS=8
 
 # The hold buffer and editor of one direction and the host unit are past
 # 40,000 cells even at the smallest build, so their submodules go alone.
