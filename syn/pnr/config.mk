@@ -26,13 +26,13 @@ export MACRO_PLACE_HALO = 2 2
 export POST_MACRO_PLACE_TCL = $(ALB_ROOT)/syn/pnr/macro_orient.tcl
 
 # Floorplan. The order update (logic between two records of 2,524 bits), the
-# decision (4,558 pins) and the order mover (5,687 pins) have dies sized by
+# decision (4,706 pins) and the order mover (5,689 pins) have dies sized by
 # their pins.
 ifeq ($(ALB_UNIT),order_update)
 export CORE_UTILIZATION ?= 2.5
 endif
 ifeq ($(ALB_UNIT),risk_decide)
-export CORE_UTILIZATION ?= 1
+export CORE_UTILIZATION ?= 0.85
 endif
 ifeq ($(ALB_UNIT),order_mover)
 export CORE_UTILIZATION ?= 10
