@@ -48,6 +48,9 @@ PNR_PARAMS_editor     := SESSIONS=8 OUTPUT=1
 PNR_TOP_hold_writer    := alb_hold_writer
 PNR_LIST_hold_writer   := syn/hold/hold.f
 PNR_PARAMS_hold_writer := SESSIONS=8
+# The writer is 65,200 cells at the smallest build, with the ClOrdID in the
+# marks of every held message, so it gets a higher cell limit
+PNR_CELLS_hold_writer  := 70000
 
 PNR_TOP_hold_sched     := alb_hold_sched
 PNR_LIST_hold_sched    := syn/hold/hold.f
@@ -113,13 +116,13 @@ PNR_PARAMS_risk_decide   := SESSIONS=8 INSTRUMENTS=256
 
 # Lookup units at the smallest build; the key tables as the symbol table
 
-# The issue stage is 61,000 cells at its smallest build, and its one
+# The issue stage is 70,400 cells at its smallest build, and its one
 # submodule (the reciprocal divider) is laid out alone already, so it gets a
 # higher cell limit
 PNR_TOP_issue            := alb_issue
 PNR_LIST_issue           := syn/pnr/lookup.f
 PNR_PARAMS_issue         := SESSIONS=8 WINDOW=32
-PNR_CELLS_issue          := 70000
+PNR_CELLS_issue          := 80000
 
 # The order index has no submodule but its RAMs, and its logic (claims by
 # tag, the write window and the stash) does not shrink with ORDERS: 149,000
