@@ -3,7 +3,7 @@
 # their submodules, and the few that neither brings under it name a limit of
 # their own.
 
-PNR_UNITS ?= framer collar_check token_refill recip_div notional_mul mod_check decimal field_decoder \
+PNR_UNITS ?= framer collar_check token_refill recip_div notional_mul mod_check decimal field_decoder refseq_map \
              editor hold_writer hold_sched hold_egress host_regs host_reject host_tx host_admin \
              exposure free_list session_state order_update risk_numbers risk_arith \
              issue order_index key_table order_mover order_forward risk_decide
@@ -35,6 +35,10 @@ PNR_TOP_field_decoder    := alb_field_decoder
 PNR_LIST_field_decoder   := syn/front/front.f
 PNR_PARAMS_field_decoder := SESSIONS=8
 
+PNR_TOP_refseq_map    := alb_refseq_map
+PNR_LIST_refseq_map   := syn/pnr/refseq.f
+PNR_PARAMS_refseq_map := SESSIONS=8
+
 # The hold buffer and editor of one direction and the host unit are past
 # 40,000 cells even at the smallest build, so their submodules go alone.
 PNR_TOP_editor        := alb_editor
@@ -44,6 +48,9 @@ PNR_PARAMS_editor     := SESSIONS=8 OUTPUT=1
 PNR_TOP_hold_writer    := alb_hold_writer
 PNR_LIST_hold_writer   := syn/hold/hold.f
 PNR_PARAMS_hold_writer := SESSIONS=8
+# The writer is 65,200 cells at the smallest build, with the ClOrdID in the
+# marks of every held message, so it gets a higher cell limit
+PNR_CELLS_hold_writer  := 70000
 
 PNR_TOP_hold_sched     := alb_hold_sched
 PNR_LIST_hold_sched    := syn/hold/hold.f
@@ -109,13 +116,13 @@ PNR_PARAMS_risk_decide   := SESSIONS=8 INSTRUMENTS=256
 
 # Lookup units at the smallest build; the key tables as the symbol table
 
-# The issue stage is 61,000 cells at its smallest build, and its one
+# The issue stage is 70,400 cells at its smallest build, and its one
 # submodule (the reciprocal divider) is laid out alone already, so it gets a
 # higher cell limit
 PNR_TOP_issue            := alb_issue
 PNR_LIST_issue           := syn/pnr/lookup.f
 PNR_PARAMS_issue         := SESSIONS=8 WINDOW=32
-PNR_CELLS_issue          := 70000
+PNR_CELLS_issue          := 80000
 
 # The order index has no submodule but its RAMs, and its logic (claims by
 # tag, the write window and the stash) does not shrink with ORDERS: 149,000
