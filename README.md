@@ -140,8 +140,8 @@ requirements' figures.
 | synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -478 ps (the same risk engine paths); estimate met with 49 ps to spare (known issue 8) | `make synth` |
 | cells, default build | | 1,102,777 cells (2,115 macros), 208,753 registers, 759,573 um2 | `make synth` |
 | cells, smallest build | | 957,082 cells (306 macros), 199,512 registers, 242,858 um2 | `make synth` |
-| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | 27 of 28 units clean. The five units with register-file macros (field decoder, host reject generator, free list, exposure, key table) were laid out again with their macros set on the M5 track grid, and the host admin and host transmit units checked again. The order index, laid out at 256 orders, routes with no violation but misses setup at the slow corner by 43 ps (known issue 7). The units were laid out before this build's last changes to the editors, issue stage, mover, scheduler, egress, field decoder and exposure unit, and the RefSeqNum map has not been laid out | `make pnr` |
-| equivalence of each routed netlist with its RTL | proven | proven for every clean unit and the order index, on the same tree as its layout | `make pnr` |
+| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | 29 of 30 units meet every target. On this build the field decoder, exposure unit, scheduler, egress, issue stage, editor (client out), order mover, order update, decision, host reject generator, hold writer, order forwarding and host transmit units were laid out again and the RefSeqNum map for the first time; the five units with register-file macros route clean with their macros set on the M5 track grid. The order index, laid out at 256 orders, routes with no violation but misses setup at the slow corner by 43 ps (known issue 7) | `make pnr` |
+| equivalence of each routed netlist with its RTL | proven | proven for every clean unit but the issue stage, and for the order index; undecided for the issue stage (known issue 7) | `make pnr` |
 | gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes on the netlist (104 checks); every control output known in the 2,747 cycles after reset | `make gates` |
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
 | mutants | all killed or proved equal, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
@@ -174,7 +174,10 @@ that it does not fail CI while any other failure does.
    specification shows a layout of two segments that is at least 8 cycles
    late under any schedule), and the scheduler leaves 503 orders past it at
    seed 1 (worst 91 cycles past, first byte 130 cycles after the last input
-   beat) and 181 at seed 2 (38 past, first byte 78). The cause is that a
+   beat) and 181 at seed 2 (38 past, first byte 78). The best figures were
+   those of the scheduler before this build counted the beats that the
+   editor adds: 124 cycles and 505 orders at seed 1, 78 cycles and 182
+   orders (31 past) at seed 2. The cause is that a
    message that cuts into a run waits for the whole run. Two scheduler
    designs were tried (deadline keys, then due cycles with runs and
    take-over), and neither reached the bound.
@@ -222,10 +225,14 @@ that it does not fail CI while any other failure does.
    corner by 43 ps: the path from its bucket register through the window and
    claim compares takes 1,829 ps after 574 ps of clock tree at the launching
    register, against an output delay of 200 ps. Two earlier packings missed
-   by 109 ps (40%) and 68 ps with 18 violations (55%). The lookup and risk
-   glue cannot be laid out apart from their submodules. Equivalence runs per
-   unit, with registers matched freely rather than one to one, and not on
-   the whole gate.
+   by 109 ps (40%) and 68 ps with 18 violations (55%). The issue stage
+   routes clean and meets the clock at both corners, but its equivalence
+   check ends undecided after 17 minutes (no relation found between the
+   registers around the new record queue head), and naming the reset gave
+   no result within 25 minutes. The lookup and risk glue cannot be laid out
+   apart from their submodules, and the editor is laid out for client out
+   only. Equivalence runs per unit, with registers matched freely rather
+   than one to one, and not on the whole gate.
 8. Synthesis of the netlist as written misses 2,560 ps by 525 ps at the
    default build and 478 ps at the smallest (`make synth`). The worst paths
    are unbuffered fan-out in the risk engine, from its W stage record into
