@@ -104,9 +104,9 @@ make exposure-long  # exposure at every drained point of 2 million messages
 ```
 
 `bash .ci/run` runs what CI runs: lint, test, elab, coverage with the proofs
-beside it, and mutants, and prints each step's time. On 8 cores a clean run
-took 1,092 s: lint 48 s, test 133 s, elab 1 s, coverage 774 s with the proofs
-beside it, mutants 136 s. Known issues live in `dv/known_issues.list`,
+beside it, and mutants, and prints each step's time. On 8 cores, shared with
+layout runs, a clean run of this build took 1,672 s: lint 61 s, test 273 s,
+elab 1 s, coverage 1,234 s with the proofs beside it, mutants 103 s. Known issues live in `dv/known_issues.list`,
 one line per expected failure line (`name | ERE | reason`). The commands of the simulator, synthesis, the router and the
 equivalence checker are defined in `tools/`, whose README says which tool runs
 each step. The top-level testbench is described in `dv/tb/README.rst`, with
@@ -145,7 +145,7 @@ requirements' figures.
 | gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes on the netlist (104 checks); every control output known in the 2,747 cycles after reset | `make gates` |
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
 | mutants | all killed or proved equal, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
-| line and branch coverage of the RTL | 90% | 97.1% lines, 94.6% branches; every unit at least 95.5% lines and 92.4% branches; 59 of 59 cover points of the test plan | `make coverage` |
+| line and branch coverage of the RTL | 90% | 96.9% lines, 94.5% branches; every unit at least 95.0% lines and 92.5% branches; 59 of 59 cover points of the test plan | `make coverage` |
 | exposure against the model over 2 million messages | equal at every drained point | equal at all 200 drained points of 2,000,000 messages (8 seeds, 101 to 108) | `make exposure-long EXPOSURE_SEEDS=8 SEED=101` |
 
 Cells and registers by unit, from `make synth`:
