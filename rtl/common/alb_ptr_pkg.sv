@@ -462,6 +462,12 @@ package alb_ptr_pkg;
     return hash;
   endfunction
 
+  // ClOrdID key: the session above the 20 characters
+  function automatic logic [KEY_W-1:0] order_key_of(input logic [SESSION_W-1:0] session,
+                                                    input logic [CLORDID_CHARS*8-1:0] cl_ord_id);
+    return KEY_W'({session, cl_ord_id});
+  endfunction
+
   // Default OrdRejReason (103) of each reason after reset
   function automatic logic [7:0] default_rej_code(input reason_e reason);
     case (reason)

@@ -276,8 +276,8 @@ module alb_field_decoder
     orig_cl_ord_id      = msg_r.seen[FLD_ORIG_CL_ORD] ? msg_r.orig_cl_ord_id : '0;
     symbol              = msg_r.seen[FLD_SYMBOL] ? msg_r.symbol : '0;
     account             = msg_r.seen[FLD_ACCOUNT] ? msg_r.account : '0;
-    order_key           = {2'b00, msg_session_r, cl_ord_id};
-    orig_key            = {2'b00, msg_session_r, orig_cl_ord_id};
+    order_key           = order_key_of(msg_session_r, cl_ord_id);
+    orig_key            = order_key_of(msg_session_r, orig_cl_ord_id);
     symbol_key          = KEY_W'(symbol);
     account_key         = KEY_W'(account);
     o_op                = '0;

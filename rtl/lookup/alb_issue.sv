@@ -456,13 +456,11 @@ module alb_issue
 
   logic exchange_ref_wait;
   logic exchange_ref_end;
-  logic [ORDER_KEY_W-1:0] no_orig_key;
 
   assign client_op = queue_head[DIR_CLIENT];
   assign exchange_ref_wait = !queue_empty[DIR_EXCHANGE] && queue_head[DIR_EXCHANGE].ref_wait &&
       !ref_head_valid_r;
   assign exchange_ref_end = queue_head[DIR_EXCHANGE].ref_wait && ref_head_r.found_order;
-  assign no_orig_key = {queue_head[DIR_EXCHANGE].session, (CLORDID_CHARS * 8)'(0)};
 
   // A refusal of a forwarded D or G issues as a 150=8 report on that order's
   // 11, with no 41, so every interlock of a report applies to it
@@ -475,7 +473,8 @@ module alb_issue
       exchange_op.cl_ord_id_hash = ref_head_r.cl_ord_id_hash;
       exchange_op.orig_cl_ord_id = '0;
       for (int way = 0; way < 2; way++) begin
-        exchange_op.orig_cl_ord_id_hash[way] = h3_hash(HT_ORDER, 1'(way), KEY_W'(no_orig_key));
+        exchange_op.orig_cl_ord_id_hash[way] =
+            h3_hash(HT_ORDER, 1'(way), order_key_of(queue_head[DIR_EXCHANGE].session, '0));
       end
     end
   end

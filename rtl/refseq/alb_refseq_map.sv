@@ -202,15 +202,14 @@ module alb_refseq_map
   assign o_ref_valid = look_valid_r && look_ok_r;
 
   always_comb begin
-    logic [KEY_W-1:0] order_key;
-    order_key = {2'b00, look_session_r, map_rdata.cl_ord_id};
     o_ref = '0;
     if (look_found && map_rdata.order) begin
       o_ref.found_order = 1'b1;
       o_ref.cl_ord_id   = map_rdata.cl_ord_id;
       o_ref.seq_text    = map_rdata.seq_text;
       for (int way = 0; way < 2; way++) begin
-        o_ref.cl_ord_id_hash[way] = h3_hash(HT_ORDER, way[0], order_key);
+        o_ref.cl_ord_id_hash[way] =
+            h3_hash(HT_ORDER, way[0], order_key_of(look_session_r, map_rdata.cl_ord_id));
       end
     end
   end
