@@ -108,7 +108,7 @@ Ports
      - client out, same fields
    * - ``m_copy_*``
      - AXI4-Stream out
-     - copy of client out to the host, same fields
+     - copy of client out to the host while CONTROL[1] is set, same fields
    * - ``m_admin_*``
      - AXI4-Stream out
      - admin queue: ``tdata`` 64, ``tkeep`` 8, ``tlast``
@@ -157,20 +157,43 @@ messages are never interleaved.
 Client-out copy
 ~~~~~~~~~~~~~~~
 
-Every beat that leaves on client out also leaves on ``m_copy``, with the same
-``tdata``, ``tkeep``, ``tlast`` and ``tuser``, so the host sees every message
-sent to the client with its final 34, 9 and 10. This is how the host answers a
-client's ResendRequest with the gate's own reports and rejects.
+While CONTROL[1] (COPY_ENABLE) is set, every beat that leaves on client out
+also leaves on ``m_copy``, with the same ``tdata``, ``tkeep``, ``tlast`` and
+``tuser``, so the host sees every message sent to the client with its final
+34, 9 and 10. This is how the host answers a client's ResendRequest with the
+gate's own reports and rejects. COPY_ENABLE is set after reset.
 
 The two ports show one beat at a time and each takes it under its own
 handshake. When both ``tready`` are high the beat leaves on both in the same
 cycle. Otherwise the port that has taken it holds ``tvalid`` low until the
 other has taken it too, and only then does the next beat appear on both.
 Nothing is buffered between them, so neither port is ever more than one beat
-ahead of the other and no copy is dropped. Note that a host that does not read
-``m_copy`` stalls client out after one beat. The host must read ``m_copy``
-independently of its writes to ``s_host``, because a host message bound for
-client out waits for ``m_copy`` too.
+ahead of the other and no copy is dropped. Note that while COPY_ENABLE is set,
+a host that does not read ``m_copy`` stalls client out after one beat, and
+behind client out both inputs. The host must read ``m_copy`` independently of
+its writes to ``s_host``, because a host message bound for client out waits
+for ``m_copy`` too. A host that cannot read the copy for a while clears
+COPY_ENABLE first.
+
+While COPY_ENABLE is clear, ``m_copy_tvalid`` stays low and client out never
+waits for ``m_copy``.
+
+The copy is switched between whole messages. Every segment on client out is
+one whole message, and the bit is sampled in the cycle in which the first
+beat of a message is first offered on client out (``m_client_tvalid`` high
+for it). That message is then copied whole or not at all, whatever the bit
+does before its last beat has left. A write to CONTROL is answered (``bvalid``)
+in the first cycle in which the new value is sampled, so every message whose
+first beat is offered from that cycle on follows the new value.
+
+For example, when the host clears COPY_ENABLE while client out is in the
+middle of a 12-beat message, ``m_copy`` still carries the rest of that message
+up to its ``tlast``, waiting for the host as before, and nothing after it. A
+message whose first beat was offered but not yet taken when the write was
+answered is also copied whole. Once the host holds no partial message from
+``m_copy`` after the write response and ``m_copy_tvalid`` is low, nothing more
+is offered on ``m_copy`` until the bit is set again. Setting the bit in the
+middle of a message starts the copy with the next message.
 
 Flow control
 ~~~~~~~~~~~~
@@ -775,7 +798,8 @@ port answers from the first cycle after reset.
    * - 0x0008
      - CONTROL
      - RW
-     - [0] interrupt enable
+     - [0] interrupt enable (reset 0), [1] COPY_ENABLE (reset 1, see
+       `Client-out copy`_)
    * - 0x000C
      - STATUS
      - RO
@@ -838,8 +862,8 @@ port answers from the first cycle after reset.
      - RO
      - bits 47:32 as latched
 
-``o_irq`` is high while CONTROL[0] is set and the admin queue holds a
-message.
+CONTROL reads 0x00000002 after reset. ``o_irq`` is high while CONTROL[0] is
+set and the admin queue holds a message.
 
 Counters
 ~~~~~~~~

@@ -46,6 +46,8 @@
 
 /* CONTROL */
 #define ALB_CONTROL_IRQ_ENABLE          0x00000001u
+#define ALB_CONTROL_COPY_ENABLE         0x00000002u
+#define ALB_CONTROL_RESET_VALUE         0x00000002u
 
 /* STATUS */
 #define ALB_STATUS_INIT_DONE            0x00000001u
