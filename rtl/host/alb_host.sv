@@ -95,7 +95,8 @@ module alb_host
     input logic [COUNTERS-1:0] i_cnt_inc,
     input logic [1:0][3:0] i_discard_bytes,
 
-    output logic o_irq
+    output logic o_irq,
+    output logic o_copy_enable
 );
 
   localparam int unsigned COUNTER_INDEX_W = $clog2(COUNTERS);
@@ -202,7 +203,8 @@ module alb_host
       .i_counter_value  (counter_value),
       .i_init_done      (i_init_done),
       .i_admin_not_empty(admin_not_empty),
-      .o_irq            (o_irq)
+      .o_irq            (o_irq),
+      .o_copy_enable    (o_copy_enable)
   );
 
   alb_host_hash u_hash (

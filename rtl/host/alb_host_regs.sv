@@ -75,7 +75,8 @@ module alb_host_regs
 
     input  logic i_init_done,
     input  logic i_admin_not_empty,
-    output logic o_irq
+    output logic o_irq,
+    output logic o_copy_enable
 );
 
   localparam int unsigned LOCAL_CMD_LAST = int'(CMD_OUT_SEQ_READ);
@@ -118,6 +119,7 @@ module alb_host_regs
 
   // Registers
   logic control_irq_enable_r;
+  logic control_copy_enable_r;
   logic [CMD_INDEX_W-1:0] cmd_index_r;
   logic [CMD_WORDS-1:0][31:0] cmd_data_r;
   logic [CMD_WORDS-1:0][31:0] cmd_rdata_r;
@@ -231,6 +233,7 @@ module alb_host_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       control_irq_enable_r <= 1'b0;
+      control_copy_enable_r <= 1'b1;
       cmd_index_r <= '0;
       cmd_data_r <= '0;
       session_kill_r <= '0;
@@ -241,7 +244,8 @@ module alb_host_regs
       sending_time_r <= TIME_AFTER_RESET[TIME_WORDS*32-1:0];
     end else if (write_en) begin
       if (waddr == REG_CONTROL) begin
-        control_irq_enable_r <= (control_irq_enable_r & ~wmask[0]) | (w_data_r[0] & wmask[0]);
+        control_irq_enable_r  <= (control_irq_enable_r & ~wmask[0]) | (w_data_r[0] & wmask[0]);
+        control_copy_enable_r <= (control_copy_enable_r & ~wmask[1]) | (w_data_r[1] & wmask[1]);
       end
 
       if (waddr == REG_CMD_INDEX) begin
@@ -413,7 +417,7 @@ module alb_host_regs
     read_word = '0;
     if (raddr == REG_ID) read_word = ID_VALUE;
     if (raddr == REG_BUILD) read_word = BUILD_VALUE;
-    if (raddr == REG_CONTROL) read_word = {31'd0, control_irq_enable_r};
+    if (raddr == REG_CONTROL) read_word = {30'd0, control_copy_enable_r, control_irq_enable_r};
     if (raddr == REG_STATUS) read_word = {29'd0, i_admin_not_empty, cmd_busy, i_init_done};
     if (raddr == REG_CMD_INDEX) read_word = 32'(cmd_index_r);
     if (raddr == REG_CMD_RESULT) read_word = {29'd0, cmd_status_r, cmd_busy};
@@ -491,6 +495,7 @@ module alb_host_regs
   assign o_reject_code = reject_code_r;
   assign o_sending_time = sending_time_r;
   assign o_irq = irq_r;
+  assign o_copy_enable = control_copy_enable_r;
 
 `ifndef SYNTHESIS
   // Mailbox

@@ -186,6 +186,7 @@ module alb_ptr
   logic [COUNTERS-1:0] cnt_map;
 
   // Client out before the copy fork
+  logic copy_enable;
   logic client_out_valid;
   logic client_out_ready;
   logic [DATA_W-1:0] client_out_data;
@@ -474,6 +475,7 @@ module alb_ptr
   alb_host_copy u_copy (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
+      .i_enable       (copy_enable),
       .s_tvalid       (client_out_valid),
       .s_tready       (client_out_ready),
       .s_tdata        (client_out_data),
@@ -564,7 +566,8 @@ module alb_ptr
       .i_init_done        (init_done),
       .i_cnt_inc          (cnt_all),
       .i_discard_bytes    (discard_bytes),
-      .o_irq              (o_irq)
+      .o_irq              (o_irq),
+      .o_copy_enable      (copy_enable)
   );
 
   // Exactly one unit answers each command

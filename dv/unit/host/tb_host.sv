@@ -138,6 +138,7 @@ module tb_host;
   logic [COUNTERS-1:0] cnt_inc;
   logic [1:0][3:0] discard_bytes;
   logic irq;
+  logic copy_enable;
 
   alb_host #(
       .SESSIONS   (SESSIONS),
@@ -208,7 +209,8 @@ module tb_host;
       .i_init_done        (init_done),
       .i_cnt_inc          (cnt_inc),
       .i_discard_bytes    (discard_bytes),
-      .o_irq              (irq)
+      .o_irq              (irq),
+      .o_copy_enable      (copy_enable)
   );
 
   // ---------------------------------------------------------------------------
@@ -1071,7 +1073,8 @@ module tb_host;
         A_BUILD, {
         4'd0, 4'($clog2(INSTRUMENTS)), 4'd0, 4'($clog2(ORDERS)), 4'd0, 4'(PRICE_SCALE), 8'(SESSIONS)
         }, "BUILD");
-    expect_reg(A_CONTROL, 0, "CONTROL after reset");
+    expect_reg(A_CONTROL, 32'h2, "CONTROL after reset");
+    check(copy_enable, "copy switched off after reset");
     expect_reg(A_STATUS, 0, "STATUS before init done");
     expect_reg(A_CMD_RESULT, 0, "CMD_RESULT after reset");
     for (int r = 0; r < REASONS; r++) begin
@@ -1133,7 +1136,7 @@ module tb_host;
         axi_write(rw[i], value, strb, round, resp);
         check(resp == OKAY, "register write not answered OKAY");
         field = 32'hFFFF_FFFF;
-        if (rw[i] == A_CONTROL) field = 32'h1;
+        if (rw[i] == A_CONTROL) field = 32'h3;
         if (rw[i] == A_CMD_INDEX) field = 32'hFFFF;
         if (rw[i] >= A_REJECT_CODE && rw[i] < A_REJECT_CODE + 16'(4 * REASONS)) field = 32'hFF;
         if (rw[i] == A_SESSION_KILL)
@@ -1925,6 +1928,7 @@ module tb_host;
   int copy_client_ready_percent;
   int copy_copy_ready_percent;
   copy_beat_t copy_sent[$];
+  copy_beat_t copy_expected[$];
   copy_beat_t copy_seen_client[$];
   copy_beat_t copy_seen_copy[$];
   int copy_client_ready_percent_list[4] = '{100, 50, 20, 90};
@@ -1933,6 +1937,7 @@ module tb_host;
   alb_host_copy u_copy (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
+      .i_enable       (copy_enable),
       .s_tvalid       (copy_src_valid),
       .s_tready       (copy_src_ready),
       .s_tdata        (copy_src.data),
@@ -1971,6 +1976,18 @@ module tb_host;
     end
   end
 
+  // Copy enable as the host last wrote it, from the cycle its write is answered
+  bit copy_write_pending = 1'b0;
+  bit copy_write_value;
+  bit copy_model_enable = 1'b1;
+  bit copy_model_in_message = 1'b0;
+  bit copy_model_on = 1'b1;
+  bit copy_beat_recorded = 1'b0;
+  bit copy_host_partial = 1'b0;
+  bit copy_host_stopped = 1'b0;
+  int copy_skipped = 0;
+  int copy_switches_in_message = 0;
+
   // Each port is a plain AXI4-Stream master: a beat is taken on valid and ready
   copy_beat_t fork_client_held;
   copy_beat_t fork_copy_held;
@@ -1982,23 +1999,55 @@ module tb_host;
     forever begin
       @(negedge clk);
       #(COPY_SAMPLE);
-      if (rst_n) begin
+      if (!rst_n) begin
+        copy_model_enable = 1'b1;
+        copy_model_in_message = 1'b0;
+        copy_beat_recorded = 1'b0;
+        copy_host_partial = 1'b0;
+      end else begin
+        // Whether each beat is copied, decided at the first beat of its message
+        if (copy_write_pending && s_axil_bvalid) begin
+          if (copy_model_in_message && copy_write_value != copy_model_on)
+            copy_switches_in_message++;
+          copy_model_enable = copy_write_value;
+        end
+        if (copy_src_valid && !copy_beat_recorded) begin
+          if (!copy_model_in_message) copy_model_on = copy_model_enable;
+          copy_model_in_message = 1'b1;
+          copy_beat_recorded = 1'b1;
+          if (copy_model_on) copy_expected.push_back(copy_src);
+          else copy_skipped++;
+        end
+
         if (fork_client_waiting)
           watch(fork_client_valid && fork_client == fork_client_held,
                 "copy fork: client-out beat dropped or changed before it was taken");
         if (fork_copy_waiting)
           watch(fork_copy_valid && fork_copy == fork_copy_held,
                 "copy fork: copy beat dropped or changed before it was taken");
+        if (copy_host_stopped)
+          watch(!fork_copy_valid, "copy fork: copy offered a beat after the host stopped reading");
+        if (copy_src_valid && !copy_model_on && fork_client_valid && fork_client_ready)
+          watch(copy_src_ready, "copy fork: client out waited for the copy while it was off");
+
         if (fork_client_valid && fork_client_ready) copy_seen_client.push_back(fork_client);
-        if (fork_copy_valid && fork_copy_ready) copy_seen_copy.push_back(fork_copy);
-        watch(copy_seen_client.size() <= copy_seen_copy.size() + 1,
+        if (fork_copy_valid && fork_copy_ready) begin
+          copy_seen_copy.push_back(fork_copy);
+          copy_host_partial = !fork_copy.last;
+        end
+        watch(copy_seen_client.size() <= copy_seen_copy.size() + copy_skipped + 1,
               "copy fork: client out ran more than one beat ahead of the copy");
-        watch(copy_seen_copy.size() <= copy_seen_client.size() + 1,
+        watch(copy_seen_copy.size() + copy_skipped <= copy_seen_client.size() + 1,
               "copy fork: copy ran more than one beat ahead of client out");
         fork_client_waiting = fork_client_valid && !fork_client_ready;
         fork_client_held = fork_client;
         fork_copy_waiting = fork_copy_valid && !fork_copy_ready;
         fork_copy_held = fork_copy;
+
+        if (copy_src_valid && copy_src_ready) begin
+          copy_beat_recorded = 1'b0;
+          if (copy_src.last) copy_model_in_message = 1'b0;
+        end
       end
     end
   end
@@ -2015,7 +2064,7 @@ module tb_host;
         @(negedge clk);
       end
       beat.data = {$urandom, $urandom};
-      beat.last = ($urandom_range(3) == 0);
+      beat.last = ($urandom_range(3) == 0) || (i == count - 1);
       length = beat.last ? $urandom_range(1, KEEP_W) : KEEP_W;
       beat.keep = KEEP_W'((1 << length) - 1);
       beat.user = SESSION_W'($urandom_range(SESSIONS - 1));
@@ -2037,28 +2086,43 @@ module tb_host;
   task automatic copy_wait_drained(input string what);
     int guard;
     guard = 0;
-    while ((copy_seen_client.size() < copy_sent.size() || copy_seen_copy.size() < copy_sent.size())
-           && guard < 20000) begin
+    while ((copy_seen_client.size() < copy_sent.size() ||
+            copy_seen_copy.size() < copy_expected.size()) && guard < 20000) begin
       @(posedge clk);
       guard++;
     end
     check(copy_seen_client.size() == copy_sent.size(), $sformatf(
           "copy fork %s: client out took %0d of %0d beats", what, copy_seen_client.size(),
           copy_sent.size()));
-    check(copy_seen_copy.size() == copy_sent.size(), $sformatf(
-          "copy fork %s: copy took %0d of %0d beats", what, copy_seen_copy.size(), copy_sent.size()));
+    check(copy_expected.size() + copy_skipped == copy_sent.size(), $sformatf(
+          "copy fork %s: %0d beats copied and %0d not, of %0d sent", what, copy_expected.size(),
+          copy_skipped, copy_sent.size()));
+    check(copy_seen_copy.size() == copy_expected.size(), $sformatf(
+          "copy fork %s: copy took %0d of %0d beats", what, copy_seen_copy.size(),
+          copy_expected.size()));
     for (int i = 0; i < copy_sent.size() && i < copy_seen_client.size(); i++)
       watch(copy_seen_client[i] == copy_sent[i], $sformatf(
             "copy fork %s: client-out beat %0d differs", what, i));
-    for (int i = 0; i < copy_sent.size() && i < copy_seen_copy.size(); i++)
-      watch(copy_seen_copy[i] == copy_sent[i], $sformatf(
+    for (int i = 0; i < copy_expected.size() && i < copy_seen_copy.size(); i++)
+      watch(copy_seen_copy[i] == copy_expected[i], $sformatf(
             "copy fork %s: copy beat %0d differs", what, i));
     copy_sent.delete();
+    copy_expected.delete();
     copy_seen_client.delete();
     copy_seen_copy.delete();
+    copy_skipped = 0;
+  endtask
+
+  task automatic set_copy_enable(input bit enable);
+    copy_write_value   = enable;
+    copy_write_pending = 1'b1;
+    write_reg(A_CONTROL, {30'd0, enable, 1'b0});
+    copy_write_pending = 1'b0;
   endtask
 
   task automatic test_copy_fork();
+    set_copy_enable(1'b1);
+
     // Both ready: every beat leaves on both ports in the cycle it is offered
     copy_client_ready_percent = 100;
     copy_copy_ready_percent = 100;
@@ -2101,6 +2165,64 @@ module tb_host;
     copy_copy_ready_percent = 100;
     wait fork;
     copy_wait_drained("after a stalled copy");
+  endtask
+
+  // The host reads on until it holds no partial message and nothing is offered,
+  // then stops reading. Sampled just after the fork monitor, so that its lists
+  // hold this cycle's beats.
+  task automatic copy_host_stop();
+    do begin
+      @(negedge clk);
+      #(COPY_SAMPLE + 0.1ns);
+    end while (fork_copy_valid || copy_host_partial);
+    copy_copy_ready_percent = 0;
+    copy_host_stopped = 1'b1;
+  endtask
+
+  // Copy switched off and on under client-out traffic, with the host either
+  // reading on or stopping while it is off
+  task automatic test_copy_enable(input int rounds);
+    bit source_done;
+    int client_before;
+    int skipped_total;
+    set_copy_enable(1'b1);
+    copy_switches_in_message = 0;
+    copy_client_ready_percent = 70;
+    copy_copy_ready_percent = 60;
+    source_done = 1'b0;
+    skipped_total = 0;
+    fork
+      begin
+        send_copy_beats(120 * rounds, 20);
+        source_done = 1'b1;
+      end
+      begin
+        for (int round = 0; round < rounds && !source_done; round++) begin
+          wait_cycles($urandom_range(5, 40));
+          set_copy_enable(1'b0);
+          if (round % 2 == 0) begin
+            wait_cycles($urandom_range(8));
+          end else begin
+            copy_host_stop();
+            client_before = copy_seen_client.size();
+            wait_cycles(150);
+            check(source_done || copy_seen_client.size() > client_before + 20, $sformatf(
+                  "copy off: client out took %0d beats in 150 cycles with the copy not read",
+                  copy_seen_client.size() - client_before));
+            copy_host_stopped = 1'b0;
+            copy_copy_ready_percent = 60;
+          end
+          set_copy_enable(1'b1);
+        end
+        check(!source_done, "copy enable: traffic ended before the last switch");
+      end
+    join
+    skipped_total = copy_skipped;
+    copy_wait_drained("with the copy switched");
+    check(skipped_total > 0, "copy enable: no beat was left out of the copy");
+    check(copy_switches_in_message > 0, "copy enable: no switch landed inside a message");
+    copy_copy_ready_percent = 100;
+    copy_client_ready_percent = 100;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2166,6 +2288,8 @@ module tb_host;
     test_rejects(20, 30);
     note("test_copy_fork()");
     test_copy_fork();
+    note("test_copy_enable(20)");
+    test_copy_enable(20);
     note("counters at the end");
     check_counters("at the end");
 
