@@ -20,3 +20,8 @@ tools-check:
 
 # Synthesis on the ASAP7 slow corner: top, file list, SDC, output folder, parameters
 SYNTH_SCRIPT  = TMPDIR=/tmp $(SYNTH) tools/synth.tcl
+
+# Loop writes that Verilator loses when it keeps a loop rolled (tools/README.rst)
+.PHONY: sim-cases
+sim-cases:
+	@SIM=$(SIM) bash tools/sim_cases/run.sh $(BUILD)/sim_cases
