@@ -76,9 +76,10 @@ echo "coverage: $(wc -l < "$out/builds.txt") builds, $(wc -l < "$out/runs.txt") 
 # Builds share one make, so that the C++ compiles of all of them share its
 # jobs. Loops of more than 8 passes are not unrolled: with Verilator's limit
 # of 64 the top level came to 1.4 GB of C++, and with 8 to 64 MB. With a limit
-# of 1 the host and pipeline unit tests failed, where the simulator passes
-# them. The C++ is compiled at -O1, which took a quarter of the time of
-# Verilator's -Os on a large file.
+# of 1 Verilator loses non-blocking writes to vector elements made in a loop,
+# which fails the host and pipeline unit tests (see tools/README.rst). The C++
+# is compiled at -O1, which took a quarter of the time of Verilator's -Os on a
+# large file.
 {
   echo "all: $(awk '$3 == "tb" { printf "%s ", $1 }' "$out/builds.txt")"
   echo "all: $(awk '$3 != "tb" { printf "%s ", $1 }' "$out/builds.txt")"
