@@ -199,15 +199,8 @@ class alb_env;
     end
     m = decision_pending[dir].pop_front();
     m.decided = g_cycle;
-    // Only exchange ops may pass a client op (one waiting for a reject credit), never the reverse
-    if (dir == DIR_CLIENT && decision_pending[DIR_EXCHANGE].size() > 0 &&
-        decision_pending[DIR_EXCHANGE][0].cycle < m.cycle)
-      alb_log::check(0, $sformatf(
-                     "client op 35=%s of session %0d (last beat %0d) decided at %0d ahead of an exchange op 35=%s of session %0d (last beat %0d)",
-                     m.value(35), m.session, m.cycle, g_cycle,
-                     decision_pending[DIR_EXCHANGE][0].value(35),
-                     decision_pending[DIR_EXCHANGE][0].session,
-                     decision_pending[DIR_EXCHANGE][0].cycle));
+    sb.check_decision_order(dir, m, decision_pending[1-dir].size() > 0 ?
+                            decision_pending[1-dir][0] : null);
     if (key_in_flight(m)) model.hit("ClOrdID match in flight");
     if (order_by_probe) model.process(m, g_cycle);
     latency = g_cycle - m.cycle;
@@ -774,6 +767,8 @@ class alb_env;
              decision_max[0], decision_max[1], decisions[0], decisions[1]);
     $display("first-byte latency max: %0d cycles over %0d forwarded orders", sb.first_byte_max,
              sb.first_byte_count);
+    $display("exchange decisions passing a client op that needs a reject credit: %0d",
+             sb.credit_passes);
     $display("%0d passed, %0d failed", alb_log::passed, alb_log::failed);
 `ifdef VERILATOR
     // With +verilator+error+limit+N every failure is counted and the run goes on, and the exit

@@ -96,6 +96,11 @@ class alb_scoreboard;
   // Forwarded exchange-out orders seen, for the exchange model
   mailbox #(string) exchange_seen[64];
   bit watch_exchange;
+  // Reject reports decided but not yet whole on client out, and the last cycle one was owed
+  int rejects_owed;
+  longint rejects_owed_until = -1;
+  int credit_passes;
+  alb_rx_msg last_decided[2];
 
   function new(int sessions);
     this.sessions = sessions;
@@ -111,6 +116,9 @@ class alb_scoreboard;
     for (int o = 0; o < 2; o++) for (int s = 0; s < 64; s++) next_seq[o][s] = 1;
     last_exec_id = 0;
     foreach (has_last[s]) has_last[s] = 0;
+    rejects_owed = 0;
+    rejects_owed_until = -1;
+    last_decided = '{null, null};
   endfunction
 
   function int slot(int out, int session, int source);
@@ -126,6 +134,7 @@ class alb_scoreboard;
     item.in_cycle = in_cycle;
     item.what = what;
     pending[slot(out, session, source)].push_back(item);
+    if (out == OUT_CLIENT && source == SRC_REJECT) rejects_owed++;
   endfunction
 
   function void expect_admin(int dir, int cause, int session, string text);
@@ -187,6 +196,10 @@ class alb_scoreboard;
               ));
         end
         void'(pending[index].pop_front());
+        if (out == OUT_CLIENT && source == SRC_REJECT) begin
+          rejects_owed -= depth + 1;
+          rejects_owed_until = g_cycle;
+        end
         if (item.renumber) next_seq[out][session]++;
         if (source == SRC_REJECT && find_text(wanted, {string'(SOH), "35=8", string'(SOH)}) > 0)
           last_exec_id++;
@@ -292,6 +305,44 @@ class alb_scoreboard;
     last_end[session] = g_cycle;
     last_beats[session] = beats;
     last_cuts[session] = cuts;
+  endfunction
+
+  // Every client op except 0, 1, 2, 3, 4, 5 and A can end in a reject report, so it needs a
+  // reject credit before it issues
+  function bit takes_reject_credit(alb_rx_msg m);
+    string msg_type = m.value(35);
+    return !(msg_type == "0" || msg_type == "1" || msg_type == "2" || msg_type == "3" ||
+             msg_type == "4" || msg_type == "5" || msg_type == "A");
+  endfunction
+
+  // Decision order across directions. An op decided now must not leave behind an undecided op
+  // of the other direction that completed earlier (oldest is that direction's oldest undecided
+  // op). The one exception is an exchange op passing a client op that waits for a reject credit.
+  // The specification gives no credit count, so we accept the pass when the client op needs a
+  // credit and client out owed a reject report at some cycle since the exchange op completed,
+  // which every credit wait requires.
+  function void check_decision_order(int dir, alb_rx_msg m, alb_rx_msg oldest);
+    alb_rx_msg previous = last_decided[DIR_CLIENT];
+    bit reports_owed = rejects_owed > 0 || rejects_owed_until >= m.cycle;
+    string behind = "";
+    last_decided[dir] = m;
+    if (oldest == null || oldest.cycle >= m.cycle) return;
+    if (dir == DIR_EXCHANGE && takes_reject_credit(oldest) && reports_owed) begin
+      credit_passes++;
+      return;
+    end
+
+    // A client op that needs no credit but was queued behind one that waited for it is not
+    // covered by the exception, so it is named apart
+    if (dir == DIR_EXCHANGE && reports_owed && previous != null && takes_reject_credit(previous) &&
+        previous.decided >= m.cycle)
+      behind = $sformatf(", queued behind a client op that waited for a reject credit (35=%s of session %0d, decided at %0d)",
+                         previous.value(35), previous.session, previous.decided);
+    alb_log::check(0, $sformatf(
+                   "%s op 35=%s of session %0d (last beat %0d) decided at %0d ahead of %s op 35=%s of session %0d (last beat %0d)%s",
+                   dir == DIR_CLIENT ? "client" : "exchange", m.value(35), m.session, m.cycle,
+                   g_cycle, dir == DIR_CLIENT ? "an exchange" : "a client", oldest.value(35),
+                   oldest.session, oldest.cycle, behind));
   endfunction
 
   function void receive_admin(int cause, int dir, int session, int length, string text,
