@@ -42,6 +42,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_refusal_reuse refusal_reuse;
   alb_test_refusal_load refusal_load;
   alb_test_refusal_abandoned refusal_abandoned;
+  alb_test_refusal_order refusal_order;
   case (name)
     "copy_stream": begin
       copy_stream = new(env);
@@ -198,6 +199,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "refusal_abandoned": begin
       refusal_abandoned = new(env);
       return refusal_abandoned;
+    end
+    "refusal_order": begin
+      refusal_order = new(env);
+      return refusal_order;
     end
     "refusal_load": begin
       refusal_load = new(env);

@@ -574,3 +574,113 @@ class alb_test_refusal_abandoned extends alb_test_pool_exhaustion;
     order_read(s, "A63");
   endtask
 endclass
+
+// A refusal held at issue behind a duplicate D of its ClOrdID, with an order of the refused
+// order's account completing just behind the refusal on another session. The open limit lets
+// that order pass only once the refusal has released the refused order.
+class alb_test_refusal_order extends alb_test_refusal_end;
+  int other = 6;
+
+  function new(alb_env env);
+    super.new(env);
+    name = "refusal_order";
+  endfunction
+
+  function alb_rx_msg find_session_op(int dir, int session, string seq);
+    for (int k = env.op_log.size() - 1; k >= 0; k--)
+      if (env.op_log[k].dir == dir && env.op_log[k].session == session &&
+          env.op_log[k].value(34) == seq)
+        return env.op_log[k];
+    return null;
+  endfunction
+
+  // The duplicate ends lead cycles before the refusal and the late order lag cycles after it.
+  // The late order's last beat is sent apart, so that both client messages can end this close.
+  task race3(alb_fix_msg refused, alb_fix_msg duplicate, alb_fix_msg late, int lead, int lag);
+    string refused_text = refused.build();
+    string duplicate_text = duplicate.build();
+    string late_text = late.build();
+    int refused_beats = (refused_text.len() + 7) / 8;
+    int duplicate_beats = (duplicate_text.len() + 7) / 8;
+    int late_beats = (late_text.len() + 7) / 8;
+    int head_bytes = 8 * (late_beats - 1);
+    int shift = late_beats - 1 + duplicate_beats + lead - refused_beats;
+    int client_idle = 10 + (shift < 0 ? -shift : 0);
+    int exchange_idle = 10 + (shift > 0 ? shift : 0);
+    alb_rx_msg refused_op;
+    alb_rx_msg duplicate_op;
+    alb_rx_msg late_op;
+
+    env.wait_inputs_idle();
+    env.driver[1].push_segment(s, refused_text, exchange_idle);
+    env.driver[0].push_segment(other, late_text.substr(0, head_bytes - 1), client_idle);
+    env.driver[0].push_segment(s, duplicate_text, 0);
+    env.driver[0].push_segment(other, late_text.substr(head_bytes, late_text.len() - 1),
+                               lead + lag - 1);
+    env.drain();
+
+    refused_op = find_session_op(DIR_EXCHANGE, s, refused.get("34"));
+    duplicate_op = find_session_op(DIR_CLIENT, s, duplicate.get("34"));
+    late_op = find_session_op(DIR_CLIENT, other, late.get("34"));
+    if (refused_op == null || duplicate_op == null || late_op == null) begin
+      alb_log::check(0, $sformatf("%s: an op of the race %0d/%0d is missing from the log", name,
+                                  lead, lag));
+      return;
+    end
+    $display("%s: duplicate last beat %0d decision %0d, refusal %0d decision %0d, order %0d decision %0d",
+             name, duplicate_op.cycle, duplicate_op.decided, refused_op.cycle, refused_op.decided,
+             late_op.cycle, late_op.decided);
+    alb_log::check(refused_op.cycle - duplicate_op.cycle == lead &&
+                       late_op.cycle - refused_op.cycle == lag, $sformatf(
+                   "%s: last beats %0d, %0d and %0d, not %0d and %0d cycles apart", name,
+                   duplicate_op.cycle, refused_op.cycle, late_op.cycle, lead, lag));
+    alb_log::check(duplicate_op.decided < refused_op.decided &&
+                       refused_op.decided < late_op.decided, $sformatf(
+                   "%s: duplicate decided at %0d, refusal at %0d, order %0d cycles behind it at %0d, not in completion order",
+                   name, duplicate_op.decided, refused_op.decided, lag, late_op.decided));
+  endtask
+
+  virtual task run();
+    longint unsigned number;
+    int leads[] = '{1, 2, 1, 2, 1, 2};
+    int lags[] = '{1, 1, 2, 2, 3, 3};
+    s192_t refused_notional = env.model.notional(price("6012.25"), quantity("10"), 50);
+    s192_t late_notional = env.model.notional(price("6012.25"), quantity("4"), 50);
+    alb_log::quiet_after = 1_000_000;
+    env.keep_ops = 1;
+    env.wait_init();
+    setup_example(s, 300);
+    env.session_write(other, 3, 1, 1);
+    env.release_session(other);
+
+    foreach (leads[k]) begin
+      string id = $sformatf("R%0d", k);
+      string late_id = $sformatf("L%0d", k);
+      alb_fix_msg late;
+      ids = '{id};
+      forward_client(order(id, "10"), number);
+
+      // One unit short of both orders, so the late order passes only after the release
+      env.account_write(3, env.model.open_notional[3] + late_notional - 1, huge());
+      late = new_order(other, late_id, "ACC3", "ESZ6", "1", "4", "6012.25");
+      race3(refusal(k % 2 ? "3" : "j", number), order(id, "3", "6012.50"), late, leads[k],
+            lags[k]);
+      expect_entry(id, 0, "", "a refusal behind a duplicate");
+      alb_log::check(env.model.find_order(other, late_id) != null, $sformatf(
+                     "%s: the order %0d cycles behind the refusal was rejected, its check missed the release of %0d",
+                     name, lags[k], refused_notional));
+      check_case($sformatf("duplicate %0d cycles ahead of a refusal, order %0d cycles behind",
+                           leads[k], lags[k]));
+      order_read(other, late_id);
+
+      // The late order ends, so every round starts from an empty account
+      env.account_write(3, huge(), huge());
+      if (env.model.find_order(other, late_id) != null) begin
+        env.send_exchange(other, env.execution(other, late_id, "", "4", "4", "ESZ6", "1", 0));
+        env.drain();
+      end
+      env.check_account(3);
+    end
+    check_refusal_latency(env, name);
+  endtask
+endclass
