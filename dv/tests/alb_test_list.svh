@@ -43,6 +43,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_refusal_load refusal_load;
   alb_test_refusal_abandoned refusal_abandoned;
   alb_test_refusal_order refusal_order;
+  alb_test_fill_fallback fill_fallback;
   case (name)
     "copy_stream": begin
       copy_stream = new(env);
@@ -203,6 +204,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "refusal_order": begin
       refusal_order = new(env);
       return refusal_order;
+    end
+    "fill_fallback": begin
+      fill_fallback = new(env);
+      return fill_fallback;
     end
     "refusal_load": begin
       refusal_load = new(env);

@@ -684,3 +684,149 @@ class alb_test_refusal_order extends alb_test_refusal_end;
     check_refusal_latency(env, name);
   endtask
 endclass
+
+// The exchange pairs the 11 of an order that is refused or rejected in flight with the 41 of an
+// open order of another instrument and account. The report falls back to the 41's entry, so
+// its leaves and fill notional take that entry's multiplier.
+class alb_test_fill_fallback extends alb_test_refusal_end;
+  string symbols[3] = '{"ESZ6", "NQH7", "CLF7"};
+  int instrument_of[3] = '{17, 21, 33};
+  string accounts[3] = '{"ACC3", "ACC4", "ACC5"};
+  int account_of[3] = '{3, 4, 5};
+  string prices[3] = '{"6012.25", "18000.50", "75.01"};
+
+  function new(alb_env env);
+    super.new(env);
+    name = "fill_fallback";
+  endfunction
+
+  task setup_book();
+    setup_example(s, 300);
+    env.instrument_write(21, price("0.25"), quantity("1"), 20, 0, price("18000"), quantity(
+                         "100000"), quantity("1000000"));
+    env.instrument_write(33, price("0.01"), quantity("1"), 1000, 0, price("75"), quantity(
+                         "100000"), quantity("1000000"));
+    env.key_add(HT_SYMBOL, "NQH7", 21);
+    env.key_add(HT_SYMBOL, "CLF7", 33);
+    env.key_add(HT_ACCOUNT, "ACC4", 4);
+    env.key_add(HT_ACCOUNT, "ACC5", 5);
+    env.account_write(4, huge(), huge());
+    env.account_write(5, huge(), huge());
+  endtask
+
+  // Client D and exchange report, the report's last beat offset cycles after the D's
+  task race_report(alb_fix_msg client, alb_fix_msg report, int offset);
+    string client_text = client.build();
+    string report_text = report.build();
+    int lead = offset + (client_text.len() + 7) / 8 - (report_text.len() + 7) / 8;
+    env.wait_inputs_idle();
+    env.driver[0].push_segment(s, client_text, 10 + (lead < 0 ? -lead : 0));
+    env.driver[1].push_segment(s, report_text, 10 + (lead > 0 ? lead : 0));
+    env.drain();
+  endtask
+
+  // Exchange numbers are taken as a message is built, so build each report when it is sent
+  function alb_fix_msg fill(string named_id, string open_id, string symbol, string side,
+                            string px, int open_quantity, int last_quantity);
+    alb_fix_msg m = env.execution(s, named_id, open_id, "F",
+                                  open_quantity == last_quantity ? "2" : "1", symbol, side,
+                                  open_quantity - last_quantity);
+    m.add("31", px);
+    m.add("32", $sformatf("%0d", last_quantity));
+    return m;
+  endfunction
+
+  task check_all();
+    for (int k = 0; k < 3; k++) begin
+      env.check_account(account_of[k]);
+      env.check_position(instrument_of[k]);
+    end
+    foreach (ids[k]) order_read(s, ids[k]);
+  endtask
+
+  virtual task run();
+    int rounds = 24;
+    int kinds[3];
+    string kind_names[3] = '{"refused in flight", "rejected in flight", "ended before"};
+    void'($value$plusargs("MESSAGES=%d", rounds));
+    alb_log::quiet_after = 1_000_000;
+    env.keep_ops = 1;
+    env.wait_init();
+    setup_book();
+
+    for (int round = 0; round < rounds; round++) begin
+      int kind = round % 3;
+      int named = $urandom_range(2);
+      int open = (named + 1 + $urandom_range(1)) % 3;
+      string named_id = $sformatf("A%0d", round);
+      string open_id = $sformatf("B%0d", round);
+      string side = $urandom_range(1) ? "1" : "2";
+      int open_quantity = $urandom_range(40, 2);
+      int last_quantity = $urandom_range(open_quantity, 1);
+      longint unsigned number;
+      alb_fix_msg named_order;
+      ids = '{named_id, open_id};
+
+      forward_client(new_order(s, open_id, accounts[open], symbols[open], side,
+                               $sformatf("%0d", open_quantity), prices[open]), number);
+      named_order = new_order(s, named_id, accounts[named], symbols[named], "1", "7",
+                              prices[named]);
+
+      case (kind)
+        // A refusal ends the named order just ahead of the fill
+        0: begin
+          forward_client(named_order, number);
+          env.send(DIR_EXCHANGE, s, refusal(round % 2 ? "3" : "j", number).build());
+          env.send(DIR_EXCHANGE, s, fill(named_id, open_id, symbols[open], side, prices[open],
+                                         open_quantity, last_quantity).build());
+          env.emit(DIR_EXCHANGE);
+          env.drain();
+        end
+        // The named D is still in flight when the fill completes, and fails its quantity check
+        1: begin
+          named_order.set("38", "200000");
+          race_report(named_order, fill(named_id, open_id, symbols[open], side, prices[open],
+                                        open_quantity, last_quantity), 1 + round % 4);
+        end
+        default: begin
+          forward_client(named_order, number);
+          env.send_exchange(s, env.execution(s, named_id, "", "4", "4", symbols[named], "1", 0));
+          env.drain();
+          env.send_exchange(s, fill(named_id, open_id, symbols[open], side, prices[open],
+                                    open_quantity, last_quantity));
+          env.drain();
+        end
+      endcase
+      kinds[kind]++;
+      alb_log::check(env.model.find_order(s, named_id) == null &&
+                         (env.model.find_order(s, open_id) != null) ==
+                         (open_quantity != last_quantity), $sformatf(
+                     "model after the fill of round %0d (%s): %s %s, %s %s", round,
+                     kind_names[kind], named_id, env.model.find_order(s, named_id) == null ?
+                     "ended" : "open", open_id, env.model.find_order(s, open_id) == null ?
+                     "ended" : "open"));
+      $display("%s: round %0d, %s, %s on %s then %0d of %0d filled on %s", name, round,
+               kind_names[kind], named_id, symbols[named], last_quantity, open_quantity,
+               symbols[open]);
+      check_all();
+
+      // The filled order ends and filled notional is cleared, so that each round starts from
+      // zero and a fault shows in its own round only
+      if (env.model.find_order(s, open_id) != null) begin
+        env.send_exchange(s, env.execution(s, open_id, "", "4", "4", symbols[open], side, 0));
+        env.drain();
+      end
+      for (int k = 0; k < 3; k++) begin
+        bit [31:0] data[16];
+        env.command_expect(CMD_GROSS_CLEAR, account_of[k], data, 0, CST_OK, "gross clear");
+        env.model.filled_notional[account_of[k]] = 0;
+      end
+    end
+    check_all();
+    alb_log::check(env.model.cover_count.exists("report 150=F by 41") &&
+                   env.model.cover_count["report 150=F by 41"] == rounds, $sformatf(
+                   "model: %0d of %0d fills fell back to their 41",
+                   env.model.cover_count.exists("report 150=F by 41") ?
+                   env.model.cover_count["report 150=F by 41"] : 0, rounds));
+  endtask
+endclass
