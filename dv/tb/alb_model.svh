@@ -503,8 +503,9 @@ class alb_model;
   // An exchange refusal names our outbound 34 in its first 45. The lookup sees every message
   // whose first beat left exchange out by two cycles after the refusal's last input beat. When
   // the slot holds that number for a client message, the client sees its own 34. When that
-  // message was a D or G, the open entry of its session and 11 ends if a D or G with the same
-  // client 34 inserted it, whichever order that is now.
+  // message was a D or G, the entry that it inserted ends if it is still open. A later order
+  // with the same ClOrdID is untouched, also when it repeats the client 34 after the expected
+  // number was lowered.
   function string translate_refusal(alb_rx_msg m);
     num_t named;
     alb_sent_entry sent;
@@ -550,11 +551,11 @@ class alb_model;
         hit("refusal of an order already ended");
       end else if (!order.origin_valid) begin
         hit("refusal of a ClOrdID entered by the host");
-      end else if (order.origin_seq != client_seq.value) begin
-        hit("refusal of a ClOrdID entered again");
+      end else if (order != sent.order) begin
+        hit(order.origin_seq == client_seq.value ? "refusal spares a later order with the same 34" :
+                "refusal of a ClOrdID entered again");
       end else begin
-        hit(order == sent.order ? "refusal ends an open entry" :
-                "refusal ends a later order with the same 34");
+        hit("refusal ends an open entry");
         end_order(order);
       end
     end

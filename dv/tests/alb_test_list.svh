@@ -44,6 +44,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_refusal_abandoned refusal_abandoned;
   alb_test_refusal_order refusal_order;
   alb_test_fill_fallback fill_fallback;
+  alb_test_refusal_epoch refusal_epoch;
   case (name)
     "copy_stream": begin
       copy_stream = new(env);
@@ -208,6 +209,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "fill_fallback": begin
       fill_fallback = new(env);
       return fill_fallback;
+    end
+    "refusal_epoch": begin
+      refusal_epoch = new(env);
+      return refusal_epoch;
     end
     "refusal_load": begin
       refusal_load = new(env);

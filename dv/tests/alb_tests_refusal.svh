@@ -108,6 +108,7 @@ class alb_test_refusal_end extends alb_test_refseq_translation;
     longint unsigned target_number;
     longint unsigned other_number;
     longint duplicates;
+    string again_seq;
     int offsets[] = '{1, 2, 3, 4, 8, -2};
     alb_fix_msg m;
     alb_fix_msg refused;
@@ -369,7 +370,7 @@ class alb_test_refusal_end extends alb_test_refseq_translation;
     check_case("refusal on a killed session");
 
     // After a SequenceReset lowered the client's numbers, a D that repeats the ClOrdID and 34 of
-    // a canceled D is ended by a refusal of the first one
+    // a canceled D is not ended by a refusal of the first one
     ids.push_back("T1");
     forward_client(order("T1", "4"), number);
     exchange(env.execution(s, "T1", "", "4", "4", "ESZ6", "1", 0));
@@ -382,9 +383,11 @@ class alb_test_refusal_end extends alb_test_refseq_translation;
     env.next_seq[DIR_CLIENT][s] -= 2;
     forward_client(order("T1", "6"), other_number);
     check_case("D repeating ClOrdID and 34 after a SequenceReset");
+    again_seq = number_text(env.next_seq[DIR_CLIENT][s] - 1);
     exchange(refusal("3", number));
-    expect_entry("T1", 0, "", "a refusal naming an order with the same ClOrdID and 34");
+    expect_entry("T1", 1, again_seq, "a refusal naming an earlier order with the same ClOrdID and 34");
     check_case("refusal naming an earlier order with the same ClOrdID and 34");
+    exchange(env.execution(s, "T1", "", "4", "4", "ESZ6", "1", 0));
 
     // The same after a 150=8, with the D one cycle behind the refusal: the refusal is decided
     // first and finds nothing, so the D's order stays open
@@ -403,16 +406,18 @@ class alb_test_refusal_end extends alb_test_refseq_translation;
     expect_entry("T2", 1, again.get("34"), "a D repeating ClOrdID and 34 just behind a refusal");
     check_case("D repeating ClOrdID and 34 one cycle behind a refusal of the first");
 
-    // A SESSION_WRITE that lowers the client's expected 34 has the same effect
+    // The same after a SESSION_WRITE lowered the client's expected 34
     ids.push_back("W1");
     forward_client(order("W1", "4"), number);
     exchange(env.execution(s, "W1", "", "4", "4", "ESZ6", "1", 0));
     env.next_seq[DIR_CLIENT][s]--;
     env.session_write(s, 1, env.next_seq[DIR_CLIENT][s], 0);
     forward_client(order("W1", "5"), other_number);
+    again_seq = number_text(env.next_seq[DIR_CLIENT][s] - 1);
     exchange(refusal("3", number));
-    expect_entry("W1", 0, "", "a refusal naming an order with the same ClOrdID and 34");
+    expect_entry("W1", 1, again_seq, "a refusal naming an earlier order with the same ClOrdID and 34");
     check_case("refusal after a SESSION_WRITE lowered the client's 34");
+    exchange(env.execution(s, "W1", "", "4", "4", "ESZ6", "1", 0));
 
     // The refusal's own 11, 41, 150, 39 and 151 are ignored, also when 11 appears twice
     ids.push_back("F1");
@@ -828,5 +833,83 @@ class alb_test_fill_fallback extends alb_test_refusal_end;
                    "model: %0d of %0d fills fell back to their 41",
                    env.model.cover_count.exists("report 150=F by 41") ?
                    env.model.cover_count["report 150=F by 41"] : 0, rounds));
+  endtask
+endclass
+
+// A refusal ends only the entry that its own forwarded order inserted, also after the client's
+// expected 34 was lowered and a later order repeated session, ClOrdID and 34
+class alb_test_refusal_epoch extends alb_test_refusal_end;
+  function new(alb_env env);
+    super.new(env);
+    name = "refusal_epoch";
+  endfunction
+
+  // Sets the client's expected 34 back to target, by a SequenceReset or by SESSION_WRITE
+  task lower(longint unsigned target, bit by_reset);
+    if (by_reset) begin
+      alb_fix_msg m = header(DIR_CLIENT, s, "4");
+      m.add("36", number_text(target));
+      m.add("123", "N");
+      send_client(s, m);
+      env.drain();
+      env.release_session(s);
+    end else begin
+      env.session_write(s, 1, target, 0);
+    end
+    env.next_seq[DIR_CLIENT][s] = target;
+  endtask
+
+  // First order, its end on exchange in, the expected 34 lowered, a second order repeating
+  // the first's ClOrdID and 34, then the exchange's refusal of the first
+  task epoch_case(string id, string first_end, bit by_reset, bit replace_first, string what);
+    longint unsigned first_number;
+    longint unsigned second_number;
+    string first_seq;
+    string second_seq;
+    ids.push_back(id);
+    if (replace_first) begin
+      string target = {id, "T"};
+      ids.push_back(target);
+      forward_client(order(target, "10"), first_number);
+      first_seq = number_text(env.next_seq[DIR_CLIENT][s]);
+      forward_client(replace(s, id, target, "ACC3", "ESZ6", "1", "8", "6012.25"), first_number);
+      exchange(env.execution(s, id, target, "5", "0", "ESZ6", "1", 8));
+    end else begin
+      first_seq = number_text(env.next_seq[DIR_CLIENT][s]);
+      forward_client(order(id, "4"), first_number);
+    end
+    exchange(env.execution(s, id, "", first_end, first_end, "ESZ6", "1", 0));
+    expect_entry(id, 0, "", {"150=", first_end, " of the first order"});
+    lower(first_seq.atoi(), by_reset);
+    second_seq = number_text(env.next_seq[DIR_CLIENT][s]);
+    alb_log::check(second_seq == first_seq, $sformatf(
+                   "%s: the second order takes 34=%s, the first had %s", name, second_seq,
+                   first_seq));
+    forward_client(order(id, "6"), second_number);
+    check_case({what, ": second order open"});
+
+    exchange(refusal(by_reset ? "3" : "j", first_number));
+    expect_entry(id, 1, second_seq, {what, ", refusal of the first order"});
+    check_case({what, ": refusal of the first order"});
+
+    // The second order's own refusal ends it
+    exchange(refusal(by_reset ? "j" : "3", second_number));
+    expect_entry(id, 0, "", {what, ", refusal of the second order"});
+    check_case({what, ": refusal of the second order"});
+  endtask
+
+  virtual task run();
+    alb_log::quiet_after = 1_000_000;
+    env.keep_ops = 1;
+    env.wait_init();
+    setup_example(s, 300);
+    epoch_case("E1", "4", 1, 0, "D canceled, SequenceReset");
+    epoch_case("E2", "8", 0, 0, "D rejected by the exchange, SESSION_WRITE");
+    epoch_case("E3", "C", 1, 0, "D expired, SequenceReset");
+    epoch_case("E4", "4", 0, 1, "live G canceled, SESSION_WRITE");
+    alb_log::check(env.model.cover_count.exists("refusal spares a later order with the same 34") &&
+                   env.model.cover_count["refusal spares a later order with the same 34"] == 4,
+                   "model: a refusal of a first order did not find the second in its place");
+    check_refusal_latency(env, name);
   endtask
 endclass
