@@ -165,7 +165,7 @@ class alb_scoreboard;
     string wanted = item.text;
     // 35=8 rejects leave in one queue, so their 17 counts up across all sessions
     if (source == SRC_REJECT && find_text(wanted, {string'(SOH), "35=8", string'(SOH)}) > 0)
-      wanted = replace_field(wanted, "17", $sformatf("%0d", last_exec_id + 1));
+      wanted = frame_message(replace_field(wanted, "17", $sformatf("%0d", last_exec_id + 1)));
     return item.renumber ? renumber_message(wanted, next_seq[out][session]) : wanted;
   endfunction
 
