@@ -45,6 +45,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_refusal_order refusal_order;
   alb_test_fill_fallback fill_fallback;
   alb_test_refusal_epoch refusal_epoch;
+  alb_test_table_full_race table_full_race;
   case (name)
     "copy_stream": begin
       copy_stream = new(env);
@@ -213,6 +214,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "refusal_epoch": begin
       refusal_epoch = new(env);
       return refusal_epoch;
+    end
+    "table_full_race": begin
+      table_full_race = new(env);
+      return table_full_race;
     end
     "refusal_load": begin
       refusal_load = new(env);

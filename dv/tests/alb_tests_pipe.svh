@@ -845,3 +845,287 @@ class alb_test_rejected_claim extends alb_test_pipe_base;
     foreach (keys[k]) order_read(s, keys[k]);
   endtask
 endclass
+
+// Table full with inserts and ends in flight, while the stash stands one or two entries from
+// full. Each group of keys shares both buckets, so a group of four fills its slots and every
+// further key of it needs the stash. The model sees no op in flight, so its answer is the
+// specified one.
+class alb_test_table_full_race extends alb_test_pipe_base;
+  localparam int STASH_GROUPS = 7;
+  localparam int RACE_GROUPS = 4;
+  localparam int VICTIM_GROUPS = 6;
+  localparam int GROUPS = STASH_GROUPS + RACE_GROUPS + VICTIM_GROUPS;
+  localparam int PER_GROUP = 6;
+  int s = 1;
+  string keys[$];
+  int next_key[GROUPS];
+  // Open keys that stay from one race to the next, per group
+  string members[GROUPS][$];
+  int victims_used;
+  // Keys of another session, whose buckets no key of the test session uses
+  int other = 2;
+  string other_keys[$];
+  string opened[$];
+  int rounds;
+
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  function string take_key(int group);
+    alb_log::require(next_key[group] < PER_GROUP, $sformatf("group %0d has no unused key left",
+                                                             group));
+    return keys[group*PER_GROUP+next_key[group]++];
+  endfunction
+
+  function alb_fix_msg valid_order(string id);
+    return short_order(s, id, "1", "1", "6010");
+  endfunction
+
+  // Rejected for open notional on account 4, after every check that comes ahead of table full
+  function alb_fix_msg rejected_order(string id);
+    alb_fix_msg m = short_order(s, id, "1", "1", "6010");
+    m.set("1", "ACC4");
+    return m;
+  endfunction
+
+  // Stash entries in use: one per group of five
+  task set_stash_free(int free);
+    for (int g = 0; g < STASH_GROUPS; g++) begin
+      int want = g < 8 - free ? 5 : 4;
+      while (members[g].size() < want) begin
+        members[g].push_back(take_key(g));
+        env.send(DIR_CLIENT, s, valid_order(members[g][$]).build());
+      end
+    end
+    env.emit(DIR_CLIENT);
+    settle();
+    repeat (500) @(posedge env.ctrl_vif.clk);
+  endtask
+
+  // Ends every order that a race opened, then gives the mover time to settle. The host ends
+  // them, so that an order that the design refused against the rule costs one failed command
+  // here rather than an unknown-order report.
+  task clean_up();
+    foreach (opened[k])
+      if (env.model.find_order(s, opened[k]) != null) begin
+        bit [31:0] data[16];
+        string_words(opened[k], 5, data, 0);
+        env.command_expect(CMD_ORDER_END, s, data, 5, CST_OK, {"order end ", opened[k]});
+        env.model.end_order(env.model.find_order(s, opened[k]));
+      end
+    opened.delete();
+    repeat (500) @(posedge env.ctrl_vif.clk);
+  endtask
+
+  // The outcome that the rule gives, checked on the model before its outputs are compared
+  function void expect_open(string id, bit open, string what);
+    alb_log::check((env.model.find_order(s, id) != null) == open, $sformatf(
+                   "model, %s: %s %s, the rule gives %s", what, id,
+                   env.model.find_order(s, id) != null ? "accepted" : "not accepted",
+                   open ? "accepted" : "not accepted"));
+  endfunction
+
+  function void check_round(string what, string ids[$]);
+    $display("table_full_race: %s", what);
+    foreach (ids[k]) opened.push_back(ids[k]);
+  endfunction
+
+  // Client orders back to back in one segment, each in flight when the next completes
+  task burst(alb_fix_msg orders[$]);
+    foreach (orders[k]) env.send(DIR_CLIENT, s, orders[k].build());
+    env.emit(DIR_CLIENT);
+    settle();
+  endtask
+
+  // Key of a race position. Positions cycle over the race groups, and a key is used again
+  // once its order has ended.
+  function string race_key(int position);
+    return keys[(STASH_GROUPS+position%RACE_GROUPS)*PER_GROUP+4+position/RACE_GROUPS];
+  endfunction
+
+  // Inserts back to back that need the stash, V valid and R rejected, so that the later ones
+  // find the free entries held by the earlier ones. By the rule the first valid ones take the
+  // free entries, and every valid one after them is refused.
+  task held_places(int free, string pattern);
+    string tag = $sformatf("%0d free, %s", free, pattern);
+    string ids[$];
+    alb_fix_msg orders[$];
+    int places = free;
+    longint full_before = env.model.counters[CNT_REASON_BASE+RSN_TABLE_FULL];
+    int refused = 0;
+    for (int k = 0; k < pattern.len(); k++) begin
+      ids.push_back(race_key(k));
+      orders.push_back(pattern[k] == "V" ? valid_order(ids[k]) : rejected_order(ids[k]));
+    end
+    burst(orders);
+    for (int k = 0; k < pattern.len(); k++) begin
+      bit open = pattern[k] == "V" && places > 0;
+      if (pattern[k] == "V" && places == 0) refused++;
+      if (open) places--;
+      expect_open(ids[k], open, $sformatf("%s, position %0d", tag, k));
+    end
+    alb_log::check(env.model.counters[CNT_REASON_BASE+RSN_TABLE_FULL] == full_before + refused,
+                   $sformatf("model, %s: %0d orders refused as table full, the rule gives %0d",
+                             tag, env.model.counters[CNT_REASON_BASE+RSN_TABLE_FULL] - full_before,
+                             refused));
+    check_round(tag, ids);
+  endtask
+
+  // A rejected insert of the other session ends gap cycles ahead of a valid one, while every
+  // free entry but the one it holds is taken. The valid one's last beat is sent apart so that
+  // the two can end this close on one input.
+  task close_pair(int free, int gap);
+    string tag = $sformatf("%0d free, rejected insert %0d cycles ahead", free, gap);
+    string ids[$];
+    string rejected = other_keys[4];
+    string client_text = "";
+    string late_text;
+    alb_fix_msg rejected_msg = short_order(other, rejected, "1", "1", "6010");
+    int head_bytes;
+    for (int k = 0; k < free; k++) ids.push_back(race_key(k));
+    rejected_msg.set("1", "ACC4");
+    for (int k = 0; k < free - 1; k++) client_text = {client_text, valid_order(ids[k]).build()};
+    late_text = valid_order(ids[free-1]).build();
+    head_bytes = 8 * ((late_text.len() + 7) / 8 - 1);
+    env.wait_inputs_idle();
+    if (client_text != "") env.driver[0].push_segment(s, client_text, 10);
+    env.driver[0].push_segment(s, late_text.substr(0, head_bytes - 1), client_text == "" ? 10 : 0);
+    env.driver[0].push_segment(other, rejected_msg.build(), 0);
+    env.driver[0].push_segment(s, late_text.substr(head_bytes, late_text.len() - 1), gap - 1);
+    settle();
+    alb_log::check(env.model.find_order(other, rejected) == null, $sformatf(
+                   "model, %s: the rejected insert is open", tag));
+    foreach (ids[k]) expect_open(ids[k], 1, tag);
+    check_round(tag, ids);
+  endtask
+
+  // An end on exchange in frees a slot of a full group just ahead of an insert of that group,
+  // while the free stash entries are taken by inserts right ahead of it. Each race has a group
+  // of its own, so that a wrong answer does not carry into the next race.
+  task deleted_slot(int free, int offset, bit by_fill);
+    int victim = STASH_GROUPS + RACE_GROUPS + victims_used++;
+    string tag = $sformatf("%0d free, insert %0d cycles behind the %s", free, offset,
+                           by_fill ? "fill" : "cancel");
+    string held[$];
+    string ended = members[victim].pop_front();
+    string inserted;
+    string client_text = "";
+    string report_text;
+    alb_fix_msg report;
+    int client_beats;
+    int report_beats;
+    int lead;
+    for (int k = 0; k < free; k++) held.push_back(race_key(k));
+    inserted = take_key(victim);
+    foreach (held[k]) client_text = {client_text, valid_order(held[k]).build()};
+    client_text = {client_text, valid_order(inserted).build()};
+    if (by_fill) begin
+      report = short_report(s, ended, "", "F", "0");
+      report.add("31", "6010");
+      report.add("32", "1");
+    end else begin
+      report = short_report(s, ended, "", "4", "0");
+    end
+    report_text = report.build();
+
+    // Last beats offset cycles apart; every client order is in one segment
+    client_beats = (client_text.len() + 7) / 8;
+    report_beats = (report_text.len() + 7) / 8;
+    lead = offset + report_beats - client_beats;
+    env.wait_inputs_idle();
+    env.driver[0].push_segment(s, client_text, 10 + (lead > 0 ? lead : 0));
+    env.driver[1].push_segment(s, report_text, 10 + (lead < 0 ? -lead : 0));
+    settle();
+
+    foreach (held[k]) expect_open(held[k], 1, {tag, ", takes a free stash entry"});
+    expect_open(ended, 0, {tag, ", ended"});
+    expect_open(inserted, 1, {tag, ", takes the slot that the end frees"});
+    held.push_back(inserted);
+    check_round(tag, held);
+    foreach (members[victim][k]) order_read(s, members[victim][k]);
+  endtask
+
+  // One group of the other session whose buckets differ from every bucket of the test
+  // session's groups, filled to its four slots
+  task other_group();
+    string found[$];
+    int taken[2][int];
+    foreach (keys[k])
+      for (int way = 0; way < 2; way++) taken[way][env.model.order_bucket(s, keys[k], way)] = 1;
+    colliding_groups(other, 4, PER_GROUP, found);
+    for (int g = 0; g < 4 && other_keys.size() == 0; g++) begin
+      bit clear = 1;
+      for (int way = 0; way < 2; way++)
+        if (taken[way].exists(env.model.order_bucket(other, found[g*PER_GROUP], way))) clear = 0;
+      if (clear) for (int k = 0; k < PER_GROUP; k++) other_keys.push_back(found[g*PER_GROUP+k]);
+    end
+    alb_log::require(other_keys.size() == PER_GROUP,
+                     "no group of the other session keeps clear of the test session's buckets");
+    for (int k = 0; k < 4; k++)
+      env.send(DIR_CLIENT, other, short_order(other, other_keys[k], "1", "1", "6010").build());
+    env.emit(DIR_CLIENT);
+    settle();
+  endtask
+
+  task check_entries();
+    foreach (opened[k]) order_read(s, opened[k]);
+    env.check_account(3);
+    env.check_account(4);
+  endtask
+
+  virtual task run();
+    longint stash_inserts;
+    alb_log::quiet_after = 1_000_000;
+    env.wait_init();
+    setup_example(s, 1);
+    env.key_add(HT_ACCOUNT, "ACC4", 4);
+    env.account_write(4, 0, huge());
+    colliding_groups(s, GROUPS, PER_GROUP, keys);
+    env.session_write(other, 3, 1, 1);
+    env.release_session(other);
+    other_group();
+    env.segment_min[DIR_CLIENT] = 1024;
+    env.segment_max[DIR_CLIENT] = 1024;
+    env.segment_min[DIR_EXCHANGE] = 1024;
+    env.segment_max[DIR_EXCHANGE] = 1024;
+
+    // Every race and victim group fills its four slots
+    for (int g = STASH_GROUPS; g < GROUPS; g++)
+      for (int k = 0; k < 4; k++) begin
+        members[g].push_back(take_key(g));
+        env.send(DIR_CLIENT, s, valid_order(members[g][$]).build());
+      end
+    env.emit(DIR_CLIENT);
+    settle();
+
+    for (int free = 2; free >= 1; free--) begin
+      set_stash_free(free);
+      for (int bits = 1; bits < 16; bits++) begin
+        string pattern = "";
+        for (int k = 3; k >= 0; k--) pattern = {pattern, bits[k] ? "R" : "V"};
+        held_places(free, pattern);
+        check_entries();
+        clean_up();
+      end
+      for (int gap = 1; gap <= 3; gap++) begin
+        close_pair(free, gap);
+        check_entries();
+        clean_up();
+      end
+      for (int offset = 1; offset <= 3; offset++) begin
+        deleted_slot(free, offset, offset == 2);
+        check_entries();
+        clean_up();
+      end
+    end
+
+    env.drain();
+    read_counter(CNT_STASH_INSERTS, stash_inserts);
+    $display("table_full_race: stash inserts %0d", stash_inserts);
+    foreach (keys[k]) order_read(s, keys[k]);
+    env.check_account(3);
+    env.check_account(4);
+    env.check_position(17);
+  endtask
+endclass
