@@ -46,6 +46,8 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_fill_fallback fill_fallback;
   alb_test_refusal_epoch refusal_epoch;
   alb_test_table_full_race table_full_race;
+  alb_test_instr_recip instr_recip;
+  alb_test_kill_busy kill_busy;
   case (name)
     "copy_stream": begin
       copy_stream = new(env);
@@ -218,6 +220,14 @@ function automatic alb_test create_test(string name, alb_env env);
     "table_full_race": begin
       table_full_race = new(env);
       return table_full_race;
+    end
+    "instr_recip": begin
+      instr_recip = new(env);
+      return instr_recip;
+    end
+    "kill_busy": begin
+      kill_busy = new(env);
+      return kill_busy;
     end
     "refusal_load": begin
       refusal_load = new(env);

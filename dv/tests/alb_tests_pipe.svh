@@ -1129,3 +1129,222 @@ class alb_test_table_full_race extends alb_test_pipe_base;
     env.check_position(17);
   endtask
 endclass
+
+// INSTR_WRITE of a new tick and lot, which waits for its reciprocals, under the target load.
+// Orders that complete while it is busy are on both grids, so the old and the new contents
+// give one outcome and only a mix of them can reject one. Orders before the command and after
+// its answer are on one grid only.
+class alb_test_instr_recip extends alb_test_pipe_base;
+  localparam int INSTRUMENT = 17;
+  int order_session = 1;
+  int rounds = 8;
+  int order_id;
+  int busy_polls;
+  int window_orders;
+  // Tick, lot, a price and a quantity on that grid alone
+  string ticks[2] = '{"0.25", "0.1"};
+  string lots[2] = '{"1", "2"};
+  string grid_prices[2] = '{"6010.25", "6010.3"};
+  string grid_quantities[2] = '{"3", "2"};
+
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  task start_load();
+    setup_load();
+    for (int k = 3; k < sessions; k++) begin
+      env.session_write(k, 3, 1, 1);
+      env.release_session(k);
+    end
+    pace_inputs();
+    load_first_session = 3;
+    load_recycle = 1;
+    fork
+      load();
+    join_none
+    repeat (500) @(posedge env.ctrl_vif.clk);
+  endtask
+
+  function alb_fix_msg next_order(string account, string qty, string px);
+    return new_order(order_session, $sformatf("P%0d", order_id++), account, "ESZ6", "1", qty, px);
+  endfunction
+
+  // The command's registers and code, without waiting for its answer
+  task instrument_write_start(int record);
+    bit [31:0] data[16];
+    alb_instrument entry = env.model.instrument(INSTRUMENT);
+    env.put_wide(data, 0, 2, price(ticks[record]));
+    env.put_wide(data, 2, 2, quantity(lots[record]));
+    data[4] = {16'(entry.band), 16'(entry.multiplier)};
+    env.put_wide(data, 5, 2, entry.reference_price);
+    env.put_wide(data, 7, 2, entry.max_quantity);
+    env.put_wide(data, 9, 2, entry.position_limit);
+    env.reg_write(REG_CMD_INDEX, INSTRUMENT);
+    for (int k = 0; k < 11; k++) env.reg_write(REG_CMD_DATA + 4 * k, data[k]);
+    env.reg_write(REG_CMD, CMD_INSTR_WRITE);
+  endtask
+
+  function void model_record(int record);
+    alb_instrument entry = env.model.instrument(INSTRUMENT);
+    entry.tick = price(ticks[record]);
+    entry.lot = quantity(lots[record]);
+  endfunction
+
+  task command_busy(output bit busy);
+    bit [31:0] result;
+    env.reg_read(REG_CMD_RESULT, result);
+    busy = result[0];
+    if (busy) busy_polls++;
+  endtask
+
+  task wait_answer();
+    bit busy;
+    int polls = 0;
+    do begin
+      command_busy(busy);
+      polls++;
+    end while (busy && polls < 5000);
+    alb_log::check(!busy, "INSTR_WRITE never finished");
+  endtask
+
+  // Orders on both grids while the command is busy
+  task both_grids(ref bit done);
+    while (!done) begin
+      send_own(DIR_CLIENT, order_session, next_order("ACC3", "4", "6010.5"));
+      window_orders++;
+      repeat (12) @(posedge env.ctrl_vif.clk);
+    end
+  endtask
+
+  virtual task run();
+    void'($value$plusargs("MESSAGES=%d", rounds));
+    alb_log::quiet_after = 1_000_000;
+    env.wait_init();
+    setup_example(order_session, 1);
+    start_load();
+
+    for (int round = 0; round < rounds; round++) begin
+      int record = (round + 1) % 2;
+      bit done = 0;
+      int polls_before = busy_polls;
+
+      // On the old grid only: accepted before the command
+      send_own(DIR_CLIENT, order_session, next_order("ACC3", grid_quantities[1-record],
+                                                     grid_prices[1-record]));
+      wait_decided(DIR_CLIENT, order_session);
+
+      instrument_write_start(record);
+      fork
+        both_grids(done);
+      join_none
+      wait_answer();
+      done = 1;
+      model_record(record);
+      wait_decided(DIR_CLIENT, order_session);
+      $display("instr_recip: round %0d, tick %s lot %s, busy for %0d polls, %0d orders on both grids",
+               round, ticks[record], lots[record], busy_polls - polls_before, window_orders);
+
+      // On the new grid only: accepted after the answer, and rejected on the old one
+      send_own(DIR_CLIENT, order_session, next_order("ACC3", grid_quantities[record],
+                                                     grid_prices[record]));
+      send_own(DIR_CLIENT, order_session, next_order("ACC3", grid_quantities[1-record],
+                                                     grid_prices[1-record]));
+      wait_decided(DIR_CLIENT, order_session);
+    end
+
+    stop_load();
+    env.drain();
+    alb_log::check(busy_polls >= rounds, $sformatf(
+                   "INSTR_WRITE was seen busy %0d times in %0d rounds, so orders rarely met it busy",
+                   busy_polls, rounds));
+    alb_log::check(env.model.counters[CNT_REASON_BASE+RSN_OFF_TICK] +
+                   env.model.counters[CNT_REASON_BASE+RSN_OFF_LOT] == rounds, $sformatf(
+                   "model: %0d orders off the grid, the test sends one a round after the answer",
+                   env.model.counters[CNT_REASON_BASE+RSN_OFF_TICK] +
+                   env.model.counters[CNT_REASON_BASE+RSN_OFF_LOT]));
+    env.check_account(3);
+    env.check_account(7);
+    env.check_position(INSTRUMENT);
+    check_latency();
+  endtask
+endclass
+
+// A kill-bit write sent while an INSTR_WRITE waits for its reciprocals is taken only after
+// the command, and answered once it has taken effect. Orders after the answer must see the new
+// tick and lot together with the new kill bit.
+class alb_test_kill_busy extends alb_test_instr_recip;
+  localparam int KILL_ACCOUNT = 20;
+
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  task kill_write(bit value);
+    bit [31:0] word;
+    env.model.account_kill[KILL_ACCOUNT] = value;
+    for (int a = 0; a < 32; a++) word[a] = env.model.account_kill[32*(KILL_ACCOUNT/32)+a];
+    env.reg_write(REG_ACCOUNT_KILL + 4 * (KILL_ACCOUNT / 32), word);
+  endtask
+
+  virtual task run();
+    void'($value$plusargs("MESSAGES=%d", rounds));
+    alb_log::quiet_after = 1_000_000;
+    env.wait_init();
+    setup_example(order_session, 1);
+    env.key_add(HT_ACCOUNT, "KILLACC", KILL_ACCOUNT);
+    env.account_write(KILL_ACCOUNT, huge(), huge());
+    start_load();
+
+    for (int round = 0; round < rounds; round++) begin
+      int record = (round + 1) % 2;
+      bit clear = round % 2 == 0;
+      bit busy;
+      longint sent;
+      longint answered;
+      env.set_account_kill(KILL_ACCOUNT, clear);
+
+      // Before the command: the old grid and the old kill bit
+      send_own(DIR_CLIENT, order_session, next_order("KILLACC", grid_quantities[1-record],
+                                                     grid_prices[1-record]));
+      wait_decided(DIR_CLIENT, order_session);
+
+      instrument_write_start(record);
+      command_busy(busy);
+      alb_log::check(busy, $sformatf(
+                     "round %0d: INSTR_WRITE already answered when the kill write was sent", round));
+      sent = g_cycle;
+      kill_write(!clear);
+      answered = g_cycle;
+
+      // The command must have taken effect before the kill write was answered
+      command_busy(busy);
+      alb_log::check(!busy, $sformatf(
+                     "round %0d: kill write sent at %0d answered at %0d while the INSTR_WRITE was still busy",
+                     round, sent, answered));
+      model_record(record);
+      wait_answer();
+      $display("kill_busy: round %0d, kill %0d behind INSTR_WRITE, write answered after %0d cycles",
+               round, !clear, answered - sent);
+
+      // After the answer: the new grid with the new kill bit, and the old grid rejected
+      send_own(DIR_CLIENT, order_session, next_order("KILLACC", grid_quantities[record],
+                                                     grid_prices[record]));
+      send_own(DIR_CLIENT, order_session, next_order("KILLACC", grid_quantities[1-record],
+                                                     grid_prices[1-record]));
+      wait_decided(DIR_CLIENT, order_session);
+    end
+
+    stop_load();
+    env.drain();
+    alb_log::check(env.model.counters[CNT_REASON_BASE+RSN_ACCOUNT_KILL] > 0 &&
+                   env.model.find_order(order_session, "P1") != null, $sformatf(
+                   "model: %0d orders rejected as killed, P1 %s",
+                   env.model.counters[CNT_REASON_BASE+RSN_ACCOUNT_KILL],
+                   env.model.find_order(order_session, "P1") != null ? "open" : "not open"));
+    env.check_account(KILL_ACCOUNT);
+    env.check_account(7);
+    env.check_position(INSTRUMENT);
+    check_latency();
+  endtask
+endclass
