@@ -503,9 +503,8 @@ class alb_model;
   // An exchange refusal names our outbound 34 in its first 45. The lookup sees every message
   // whose first beat left exchange out by two cycles after the refusal's last input beat. When
   // the slot holds that number for a client message, the client sees its own 34. When that
-  // message was a D or G, the entry that it inserted ends if it is still open. A later order
-  // with the same ClOrdID is untouched, also when it repeats the client 34 after the expected
-  // number was lowered.
+  // message was a D or G, the open entry of its session and 11 ends if that very D or G
+  // inserted it. A later order that repeats the 11 and the 34 is left alone.
   function string translate_refusal(alb_rx_msg m);
     num_t named;
     alb_sent_entry sent;
@@ -551,9 +550,10 @@ class alb_model;
         hit("refusal of an order already ended");
       end else if (!order.origin_valid) begin
         hit("refusal of a ClOrdID entered by the host");
+      end else if (order.origin_seq != client_seq.value) begin
+        hit("refusal of a ClOrdID entered again");
       end else if (order != sent.order) begin
-        hit(order.origin_seq == client_seq.value ? "refusal spares a later order with the same 34" :
-                "refusal of a ClOrdID entered again");
+        hit("refusal of a later order with the same ClOrdID and 34");
       end else begin
         hit("refusal ends an open entry");
         end_order(order);

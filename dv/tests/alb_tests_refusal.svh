@@ -108,7 +108,6 @@ class alb_test_refusal_end extends alb_test_refseq_translation;
     longint unsigned target_number;
     longint unsigned other_number;
     longint duplicates;
-    string again_seq;
     int offsets[] = '{1, 2, 3, 4, 8, -2};
     alb_fix_msg m;
     alb_fix_msg refused;
@@ -370,7 +369,7 @@ class alb_test_refusal_end extends alb_test_refseq_translation;
     check_case("refusal on a killed session");
 
     // After a SequenceReset lowered the client's numbers, a D that repeats the ClOrdID and 34 of
-    // a canceled D is not ended by a refusal of the first one
+    // a canceled D is left open by a refusal of the first one
     ids.push_back("T1");
     forward_client(order("T1", "4"), number);
     exchange(env.execution(s, "T1", "", "4", "4", "ESZ6", "1", 0));
@@ -381,13 +380,12 @@ class alb_test_refusal_end extends alb_test_refseq_translation;
     env.drain();
     env.release_session(s);
     env.next_seq[DIR_CLIENT][s] -= 2;
-    forward_client(order("T1", "6"), other_number);
+    again = order("T1", "6");
+    forward_client(again, other_number);
     check_case("D repeating ClOrdID and 34 after a SequenceReset");
-    again_seq = number_text(env.next_seq[DIR_CLIENT][s] - 1);
     exchange(refusal("3", number));
-    expect_entry("T1", 1, again_seq, "a refusal naming an earlier order with the same ClOrdID and 34");
+    expect_entry("T1", 1, again.get("34"), "a refusal naming an order with the same ClOrdID and 34");
     check_case("refusal naming an earlier order with the same ClOrdID and 34");
-    exchange(env.execution(s, "T1", "", "4", "4", "ESZ6", "1", 0));
 
     // The same after a 150=8, with the D one cycle behind the refusal: the refusal is decided
     // first and finds nothing, so the D's order stays open
@@ -406,18 +404,17 @@ class alb_test_refusal_end extends alb_test_refseq_translation;
     expect_entry("T2", 1, again.get("34"), "a D repeating ClOrdID and 34 just behind a refusal");
     check_case("D repeating ClOrdID and 34 one cycle behind a refusal of the first");
 
-    // The same after a SESSION_WRITE lowered the client's expected 34
+    // A SESSION_WRITE that lowers the client's expected 34 has the same effect
     ids.push_back("W1");
     forward_client(order("W1", "4"), number);
     exchange(env.execution(s, "W1", "", "4", "4", "ESZ6", "1", 0));
     env.next_seq[DIR_CLIENT][s]--;
     env.session_write(s, 1, env.next_seq[DIR_CLIENT][s], 0);
-    forward_client(order("W1", "5"), other_number);
-    again_seq = number_text(env.next_seq[DIR_CLIENT][s] - 1);
+    again = order("W1", "5");
+    forward_client(again, other_number);
     exchange(refusal("3", number));
-    expect_entry("W1", 1, again_seq, "a refusal naming an earlier order with the same ClOrdID and 34");
+    expect_entry("W1", 1, again.get("34"), "a refusal naming an order with the same ClOrdID and 34");
     check_case("refusal after a SESSION_WRITE lowered the client's 34");
-    exchange(env.execution(s, "W1", "", "4", "4", "ESZ6", "1", 0));
 
     // The refusal's own 11, 41, 150, 39 and 151 are ignored, also when 11 appears twice
     ids.push_back("F1");
@@ -907,8 +904,8 @@ class alb_test_refusal_epoch extends alb_test_refusal_end;
     epoch_case("E2", "8", 0, 0, "D rejected by the exchange, SESSION_WRITE");
     epoch_case("E3", "C", 1, 0, "D expired, SequenceReset");
     epoch_case("E4", "4", 0, 1, "live G canceled, SESSION_WRITE");
-    alb_log::check(env.model.cover_count.exists("refusal spares a later order with the same 34") &&
-                   env.model.cover_count["refusal spares a later order with the same 34"] == 4,
+    alb_log::check(env.model.cover_count.exists("refusal of a later order with the same ClOrdID and 34") &&
+                   env.model.cover_count["refusal of a later order with the same ClOrdID and 34"] == 4,
                    "model: a refusal of a first order did not find the second in its place");
     check_refusal_latency(env, name);
   endtask
