@@ -738,6 +738,31 @@ class alb_test_fill_fallback extends alb_test_refusal_end;
     return m;
   endfunction
 
+  // The fewest fields that a refusal and a fill need, so that the fill ends as close behind the
+  // refusal as one session's stream allows
+  function alb_fix_msg short_refusal(longint unsigned number);
+    alb_fix_msg m = new();
+    m.add("35", "j");
+    m.add("34", $sformatf("%0d", env.next_seq[DIR_EXCHANGE][s]++));
+    m.add("45", number_text(number));
+    return m;
+  endfunction
+
+  function alb_fix_msg short_fill(string named_id, string open_id, string px, int open_quantity,
+                                  int last_quantity);
+    alb_fix_msg m = new();
+    m.add("35", "8");
+    m.add("34", $sformatf("%0d", env.next_seq[DIR_EXCHANGE][s]++));
+    m.add("11", named_id);
+    m.add("41", open_id);
+    m.add("150", "F");
+    m.add("39", "1");
+    m.add("151", $sformatf("%0d", open_quantity - last_quantity));
+    m.add("31", px);
+    m.add("32", $sformatf("%0d", last_quantity));
+    return m;
+  endfunction
+
   task check_all();
     for (int k = 0; k < 3; k++) begin
       env.check_account(account_of[k]);
@@ -778,9 +803,15 @@ class alb_test_fill_fallback extends alb_test_refusal_end;
         // A refusal ends the named order just ahead of the fill
         0: begin
           forward_client(named_order, number);
-          env.send(DIR_EXCHANGE, s, refusal(round % 2 ? "3" : "j", number).build());
-          env.send(DIR_EXCHANGE, s, fill(named_id, open_id, symbols[open], side, prices[open],
-                                         open_quantity, last_quantity).build());
+          if (round % 2) begin
+            env.send(DIR_EXCHANGE, s, refusal("3", number).build());
+            env.send(DIR_EXCHANGE, s, fill(named_id, open_id, symbols[open], side, prices[open],
+                                           open_quantity, last_quantity).build());
+          end else begin
+            env.send(DIR_EXCHANGE, s, short_refusal(number).build());
+            env.send(DIR_EXCHANGE, s, short_fill(named_id, open_id, prices[open], open_quantity,
+                                                 last_quantity).build());
+          end
           env.emit(DIR_EXCHANGE);
           env.drain();
         end
