@@ -854,8 +854,10 @@ class alb_test_table_full_race extends alb_test_pipe_base;
   localparam int STASH_GROUPS = 7;
   localparam int RACE_GROUPS = 4;
   localparam int VICTIM_GROUPS = 6;
-  localparam int GROUPS = STASH_GROUPS + RACE_GROUPS + VICTIM_GROUPS;
-  localparam int PER_GROUP = 6;
+  // One group keeps a free slot, so that inserts of it race for the slot and the stash
+  localparam int SLOT_GROUP = STASH_GROUPS + RACE_GROUPS + VICTIM_GROUPS;
+  localparam int GROUPS = SLOT_GROUP + 1;
+  localparam int PER_GROUP = 8;
   int s = 1;
   string keys[$];
   int next_key[GROUPS];
@@ -866,7 +868,6 @@ class alb_test_table_full_race extends alb_test_pipe_base;
   int other = 2;
   string other_keys[$];
   string opened[$];
-  int rounds;
 
   function new(alb_env env);
     super.new(env);
@@ -1000,6 +1001,26 @@ class alb_test_table_full_race extends alb_test_pipe_base;
     check_round(tag, ids);
   endtask
 
+  // Inserts of the group with a free slot, so that the slot and the free stash entries are
+  // held by the inserts ahead and freed again by the rejected ones
+  task held_slot(int free, string pattern);
+    string tag = $sformatf("%0d free and a slot, %s", free, pattern);
+    string ids[$];
+    alb_fix_msg orders[$];
+    int places = free + 1;
+    for (int k = 0; k < pattern.len(); k++) begin
+      ids.push_back(keys[SLOT_GROUP*PER_GROUP+3+k]);
+      orders.push_back(pattern[k] == "V" ? valid_order(ids[k]) : rejected_order(ids[k]));
+    end
+    burst(orders);
+    for (int k = 0; k < pattern.len(); k++) begin
+      bit open = pattern[k] == "V" && places > 0;
+      if (open) places--;
+      expect_open(ids[k], open, $sformatf("%s, position %0d", tag, k));
+    end
+    check_round(tag, ids);
+  endtask
+
   // An end on exchange in frees a slot of a full group just ahead of an insert of that group,
   // while the free stash entries are taken by inserts right ahead of it. Each race has a group
   // of its own, so that a wrong answer does not carry into the next race.
@@ -1092,7 +1113,7 @@ class alb_test_table_full_race extends alb_test_pipe_base;
 
     // Every race and victim group fills its four slots
     for (int g = STASH_GROUPS; g < GROUPS; g++)
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < (g == SLOT_GROUP ? 3 : 4); k++) begin
         members[g].push_back(take_key(g));
         env.send(DIR_CLIENT, s, valid_order(members[g][$]).build());
       end
@@ -1105,6 +1126,13 @@ class alb_test_table_full_race extends alb_test_pipe_base;
         string pattern = "";
         for (int k = 3; k >= 0; k--) pattern = {pattern, bits[k] ? "R" : "V"};
         held_places(free, pattern);
+        check_entries();
+        clean_up();
+      end
+      for (int bits = 1; bits < 16; bits++) begin
+        string pattern = "";
+        for (int k = 3; k >= 0; k--) pattern = {pattern, bits[k] ? "R" : "V"};
+        held_slot(free, pattern);
         check_entries();
         clean_up();
       end
