@@ -1326,11 +1326,11 @@ class alb_test_kill_busy extends alb_test_instr_recip;
 
     for (int round = 0; round < rounds; round++) begin
       int record = (round + 1) % 2;
-      bit clear = round % 2 == 0;
+      bit killed_first = round % 2 == 0;
       bit busy;
       longint sent;
       longint answered;
-      env.set_account_kill(KILL_ACCOUNT, clear);
+      env.set_account_kill(KILL_ACCOUNT, killed_first);
 
       // Before the command: the old grid and the old kill bit
       send_own(DIR_CLIENT, order_session, next_order("KILLACC", grid_quantities[1-record],
@@ -1342,7 +1342,7 @@ class alb_test_kill_busy extends alb_test_instr_recip;
       alb_log::check(busy, $sformatf(
                      "round %0d: INSTR_WRITE already answered when the kill write was sent", round));
       sent = g_cycle;
-      kill_write(!clear);
+      kill_write(!killed_first);
       answered = g_cycle;
 
       // The command must have taken effect before the kill write was answered
@@ -1353,7 +1353,7 @@ class alb_test_kill_busy extends alb_test_instr_recip;
       model_record(record);
       wait_answer();
       $display("kill_busy: round %0d, kill %0d behind INSTR_WRITE, write answered after %0d cycles",
-               round, !clear, answered - sent);
+               round, !killed_first, answered - sent);
 
       // After the answer: the new grid with the new kill bit, and the old grid rejected
       send_own(DIR_CLIENT, order_session, next_order("KILLACC", grid_quantities[record],
