@@ -42,6 +42,12 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_refusal_reuse refusal_reuse;
   alb_test_refusal_load refusal_load;
   alb_test_refusal_abandoned refusal_abandoned;
+  alb_test_refusal_order refusal_order;
+  alb_test_fill_fallback fill_fallback;
+  alb_test_refusal_epoch refusal_epoch;
+  alb_test_table_full_race table_full_race;
+  alb_test_instr_recip instr_recip;
+  alb_test_kill_busy kill_busy;
   case (name)
     "copy_stream": begin
       copy_stream = new(env);
@@ -198,6 +204,30 @@ function automatic alb_test create_test(string name, alb_env env);
     "refusal_abandoned": begin
       refusal_abandoned = new(env);
       return refusal_abandoned;
+    end
+    "refusal_order": begin
+      refusal_order = new(env);
+      return refusal_order;
+    end
+    "fill_fallback": begin
+      fill_fallback = new(env);
+      return fill_fallback;
+    end
+    "refusal_epoch": begin
+      refusal_epoch = new(env);
+      return refusal_epoch;
+    end
+    "table_full_race": begin
+      table_full_race = new(env);
+      return table_full_race;
+    end
+    "instr_recip": begin
+      instr_recip = new(env);
+      return instr_recip;
+    end
+    "kill_busy": begin
+      kill_busy = new(env);
+      return kill_busy;
     end
     "refusal_load": begin
       refusal_load = new(env);

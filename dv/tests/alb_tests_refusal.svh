@@ -369,7 +369,7 @@ class alb_test_refusal_end extends alb_test_refseq_translation;
     check_case("refusal on a killed session");
 
     // After a SequenceReset lowered the client's numbers, a D that repeats the ClOrdID and 34 of
-    // a canceled D is ended by a refusal of the first one
+    // a canceled D is left open by a refusal of the first one
     ids.push_back("T1");
     forward_client(order("T1", "4"), number);
     exchange(env.execution(s, "T1", "", "4", "4", "ESZ6", "1", 0));
@@ -380,10 +380,11 @@ class alb_test_refusal_end extends alb_test_refseq_translation;
     env.drain();
     env.release_session(s);
     env.next_seq[DIR_CLIENT][s] -= 2;
-    forward_client(order("T1", "6"), other_number);
+    again = order("T1", "6");
+    forward_client(again, other_number);
     check_case("D repeating ClOrdID and 34 after a SequenceReset");
     exchange(refusal("3", number));
-    expect_entry("T1", 0, "", "a refusal naming an order with the same ClOrdID and 34");
+    expect_entry("T1", 1, again.get("34"), "a refusal naming an order with the same ClOrdID and 34");
     check_case("refusal naming an earlier order with the same ClOrdID and 34");
 
     // The same after a 150=8, with the D one cycle behind the refusal: the refusal is decided
@@ -409,9 +410,10 @@ class alb_test_refusal_end extends alb_test_refseq_translation;
     exchange(env.execution(s, "W1", "", "4", "4", "ESZ6", "1", 0));
     env.next_seq[DIR_CLIENT][s]--;
     env.session_write(s, 1, env.next_seq[DIR_CLIENT][s], 0);
-    forward_client(order("W1", "5"), other_number);
+    again = order("W1", "5");
+    forward_client(again, other_number);
     exchange(refusal("3", number));
-    expect_entry("W1", 0, "", "a refusal naming an order with the same ClOrdID and 34");
+    expect_entry("W1", 1, again.get("34"), "a refusal naming an order with the same ClOrdID and 34");
     check_case("refusal after a SESSION_WRITE lowered the client's 34");
 
     // The refusal's own 11, 41, 150, 39 and 151 are ignored, also when 11 appears twice
@@ -572,5 +574,370 @@ class alb_test_refusal_abandoned extends alb_test_pool_exhaustion;
     env.check_account(3);
     env.check_position(17);
     order_read(s, "A63");
+  endtask
+endclass
+
+// A refusal held at issue behind a duplicate D of its ClOrdID, with an order of the refused
+// order's account completing just behind the refusal on another session. The open limit lets
+// that order pass only once the refusal has released the refused order.
+class alb_test_refusal_order extends alb_test_refusal_end;
+  int other = 6;
+
+  function new(alb_env env);
+    super.new(env);
+    name = "refusal_order";
+  endfunction
+
+  function alb_rx_msg find_session_op(int dir, int session, string seq);
+    for (int k = env.op_log.size() - 1; k >= 0; k--)
+      if (env.op_log[k].dir == dir && env.op_log[k].session == session &&
+          env.op_log[k].value(34) == seq)
+        return env.op_log[k];
+    return null;
+  endfunction
+
+  // The duplicate ends lead cycles before the refusal and the late order lag cycles after it.
+  // The late order's last beat is sent apart, so that both client messages can end this close.
+  task race3(alb_fix_msg refused, alb_fix_msg duplicate, alb_fix_msg late, int lead, int lag);
+    string refused_text = refused.build();
+    string duplicate_text = duplicate.build();
+    string late_text = late.build();
+    int refused_beats = (refused_text.len() + 7) / 8;
+    int duplicate_beats = (duplicate_text.len() + 7) / 8;
+    int late_beats = (late_text.len() + 7) / 8;
+    int head_bytes = 8 * (late_beats - 1);
+    int shift = late_beats - 1 + duplicate_beats + lead - refused_beats;
+    int client_idle = 10 + (shift < 0 ? -shift : 0);
+    int exchange_idle = 10 + (shift > 0 ? shift : 0);
+    alb_rx_msg refused_op;
+    alb_rx_msg duplicate_op;
+    alb_rx_msg late_op;
+
+    env.wait_inputs_idle();
+    env.driver[1].push_segment(s, refused_text, exchange_idle);
+    env.driver[0].push_segment(other, late_text.substr(0, head_bytes - 1), client_idle);
+    env.driver[0].push_segment(s, duplicate_text, 0);
+    env.driver[0].push_segment(other, late_text.substr(head_bytes, late_text.len() - 1),
+                               lead + lag - 1);
+    env.drain();
+
+    refused_op = find_session_op(DIR_EXCHANGE, s, refused.get("34"));
+    duplicate_op = find_session_op(DIR_CLIENT, s, duplicate.get("34"));
+    late_op = find_session_op(DIR_CLIENT, other, late.get("34"));
+    if (refused_op == null || duplicate_op == null || late_op == null) begin
+      alb_log::check(0, $sformatf("%s: an op of the race %0d/%0d is missing from the log", name,
+                                  lead, lag));
+      return;
+    end
+    $display("%s: duplicate last beat %0d decision %0d, refusal %0d decision %0d, order %0d decision %0d",
+             name, duplicate_op.cycle, duplicate_op.decided, refused_op.cycle, refused_op.decided,
+             late_op.cycle, late_op.decided);
+    alb_log::check(refused_op.cycle - duplicate_op.cycle == lead &&
+                       late_op.cycle - refused_op.cycle == lag, $sformatf(
+                   "%s: last beats %0d, %0d and %0d, not %0d and %0d cycles apart", name,
+                   duplicate_op.cycle, refused_op.cycle, late_op.cycle, lead, lag));
+    alb_log::check(duplicate_op.decided < refused_op.decided &&
+                       refused_op.decided < late_op.decided, $sformatf(
+                   "%s: duplicate decided at %0d, refusal at %0d, order %0d cycles behind it at %0d, not in completion order",
+                   name, duplicate_op.decided, refused_op.decided, lag, late_op.decided));
+  endtask
+
+  virtual task run();
+    longint unsigned number;
+    int leads[] = '{1, 2, 1, 2, 1, 2};
+    int lags[] = '{1, 1, 2, 2, 3, 3};
+    s192_t refused_notional = env.model.notional(price("6012.25"), quantity("10"), 50);
+    s192_t late_notional = env.model.notional(price("6012.25"), quantity("4"), 50);
+    alb_log::quiet_after = 1_000_000;
+    env.keep_ops = 1;
+    env.wait_init();
+    setup_example(s, 300);
+    env.session_write(other, 3, 1, 1);
+    env.release_session(other);
+
+    foreach (leads[k]) begin
+      string id = $sformatf("R%0d", k);
+      string late_id = $sformatf("L%0d", k);
+      alb_fix_msg late;
+      ids = '{id};
+      forward_client(order(id, "10"), number);
+
+      // One unit short of both orders, so the late order passes only after the release
+      env.account_write(3, env.model.open_notional[3] + late_notional - 1, huge());
+      late = new_order(other, late_id, "ACC3", "ESZ6", "1", "4", "6012.25");
+      race3(refusal(k % 2 ? "3" : "j", number), order(id, "3", "6012.50"), late, leads[k],
+            lags[k]);
+      expect_entry(id, 0, "", "a refusal behind a duplicate");
+      alb_log::check(env.model.find_order(other, late_id) != null, $sformatf(
+                     "%s: the order %0d cycles behind the refusal was rejected, its check missed the release of %0d",
+                     name, lags[k], refused_notional));
+      check_case($sformatf("duplicate %0d cycles ahead of a refusal, order %0d cycles behind",
+                           leads[k], lags[k]));
+      order_read(other, late_id);
+
+      // The late order ends, so every round starts from an empty account
+      env.account_write(3, huge(), huge());
+      if (env.model.find_order(other, late_id) != null) begin
+        env.send_exchange(other, env.execution(other, late_id, "", "4", "4", "ESZ6", "1", 0));
+        env.drain();
+      end
+      env.check_account(3);
+    end
+    check_refusal_latency(env, name);
+  endtask
+endclass
+
+// The exchange pairs the 11 of an order that is refused or rejected in flight with the 41 of an
+// open order of another instrument and account. The report falls back to the 41's entry, so
+// its leaves and fill notional take that entry's multiplier.
+class alb_test_fill_fallback extends alb_test_refusal_end;
+  string symbols[3] = '{"ESZ6", "NQH7", "CLF7"};
+  int instrument_of[3] = '{17, 21, 33};
+  string accounts[3] = '{"ACC3", "ACC4", "ACC5"};
+  int account_of[3] = '{3, 4, 5};
+  string prices[3] = '{"6012.25", "18000.50", "75.01"};
+
+  function new(alb_env env);
+    super.new(env);
+    name = "fill_fallback";
+  endfunction
+
+  task setup_book();
+    setup_example(s, 300);
+    env.instrument_write(21, price("0.25"), quantity("1"), 20, 0, price("18000"), quantity(
+                         "100000"), quantity("1000000"));
+    env.instrument_write(33, price("0.01"), quantity("1"), 1000, 0, price("75"), quantity(
+                         "100000"), quantity("1000000"));
+    env.key_add(HT_SYMBOL, "NQH7", 21);
+    env.key_add(HT_SYMBOL, "CLF7", 33);
+    env.key_add(HT_ACCOUNT, "ACC4", 4);
+    env.key_add(HT_ACCOUNT, "ACC5", 5);
+    env.account_write(4, huge(), huge());
+    env.account_write(5, huge(), huge());
+  endtask
+
+  // Client D and exchange report, the report's last beat offset cycles after the D's
+  task race_report(alb_fix_msg client, alb_fix_msg report, int offset);
+    string client_text = client.build();
+    string report_text = report.build();
+    int lead = offset + (client_text.len() + 7) / 8 - (report_text.len() + 7) / 8;
+    env.wait_inputs_idle();
+    env.driver[0].push_segment(s, client_text, 10 + (lead < 0 ? -lead : 0));
+    env.driver[1].push_segment(s, report_text, 10 + (lead > 0 ? lead : 0));
+    env.drain();
+  endtask
+
+  // Exchange numbers are taken as a message is built, so build each report when it is sent
+  function alb_fix_msg fill(string named_id, string open_id, string symbol, string side,
+                            string px, int open_quantity, int last_quantity);
+    alb_fix_msg m = env.execution(s, named_id, open_id, "F",
+                                  open_quantity == last_quantity ? "2" : "1", symbol, side,
+                                  open_quantity - last_quantity);
+    m.add("31", px);
+    m.add("32", $sformatf("%0d", last_quantity));
+    return m;
+  endfunction
+
+  // The fewest fields that a refusal and a fill need, so that the fill ends as close behind the
+  // refusal as one session's stream allows
+  function alb_fix_msg short_refusal(longint unsigned number);
+    alb_fix_msg m = new();
+    m.add("35", "j");
+    m.add("34", $sformatf("%0d", env.next_seq[DIR_EXCHANGE][s]++));
+    m.add("45", number_text(number));
+    return m;
+  endfunction
+
+  function alb_fix_msg short_fill(string named_id, string open_id, string px, int open_quantity,
+                                  int last_quantity);
+    alb_fix_msg m = new();
+    m.add("35", "8");
+    m.add("34", $sformatf("%0d", env.next_seq[DIR_EXCHANGE][s]++));
+    m.add("11", named_id);
+    m.add("41", open_id);
+    m.add("150", "F");
+    m.add("39", "1");
+    m.add("151", $sformatf("%0d", open_quantity - last_quantity));
+    m.add("31", px);
+    m.add("32", $sformatf("%0d", last_quantity));
+    return m;
+  endfunction
+
+  task check_all();
+    for (int k = 0; k < 3; k++) begin
+      env.check_account(account_of[k]);
+      env.check_position(instrument_of[k]);
+    end
+    foreach (ids[k]) order_read(s, ids[k]);
+  endtask
+
+  virtual task run();
+    int rounds = 24;
+    int kinds[3];
+    string kind_names[3] = '{"refused in flight", "rejected in flight", "ended before"};
+    void'($value$plusargs("MESSAGES=%d", rounds));
+    alb_log::quiet_after = 1_000_000;
+    env.keep_ops = 1;
+    env.wait_init();
+    setup_book();
+
+    for (int round = 0; round < rounds; round++) begin
+      int kind = round % 3;
+      int named = $urandom_range(2);
+      int open = (named + 1 + $urandom_range(1)) % 3;
+      string named_id = $sformatf("A%0d", round);
+      string open_id = $sformatf("B%0d", round);
+      string side = $urandom_range(1) ? "1" : "2";
+      int open_quantity = $urandom_range(40, 2);
+      int last_quantity = $urandom_range(open_quantity, 1);
+      longint unsigned number;
+      alb_fix_msg named_order;
+      ids = '{named_id, open_id};
+
+      forward_client(new_order(s, open_id, accounts[open], symbols[open], side,
+                               $sformatf("%0d", open_quantity), prices[open]), number);
+      named_order = new_order(s, named_id, accounts[named], symbols[named], "1", "7",
+                              prices[named]);
+
+      case (kind)
+        // A refusal ends the named order just ahead of the fill
+        0: begin
+          forward_client(named_order, number);
+          if (round % 2) begin
+            env.send(DIR_EXCHANGE, s, refusal("3", number).build());
+            env.send(DIR_EXCHANGE, s, fill(named_id, open_id, symbols[open], side, prices[open],
+                                           open_quantity, last_quantity).build());
+          end else begin
+            env.send(DIR_EXCHANGE, s, short_refusal(number).build());
+            env.send(DIR_EXCHANGE, s, short_fill(named_id, open_id, prices[open], open_quantity,
+                                                 last_quantity).build());
+          end
+          env.emit(DIR_EXCHANGE);
+          env.drain();
+        end
+        // The named D is still in flight when the fill completes, and fails its quantity check
+        1: begin
+          named_order.set("38", "200000");
+          race_report(named_order, fill(named_id, open_id, symbols[open], side, prices[open],
+                                        open_quantity, last_quantity), 1 + round % 4);
+        end
+        default: begin
+          forward_client(named_order, number);
+          env.send_exchange(s, env.execution(s, named_id, "", "4", "4", symbols[named], "1", 0));
+          env.drain();
+          env.send_exchange(s, fill(named_id, open_id, symbols[open], side, prices[open],
+                                    open_quantity, last_quantity));
+          env.drain();
+        end
+      endcase
+      kinds[kind]++;
+      alb_log::check(env.model.find_order(s, named_id) == null &&
+                         (env.model.find_order(s, open_id) != null) ==
+                         (open_quantity != last_quantity), $sformatf(
+                     "model after the fill of round %0d (%s): %s %s, %s %s", round,
+                     kind_names[kind], named_id, env.model.find_order(s, named_id) == null ?
+                     "ended" : "open", open_id, env.model.find_order(s, open_id) == null ?
+                     "ended" : "open"));
+      $display("%s: round %0d, %s, %s on %s then %0d of %0d filled on %s", name, round,
+               kind_names[kind], named_id, symbols[named], last_quantity, open_quantity,
+               symbols[open]);
+      check_all();
+
+      // The filled order ends and filled notional is cleared, so that each round starts from
+      // zero and a fault shows in its own round only
+      if (env.model.find_order(s, open_id) != null) begin
+        env.send_exchange(s, env.execution(s, open_id, "", "4", "4", symbols[open], side, 0));
+        env.drain();
+      end
+      for (int k = 0; k < 3; k++) begin
+        bit [31:0] data[16];
+        env.command_expect(CMD_GROSS_CLEAR, account_of[k], data, 0, CST_OK, "gross clear");
+        env.model.filled_notional[account_of[k]] = 0;
+      end
+    end
+    check_all();
+    alb_log::check(env.model.cover_count.exists("report 150=F by 41") &&
+                   env.model.cover_count["report 150=F by 41"] == rounds, $sformatf(
+                   "model: %0d of %0d fills fell back to their 41",
+                   env.model.cover_count.exists("report 150=F by 41") ?
+                   env.model.cover_count["report 150=F by 41"] : 0, rounds));
+  endtask
+endclass
+
+// A refusal ends only the entry that its own forwarded order inserted, also after the client's
+// expected 34 was lowered and a later order repeated session, ClOrdID and 34
+class alb_test_refusal_epoch extends alb_test_refusal_end;
+  function new(alb_env env);
+    super.new(env);
+    name = "refusal_epoch";
+  endfunction
+
+  // Sets the client's expected 34 back to target, by a SequenceReset or by SESSION_WRITE
+  task lower(longint unsigned target, bit by_reset);
+    if (by_reset) begin
+      alb_fix_msg m = header(DIR_CLIENT, s, "4");
+      m.add("36", number_text(target));
+      m.add("123", "N");
+      send_client(s, m);
+      env.drain();
+      env.release_session(s);
+    end else begin
+      env.session_write(s, 1, target, 0);
+    end
+    env.next_seq[DIR_CLIENT][s] = target;
+  endtask
+
+  // First order, its end on exchange in, the expected 34 lowered, a second order repeating
+  // the first's ClOrdID and 34, then the exchange's refusal of the first
+  task epoch_case(string id, string first_end, bit by_reset, bit replace_first, string what);
+    longint unsigned first_number;
+    longint unsigned second_number;
+    string first_seq;
+    string second_seq;
+    ids.push_back(id);
+    if (replace_first) begin
+      string target = {id, "T"};
+      ids.push_back(target);
+      forward_client(order(target, "10"), first_number);
+      first_seq = number_text(env.next_seq[DIR_CLIENT][s]);
+      forward_client(replace(s, id, target, "ACC3", "ESZ6", "1", "8", "6012.25"), first_number);
+      exchange(env.execution(s, id, target, "5", "0", "ESZ6", "1", 8));
+    end else begin
+      first_seq = number_text(env.next_seq[DIR_CLIENT][s]);
+      forward_client(order(id, "4"), first_number);
+    end
+    exchange(env.execution(s, id, "", first_end, first_end, "ESZ6", "1", 0));
+    expect_entry(id, 0, "", {"150=", first_end, " of the first order"});
+    lower(first_seq.atoi(), by_reset);
+    second_seq = number_text(env.next_seq[DIR_CLIENT][s]);
+    alb_log::check(second_seq == first_seq, $sformatf(
+                   "%s: the second order takes 34=%s, the first had %s", name, second_seq,
+                   first_seq));
+    forward_client(order(id, "6"), second_number);
+    check_case({what, ": second order open"});
+
+    exchange(refusal(by_reset ? "3" : "j", first_number));
+    expect_entry(id, 1, second_seq, {what, ", refusal of the first order"});
+    check_case({what, ": refusal of the first order"});
+
+    // The second order's own refusal ends it
+    exchange(refusal(by_reset ? "j" : "3", second_number));
+    expect_entry(id, 0, "", {what, ", refusal of the second order"});
+    check_case({what, ": refusal of the second order"});
+  endtask
+
+  virtual task run();
+    alb_log::quiet_after = 1_000_000;
+    env.keep_ops = 1;
+    env.wait_init();
+    setup_example(s, 300);
+    epoch_case("E1", "4", 1, 0, "D canceled, SequenceReset");
+    epoch_case("E2", "8", 0, 0, "D rejected by the exchange, SESSION_WRITE");
+    epoch_case("E3", "C", 1, 0, "D expired, SequenceReset");
+    epoch_case("E4", "4", 0, 1, "live G canceled, SESSION_WRITE");
+    alb_log::check(env.model.cover_count.exists("refusal of a later order with the same ClOrdID and 34") &&
+                   env.model.cover_count["refusal of a later order with the same ClOrdID and 34"] == 4,
+                   "model: a refusal of a first order did not find the second in its place");
+    check_refusal_latency(env, name);
   endtask
 endclass
