@@ -209,6 +209,7 @@ class alb_env;
                      decision_pending[DIR_EXCHANGE][0].session,
                      decision_pending[DIR_EXCHANGE][0].cycle));
     if (key_in_flight(m)) model.hit("ClOrdID match in flight");
+    if (dir == DIR_CLIENT) sb.ideal_decision(m.session, m.cycle);
     if (order_by_probe) model.process(m, g_cycle);
     latency = g_cycle - m.cycle;
     if (latency > decision_max[dir]) decision_max[dir] = latency;

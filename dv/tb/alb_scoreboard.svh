@@ -29,6 +29,8 @@ class alb_expected;
   int session;
   bit renumber;
   longint in_cycle;
+  // Its message in the ideal schedule, -1 for none
+  int ideal_index = -1;
   string what;
   // Order entry that a forwarded D or G inserted
   alb_order order;
@@ -93,6 +95,11 @@ class alb_scoreboard;
   int last_beats[64];
   int last_cuts[64];
   bit has_last[64];
+  // Ideal schedule of exchange out, the first beat that each of its messages had there, and
+  // the client message decided last
+  alb_ideal ideal;
+  longint ideal_seen[$];
+  int ideal_last = -1;
   // Forwarded exchange-out orders seen, for the exchange model
   mailbox #(string) exchange_seen[64];
   bit watch_exchange;
@@ -101,6 +108,7 @@ class alb_scoreboard;
     this.sessions = sessions;
     void'($value$plusargs("TRACE_LATENCY=%d", trace_latency));
     for (int s = 0; s < 64; s++) exchange_seen[s] = new();
+    ideal = new(IDEAL_ALLOWANCE);
     reset();
   endfunction
 
@@ -111,6 +119,16 @@ class alb_scoreboard;
     for (int o = 0; o < 2; o++) for (int s = 0; s < 64; s++) next_seq[o][s] = 1;
     last_exec_id = 0;
     foreach (has_last[s]) has_last[s] = 0;
+    ideal.clear();
+    ideal_seen.delete();
+    ideal_last = -1;
+  endfunction
+
+  // Hook for every client decision on the probe, ahead of the model's handling of it. A
+  // message that the model then forwards takes this entry.
+  function void ideal_decision(int session, longint last_beat);
+    ideal_last = ideal.add(session, last_beat, g_cycle);
+    ideal_seen.push_back(-1);
   endfunction
 
   function int slot(int out, int session, int source);
@@ -125,6 +143,12 @@ class alb_scoreboard;
     item.renumber = renumber;
     item.in_cycle = in_cycle;
     item.what = what;
+    if (out == OUT_EXCHANGE && source == SRC_FORWARD && ideal_last >= 0 &&
+        ideal.session[ideal_last] == session && ideal.decided[ideal_last] == g_cycle) begin
+      item.ideal_index = ideal_last;
+      ideal.forwarded[ideal_last] = 1;
+      ideal_last = -1;
+    end
     pending[slot(out, session, source)].push_back(item);
   endfunction
 
@@ -205,7 +229,7 @@ class alb_scoreboard;
                 )
             );
           first_byte_count++;
-          check_first_byte(item, session, first_cycle, beats, cuts);
+          check_first_byte(item, session, first_cycle, beats, cuts, text.len());
         end
         if (out == OUT_EXCHANGE && item.renumber) begin
           alb_sent_entry entry = new();
@@ -257,7 +281,7 @@ class alb_scoreboard;
   // A's beats and the first beats that cut into A, plus 4; otherwise it is A's last beat
   // plus 5.
   function void check_first_byte(alb_expected item, int session, longint first_cycle, int beats,
-                                 int cuts);
+                                 int cuts, int length);
     longint bound = item.in_cycle + first_byte_target;
     longint latency = first_cycle - item.in_cycle;
     longint session_bound = 0;
@@ -286,12 +310,75 @@ class alb_scoreboard;
         );
       end
     end
+    // The ideal counts the edited message's bytes in whole beats, as if it left in one segment
+    if (item.ideal_index >= 0) begin
+      ideal.beats[item.ideal_index] = (length + 7) / 8;
+      ideal_seen[item.ideal_index] = first_cycle;
+    end
+
     has_last[session] = 1;
     last_in[session] = item.in_cycle;
     last_start[session] = first_cycle;
     last_end[session] = g_cycle;
     last_beats[session] = beats;
     last_cuts[session] = cuts;
+  endfunction
+
+  // Every forwarded message's first beat by the later of its own target and its ideal first
+  // beat plus the allowance. Of the orders past the target, those that the ideal also leaves
+  // late are forced by session order and the other sessions.
+  function void check_ideal(int minimum);
+    int orders = 0;
+    int missing = 0;
+    int past_target = 0;
+    int ideal_past_target = 0;
+    int past_bound = 0;
+    longint worst_excess = 0;
+    longint ideal_max = 0;
+    longint behind_max = 0;
+    string worst = "";
+    ideal.run();
+
+    foreach (ideal_seen[i]) begin
+      longint bound;
+      if (!ideal.forwarded[i]) continue;
+      if (ideal_seen[i] < 0) begin
+        missing++;
+        continue;
+      end
+      orders++;
+      if (ideal.first[i] - ideal.last_beat[i] > ideal_max)
+        ideal_max = ideal.first[i] - ideal.last_beat[i];
+      if (orders == 1 || ideal_seen[i] - ideal.first[i] > behind_max)
+        behind_max = ideal_seen[i] - ideal.first[i];
+      bound = ideal.first[i] + ideal.allowance;
+      if (ideal.due(i) > bound) bound = ideal.due(i);
+      if (ideal_seen[i] > ideal.due(i)) begin
+        past_target++;
+        if (ideal.first[i] > ideal.due(i)) ideal_past_target++;
+      end
+      if (ideal_seen[i] > bound) begin
+        past_bound++;
+        if (past_bound == 1 || ideal_seen[i] - bound > worst_excess) begin
+          worst_excess = ideal_seen[i] - bound;
+          worst = $sformatf(
+              "session %0d, last input beat at cycle %0d, decided at %0d, %0d beats, first byte at %0d, ideal %0d",
+              ideal.session[i], ideal.last_beat[i], ideal.decided[i], ideal.beats[i],
+              ideal_seen[i], ideal.first[i]);
+        end
+      end
+    end
+
+    $display("first byte: maximum %0d cycles, %0d of %0d orders past %0d, %0d of those also in the ideal schedule",
+             first_byte_max, past_target, orders, first_byte_target, ideal_past_target);
+    $display("first byte: %0d orders past the ideal schedule + %0d, at most %0d cycles after the ideal, whose maximum is %0d",
+             past_bound, ideal.allowance, behind_max, ideal_max);
+    alb_log::check(orders >= minimum && orders == first_byte_count && missing == 0, $sformatf(
+                   "cover: %0d of %0d forwarded orders checked against the ideal schedule, %0d never seen, at least %0d wanted",
+                   orders, first_byte_count, missing, minimum));
+    alb_log::check(past_bound == 0, $sformatf(
+                   "first byte past the ideal schedule + %0d for %0d orders, worst by %0d: %s",
+                   ideal.allowance, past_bound, worst_excess, worst));
   endfunction
 
   function void receive_admin(int cause, int dir, int session, int length, string text,

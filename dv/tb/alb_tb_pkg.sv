@@ -3,6 +3,7 @@ package alb_tb_pkg;
   `include "alb_tb_defs.svh"
   `include "alb_fix.svh"
   `include "alb_parser.svh"
+  `include "alb_ideal.svh"
   `include "alb_scoreboard.svh"
   `include "alb_model.svh"
   `include "alb_agents.svh"

@@ -575,10 +575,34 @@ class alb_test_tb_selftest extends alb_test;
     return p.done.size() == 1 ? p.done[0] : null;
   endfunction
 
+  // Adds a client message to the ideal schedule, forwarded with its beats or, with none, rejected
+  function void ideal_message(alb_ideal ideal, int session, longint last_beat, longint decided,
+                              int beats);
+    int index = ideal.add(session, last_beat, decided);
+    ideal.forwarded[index] = beats > 0;
+    ideal.beats[index] = beats;
+  endfunction
+
+  function void ideal_case(string name, alb_ideal ideal, longint want[$]);
+    string seen = "";
+    int k = 0;
+    bit same = 1;
+    ideal.run();
+    foreach (ideal.first[i]) begin
+      if (!ideal.forwarded[i]) continue;
+      seen = {seen, $sformatf(" %0d", ideal.first[i])};
+      if (k >= want.size() || ideal.first[i] != want[k]) same = 0;
+      k++;
+    end
+    alb_log::check(same && k == want.size(), $sformatf(
+                   "ideal schedule, %s: first beats%s, expected %p", name, seen, want));
+  endfunction
+
   virtual task run();
     alb_fix_msg m;
     alb_fix_msg renumbered;
     alb_rx_msg rx;
+    alb_ideal ideal;
     num_t q;
     number_case("6012.25", 0, 0, 64'd6012250000000);
     number_case("6012.2500000000", 0, 0, 64'd6012250000000);
@@ -621,6 +645,30 @@ class alb_test_tb_selftest extends alb_test;
     // BodyLength counted by hand: 78 bytes from 35=D to the SOH after 44=6012.25
     alb_log::check(find_text(m.build(), {string'(SOH), "9=78", string'(SOH)}) > 0, $sformatf(
                    "example BodyLength: %s", show(m.build())));
+
+    // Ideal schedule: the specification's 400-byte order and its follower
+    ideal = new(IDEAL_ALLOWANCE);
+    ideal_message(ideal, 1, 17, 41, 51);
+    ideal_message(ideal, 1, 30, 54, 13);
+    ideal_case("a follower behind a long order", ideal, '{41, 92});
+
+    // X cuts in once the long order's key passes its due cycle, then waits while the long
+    // order keeps room for its follower, and on a tie the message that sent last goes on
+    ideal = new(IDEAL_ALLOWANCE);
+    ideal_message(ideal, 1, 50, 80, 40);
+    ideal_message(ideal, 2, 60, 90, 0);
+    ideal_message(ideal, 2, 70, 97, 13);
+    ideal_message(ideal, 1, 95, 118, 13);
+    ideal_case("a cut-in against a follower's due cycle", ideal, '{80, 97, 133});
+
+    // A rejected follower counts until its decision, and a new head of the same session starts
+    // ahead of a started message of another session
+    ideal = new(IDEAL_ALLOWANCE);
+    ideal_message(ideal, 3, 200, 224, 40);
+    ideal_message(ideal, 3, 205, 229, 0);
+    ideal_message(ideal, 4, 230, 250, 13);
+    ideal_message(ideal, 3, 240, 264, 13);
+    ideal_case("a rejected follower", ideal, '{224, 255, 265});
   endtask
 endclass
 

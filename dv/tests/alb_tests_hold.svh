@@ -577,6 +577,7 @@ class alb_test_in_phase extends alb_test_hold_base;
                    env.sb.first_byte_late,
                    env.sb.first_byte_worst
                    ));
+    env.sb.check_ideal(3000);
     alb_log::check(env.sb.first_byte_count == orders && env.sb.followers > 0, $sformatf(
                    "cover: %0d of %0d orders measured, %0d bounded by their predecessor",
                    env.sb.first_byte_count,

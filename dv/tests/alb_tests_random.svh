@@ -599,9 +599,11 @@ class alb_test_throughput extends alb_test;
       alb_log::check(
           env.decision_max[0] <= 24 && env.decision_max[1] <= 24, $sformatf(
           "decision latency %0d / %0d cycles exceeds 24", env.decision_max[0], env.decision_max[1]));
-      if (check_first_byte)
+      if (check_first_byte) begin
         alb_log::check(env.sb.first_byte_max <= 28, $sformatf(
                        "first-byte latency %0d cycles exceeds 28", env.sb.first_byte_max));
+        env.sb.check_ideal(3000);
+      end
     end
     alb_log::check(
         env.decisions[0] == sessions * per_session && env.decisions[1] == sessions * per_session,
@@ -800,6 +802,7 @@ class alb_test_throughput_same extends alb_test;
         "decision latency %0d / %0d cycles exceeds 24", env.decision_max[0], env.decision_max[1]));
     alb_log::check(env.sb.first_byte_max <= 28, $sformatf(
                    "first-byte latency %0d cycles exceeds 28", env.sb.first_byte_max));
+    env.sb.check_ideal(3000);
     alb_log::check(
         env.decisions[0] == sessions * per_session && env.decisions[1] == sessions * per_session,
         "decision count under load");
@@ -952,6 +955,7 @@ class alb_test_throughput_host extends alb_test;
         "decision latency %0d / %0d cycles exceeds 24", env.decision_max[0], env.decision_max[1]));
     alb_log::check(env.sb.first_byte_max <= 28, $sformatf(
                    "first-byte latency %0d cycles exceeds 28", env.sb.first_byte_max));
+    env.sb.check_ideal(3000);
     alb_log::check(
         env.decisions[0] == sessions * per_session && env.decisions[1] == sessions * per_session,
         "decision count under load");

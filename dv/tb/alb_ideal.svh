@@ -1,0 +1,142 @@
+// Ideal exchange-out schedule, earliest effective deadline at every beat
+
+localparam int IDEAL_ALLOWANCE = 24;
+
+class alb_ideal;
+  int target = 28;
+  int allowance;
+
+  // Every decided client message in decision order, which is input order within a session
+  int session[$];
+  longint last_beat[$];
+  longint decided[$];
+  bit forwarded[$];
+  int beats[$];
+
+  // First beat of each forwarded message in the ideal schedule
+  longint first[$];
+
+  // Each session's queue, its head, and the beats of the head sent so far
+  int queue[64][$];
+  int position[64];
+  int sent[64];
+
+  function new(int allowance);
+    this.allowance = allowance;
+  endfunction
+
+  function void clear();
+    session.delete();
+    last_beat.delete();
+    decided.delete();
+    forwarded.delete();
+    beats.delete();
+    first.delete();
+  endfunction
+
+  function int add(int session, longint last_beat, longint decided);
+    this.session.push_back(session);
+    this.last_beat.push_back(last_beat);
+    this.decided.push_back(decided);
+    forwarded.push_back(0);
+    beats.push_back(0);
+    return this.session.size() - 1;
+  endfunction
+
+  function longint due(int index);
+    return last_beat[index] + target;
+  endfunction
+
+  // A forwarded message whose output was never seen has no length, so it leaves the queue at
+  // its decision like a rejected one. The check counts it as missing.
+  function bit leaves_at_decision(int index);
+    return !forwarded[index] || beats[index] == 0;
+  endfunction
+
+  // Drops the heads that left the queue at their decision
+  function void settle(int s, longint now);
+    while (position[s] < queue[s].size() && sent[s] == 0 &&
+           leaves_at_decision(queue[s][position[s]]) && decided[queue[s][position[s]]] <= now)
+      position[s]++;
+  endfunction
+
+  // The message right behind the head, decided or not, once it has joined in cycle T + 1
+  function int follower(int s, longint now);
+    for (int p = position[s] + 1; p < queue[s].size(); p++) begin
+      int index = queue[s][p];
+      if (last_beat[index] + 1 > now) return -1;
+      if (leaves_at_decision(index) && decided[index] <= now) continue;
+      return index;
+    end
+    return -1;
+  endfunction
+
+  function longint deadline(int s, longint now);
+    int index = queue[s][position[s]];
+    int behind;
+    longint latest;
+    if (sent[s] == 0) return due(index);
+
+    latest = due(index) + beats[index];
+    behind = follower(s, now);
+    if (behind >= 0 && due(behind) - (beats[index] - sent[s]) < latest)
+      latest = due(behind) - (beats[index] - sent[s]);
+    return latest;
+  endfunction
+
+  // One beat per cycle, no pipeline, a head no earlier than its decision
+  function void run();
+    int left = 0;
+    int previous = -1;
+    longint now;
+
+    first.delete();
+    foreach (queue[s]) queue[s].delete();
+    foreach (session[i]) begin
+      first.push_back(-1);
+      queue[session[i]].push_back(i);
+      if (!leaves_at_decision(i)) left++;
+      if (i == 0 || last_beat[i] < now) now = last_beat[i];
+    end
+    foreach (position[s]) begin
+      position[s] = 0;
+      sent[s] = 0;
+    end
+
+    while (left > 0) begin
+      int pick = -1;
+      longint best;
+
+      // Earliest effective deadline, then the message that sent the last beat, then the lower
+      // session
+      for (int s = 0; s < 64; s++) begin
+        int index;
+        longint candidate;
+        settle(s, now);
+        if (position[s] >= queue[s].size()) continue;
+        index = queue[s][position[s]];
+        if (leaves_at_decision(index) || decided[index] > now) continue;
+        candidate = deadline(s, now);
+        if (pick < 0 || candidate < best || (candidate == best && s == previous)) begin
+          pick = s;
+          best = candidate;
+        end
+      end
+
+      previous = -1;
+      if (pick >= 0) begin
+        int index = queue[pick][position[pick]];
+        if (sent[pick] == 0) first[index] = now;
+        sent[pick]++;
+        previous = pick;
+        if (sent[pick] == beats[index]) begin
+          position[pick]++;
+          sent[pick] = 0;
+          previous = -1;
+          left--;
+        end
+      end
+      now++;
+    end
+  endfunction
+endclass
