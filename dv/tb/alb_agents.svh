@@ -398,13 +398,16 @@ class alb_axil_host;
 endclass
 
 // Client-out copy port: each port takes the beat under its own handshake, neither may be more
-// than one beat ahead, and the two beat sequences must be identical
+// than one beat ahead, and the copy carries exactly the beats of the messages that COPY_ENABLE
+// lets through, whole
 class alb_copy_monitor;
   virtual alb_stream_if copy_vif;
   virtual alb_stream_if client_vif;
+  virtual alb_axil_if axil_vif;
   int ready_percent = 100;
   bit [78:0] client_beats[$];
   bit [78:0] copy_beats[$];
+  // Beats of copied messages on each port
   longint client_count;
   longint copy_count;
   longint messages;
@@ -412,9 +415,31 @@ class alb_copy_monitor;
   longint client_ahead_cycles;
   longint copy_ahead_cycles;
 
-  function new(virtual alb_stream_if copy_vif, virtual alb_stream_if client_vif);
+  // COPY_ENABLE as the design samples it, from the cycle that answers a CONTROL write
+  bit copy_enable;
+  bit [15:0] write_address;
+  bit [31:0] write_data;
+  bit [3:0] write_strobe;
+
+  // The beat on offer at client out, and its message: inside one, copied or not
+  bit client_offered;
+  bit client_inside;
+  bit client_copied;
+  longint copied_messages;
+  longint skipped_messages;
+  longint skipped_beats;
+  // Writes answered inside a client-out message, by the value written
+  longint switches_inside[2];
+
+  // Copy beats offered or taken that no copied message owes
+  longint stray_offer_cycles;
+  longint stray_beats;
+
+  function new(virtual alb_stream_if copy_vif, virtual alb_stream_if client_vif,
+               virtual alb_axil_if axil_vif);
     this.copy_vif = copy_vif;
     this.client_vif = client_vif;
+    this.axil_vif = axil_vif;
   endfunction
 
   function void reset();
@@ -422,6 +447,10 @@ class alb_copy_monitor;
     copy_beats.delete();
     client_count = 0;
     copy_count = 0;
+    copy_enable = 1;
+    client_offered = 0;
+    client_inside = 0;
+    client_copied = 0;
   endfunction
 
   function bit [78:0] payload(virtual alb_stream_if vif);
@@ -438,7 +467,43 @@ class alb_copy_monitor;
     end
   endtask
 
+  // A copied beat that client out has taken or offers, and the copy port has not taken
+  function bit copy_owed();
+    return client_count > copy_count ||
+        (client_count == copy_count && client_offered && client_copied);
+  endfunction
+
+  // Nothing copied is outstanding or still to come
+  function bit settled();
+    return client_count == copy_count && !(client_copied && (client_inside || client_offered));
+  endfunction
+
+  function void watch_control();
+    if (axil_vif.awvalid && axil_vif.awready) write_address = axil_vif.awaddr;
+    if (axil_vif.wvalid && axil_vif.wready) begin
+      write_data   = axil_vif.wdata;
+      write_strobe = axil_vif.wstrb;
+    end
+    if (axil_vif.bvalid && axil_vif.bready && write_address == REG_CONTROL && write_strobe[0])
+    begin
+      if (client_inside) switches_inside[write_data[1]]++;
+      copy_enable = write_data[1];
+    end
+  endfunction
+
   function void sample();
+    watch_control();
+
+    // The bit is sampled when a message's first beat is first offered
+    if (client_vif.tvalid && !client_offered) begin
+      client_offered = 1;
+      if (!client_inside) begin
+        client_copied = copy_enable;
+        if (client_copied) copied_messages++;
+        else skipped_messages++;
+      end
+    end
+
     if (client_count > copy_count) begin
       client_ahead_cycles++;
       if (client_vif.tvalid)
@@ -449,15 +514,28 @@ class alb_copy_monitor;
       if (copy_vif.tvalid)
         alb_log::check(0, "copy port shows a new beat before client out took the last one");
     end
-    if (client_vif.tvalid && client_vif.tready) begin
-      client_beats.push_back(payload(client_vif));
-      client_count++;
-    end
+    if (copy_vif.tvalid && copy_count <= client_count && !copy_owed()) stray_offer_cycles++;
+
     if (copy_vif.tvalid && copy_vif.tready) begin
-      copy_beats.push_back(payload(copy_vif));
-      copy_count++;
-      if (copy_vif.tlast) messages++;
+      if (copy_count <= client_count && !copy_owed()) begin
+        stray_beats++;
+      end else begin
+        copy_beats.push_back(payload(copy_vif));
+        copy_count++;
+        if (copy_vif.tlast) messages++;
+      end
     end
+    if (client_vif.tvalid && client_vif.tready) begin
+      if (client_copied) begin
+        client_beats.push_back(payload(client_vif));
+        client_count++;
+      end else begin
+        skipped_beats++;
+      end
+      client_offered = 0;
+      client_inside  = !client_vif.tlast;
+    end
+
     while (client_beats.size() > 0 && copy_beats.size() > 0) begin
       bit [78:0] client_beat = client_beats.pop_front();
       bit [78:0] copy_beat = copy_beats.pop_front();
@@ -483,6 +561,10 @@ class alb_copy_monitor;
 
   function void final_check();
     alb_log::check(client_count == copy_count, $sformatf(
-                   "client out took %0d beats, the copy port %0d", client_count, copy_count));
+                   "client out took %0d beats of copied messages, the copy port %0d",
+                   client_count, copy_count));
+    alb_log::check(stray_beats == 0 && stray_offer_cycles == 0, $sformatf(
+                   "copy port offered a beat in %0d cycles and carried %0d beats that no copied message owed (%0d client-out messages not copied)",
+                   stray_offer_cycles, stray_beats, skipped_messages));
   endfunction
 endclass

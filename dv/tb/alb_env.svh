@@ -90,7 +90,7 @@ class alb_env;
     client_out = new("client out", OUT_CLIENT, client_out_vif, sb, sessions);
     model.exchange_out = exchange_out;
     admin = new(admin_vif, sb);
-    if (copy_vif != null) copy = new(copy_vif, client_out_vif);
+    if (copy_vif != null) copy = new(copy_vif, client_out_vif, axil_vif);
     admin.model = model;
     host = new(axil_vif);
     for (int d = 0; d < 2; d++) begin

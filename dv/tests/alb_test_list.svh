@@ -31,6 +31,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_flush_line_rate flush_line_rate;
   alb_test_in_phase in_phase;
   alb_test_copy_stream copy_stream;
+  alb_test_copy_enable copy_enable;
   alb_test_hash_match_flight hash_match_flight;
   alb_test_order_occupancy order_occupancy;
   alb_test_dup_replay dup_replay;
@@ -46,6 +47,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "copy_stream": begin
       copy_stream = new(env);
       return copy_stream;
+    end
+    "copy_enable": begin
+      copy_enable = new(env);
+      return copy_enable;
     end
     "in_phase": begin
       in_phase = new(env);

@@ -667,3 +667,124 @@ class alb_test_copy_stream extends alb_test_random_base;
                    "cover: neither port waited for the other");
   endtask
 endclass
+
+// COPY_ENABLE switched under client-out traffic. While the bit is clear the copy port is held not
+// ready from the end of the last copied message on, and while it is set it takes beats at a
+// random rate.
+class alb_test_copy_enable extends alb_test_random_base;
+  int rounds;
+  bit switched_off;
+  longint held_cycles;
+  longint held_beats;
+  // Windows with client-out messages waiting from start to end, and those in which client out
+  // took no more beats than a port in step with a stalled copy can
+  int busy_windows;
+  int stalled_windows;
+
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  function int client_waiting();
+    int count = 0;
+    for (int s = 0; s < 64; s++)
+      for (int source = 0; source < 3; source++)
+        count += env.sb.pending[env.sb.slot(OUT_CLIENT, s, source)].size();
+    return count;
+  endfunction
+
+  task switch_copy(ref bit done);
+    while (!done) begin
+      int hold = $urandom_range(800, 200);
+      int waiting;
+      int waited = 0;
+      longint beats_before;
+      env.copy.ready_percent = $urandom_range(3) == 0 ? 100 : $urandom_range(90, 10);
+      repeat ($urandom_range(500, 100)) @(posedge env.ctrl_vif.clk);
+      env.reg_write(REG_CONTROL, 0);
+
+      // A message already offered when the write was answered is still copied whole
+      while (!env.copy.settled() && waited++ < 20000) @(posedge env.ctrl_vif.clk);
+      alb_log::check(env.copy.settled(), "a copied message never finished on the copy port");
+
+      env.copy.ready_percent = 0;
+      waiting = client_waiting();
+      beats_before = env.client_out.beats;
+      repeat (hold) @(posedge env.ctrl_vif.clk);
+      held_cycles += hold;
+      held_beats += env.client_out.beats - beats_before;
+      if (waiting > 0 && client_waiting() > 0) begin
+        busy_windows++;
+        if (env.client_out.beats - beats_before <= 2) stalled_windows++;
+      end
+
+      env.reg_write(REG_CONTROL, 2);
+      rounds++;
+    end
+    env.copy.ready_percent = 100;
+    switched_off = 1;
+  endtask
+
+  virtual task run();
+    int messages = 1200;
+    bit done = 0;
+    bit [31:0] value;
+    void'($value$plusargs("MESSAGES=%d", messages));
+    env.wait_init();
+    if (env.copy == null) begin
+      alb_log::check(0, "the client-out copy port is not connected in this testbench");
+      return;
+    end
+    env.reg_read(REG_CONTROL, value);
+    alb_log::check(value == 32'h2, $sformatf("CONTROL reads %08x after reset, expected 00000002",
+                                            value));
+
+    setup_universe(sessions < 16 ? sessions : 16, 6, 6);
+    env.segment_min[DIR_CLIENT] = 16;
+    env.segment_max[DIR_CLIENT] = 256;
+    env.client_out.ready_percent = 80;
+    env.exchange_out.ready_percent = 80;
+    env.sb.watch_exchange = 1;
+    env.exchange_auto = 1;
+
+    fork
+      switch_copy(done);
+    join_none
+    for (int n = 0; n < messages; n += 50) begin
+      traffic(50);
+      if (n % 150 == 0) begin
+        alb_fix_msg m = new();
+        m.add("35", "0");
+        m.add("34", "1");
+        m.add("49", "GATE");
+        m.add("56", "DESK7");
+        env.send_host(0, n % session_count, 1, m.build());
+      end
+    end
+    env.drain();
+    done = 1;
+    wait (switched_off);
+    env.drain();
+    check_all_exposure();
+
+    $display("copy enable: %0d switches, %0d messages copied, %0d not copied (%0d beats), %0d and %0d writes answered inside a message (clear, set), client out took %0d beats in %0d cycles with the copy port not ready",
+             2 * rounds, env.copy.copied_messages, env.copy.skipped_messages,
+             env.copy.skipped_beats, env.copy.switches_inside[0], env.copy.switches_inside[1],
+             held_beats, held_cycles);
+    alb_log::check(stalled_windows == 0, $sformatf(
+                   "client out took at most two beats in %0d of %0d windows of 200 to 800 cycles while COPY_ENABLE was clear and the copy port not ready, with messages waiting",
+                   stalled_windows, busy_windows));
+    alb_log::check(env.copy.messages == env.copy.copied_messages, $sformatf(
+                   "copy port carried %0d messages, %0d were copied on client out",
+                   env.copy.messages,
+                   env.copy.copied_messages
+                   ));
+    alb_log::check(
+        rounds >= 8 && env.copy.copied_messages > 0 && env.copy.skipped_messages > 0 &&
+            env.copy.switches_inside[0] > 0 && env.copy.switches_inside[1] > 0 && held_beats > 0 &&
+            busy_windows > 0,
+        $sformatf(
+        "cover: %0d rounds, copied and skipped messages, a write answered inside a message both ways, client out moving while the copy port is held",
+        rounds));
+  endtask
+endclass
