@@ -182,6 +182,7 @@ class alb_output_monitor;
       message_cuts[s] = 0;
     end
     message_beats[s]++;
+    if (out == OUT_EXCHANGE) sb.exchange_beat(s, g_cycle, message_beats[s] == 1);
     for (int b = 0; b < n; b++) buffer[s] = {buffer[s], string'(vif.tdata[8*b+:8])};
     split(s, vif.tlast);
 

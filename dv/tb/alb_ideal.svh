@@ -16,6 +16,9 @@ class alb_ideal;
   // First beat of each forwarded message in the ideal schedule
   longint first[$];
 
+  // Cycles in which a host message holds exchange out
+  bit host_taken[longint];
+
   // Each session's queue, its head, and the beats of the head sent so far
   int queue[64][$];
   int position[64];
@@ -32,6 +35,7 @@ class alb_ideal;
     forwarded.delete();
     beats.delete();
     first.delete();
+    host_taken.delete();
   endfunction
 
   function int add(int session, longint last_beat, longint decided);
@@ -41,6 +45,31 @@ class alb_ideal;
     forwarded.push_back(0);
     beats.push_back(0);
     return this.session.size() - 1;
+  endfunction
+
+  // A host beat on exchange out takes the ideal's cycle four before it
+  function void host_beat(longint cycle);
+    host_taken[cycle - 4] = 1;
+  endfunction
+
+  // The stored bytes in whole beats, a beat for every started 8 bytes that 9 gains and that 34
+  // gains in the stored line of its first digit, and one more when the first digit of 10 falls
+  // in the last two bytes of a stored line. That is what splitting at every line costs.
+  function int edited_beats(string stored, string sent);
+    int nine_start = find_text(stored, {string'(SOH), "9="}) + 3;
+    int nine_end = find_text(stored, string'(SOH), nine_start);
+    int seq_start = find_text(stored, {string'(SOH), "34="}) + 4;
+    int seq_end = find_text(stored, string'(SOH), seq_start);
+    int line_end = (seq_start / 32 + 1) * 32;
+    int ten_digit = find_text(stored, {string'(SOH), "10="}) + 4;
+    int nine_gain = field_value(sent, "9").len() - (nine_end - nine_start);
+    int seq_old = (seq_end < line_end ? seq_end : line_end) - seq_start;
+    int seq_gain = field_value(sent, "34").len() - seq_old;
+    int count = (stored.len() + 7) / 8;
+    if (nine_gain > 0) count += (nine_gain + 7) / 8;
+    if (seq_gain > 0) count += (seq_gain + 7) / 8;
+    if (ten_digit % 32 >= 30) count++;
+    return count;
   endfunction
 
   function longint due(int index);
@@ -84,7 +113,8 @@ class alb_ideal;
     return latest;
   endfunction
 
-  // One beat per cycle, no pipeline, a head no earlier than its decision
+  // One beat per cycle, none where a host message holds the output, no pipeline, and a head no
+  // earlier than its decision
   function void run();
     int left = 0;
     int previous = -1;
@@ -106,6 +136,12 @@ class alb_ideal;
     while (left > 0) begin
       int pick = -1;
       longint best;
+
+      if (host_taken.exists(now)) begin
+        previous = -1;
+        now++;
+        continue;
+      end
 
       // Earliest effective deadline, then the message that sent the last beat, then the lower
       // session

@@ -100,6 +100,8 @@ class alb_scoreboard;
   alb_ideal ideal;
   longint ideal_seen[$];
   int ideal_last = -1;
+  // Cycles of the beats of each session's message in progress on exchange out
+  longint exchange_beats[64][$];
   // Forwarded exchange-out orders seen, for the exchange model
   mailbox #(string) exchange_seen[64];
   bit watch_exchange;
@@ -122,6 +124,7 @@ class alb_scoreboard;
     ideal.clear();
     ideal_seen.delete();
     ideal_last = -1;
+    foreach (exchange_beats[s]) exchange_beats[s].delete();
   endfunction
 
   // Hook for every client decision on the probe, ahead of the model's handling of it. A
@@ -129,6 +132,11 @@ class alb_scoreboard;
   function void ideal_decision(int session, longint last_beat);
     ideal_last = ideal.add(session, last_beat, g_cycle);
     ideal_seen.push_back(-1);
+  endfunction
+
+  function void exchange_beat(int session, longint cycle, bit first);
+    if (first) exchange_beats[session].delete();
+    exchange_beats[session].push_back(cycle);
   endfunction
 
   function int slot(int out, int session, int source);
@@ -229,8 +237,10 @@ class alb_scoreboard;
                 )
             );
           first_byte_count++;
-          check_first_byte(item, session, first_cycle, beats, cuts, text.len());
+          check_first_byte(item, session, first_cycle, beats, cuts, text);
         end
+        if (out == OUT_EXCHANGE && source == SRC_HOST)
+          foreach (exchange_beats[session][k]) ideal.host_beat(exchange_beats[session][k]);
         if (out == OUT_EXCHANGE && item.renumber) begin
           alb_sent_entry entry = new();
           entry.number = next_seq[out][session] - 1;
@@ -281,7 +291,7 @@ class alb_scoreboard;
   // A's beats and the first beats that cut into A, plus 4; otherwise it is A's last beat
   // plus 5.
   function void check_first_byte(alb_expected item, int session, longint first_cycle, int beats,
-                                 int cuts, int length);
+                                 int cuts, string text);
     longint bound = item.in_cycle + first_byte_target;
     longint latency = first_cycle - item.in_cycle;
     longint session_bound = 0;
@@ -310,9 +320,8 @@ class alb_scoreboard;
         );
       end
     end
-    // The ideal counts the edited message's bytes in whole beats, as if it left in one segment
     if (item.ideal_index >= 0) begin
-      ideal.beats[item.ideal_index] = (length + 7) / 8;
+      ideal.beats[item.ideal_index] = ideal.edited_beats(item.text, text);
       ideal_seen[item.ideal_index] = first_cycle;
     end
 

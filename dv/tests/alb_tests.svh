@@ -583,6 +583,25 @@ class alb_test_tb_selftest extends alb_test;
     ideal.beats[index] = beats;
   endfunction
 
+  // A message framed around the fields given, with a padding field of the length given last
+  function string framed(string fields[$], int padding);
+    string body = "";
+    string pad = "";
+    for (int i = 0; i < padding; i++) pad = {pad, "x"};
+    fields.push_back({"58=", pad});
+    foreach (fields[i]) body = {body, fields[i], string'(SOH)};
+    return frame_message({"8=FIX.4.4", string'(SOH), "9=0", string'(SOH), body, "10=000",
+                          string'(SOH)});
+  endfunction
+
+  function void beats_case(string name, string stored, longint unsigned number, int want);
+    alb_ideal ideal = new(IDEAL_ALLOWANCE);
+    int beats = ideal.edited_beats(stored, renumber_message(stored, number));
+    alb_log::check(beats == want, $sformatf(
+                   "ideal schedule, %s: %0d bytes stored, %0d beats, expected %0d", name,
+                   stored.len(), beats, want));
+  endfunction
+
   function void ideal_case(string name, alb_ideal ideal, longint want[$]);
     string seen = "";
     int k = 0;
@@ -669,6 +688,23 @@ class alb_test_tb_selftest extends alb_test;
     ideal_message(ideal, 4, 230, 250, 13);
     ideal_message(ideal, 3, 240, 264, 13);
     ideal_case("a rejected follower", ideal, '{224, 255, 265});
+
+    // A host beat on exchange out takes the ideal's cycle four before it
+    ideal = new(IDEAL_ALLOWANCE);
+    ideal_message(ideal, 5, 300, 320, 4);
+    for (longint cycle = 325; cycle < 328; cycle++) ideal.host_beat(cycle);
+    ideal_message(ideal, 6, 301, 322, 2);
+    ideal_case("cycles taken by a host message", ideal, '{320, 324});
+
+    // Edited beats: the 9 and a ten-digit 34 of a 117-byte order gain 1 and 9 bytes, a 34
+    // whose 3 digits start at byte 30 becomes 5 digits, and the first digit of 10 of a 130-byte
+    // order is byte 126
+    beats_case("ten-digit 34", framed('{"35=D", "34=5", "49=DESK7", "56=XCHG", "11=A1"}, 58),
+               1000000000, 18);
+    beats_case("34 across a line", framed('{"35=D", "49=DS7", "34=123", "56=XCHG", "11=B2"}, 43),
+               10000, 14);
+    beats_case("10 at the end of a line",
+               framed('{"35=D", "34=7", "49=DESK7", "56=XCHG", "11=C3"}, 70), 8, 18);
   endtask
 endclass
 
