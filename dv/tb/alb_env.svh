@@ -90,7 +90,7 @@ class alb_env;
     client_out = new("client out", OUT_CLIENT, client_out_vif, sb, sessions);
     model.exchange_out = exchange_out;
     admin = new(admin_vif, sb);
-    if (copy_vif != null) copy = new(copy_vif, client_out_vif);
+    if (copy_vif != null) copy = new(copy_vif, client_out_vif, axil_vif);
     admin.model = model;
     host = new(axil_vif);
     for (int d = 0; d < 2; d++) begin
@@ -202,6 +202,7 @@ class alb_env;
     sb.check_decision_order(dir, m, decision_pending[1-dir].size() > 0 ?
                             decision_pending[1-dir][0] : null);
     if (key_in_flight(m)) model.hit("ClOrdID match in flight");
+    if (dir == DIR_CLIENT) sb.ideal_decision(m.session, m.cycle);
     if (order_by_probe) model.process(m, g_cycle);
     latency = g_cycle - m.cycle;
     if (latency > decision_max[dir]) decision_max[dir] = latency;

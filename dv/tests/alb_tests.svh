@@ -575,10 +575,53 @@ class alb_test_tb_selftest extends alb_test;
     return p.done.size() == 1 ? p.done[0] : null;
   endfunction
 
+  // Adds a client message to the ideal schedule, forwarded with its beats or, with none, rejected
+  function void ideal_message(alb_ideal ideal, int session, longint last_beat, longint decided,
+                              int beats);
+    int index = ideal.add(session, last_beat, decided);
+    ideal.forwarded[index] = beats > 0;
+    ideal.beats[index] = beats;
+  endfunction
+
+  // A message framed around the fields given, with a padding field of the length given last
+  function string framed(string fields[$], int padding);
+    string body = "";
+    string pad = "";
+    for (int i = 0; i < padding; i++) pad = {pad, "x"};
+    fields.push_back({"58=", pad});
+    foreach (fields[i]) body = {body, fields[i], string'(SOH)};
+    return frame_message({"8=FIX.4.4", string'(SOH), "9=0", string'(SOH), body, "10=000",
+                          string'(SOH)});
+  endfunction
+
+  function void beats_case(string name, string stored, longint unsigned number, int want);
+    alb_ideal ideal = new(IDEAL_ALLOWANCE);
+    int beats = ideal.edited_beats(stored, renumber_message(stored, number));
+    alb_log::check(beats == want, $sformatf(
+                   "ideal schedule, %s: %0d bytes stored, %0d beats, expected %0d", name,
+                   stored.len(), beats, want));
+  endfunction
+
+  function void ideal_case(string name, alb_ideal ideal, longint want[$]);
+    string seen = "";
+    int k = 0;
+    bit same = 1;
+    ideal.run();
+    foreach (ideal.first[i]) begin
+      if (!ideal.forwarded[i]) continue;
+      seen = {seen, $sformatf(" %0d", ideal.first[i])};
+      if (k >= want.size() || ideal.first[i] != want[k]) same = 0;
+      k++;
+    end
+    alb_log::check(same && k == want.size(), $sformatf(
+                   "ideal schedule, %s: first beats%s, expected %p", name, seen, want));
+  endfunction
+
   virtual task run();
     alb_fix_msg m;
     alb_fix_msg renumbered;
     alb_rx_msg rx;
+    alb_ideal ideal;
     num_t q;
     number_case("6012.25", 0, 0, 64'd6012250000000);
     number_case("6012.2500000000", 0, 0, 64'd6012250000000);
@@ -621,6 +664,47 @@ class alb_test_tb_selftest extends alb_test;
     // BodyLength counted by hand: 78 bytes from 35=D to the SOH after 44=6012.25
     alb_log::check(find_text(m.build(), {string'(SOH), "9=78", string'(SOH)}) > 0, $sformatf(
                    "example BodyLength: %s", show(m.build())));
+
+    // Ideal schedule: the specification's 400-byte order and its follower
+    ideal = new(IDEAL_ALLOWANCE);
+    ideal_message(ideal, 1, 17, 41, 51);
+    ideal_message(ideal, 1, 30, 54, 13);
+    ideal_case("a follower behind a long order", ideal, '{41, 92});
+
+    // X cuts in once the long order's key passes its due cycle, then waits while the long
+    // order keeps room for its follower, and on a tie the message that sent last goes on
+    ideal = new(IDEAL_ALLOWANCE);
+    ideal_message(ideal, 1, 50, 80, 40);
+    ideal_message(ideal, 2, 60, 90, 0);
+    ideal_message(ideal, 2, 70, 97, 13);
+    ideal_message(ideal, 1, 95, 118, 13);
+    ideal_case("a cut-in against a follower's due cycle", ideal, '{80, 97, 133});
+
+    // A rejected follower counts until its decision, and a new head of the same session starts
+    // ahead of a started message of another session
+    ideal = new(IDEAL_ALLOWANCE);
+    ideal_message(ideal, 3, 200, 224, 40);
+    ideal_message(ideal, 3, 205, 229, 0);
+    ideal_message(ideal, 4, 230, 250, 13);
+    ideal_message(ideal, 3, 240, 264, 13);
+    ideal_case("a rejected follower", ideal, '{224, 255, 265});
+
+    // A host beat on exchange out takes the ideal's cycle four before it
+    ideal = new(IDEAL_ALLOWANCE);
+    ideal_message(ideal, 5, 300, 320, 4);
+    for (longint cycle = 325; cycle < 328; cycle++) ideal.host_beat(cycle);
+    ideal_message(ideal, 6, 301, 322, 2);
+    ideal_case("cycles taken by a host message", ideal, '{320, 324});
+
+    // Edited beats: the 9 and a ten-digit 34 of a 117-byte order gain 1 and 9 bytes, a 34
+    // whose 3 digits start at byte 30 becomes 5 digits, and the first digit of 10 of a 130-byte
+    // order is byte 126
+    beats_case("ten-digit 34", framed('{"35=D", "34=5", "49=DESK7", "56=XCHG", "11=A1"}, 58),
+               1000000000, 18);
+    beats_case("34 across a line", framed('{"35=D", "49=DS7", "34=123", "56=XCHG", "11=B2"}, 43),
+               10000, 14);
+    beats_case("10 at the end of a line",
+               framed('{"35=D", "34=7", "49=DESK7", "56=XCHG", "11=C3"}, 70), 8, 18);
   endtask
 endclass
 
