@@ -935,6 +935,10 @@ Client out leaves the client-out editor through ``alb_host_copy``, which
 shows each beat on ``m_client`` and ``m_copy`` together. Two flags record
 which port has taken the beat, and the editor gets its ready only when both
 have, so the copy needs no buffer and client out waits for the host.
+The fork samples CONTROL[1] when a message's first beat is offered and keeps
+it to that message's ``tlast``. While it is clear the copy port takes no part
+in the handshake, so a host that has switched the copy off never holds up
+client out.
 
 Counters
 --------

@@ -974,3 +974,27 @@ review.
        forward. The counters of 34 stay in flip-flops, read in the cycle of
        the first beat.
      - editor unit test, ``-GOUT=1``
+
+Release fixes
+-------------
+
+These faults were found in the design and its known issues on the way to a
+release. Each changed the design, so each was fixed and covered the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A host stops reading ``m_copy``. Client out stalls after one beat,
+       and both inputs stall behind it.
+     - high
+     - COPY_ENABLE in CONTROL[1], set after reset, sampled at the first beat
+       of each client-out message and held to its last, so the copy never
+       holds part of a message and client out never waits for a copy that
+       is off.
+     - host unit test, ``test_copy_enable``; ``copy_enable``
+
