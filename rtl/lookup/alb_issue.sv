@@ -65,6 +65,12 @@ module alb_issue
   // Records never outnumber the ops in the exchange queue, so the record
   // queue and its head register hold as many as that queue
   localparam int unsigned REF_DEPTH = QUEUE_DEPTH - 1;
+  localparam int unsigned STAMP_W = $clog2(QUEUE_DEPTH) + 1;
+
+  typedef struct packed {
+    logic [STAMP_W-1:0] stamp;
+    op_t op;
+  } queued_t;
 
   typedef enum logic [1:0] {
     SRC_CLIENT   = 2'd0,
@@ -89,27 +95,52 @@ module alb_issue
   logic [1:0][QUEUE_COUNT_W-1:0] queue_count;
   logic [1:0] queue_full;
 
+  // Completion order across the directions. Every exchange op carries the
+  // number of client ops that arrived up to its own cycle, and the client
+  // pops are counted, so the exchange head is older than every waiting
+  // client op when the two are equal. Client ops never pass an older
+  // exchange op, so the difference stays within the client queue's depth.
+  logic [STAMP_W-1:0] client_arrived_r;
+  logic [STAMP_W-1:0] client_popped_r;
+  logic [STAMP_W-1:0] client_arrived;
+  logic [1:0][STAMP_W-1:0] queue_stamp;
+
+  assign client_arrived = client_arrived_r + STAMP_W'(i_op_valid[DIR_CLIENT]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      client_arrived_r <= '0;
+      client_popped_r  <= '0;
+    end else begin
+      client_arrived_r <= client_arrived;
+      client_popped_r  <= client_popped_r + STAMP_W'(queue_pop[DIR_CLIENT]);
+    end
+  end
+
   // Each queue keeps its head in a register, so the issue decision starts
   // from flops rather than from the queue's read mux
   for (genvar dir = 0; dir < 2; dir++) begin : g_queue
     logic head_valid_r;
-    op_t head_r;
-    op_t behind;
+    queued_t head_r;
+    queued_t arriving;
+    queued_t behind;
     logic behind_empty;
     logic behind_full;
     logic [$clog2(QUEUE_DEPTH+1)-1:0] behind_count;
     logic take;
 
     assign take = !head_valid_r || queue_pop[dir];
+    assign arriving.op = i_op[dir];
+    assign arriving.stamp = (dir == DIR_EXCHANGE) ? client_arrived : '0;
 
     alb_fifo #(
         .DEPTH(QUEUE_DEPTH),
-        .WIDTH($bits(op_t))
+        .WIDTH($bits(queued_t))
     ) u_queue (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_push (i_op_valid[dir] && !(take && behind_empty)),
-        .i_data (i_op[dir]),
+        .i_data (arriving),
         .o_full (behind_full),
         .i_pop  (take && !behind_empty),
         .o_data (behind),
@@ -126,12 +157,13 @@ module alb_issue
         if (!behind_empty) begin
           head_r <= behind;
         end else if (i_op_valid[dir]) begin
-          head_r <= i_op[dir];
+          head_r <= arriving;
         end
       end
     end
 
-    assign queue_head[dir] = head_r;
+    assign queue_head[dir] = head_r.op;
+    assign queue_stamp[dir] = head_r.stamp;
     assign queue_empty[dir] = !head_valid_r;
     assign queue_count[dir] = QUEUE_COUNT_W'(behind_count) + QUEUE_COUNT_W'(head_valid_r);
     assign queue_full[dir] = (queue_count[dir] >= QUEUE_COUNT_W'(QUEUE_DEPTH)) || behind_full;
@@ -380,6 +412,9 @@ module alb_issue
   // the slot behind it is left empty for it. It still waits behind two such
   // ops, behind an op that had a variant itself, as a replaced report that
   // already needs the slot behind, and until a claim's shared flag is known.
+  // A refusal ignores claims: the entry it ends was inserted by an order that
+  // has already left for the exchange, so the lookup hands it the committed
+  // key and an insert in flight can only find that entry ended or be refused.
   typedef struct packed {
     logic wait_now;
     logic variant;
@@ -387,7 +422,7 @@ module alb_issue
 
   function automatic report_hazard_t report_hazard(
       input logic [SESSION_W-1:0] session, input logic [HASH_W-1:0] hash, input logic orig_valid,
-      input logic [HASH_W-1:0] orig_hash, input logic replaced);
+      input logic [HASH_W-1:0] orig_hash, input logic replaced, input logic refusal);
     report_hazard_t result;
     logic [1:0] hits;
     logic hard;
@@ -398,7 +433,7 @@ module alb_issue
       logic claim_match;
       logic report_match;
       same_session = recent_r[back].session == session;
-      claim_match = same_session && recent_r[back].claim &&
+      claim_match = same_session && recent_r[back].claim && !refusal &&
           (recent_r[back].hash == hash || (orig_valid && recent_r[back].hash == orig_hash));
       report_match = same_session && recent_r[back].report && back < int'(REPORT_SPACING) - 1 &&
           (recent_r[back].hash == hash || (orig_valid && recent_r[back].hash == orig_hash) ||
@@ -440,7 +475,6 @@ module alb_issue
   localparam int unsigned HOST_WAIT_W = $clog2(HOST_WAIT + 1);
 
   logic [2:0] source_ready;
-  logic rr_r;
   logic [HOST_WAIT_W-1:0] host_wait_r;
   logic [HOST_WAIT_W-1:0] mover_wait_r;
   logic clear_bubble_r;
@@ -453,11 +487,17 @@ module alb_issue
   op_t client_op;
   op_t exchange_op;
   logic client_join;
+  logic client_credit_wait;
+  logic exchange_older;
 
   logic exchange_ref_wait;
   logic exchange_ref_end;
 
   assign client_op = queue_head[DIR_CLIENT];
+  assign client_credit_wait = !queue_empty[DIR_CLIENT] && credits_r == '0 &&
+      needs_credit(client_op.dir, client_op.msg_type);
+  assign exchange_older = !queue_empty[DIR_EXCHANGE] &&
+      queue_stamp[DIR_EXCHANGE] == client_popped_r;
   assign exchange_ref_wait = !queue_empty[DIR_EXCHANGE] && queue_head[DIR_EXCHANGE].ref_wait &&
       !ref_head_valid_r;
   assign exchange_ref_end = queue_head[DIR_EXCHANGE].ref_wait && ref_head_r.found_order;
@@ -484,7 +524,6 @@ module alb_issue
   always_comb begin
     logic client_order;
     logic client_hazard;
-    logic client_credit_ok;
     logic exchange_report;
     logic exchange_hazard;
     report_hazard_t exchange_check;
@@ -492,7 +531,6 @@ module alb_issue
     logic host_hazard;
     logic blocked;
     client_order = is_order_op(client_op.dir, client_op.msg_type);
-    client_credit_ok = !needs_credit(client_op.dir, client_op.msg_type) || (credits_r != '0);
     client_hazard = !window_ok;
     if (client_op.msg_type == MT_REPLACE && join_match(
             client_op.session, client_op.orig_cl_ord_id_hash[0], flight_join_r
@@ -507,7 +545,8 @@ module alb_issue
       exchange_op.orig_cl_ord_id != '0,
       exchange_op.orig_cl_ord_id_hash[0],
       exchange_op.msg_type == MT_EXEC_REPORT && exchange_op.exec_type == "5" &&
-            exchange_op.orig_cl_ord_id != '0
+            exchange_op.orig_cl_ord_id != '0,
+      exchange_ref_end
     );
     exchange_hazard = report_prev_r || !window_ok || exchange_check.wait_now;
     exchange_variant = exchange_report && exchange_check.variant;
@@ -525,9 +564,12 @@ module alb_issue
     // after a replaced report stays empty too, because the risk unit puts
     // the end of the report's 41 entry into that slot.
     blocked = !init_done_r || clear_bubble_r || replaced_bubble_r || variant_bubble_r;
-    source_ready[SRC_CLIENT] = !blocked && !queue_empty[DIR_CLIENT] && client_credit_ok && !(client_order && client_hazard);
+    // Neither direction passes an older op of the other, except that
+    // exchange ops pass a client op waiting for a reject credit
+    source_ready[SRC_CLIENT] = !blocked && !queue_empty[DIR_CLIENT] && !client_credit_wait &&
+        !(client_order && client_hazard) && !exchange_older;
     source_ready[SRC_EXCHANGE] = !blocked && !queue_empty[DIR_EXCHANGE] && !exchange_ref_wait &&
-        !(exchange_report && exchange_hazard);
+        !(exchange_report && exchange_hazard) && (exchange_older || client_credit_wait);
     source_ready[SRC_HOST] = !blocked && cmd_pending_r &&
         (cmd_is_lookup ? (cmd_r.op != CMD_INSTR_WRITE || recip_ready_r == 2'b11) : !host_hazard);
   end
@@ -538,19 +580,9 @@ module alb_issue
   assign mover_go = mover_want && window_ok && !(source_ready[SRC_HOST] && host_wait_r == HOST_WAIT_W'(HOST_WAIT)) &&
       (source_ready == '0 || mover_wait_r == HOST_WAIT_W'(HOST_WAIT));
 
-  // Traffic goes round robin between the directions. A host command takes a
+  // At most one traffic op is ready, the older head. A host command takes a
   // cycle with no traffic op ready, or the next cycle once it has waited
-  // HOST_WAIT cycles. A refusal that waited a cycle for its map record goes
-  // ahead of a fresh client op, because that op completed after it and round
-  // robin could put it first.
-  // The client head is fresh when it was loaded straight from the input in
-  // the last cycle, so its op left the decoder after the waiting refusal.
-  logic ref_waited_r;
-  logic client_fresh_r;
-  logic exchange_first;
-
-  assign exchange_first = ref_waited_r && client_fresh_r;
-
+  // HOST_WAIT cycles.
   always_comb begin
     logic host_now;
     host_now = source_ready[SRC_HOST] &&
@@ -561,8 +593,7 @@ module alb_issue
       issue_any = 1'b0;
     end else if (host_now) begin
       chosen = SRC_HOST;
-    end else if (source_ready[SRC_CLIENT] &&
-                 (!source_ready[SRC_EXCHANGE] || (!rr_r && !exchange_first))) begin
+    end else if (source_ready[SRC_CLIENT]) begin
       chosen = SRC_CLIENT;
     end else if (source_ready[SRC_EXCHANGE]) begin
       chosen = SRC_EXCHANGE;
@@ -611,12 +642,9 @@ module alb_issue
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rr_r <= 1'b0;
       host_wait_r <= '0;
       mover_wait_r <= '0;
       clear_bubble_r <= 1'b0;
-      ref_waited_r <= 1'b0;
-      client_fresh_r <= 1'b0;
       replaced_bubble_r <= 1'b0;
       variant_bubble_r <= 1'b0;
       tag_r <= '0;
@@ -633,9 +661,6 @@ module alb_issue
       recent_r <= {recent_r[RECENT-2:0], recent_nxt};
       recent_r[2].shared <= i_claim_shared && !(i_claim_live && !recent_r[1].end_ahead);
       recent_r[2].inert <= i_claim_live && !recent_r[1].end_ahead;
-      if (queue_pop != '0) begin
-        rr_r <= (chosen == SRC_CLIENT);
-      end
       if (!cmd_pending_r || host_issue) begin
         host_wait_r <= '0;
       end else if (host_wait_r != HOST_WAIT_W'(HOST_WAIT)) begin
@@ -647,10 +672,6 @@ module alb_issue
         mover_wait_r <= mover_wait_r + 1'b1;
       end
       clear_bubble_r <= host_issue && cmd_r.op == CMD_GROSS_CLEAR;
-      ref_waited_r <= exchange_ref_wait;
-      client_fresh_r <= (queue_empty[DIR_CLIENT] || queue_pop[DIR_CLIENT]) &&
-          queue_count[DIR_CLIENT] == QUEUE_COUNT_W'(!queue_empty[DIR_CLIENT]) &&
-          i_op_valid[DIR_CLIENT];
       replaced_bubble_r <= issue_report && issue_op.msg_type == MT_EXEC_REPORT &&
           issue_op.exec_type == "5" && issue_op.orig_cl_ord_id != '0;
       variant_bubble_r <= issue_variant;
@@ -680,10 +701,11 @@ module alb_issue
     end
   end
 
-  // Feedback fields for the index and the risk unit's own use
+  // Feedback fields for the index and the risk unit's own use, and the
+  // client queue's stamp, which is always zero
   logic unused_feedback;
 
-  assign unused_feedback = ^i_feedback;
+  assign unused_feedback = ^{i_feedback, queue_stamp[DIR_CLIENT]};
 
   // The op chosen in this cycle
   assign o_issue_any = issue_any;
@@ -742,6 +764,18 @@ module alb_issue
   a_credit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) credits_r <= CREDIT_W'(REJECT_CREDITS))
   else $error("alb_issue: more reject credits than issued");
+  a_order_older_client_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !queue_empty[DIR_EXCHANGE] && !exchange_older |-> !queue_empty[DIR_CLIENT])
+  else $error("alb_issue: exchange op counted behind a client op that is not there");
+  a_order_client_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    queue_pop[DIR_CLIENT] |-> !exchange_older)
+  else $error("alb_issue: client op passed an older exchange op");
+  a_order_exchange_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    queue_pop[DIR_EXCHANGE] |-> exchange_older || client_credit_wait)
+  else $error("alb_issue: exchange op passed an older client op");
   a_credit_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_credit |-> (credits_r != '0))
   else $error("alb_issue: op issued without a reject credit");

@@ -374,6 +374,22 @@ module alb_lookup
       .o_stash_insert(stash_insert)
   );
 
+  // A refusal takes the key as committed, without the claims of inserts in
+  // flight, which can never be the entry it ends
+  order_probe_t report_ord;
+
+  always_comb begin
+    report_ord = probe_ord;
+    if (s1_ref_end) begin
+      report_ord.tentative = 1'b0;
+      report_ord.owner_tag = '0;
+      if (!probe_ord.found) begin
+        report_ord.loc  = '0;
+        report_ord.attr = '0;
+      end
+    end
+  end
+
   // A claim of a key that is live or already claimed in flight: a report
   // behind it cannot tell the old entry's price from the new one early
   assign claim_shared = s1_claim_req && (probe_ord.found || probe_ord.tentative);
@@ -389,7 +405,7 @@ module alb_lookup
   always_comb begin
     logic target_found;
     logic ord_named;
-    ord_named = probe_ord.found || probe_ord.tentative;
+    ord_named = report_ord.found || report_ord.tentative;
     target_found = ord_named || probe_orig.found || probe_orig.tentative;
     s1_instr_found = symbol_found;
     s1_instrument = INSTR_INDEX_W'(symbol_index);
@@ -429,10 +445,10 @@ module alb_lookup
         ord_named = 1'b0;
       end
       s1_instr_found = target_found;
-      s1_instrument = ord_named ? probe_ord.attr.instrument : probe_orig.attr.instrument;
+      s1_instrument = ord_named ? report_ord.attr.instrument : probe_orig.attr.instrument;
       s1_account_found = target_found;
-      s1_account = ord_named ? probe_ord.attr.account : probe_orig.attr.account;
-      s1_buy = ord_named ? probe_ord.attr.buy : probe_orig.attr.buy;
+      s1_account = ord_named ? report_ord.attr.account : probe_orig.attr.account;
+      s1_buy = ord_named ? report_ord.attr.buy : probe_orig.attr.buy;
     end
     claim_attr = '0;
     claim_attr.account = s1_account;
@@ -480,7 +496,7 @@ module alb_lookup
         s2_issue.account_found <= s1_account_found;
         s2_issue.account <= s1_account;
         s2_issue.buy <= s1_buy;
-        s2_issue.ord <= probe_ord;
+        s2_issue.ord <= report_ord;
         s2_issue.orig <= probe_orig;
         s2_issue.claim <= claim;
         s2_issue.no_slot <= no_slot;

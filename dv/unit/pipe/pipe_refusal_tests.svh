@@ -253,8 +253,9 @@ task automatic test_refusal_races();
   send(report(4, "RQ32", "", "F", LOT, LOT, ES_PRICE));
   wait_idle();
   read_checks(1, 0);
-  // A later D with the same 11 still in flight: the refusal reads its entry
-  // through the forwarding and leaves it, or ends it when the 34 is its own
+  // A later D with the same 11 still in flight: the refusal sees only the
+  // committed key and leaves the new entry. Once that D has decided, a
+  // refusal with its 34 ends it.
   send_order(4, "RQ33", 2, seq);
   send(report(4, "RQ33", "", "4", 0, 0, 0));
   wait_idle();
@@ -270,6 +271,7 @@ task automatic test_refusal_races();
   m = order(4, "RQ33", "ACC1", "ESZ6", 1, 5 * LOT, ES_PRICE);
   later_seq = m.num.seq;
   send(m);
+  wait_idle();
   send(refusal(4, MT_BUSINESS_REJ, "RQ33", later_seq));
   wait_idle();
   read_checks(1, 0);
