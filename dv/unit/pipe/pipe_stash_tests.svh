@@ -262,4 +262,6 @@ task automatic run_stash_tests();
   test_far_move();
   $display("%0d: test_held_claim", cycle);
   test_held_claim();
+  $display("%0d: test_refusal_order", cycle);
+  test_refusal_order();
 endtask

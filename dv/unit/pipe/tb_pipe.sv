@@ -722,6 +722,7 @@ module tb_pipe
   `include "pipe_tests.svh"
   `include "pipe_stash_tests.svh"
   `include "pipe_refusal_tests.svh"
+  `include "pipe_order_tests.svh"
 
   // Sequence
   initial begin
