@@ -268,13 +268,26 @@ Issue
 ~~~~~
 
 Three sources feed the issue stage: the client op queue, the exchange op
-queue and the one-entry host command slot. Traffic ops are chosen round
-robin between the two directions. A client op that can be rejected waits for
-a reject credit, and the exchange queue is served meanwhile, so ops pass the
-pipeline in issue order and not always in completion order. A host command
-is an op like any other. It issues in a cycle in which no traffic op is
-ready, and once it has waited eight cycles it takes the next cycle, which
-delays a traffic op by one cycle at most.
+queue and the one-entry host command slot. Traffic ops issue in completion
+order across both directions. Every exchange op enters its queue with a
+four-bit count of the client ops that arrived up to and including its own
+cycle, and the issue stage counts the client ops it has issued. When the two
+counts are equal, the exchange head is older than every waiting client op and
+only it may issue. Otherwise the client head is older (or arrived in the same
+cycle) and only it may issue. So a head that is held at issue holds the other
+direction too. The one exception is a client op that waits for a reject
+credit, which exchange ops pass. A client op never passes an older exchange
+op, so the difference between the counts never exceeds the client queue's
+eight entries and four bits are enough.
+
+For example, a 35=3 naming Q1 completes at T and a client D on Q1's account
+at T+1. The refusal waits a cycle for its map record, and the D reaches its
+head meanwhile, but it is the younger head and waits. The refusal issues at
+T+6 and releases Q1, and the D issues at T+7 and sees the release.
+
+A host command is an op like any other. It issues in a cycle in which no
+traffic op is ready, and once it has waited eight cycles it takes the next
+cycle, which delays a traffic op by one cycle at most.
 
 The order table has one read port. A report reads 11 at R0 and 41 at R1, so
 a report does not issue in the cycle right after another report. A G does
@@ -478,8 +491,8 @@ Budgets
      - 2
    * - decoder end of message, op queue and its head register
      - 3
-   * - wait at issue: the other direction wins the round robin, a report
-       ahead on the table port, a host command that has waited eight cycles
+   * - wait at issue: an older op of the other direction, a report ahead on
+       the table port, a host command that has waited eight cycles
      - 0 to 3
    * - issue to R0
      - 4
@@ -496,8 +509,8 @@ left the decoder, which covers the converter's five.
 
 A refusal whose 45 was looked up issues one cycle after it reaches the head of
 the exchange queue at the earliest, once its map record is in the record
-queue's head register (see `Refusals of forwarded orders`_). The client queue
-is not held up meanwhile.
+queue's head register (see `Refusals of forwarded orders`_). Client ops that
+completed after the refusal wait with it, and older ones are not held up.
 
 Outcomes of abandoned messages
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -531,19 +544,25 @@ that cycle, but the map's output then sits in front of the report interlocks
 and synthesis missed the clock by 605 ps. Every refusal with
 ``ref_wait`` pops its record as it issues, whatever the record says.
 
-The wait must not let a later client op pass the refusal. A client op that
-left the decoder a cycle after the refusal reaches its head just as the
-refusal becomes ready, and round robin could pick it. So in the cycle after a
-refusal waited, it goes ahead of a client head that was loaded straight from
-the decoder. For example, a 35=3 naming Q1 completes at T and a client D
+A client op that completed after the refusal waits for it by the completion
+order of `Issue`_. For example, a 35=3 naming Q1 completes at T and a client D
 11=Q1 at T+1. The refusal issues at T+6 and ends Q1, and the D issues at T+7
 and is checked as a new order.
 
 When the record found an order, the refusal issues as a 150=8 report on that
 order's 11 with no 41, and ``ref_end`` is set. From there on the pipeline
 handles it as a report: it keeps the report spacing, can take a variant slot,
-probes the 11 and reads the entry at R0 and R6 through the forwarding. Three
+probes the 11 and reads the entry at R0 and R6 through the forwarding. Four
 things differ:
+
+- The refusal ignores inserts of its key in flight. The entry it ends was
+  inserted by an order that has already left on exchange out, so an insert
+  in flight is never that entry: it commits only after that entry has
+  ended, or it is refused as a duplicate. The lookup therefore hands the
+  refusal its key as committed, with no claim, and the issue stage does not
+  hold it behind inserts of the key. Events of decided ops still apply, and
+  reports and host ends of the key ahead of it still count for the report
+  spacing.
 
 - The lookup stages convert the BCD digits to binary (digit pairs, groups of
   four, the top six digits, and a last multiply-add on the way into R0).
@@ -559,16 +578,16 @@ read.
 Every order entry carries ``origin_valid`` and ``origin_seq``. A client D or G
 sets them from its own 34 when it inserts, and ORDER_INSERT clears them. A
 report copies the entry whole when it updates it, so the origin stays, and it
-travels with the rest of the entry through the forwarding. An insert still in
-flight therefore shows a refusal its own origin. An end does not write the
-entry, but an ended index is absent in every resolution, so we never compare
-its stale origin.
+travels with the rest of the entry through the forwarding. An end does not
+write the entry, but an ended index is absent in every resolution, so we
+never compare its stale origin.
 
 For example, D 11=Q1 34=500 is forwarded and inserts Q1 with origin 500. A
 150=4 ends it, and D 11=Q1 34=600 inserts a new Q1, which may take the same
-order index. A 35=3 naming the first D issues right behind the second D, reads
-the new entry through the forwarding, finds origin 600 and changes nothing. A
-35=3 naming the second D ends it like a 150=8 would.
+order index. A 35=3 naming the first D issues right behind the second D. It
+finds Q1 ended (the end's delete event applies to the committed index) and
+changes nothing. A 35=3 naming the second D, which comes only after that D
+has decided and left, ends it like a 150=8 would.
 
 Hold buffer, egress and editors
 -------------------------------

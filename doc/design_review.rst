@@ -974,3 +974,40 @@ review.
        forward. The counters of 34 stay in flip-flops, read in the cycle of
        the first beat.
      - editor unit test, ``-GOUT=1``
+
+Review of completion order across directions
+--------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A refusal of Q1 waits at issue behind a D that repeats Q1's 11 (two
+       cycles, or nine when a report of Q1 is in flight), and a client D on
+       Q1's account that completes one to three cycles after the refusal
+       issues first. Its open-notional check misses the release.
+     - high
+     - Every exchange op carries a count of the client ops that arrived up
+       to its cycle, and only the older head issues, so a held head holds
+       the other direction too. Exchange ops still pass a client op that
+       waits for a reject credit. The refusal takes its key as committed and
+       no longer waits for inserts of it, because the entry it ends belongs
+       to an order that has already left. Under the target load the
+       decision maxima are 20 client and 21 exchange.
+     - pipeline unit test ``-GSTASH_TESTS=1`` (refusal raced by an insert
+       of its key, a D one to three cycles behind, with and without a fill
+       ahead), and the order of every issue checked in every pipeline run;
+       ``refusal_load``, ``throughput``
+   * - A later order that repeats the ClOrdID and the 34 of a refused order
+       (after a lowered or wrapped 34) is still in flight when the refusal
+       issues.
+     - low
+     - The refusal ends it only if it has decided by then, because the
+       refusal ignores inserts in flight. An exact name for the refused
+       entry removes the case.
+     - pipeline unit test ``-GREFUSAL_TESTS=1`` covers the decided case
+       only (a refusal with the 34 of a later D once that D has decided)

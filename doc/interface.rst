@@ -356,10 +356,13 @@ Outcomes
 
 Every message that is not garbled becomes one op, and ops pass the decision
 pipeline in the order in which their messages completed, across both
-directions. So each direction's decisions come out in completion order, and
-session order is kept. The one exception is a client op that waits for a
-reject credit (see `Capacity and rates`_): exchange ops that complete after
-it pass it, and their effect on exposure is seen by its checks.
+directions. A message completes when its last beat is accepted, and of two
+messages that complete in the same cycle the client one goes first. So each
+direction's decisions come out in completion order, and session order is
+kept. The one exception is a client op that waits for a reject credit (see
+`Capacity and rates`_): exchange ops that complete after it pass it, and
+their effect on exposure is seen by its checks. No op passes an earlier op of
+the other direction in any other case.
 
 .. list-table::
    :header-rows: 1
@@ -1066,6 +1069,10 @@ Requests that meet
        checked on its own
    * - ORDER_INSERT and a D with the same ClOrdID
      - in issue order: the later one is refused or rejected as duplicate
+   * - exchange refusal that ends an order, and a client op
+     - in completion order: a client op that completes after the refusal
+       sees the entry ended and its reservation released, one that completes
+       before it does not
    * - outbound counter write, and a message being edited
      - applies to messages whose first byte reaches the editor after the
        answer
