@@ -253,6 +253,130 @@ task automatic test_held_claim();
   check_counters("held claims");
 endtask
 
+// Table full while the last places are held or freed by ops in flight. Eight
+// groups of keys share both buckets within a group, so a group's ninth key
+// goes to the stash and no stash key can move. Each case fills the groups so
+// that the stash stands one or two entries from full, then sends three or
+// four ops back to back. Counting every op issued before the last D, a place
+// is free for it in every case, so it must not be refused as table full.
+// The pipeline model follows the design's own place rule, so the cases check
+// the table-full counter directly.
+localparam int RACE_GROUPS = 8;
+
+task automatic fill_groups(int session, string keys[RACE_GROUPS][$], int counts[RACE_GROUPS],
+                           int stash_free);
+  longint stash_before;
+  stash_before = model.counters[CNT_STASH_INSERTS];
+  for (int g = 0; g < RACE_GROUPS; g++) begin
+    for (int k = 0; k < counts[g]; k++) begin
+      send(order(session, keys[g][k], "ACC4", "FREE", 1, LOT, PRICE_ONE));
+    end
+  end
+  wait_idle();
+  repeat (100) @(negedge clk);
+  check(model.counters[CNT_STASH_INSERTS] == stash_before + STASH_ENTRIES - stash_free,
+        $sformatf("%0d stash inserts while filling, expected %0d",
+                  model.counters[CNT_STASH_INSERTS] - stash_before, STASH_ENTRIES - stash_free));
+endtask
+
+task automatic race_outcome(string what, longint full_before);
+  wait_idle();
+  check(dut_counters[CNT_TABLE_FULL] == full_before, $sformatf(
+        "%s: the last D was refused as table full with a place free", what));
+  cancel_all();
+  repeat (100) @(negedge clk);
+endtask
+
+task automatic test_table_full_races();
+  localparam int SESSION = 2;
+  string keys[RACE_GROUPS][$];
+  int counts[RACE_GROUPS];
+  longint full_before;
+  cancel_all();
+  repeat (100) @(negedge clk);
+  check(model.book.size() == 0, "orders left before the table-full races");
+  for (int g = 0; g < RACE_GROUPS; g++) begin
+    string found[$];
+    pair_keys(SESSION, $sformatf("TTTTTTTTTTTTTTTTR%0d", g), 9, found);
+    keys[g] = found;
+    for (int g2 = 0; g2 < g; g2++) begin
+      check(bucket_of(SESSION, 0, keys[g][0]) != bucket_of(SESSION, 0, keys[g2][0]) &&
+                bucket_of(SESSION, 1, keys[g][0]) != bucket_of(SESSION, 1, keys[g2][0]),
+            $sformatf("race groups %0d and %0d share a bucket", g, g2));
+    end
+  end
+  case_name = "table full race: ";
+  gap[DIR_CLIENT] = 1;
+  gap[DIR_EXCHANGE] = 1;
+
+  // Two entries from full, both claimed: a valid D, a D rejected for open
+  // notional, then a valid D of a full group, which takes the rejected one's
+  // entry
+  counts = '{5, 5, 5, 5, 5, 5, 4, 4};
+  fill_groups(SESSION, keys, counts, 2);
+  full_before = dut_counters[CNT_TABLE_FULL];
+  send(order(SESSION, keys[6][4], "ACC4", "FREE", 1, LOT, PRICE_ONE));
+  send(order(SESSION, keys[7][4], "ACC3", "FREE", 1, LOT, PRICE_ONE));
+  send(order(SESSION, keys[0][5], "ACC4", "FREE", 1, LOT, PRICE_ONE));
+  race_outcome("two held stash entries", full_before);
+
+  // One entry from full: the free slot of group 7 is claimed by a valid D,
+  // the last stash entry by a rejected one, and a valid D of group 7 takes
+  // the stash entry
+  counts = '{5, 5, 5, 5, 5, 5, 5, 3};
+  fill_groups(SESSION, keys, counts, 1);
+  full_before = dut_counters[CNT_TABLE_FULL];
+  send(order(SESSION, keys[7][3], "ACC4", "FREE", 1, LOT, PRICE_ONE));
+  send(order(SESSION, keys[0][5], "ACC3", "FREE", 1, LOT, PRICE_ONE));
+  send(order(SESSION, keys[7][4], "ACC4", "FREE", 1, LOT, PRICE_ONE));
+  race_outcome("held slot and held stash entry", full_before);
+
+  // One entry from full, taken by a valid D, while a cancel ahead of the
+  // last D ends an order in a slot of that D's group
+  counts = '{5, 5, 5, 5, 5, 5, 5, 4};
+  fill_groups(SESSION, keys, counts, 1);
+  full_before = dut_counters[CNT_TABLE_FULL];
+  fork
+    begin
+      @(negedge clk);
+      send(order(SESSION, keys[7][4], "ACC4", "FREE", 1, LOT, PRICE_ONE));
+      repeat (2) @(negedge clk);
+      send(order(SESSION, keys[0][5], "ACC4", "FREE", 1, LOT, PRICE_ONE));
+    end
+    begin
+      repeat (2) @(negedge clk);
+      send(report(SESSION, keys[0][0], "", "4", 0, 0, 0));
+    end
+  join
+  race_outcome("slot ended in flight", full_before);
+
+  // Two entries from full, both taken by valid D, while a cancel ahead of
+  // the last D ends a stash order
+  counts = '{5, 5, 5, 5, 5, 5, 4, 4};
+  fill_groups(SESSION, keys, counts, 2);
+  full_before = dut_counters[CNT_TABLE_FULL];
+  fork
+    begin
+      @(negedge clk);
+      send(order(SESSION, keys[6][4], "ACC4", "FREE", 1, LOT, PRICE_ONE));
+      @(negedge clk);
+      send(order(SESSION, keys[7][4], "ACC4", "FREE", 1, LOT, PRICE_ONE));
+      @(negedge clk);
+      send(order(SESSION, keys[0][5], "ACC4", "FREE", 1, LOT, PRICE_ONE));
+    end
+    begin
+      repeat (2) @(negedge clk);
+      send(report(SESSION, keys[1][4], "", "4", 0, 0, 0));
+    end
+  join
+  race_outcome("stash entry ended in flight", full_before);
+
+  gap[DIR_CLIENT] = OP_GAP;
+  gap[DIR_EXCHANGE] = OP_GAP;
+  check_counters("after the races");
+  case_name = "";
+endtask
+
 task automatic run_stash_tests();
   $display("%0d: test_init", cycle);
   test_init();
@@ -264,4 +388,6 @@ task automatic run_stash_tests();
   test_held_claim();
   $display("%0d: test_refusal_order", cycle);
   test_refusal_order();
+  $display("%0d: test_table_full_races", cycle);
+  test_table_full_races();
 endtask
