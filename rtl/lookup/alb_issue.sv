@@ -494,8 +494,9 @@ module alb_issue
   logic exchange_ref_end;
 
   assign client_op = queue_head[DIR_CLIENT];
-  assign client_credit_wait = !queue_empty[DIR_CLIENT] && credits_r == '0 &&
-      needs_credit(client_op.dir, client_op.msg_type);
+  assign client_credit_wait = !queue_empty[DIR_CLIENT] && credits_r == '0 && needs_credit(
+      client_op.dir, client_op.msg_type
+  );
   assign exchange_older = !queue_empty[DIR_EXCHANGE] &&
       queue_stamp[DIR_EXCHANGE] == client_popped_r;
   assign exchange_ref_wait = !queue_empty[DIR_EXCHANGE] && queue_head[DIR_EXCHANGE].ref_wait &&
@@ -530,7 +531,7 @@ module alb_issue
     logic host_order;
     logic host_hazard;
     logic blocked;
-    client_order = is_order_op(client_op.dir, client_op.msg_type);
+    client_order  = is_order_op(client_op.dir, client_op.msg_type);
     client_hazard = !window_ok;
     if (client_op.msg_type == MT_REPLACE && join_match(
             client_op.session, client_op.orig_cl_ord_id_hash[0], flight_join_r
