@@ -192,7 +192,8 @@ Decision pipeline
 The decision pipeline takes at most one op a cycle and never stalls after
 issue. ``alb_lookup`` holds the issue stage (``alb_issue``, with its host
 command slot and reciprocal dividers in ``alb_issue_host``), the cuckoo
-tables (``alb_order_index`` with its mover ``alb_order_mover``) and the
+tables (``alb_order_index`` with its place choice ``alb_order_place`` and
+its mover ``alb_order_mover``) and the
 instrument entries. ``alb_risk`` holds the number-record queues
 (``alb_risk_numbers``), the arithmetic (``alb_risk_arith``), the order table
 with its forwarding (``alb_order_forward``, ``alb_order_update``), exposure

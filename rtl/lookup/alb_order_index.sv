@@ -296,74 +296,25 @@ module alb_order_index
   logic [STASH_ENTRIES-1:0] stash_tail;
   logic [STASH_ENTRIES-1:0][PIPE_TAG_W-1:0] stash_tail_tag;
 
-  always_comb begin
-    logic [1:0][1:0] slot_taken;
-    logic [STASH_ENTRIES-1:0] stash_taken;
-    slot_taken = '0;
-    stash_taken = stash_valid_r;
-    slot_tail = '0;
-    slot_tail_tag = '0;
-    stash_tail = '0;
-    stash_tail_tag = '0;
-    for (int way = 0; way < 2; way++) begin
-      for (int slot = 0; slot < 2; slot++) begin
-        slot_taken[way][slot] = state[0][way][slot].valid;
-      end
-    end
-    for (int tag = 0; tag < TAGS; tag++) begin
-      if (claim_valid_r[tag]) begin
-        if (claim_loc_r[tag].in_stash) begin
-          stash_taken[claim_loc_r[tag].stash_index] = 1'b1;
-          if (tail_live[tag]) begin
-            stash_tail[claim_loc_r[tag].stash_index] = 1'b1;
-            stash_tail_tag[claim_loc_r[tag].stash_index] = PIPE_TAG_W'(tag);
-          end
-        end else if (claim_loc_r[tag].bucket ==
-                     ORDER_BUCKET_W'(s1_bucket_a[claim_loc_r[tag].way])) begin
-          slot_taken[claim_loc_r[tag].way][claim_loc_r[tag].slot] = 1'b1;
-          if (tail_live[tag]) begin
-            slot_tail[claim_loc_r[tag].way][claim_loc_r[tag].slot] = 1'b1;
-            slot_tail_tag[claim_loc_r[tag].way][claim_loc_r[tag].slot] = PIPE_TAG_W'(tag);
-          end
-        end
-      end
-    end
-    place_found = 1'b0;
-    place = '0;
-    held_found = 1'b0;
-    held_place = '0;
-    held_tag = '0;
-    for (int way = 0; way < 2; way++) begin
-      for (int slot = 0; slot < 2; slot++) begin
-        if (!slot_taken[way][slot] && !place_found) begin
-          place_found = 1'b1;
-          place.way = 1'(way);
-          place.slot = 1'(slot);
-          place.bucket = ORDER_BUCKET_W'(s1_bucket_a[way]);
-        end
-        if (!state[0][way][slot].valid && slot_tail[way][slot] && !held_found) begin
-          held_found = 1'b1;
-          held_place.way = 1'(way);
-          held_place.slot = 1'(slot);
-          held_place.bucket = ORDER_BUCKET_W'(s1_bucket_a[way]);
-          held_tag = slot_tail_tag[way][slot];
-        end
-      end
-    end
-    for (int entry = 0; entry < STASH_ENTRIES; entry++) begin
-      if (!stash_taken[entry] && !place_found) begin
-        place_found = 1'b1;
-        place.in_stash = 1'b1;
-        place.stash_index = STASH_INDEX_W'(entry);
-      end
-      if (!stash_valid_r[entry] && stash_tail[entry] && !held_found) begin
-        held_found = 1'b1;
-        held_place.in_stash = 1'b1;
-        held_place.stash_index = STASH_INDEX_W'(entry);
-        held_tag = stash_tail_tag[entry];
-      end
-    end
-  end
+  alb_order_place #(
+      .ORDERS(ORDERS)
+  ) u_place (
+      .i_slots         (state[0]),
+      .i_buckets       (s1_bucket_a),
+      .i_stash_valid   (stash_valid_r),
+      .i_claim_valid   (claim_valid_r),
+      .i_claim_loc     (claim_loc_r),
+      .i_tail_live     (tail_live),
+      .o_place_found   (place_found),
+      .o_place         (place),
+      .o_held_found    (held_found),
+      .o_held_place    (held_place),
+      .o_held_tag      (held_tag),
+      .o_slot_tail     (slot_tail),
+      .o_slot_tail_tag (slot_tail_tag),
+      .o_stash_tail    (stash_tail),
+      .o_stash_tail_tag(stash_tail_tag)
+  );
 
   // An insert whose key is still claimed by an undecided op joins that claim:
   // it takes the same place and becomes the head that later probes see. At
