@@ -330,7 +330,10 @@ was not left free. For example, with one stash entry left, a D rejected for
 open notional claims it, and the valid D right behind it waits on that claim
 and takes the entry at its own W. A waiting insert watches one place only, so
 it is refused when its place is taken although another held place was left
-free (listed among the known issues).
+free, and a slot or stash entry that an op in flight will end counts as
+taken. Both are listed among the known issues, and the pipeline unit test
+``test_table_full_races`` shows them with the stash one and two entries from
+full.
 
 A probe of a key finds its committed slot and index (RAM words after the
 decided window entries, and the stash), and the newest claim on the key by

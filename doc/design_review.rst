@@ -998,10 +998,10 @@ Review of completion order across directions
        no longer waits for inserts of it, because the entry it ends belongs
        to an order that has already left. Under the target load the
        decision maxima are 20 client and 21 exchange.
-     - pipeline unit test ``-GSTASH_TESTS=1`` (refusal raced by an insert
-       of its key, a D one to three cycles behind, with and without a fill
-       ahead), and the order of every issue checked in every pipeline run;
-       ``refusal_load``, ``throughput``
+     - pipeline unit test, ``test_refusal_order`` (refusal raced by an
+       insert of its key, a D one to three cycles behind, with and without a
+       fill ahead), and the order of every issue checked in every pipeline
+       run; ``refusal_load``, ``throughput``
    * - A later order that repeats the ClOrdID and the 34 of a refused order
        (after a lowered or wrapped 34) is still in flight when the refusal
        issues.
@@ -1009,5 +1009,5 @@ Review of completion order across directions
      - The refusal ends it only if it has decided by then, because the
        refusal ignores inserts in flight. An exact name for the refused
        entry removes the case.
-     - pipeline unit test ``-GREFUSAL_TESTS=1`` covers the decided case
+     - pipeline unit test, ``test_refusal_races``, covers the decided case
        only (a refusal with the 34 of a later D once that D has decided)
