@@ -996,8 +996,10 @@ Review of completion order across directions
        the other direction too. Exchange ops still pass a client op that
        waits for a reject credit. The refusal takes its key as committed and
        no longer waits for inserts of it, because the entry it ends belongs
-       to an order that has already left. Under the target load the
-       decision maxima are 20 client and 21 exchange.
+       to an order that has already left. The decision maxima are 20 client
+       and 21 exchange under the target load (``throughput``, seed 1), 21
+       and 21 with refusals (``refusal_load``) and 24 and 22 with ClOrdID
+       matches in flight (``hash_match_flight``).
      - pipeline unit test, ``test_refusal_order`` (refusal raced by an
        insert of its key, a D one to three cycles behind, with and without a
        fill ahead), and the order of every issue checked in every pipeline
