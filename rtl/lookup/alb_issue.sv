@@ -1,7 +1,7 @@
 // Issue stage of the decision pipeline. Ops wait in a queue per direction
 // and host commands in a one-entry slot. Each cycle at most one op issues:
-// traffic round robin between the directions, a host command or the mover's
-// empty cycle when no traffic op is ready or after eight cycles of waiting.
+// the older of the two traffic heads, a host command or the mover's empty
+// cycle when no traffic op is ready or after eight cycles of waiting.
 // A report keeps its distance to the ops on its key just ahead of it. An
 // exchange refusal that the RefSeqNum map looked up waits for its record and
 // leaves as a 150=8 report on the ClOrdID of the order it names.
