@@ -1001,9 +1001,10 @@ Review of completion order across directions
        and 21 with refusals (``refusal_load``) and 24 and 22 with ClOrdID
        matches in flight (``hash_match_flight``).
      - pipeline unit test, ``test_refusal_order`` (refusal raced by an
-       insert of its key, a D one to three cycles behind, with and without a
-       fill ahead), and the order of every issue checked in every pipeline
-       run; ``refusal_load``, ``throughput``
+       insert of its key, a D one to three cycles behind, behind none, one
+       or two fills, two of which hold the refusal at issue), and the order
+       of every issue checked in every pipeline run; ``refusal_load``,
+       ``throughput``
    * - A later order that repeats the ClOrdID and the 34 of a refused order
        (after a lowered or wrapped 34) is still in flight when the refusal
        issues.

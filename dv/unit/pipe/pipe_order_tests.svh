@@ -32,16 +32,17 @@ always @(negedge clk) begin
 end
 
 // A refusal races an insert of the key it names: a D that repeats the
-// refused order's 11 issues one cycle ahead of it, in one case behind a
-// partial fill of that order. A D on the same account completes one to three
-// cycles behind the refusal, and the account's open limit leaves room for it
-// only once the refusal has released the refused order.
+// refused order's 11 completes one cycle ahead of it, behind none, one or two
+// partial fills of that order. Two fills hold the refusal at issue for the
+// report spacing. A D on the same account completes one to three cycles
+// behind the refusal, and the account's open limit leaves room for it only
+// once the refusal has released the refused order.
 task automatic test_refusal_order();
   localparam int SESSION = 3;
   localparam int ACCOUNT = 2;
   gap[DIR_CLIENT] = 1;
   gap[DIR_EXCHANGE] = 1;
-  for (int with_fill = 0; with_fill < 2; with_fill++) begin
+  for (int fills = 0; fills < 3; fills++) begin
     for (int behind = 1; behind <= 3; behind++) begin
       string name;
       string late_name;
@@ -66,28 +67,28 @@ task automatic test_refusal_order();
 
       // Both directions wait for the same edge, so the driver sends the ops
       // exactly the cycles apart that the waits give
-      if (with_fill) begin
-        @(negedge clk);
-        send(report(SESSION, name, "", "F", 3 * LOT, LOT, ES_PRICE));
-      end
       fork
         begin
-          @(negedge clk);
+          repeat (fills + 1) @(negedge clk);
           send(repeated);
           repeat (behind + 1) @(negedge clk);
           send(late);
         end
         begin
+          for (int fill = 0; fill < fills; fill++) begin
+            @(negedge clk);
+            send(report(SESSION, name, "", "F", (3 - fill) * LOT, LOT, ES_PRICE));
+          end
           repeat (2) @(negedge clk);
           send(refusal(SESSION, MT_SESSION_REJ, name, seq));
         end
       join
       wait_idle();
       check(model.refusal_ends == ends_before + 1, $sformatf(
-            "refusal of %s did not end it (fill %0d, behind %0d)", name, with_fill, behind));
+            "refusal of %s did not end it (fills %0d, behind %0d)", name, fills, behind));
       check(open_in_model(SESSION, late_name), $sformatf(
-            "D %0d cycles behind the refusal of %s did not see the release (fill %0d)", behind,
-            name, with_fill));
+            "D %0d cycles behind the refusal of %s did not see the release (fills %0d)", behind,
+            name, fills));
       read_checks(ACCOUNT, 0);
 
       send(report(SESSION, late_name, "", "4", 0, 0, 0));
