@@ -1190,24 +1190,95 @@ each followed by the idle cycles of 78 bytes of link overhead, orders of 100
 to 400 bytes, both directions at once.
 
 A message also waits for the earlier messages of its own session, which share
-its byte stream, so the 28 cycles cannot hold for every order. For such a
-follower the design has a bound of its own, which is not the requirement. Take
-A as the session's previous forwarded message, with its last input beat at
-T_A, N_A beats on exchange out (after the 34 and 9 edits) and C_A first beats
-of other messages cutting into it there. When the follower ended before A's
-first beat left, it starts on exchange out by the later of its own target
-and T_A + 28 + N_A + C_A + 4. Otherwise it starts by the later of its own
-target and five cycles after A's last beat. For example, a 400-byte order A
-followed in the same segment by a 352-byte order, which ends 44 cycles after
-A, lets the follower start up to 28 + 50 + 4 - 44 = 38 cycles after its own
-last input beat when nothing cuts into A. These bounds hold with every output
+its byte stream, and for messages of other sessions that are due before it,
+so the 28 cycles cannot hold for every order. Beyond the 28 cycles each
+forwarded order is held to an ideal schedule, which shows what session order
+and the other sessions force, plus a fixed pipeline allowance. This bound is
+the design's own and is not the requirement. It holds with every output
 ready.
 
-The bound cannot always be met at the target load. Suppose session 1's
-segment ends a 400-byte order A at cycle 17 and its 100-byte follower B at 30,
-and session 2's next segment ends a 100-byte order X at 54 and its follower Y
-at 66. With decisions at 24 cycles, A cannot start before 45 and X must cut
-in by 82. From cycle 45 A and X need 63 beats, so whichever ends last ends at
-107 or later, while B and Y must start by 100 (one cut-in each). One
-of the two followers is at least 8 cycles late under any schedule.
+Ideal schedule
+~~~~~~~~~~~~~~
 
+The ideal schedule is computed from two cycles per message seen at the
+ports: T, the cycle that accepts its last input beat, and D, the cycle its
+decision leaves the decision pipeline. It sends one beat on exchange out in
+every cycle that has one to send, with no pipeline between a decision and the
+port. Host messages are not part of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Term
+     - Definition
+   * - due cycle d
+     - T + 28.
+   * - beats N
+     - The forwarded length on exchange out, after 34 and 9 are rewritten,
+       divided by 8 and rounded up. The beats that the editor adds are
+       counted here and nowhere else, as if the message left in one segment.
+   * - queue of a session
+     - Its messages in input order. A message joins in cycle T + 1 and
+       leaves after its last beat is sent, or in cycle D when its decision is
+       anything but forwarding. Garbled messages never join.
+   * - head
+     - The oldest message in the queue. It can be sent from cycle D on, when
+       its decision is to forward it.
+   * - follower f
+     - The message right behind the head, decided or not. The rule looks
+       one message down the queue and no further.
+   * - effective deadline e
+     - For a head whose first beat has not been sent, its due cycle d. For a
+       started head with R beats still to send, d + N when it has no
+       follower, and otherwise the earlier of d + N and d_f - R.
+
+In every cycle the ideal sends the next beat of the head, among those that
+can be sent, with the earliest effective deadline. Ties go to the message
+that was sent the beat of the previous cycle, then to the lowest session. The
+ideal first byte of a message is the cycle of its first beat.
+
+For example, session 1's order A is in progress with 30 beats left at cycle
+100, and its follower B is due at 140, so A's effective deadline is
+140 - 30 = 110. Session 2's new order X is due at 115. A is sent until cycle
+106, when with 24 beats left its effective deadline of 116 is later than
+X's 115, and X's first beat is sent. From cycle 107 X counts d + N = 128,
+and A, at 116, goes on.
+
+Checking the first byte
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The design adds to the ideal an allowance of 24 cycles, made up as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 75 25
+
+   * - Part of the allowance
+     - Cycles
+   * - decision to the port (scheduler output register, editor)
+     - 4
+   * - a follower reaches the scheduler's keys at T + 9 rather than T + 1
+     - 8
+   * - comparison tree over the sessions' keys
+     - 2
+   * - line quantum in progress (four stored beats and two added beats),
+       where the ideal can switch at any beat
+     - 6
+   * - a line already read ahead for the previous choice
+     - 4
+   * - allowance A
+     - 24
+
+For every forwarded order the first byte on exchange out, F, must satisfy::
+
+  F <= max(T + 28, F_ideal + 24)
+
+where F_ideal is its ideal first byte. An order counts as past 28 when
+F > T + 28, and as past 28 in the ideal when F_ideal > T + 28.
+
+The ideal itself is often past 28 at the target load. For example, session
+1's segment ends a 400-byte order A (51 beats) at cycle 17 and its 100-byte
+follower B at 30. A is decided at 41 and its last beat in the ideal leaves at
+91 at the earliest, so B's ideal first byte is 92 or later, 34 cycles past its
+due cycle of 58. The design may then send B's first byte up to cycle 116.
