@@ -76,4 +76,26 @@ package alb_hold_pkg;
     end
   endfunction
 
+  // Every beat that the editor adds to a segment, where 9 or 34 gains
+  // digits, holds the scheduler for a cycle when the segment ends. A 34 of
+  // one digit can gain nine and 9 one more, which is two beats, and a 34 of
+  // two digits only when 9 gains one too.
+  localparam int unsigned GROW_W = 3;
+
+  function automatic logic [GROW_W-1:0] grown_beats(input logic [FIELD_LEN_W-1:0] seq_len,
+                                                    input logic [MSG_LEN_W-1:0] body_length,
+                                                    input logic [FIELD_LEN_W-1:0] body_length_len);
+    logic body_carry;
+    case (body_length_len)
+      FIELD_LEN_W'(1): body_carry = (body_length + MSG_LEN_W'(8) >= MSG_LEN_W'(10));
+      FIELD_LEN_W'(2): body_carry = (body_length + MSG_LEN_W'(8) >= MSG_LEN_W'(100));
+      FIELD_LEN_W'(3): body_carry = (body_length + MSG_LEN_W'(8) >= MSG_LEN_W'(1000));
+      default:         body_carry = 1'b0;
+    endcase
+    if ((seq_len <= FIELD_LEN_W'(1)) || ((seq_len == FIELD_LEN_W'(2)) && body_carry)) begin
+      return GROW_W'(2);
+    end
+    return GROW_W'(1);
+  endfunction
+
 endpackage

@@ -60,32 +60,8 @@ module alb_hold_sched
 );
 
   localparam int unsigned CTX_W = $clog2(SESSIONS);
-  localparam int unsigned AGE_W = TIME_W;
-  localparam int unsigned RANK_W = TIME_W + 3;
   localparam int unsigned BEAT_W = $clog2(BEATS_PER_LINE);
   localparam int unsigned MSG_BEATS_W = MSG_LEN_W - 3;
-
-  localparam int unsigned GROW_W = 3;
-
-  // Every beat that the editor adds to a segment, where 9 or 34 gains
-  // digits, holds the scheduler for a cycle when the segment ends. A 34 of
-  // one digit can gain nine and 9 one more, which is two beats, and a 34 of
-  // two digits only when 9 gains one too.
-  function automatic logic [GROW_W-1:0] grown_beats(input logic [FIELD_LEN_W-1:0] seq_len,
-                                                    input logic [MSG_LEN_W-1:0] body_length,
-                                                    input logic [FIELD_LEN_W-1:0] body_length_len);
-    logic body_carry;
-    case (body_length_len)
-      FIELD_LEN_W'(1): body_carry = (body_length + MSG_LEN_W'(8) >= MSG_LEN_W'(10));
-      FIELD_LEN_W'(2): body_carry = (body_length + MSG_LEN_W'(8) >= MSG_LEN_W'(100));
-      FIELD_LEN_W'(3): body_carry = (body_length + MSG_LEN_W'(8) >= MSG_LEN_W'(1000));
-      default:         body_carry = 1'b0;
-    endcase
-    if ((seq_len <= FIELD_LEN_W'(1)) || ((seq_len == FIELD_LEN_W'(2)) && body_carry)) begin
-      return GROW_W'(2);
-    end
-    return GROW_W'(1);
-  endfunction
 
   typedef struct packed {
     logic host;
@@ -107,61 +83,9 @@ module alb_hold_sched
     PICK_HELD
   } pick_e;
 
-  typedef enum logic [1:0] {
-    BUF_EMPTY,
-    BUF_PENDING,
-    BUF_FULL
-  } buf_e;
-
-  // Open message of each session: next line to read, its first beat, bytes
-  // not yet emitted
-  logic [SESSIONS-1:0] open_r;
-  logic [PAGE_W-1:0] open_page_r[SESSIONS];
-  logic [SESSIONS-1:0] open_line_bit_r;
-  logic [BEAT_W-1:0] open_beat_r[SESSIONS];
-  logic [MSG_LEN_W-1:0] open_remaining_r[SESSIONS];
-  logic [PAGE_W-1:0] open_first_r[SESSIONS];
-  logic [PAGE_W-1:0] open_last_r[SESSIONS];
-  logic [MSG_PAGES_W-1:0] open_pages_r[SESSIONS];
-
-  // Openings in flight, and the host message in progress
-  logic [SESSIONS-1:0] readable;
-  logic cons_valid_r;
-  logic cons_finish_r;
-  logic [CTX_W-1:0] cons_session_r;
-  logic [MSG_LEN_W-1:0] cons_used_r;
-  logic pend_valid_r;
-  logic pend_cut_r;
-  logic [CTX_W-1:0] pend_session_r;
-  logic [MSG_LEN_W-1:0] pend_remaining_r;
-  logic [PAGE_W-1:0] pend_first_r;
-  logic [PAGE_W-1:0] pend_last_r;
-  logic [MSG_PAGES_W-1:0] pend_pages_r;
   logic host_open_r;
   logic [CTX_W-1:0] host_session_r;
 
-  // Keys and the comparison tree
-  logic [AGE_W-1:0] open_count_r;
-  logic [AGE_W-1:0] open_stamp_r[SESSIONS];
-  logic [SESSIONS-1:0] urgent;
-  logic [SESSIONS-1:0] streaming;
-  logic [SESSIONS-1:0] target_open;
-  logic buf_taken;
-  logic current_valid_r;
-  logic run_closing;
-  logic buf_last_r;
-  logic [CTX_W-1:0] fallback;
-  logic [CTX_W-1:0] fallback_r;
-  logic [CTX_W-1:0] current_r;
-  logic current_open;
-  logic tree_urgent;
-  logic link_forward;
-  logic [TIME_W-1:0] latest[SESSIONS];
-  logic [TIME_W-1:0] slack[SESSIONS];
-  logic [RANK_W-1:0] key[SESSIONS];
-  logic [RANK_W-1:0] key_r[SESSIONS];
-  logic tree_valid;
-  logic [CTX_W-1:0] tree_index;
 
   // Urgent message that runs to its end
   logic run_valid_r;
@@ -169,16 +93,6 @@ module alb_hold_sched
   logic run_start;
   logic run_end;
 
-  // Line of the open message chosen next
-  buf_e buf_state_r;
-  logic [CTX_W-1:0] buf_session_r;
-  logic [LINE_BITS-1:0] buf_line_r;
-  logic [BEAT_W-1:0] buf_beat_r;
-  logic buf_urgent_r;
-  logic buf_drop;
-  logic rd_req_r;
-  logic [CTX_W-1:0] target_r;
-  logic [CTX_W-1:0] last_served_r;
 
   // Quantum in progress and output register
   logic q_active_r;
@@ -186,10 +100,6 @@ module alb_hold_sched
   logic out_valid_r;
   edit_beat_t out_r;
   logic stalled_r;
-  logic free_new_r;
-  logic free_pending;
-  logic free_valid_r;
-  page_chain_t free_r;
 
   logic [SESSIONS-1:0] busy;
   logic can_load;
@@ -211,14 +121,19 @@ module alb_hold_sched
   edit_beat_t cut_beat;
   logic new_continues;
   logic open_finishes;
-  logic [MSG_LEN_W-1:0] buf_bytes;
-  logic [MSG_LEN_W-1:0] buf_remaining;
   logic [CTX_W-1:0] new_session;
   logic [CTX_W-1:0] buf_session;
-  logic target_valid;
-  logic [CTX_W-1:0] target;
-  logic read_want;
-  logic read_go;
+  logic buf_full;
+  logic [LINE_BITS-1:0] buf_line;
+  logic [BEAT_W-1:0] buf_beat;
+  logic [MSG_LEN_W-1:0] buf_remaining;
+  logic buf_last;
+  logic buf_urgent;
+  logic [GROW_W-1:0] buf_grow;
+  logic cut_line;
+  logic [SESSIONS-1:0] open_sessions;
+  logic pend_valid;
+  logic [CTX_W-1:0] pend_session;
   logic [WMARK_W+1:0] unused_desc_bits;
   logic [GROW_W-1:0] unused_grow;
 
@@ -230,7 +145,6 @@ module alb_hold_sched
   logic [GROW_W-1:0] seg_grow_next;
   logic [GROW_W-1:0] ended_grow;
   logic seg_ends;
-  logic [GROW_W-1:0] buf_grow_r;
   logic [TIME_W:0] grow_wait;
 
   // Cut-in
@@ -245,44 +159,33 @@ module alb_hold_sched
   logic cut_now;
   logic cut_load;
   logic cut_hold;
-  logic cut_line_r;
   logic held_valid_r;
   quantum_t held_r;
 
   assign unused_desc_bits = {i_new_desc.garbled, i_new_desc.overflow, i_new_desc.wmark};
   assign unused_grow = cur.grow;
   assign new_session = CTX_W'(i_new_desc.session);
-  assign buf_session = buf_session_r;
 
   always_comb begin
-    busy = open_r;
+    busy = open_sessions;
     if (host_open_r) busy[host_session_r] = 1'b1;
-    if (pend_valid_r) busy[pend_session_r] = 1'b1;
+    if (pend_valid) busy[pend_session] = 1'b1;
     if (held_valid_r) busy[CTX_W'(held_r.session)] = 1'b1;
   end
   assign o_busy = busy;
 
   assign can_load = !out_valid_r || i_ready;
-  assign free_pending = free_new_r || (cons_valid_r && cons_finish_r);
-  assign free_slot_ok = !free_pending && (!free_valid_r || i_free_ready);
   assign host_ending = q_active_r && q_r.host && i_src_valid && i_src.last && can_load;
-
-  // Bytes of the buffered line that belong to its message, and the bytes
-  // left of it. A line put in the buffer by a cut-in comes a cycle before its
-  // context.
-  assign buf_bytes = MSG_LEN_W'(LINE_BYTES) - MSG_LEN_W'({buf_beat_r, 3'b000});
-  assign buf_remaining = (pend_valid_r && pend_session_r == buf_session) ? pend_remaining_r :
-      open_remaining_r[buf_session];
 
   // Candidates for the next quantum. The egress offers only messages of
   // sessions that are not busy, so that lookup stays off the pick path.
   assign new_ok = i_new_valid
       && (free_slot_ok || (i_new_desc.length > MSG_LEN_W'(LINE_BYTES)))
-      && (INTERLEAVE || ((open_r == '0) && !pend_valid_r));
+      && (INTERLEAVE || ((open_sessions == '0) && !pend_valid));
   assign host_new_ok = INTERLEAVE && i_src_valid && i_src.first && !host_open_r
       && !busy[CTX_W'(i_src.desc.session)];
   assign host_ok = INTERLEAVE && host_open_r && !host_ending;
-  assign open_line_ok = (buf_state_r == BUF_FULL) && (free_slot_ok || !buf_last_r);
+  assign open_line_ok = buf_full && (free_slot_ok || !buf_last);
 
   // While a run is on, only its own lines are picked, and a new message
   // waits for its cut-in
@@ -291,10 +194,10 @@ module alb_hold_sched
     if (INTERLEAVE) begin
       if (run_valid_r) begin
         if (open_line_ok && buf_session == run_session_r) pick = PICK_OPEN_LINE;
-      end else if (cut_line_r && open_line_ok) pick = PICK_OPEN_LINE;
+      end else if (cut_line && open_line_ok) pick = PICK_OPEN_LINE;
       else if (held_valid_r) pick = PICK_HELD;
       else if (new_ok) pick = PICK_NEW_LINE;
-      else if (open_line_ok && buf_urgent_r) pick = PICK_OPEN_LINE;
+      else if (open_line_ok && buf_urgent) pick = PICK_OPEN_LINE;
       else if (host_new_ok) pick = PICK_NEW_HOST;
       else if (host_ok) pick = PICK_HOST;
       else if (open_line_ok) pick = PICK_OPEN_LINE;
@@ -329,10 +232,10 @@ module alb_hold_sched
       PICK_HELD: picked = held_r;
       PICK_OPEN_LINE: begin
         picked.session   = SESSION_W'(buf_session);
-        picked.line      = buf_line_r;
-        picked.index     = buf_beat_r;
+        picked.line      = buf_line;
+        picked.index     = buf_beat;
         picked.remaining = buf_remaining;
-        picked.grow      = buf_grow_r;
+        picked.grow      = buf_grow;
       end
       default:   ;
     endcase
@@ -423,7 +326,7 @@ module alb_hold_sched
   assign choosing = can_load && !cut_now && (pick != PICK_NONE) && (!q_active_r || quantum_end);
   assign o_new_ready = (choosing && (pick == PICK_NEW_LINE)) || cut_now;
   assign new_continues = (pick == PICK_NEW_LINE) && (i_new_desc.length > MSG_LEN_W'(LINE_BYTES));
-  assign open_finishes = (pick == PICK_OPEN_LINE) && buf_last_r;
+  assign open_finishes = (pick == PICK_OPEN_LINE) && buf_last;
 
   // Runs: a new message with a follower, whether picked or cut in, or an
   // urgent buffered line, starts one when none is on, and it ends with the
@@ -431,7 +334,7 @@ module alb_hold_sched
   assign run_start = INTERLEAVE && !run_valid_r
       && ((cut_now && i_new_has_follower)
       || (choosing && (pick == PICK_NEW_LINE) && new_continues && i_new_has_follower)
-      || (choosing && (pick == PICK_OPEN_LINE) && buf_urgent_r && !open_finishes));
+      || (choosing && (pick == PICK_OPEN_LINE) && buf_urgent && !open_finishes));
   assign run_end = run_valid_r && ((choosing && (pick == PICK_OPEN_LINE) && open_finishes)
       || !busy[run_session_r]);
 
@@ -446,85 +349,6 @@ module alb_hold_sched
         run_session_r <= (cut_now || pick == PICK_NEW_LINE) ? new_session : buf_session;
       end
     end
-  end
-
-  // Open messages. A line's context advances when the line is used rather
-  // than when it is read, so a buffered line can be dropped for a run.
-  assign o_link_page = open_page_r[cons_session_r];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      open_r          <= '0;
-      open_line_bit_r <= '0;
-      for (int s = 0; s < SESSIONS; s++) begin
-        open_page_r[s]      <= '0;
-        open_beat_r[s]      <= '0;
-        open_remaining_r[s] <= '0;
-        open_first_r[s]     <= '0;
-        open_last_r[s]      <= '0;
-        open_pages_r[s]     <= '0;
-      end
-    end else begin
-      if (pend_valid_r) begin
-        open_r[pend_session_r]           <= 1'b1;
-        open_page_r[pend_session_r]      <= pend_first_r;
-        open_line_bit_r[pend_session_r]  <= !pend_cut_r;
-        open_beat_r[pend_session_r]      <= pend_cut_r ? BEAT_W'(1) : '0;
-        open_remaining_r[pend_session_r] <= pend_remaining_r;
-        open_first_r[pend_session_r]     <= pend_first_r;
-        open_last_r[pend_session_r]      <= pend_last_r;
-        open_pages_r[pend_session_r]     <= pend_pages_r;
-      end
-      if (cons_valid_r) begin
-        if (cons_finish_r) begin
-          open_r[cons_session_r] <= 1'b0;
-        end else begin
-          open_remaining_r[cons_session_r] <= open_remaining_r[cons_session_r] - cons_used_r;
-          open_beat_r[cons_session_r] <= '0;
-          open_line_bit_r[cons_session_r] <= !open_line_bit_r[cons_session_r];
-          if (open_line_bit_r[cons_session_r]) begin
-            open_page_r[cons_session_r] <= i_link_next;
-          end
-        end
-      end
-    end
-  end
-
-  // A newly opened message enters its context a cycle after its pick, and a
-  // used line leaves it a cycle after its pick, which keeps the pick out of
-  // the context write decode. The new message counts as busy from its pick
-  // on.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cons_valid_r   <= 1'b0;
-      cons_finish_r  <= 1'b0;
-      cons_session_r <= '0;
-      cons_used_r    <= '0;
-    end else begin
-      cons_valid_r   <= choosing && pick == PICK_OPEN_LINE;
-      cons_finish_r  <= open_finishes;
-      cons_session_r <= buf_session;
-      cons_used_r    <= buf_bytes;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pend_valid_r   <= 1'b0;
-      pend_cut_r     <= 1'b0;
-      pend_session_r <= '0;
-    end else begin
-      pend_valid_r   <= (choosing && new_continues) || cut_now;
-      pend_cut_r     <= cut_now;
-      pend_session_r <= new_session;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    pend_remaining_r <= i_new_desc.length - MSG_LEN_W'(cut_now ? KEEP_W : LINE_BYTES);
-    pend_first_r     <= i_new_desc.first_page;
-    pend_last_r      <= i_new_desc.last_page;
-    pend_pages_r     <= i_new_desc.pages;
   end
 
   // Host message
@@ -543,239 +367,54 @@ module alb_hold_sched
     end
   end
 
-  // A message whose last line was just used is still in its context for a
-  // cycle, and is not read again
-  always_comb begin
-    readable = open_r;
-    if (cons_valid_r && cons_finish_r) readable[cons_session_r] = 1'b0;
-  end
-
-  // Keys: an urgent message by its follower's deadline less its own beats
-  // and a cycle for the hand-over, the earliest first, then the message of
-  // the session streaming in, which is the likeliest to get a follower soon,
-  // then the others by age, the oldest first
-  always_comb begin
-    for (int s = 0; s < SESSIONS; s++) begin
-      latest[s] = i_follow_deadline[s] - TIME_W'(beats_of_length(open_remaining_r[s])) - TIME_W'(1);
-      slack[s] = latest[s] - i_now;
-      urgent[s] = readable[s] && i_follow_valid[s];
-      streaming[s] = i_stream_valid && (i_stream_session == SESSION_W'(s));
-      key[s] = {
-        readable[s],
-        urgent[s],
-        streaming[s],
-        urgent[s] ? {slack[s][TIME_W-1], ~slack[s][TIME_W-2:0]} : open_count_r - open_stamp_r[s]
-      };
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int s = 0; s < SESSIONS; s++) begin
-        key_r[s] <= '0;
-      end
-    end else begin
-      key_r <= key;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      open_count_r <= '0;
-      for (int s = 0; s < SESSIONS; s++) begin
-        open_stamp_r[s] <= '0;
-      end
-    end else if (pend_valid_r) begin
-      open_count_r                 <= open_count_r + AGE_W'(1);
-      open_stamp_r[pend_session_r] <= open_count_r;
-    end
-  end
-
-  alb_hold_largest #(
-      .ENTRIES(SESSIONS),
-      .SIZE_W (RANK_W)
-  ) u_tree (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_size (key_r),
-      .o_valid(tree_valid),
-      .o_index(tree_index)
-  );
-
-  // The message started last goes on among those without a follower, because
-  // its session is the likeliest to end another message soon
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      current_valid_r <= 1'b0;
-      current_r       <= '0;
-    end else if (cut_now || (choosing && pick == PICK_NEW_LINE && new_continues)) begin
-      current_valid_r <= 1'b1;
-      current_r       <= new_session;
-    end else if (buf_taken && open_finishes && buf_session == current_r) begin
-      current_valid_r <= 1'b0;
-    end
-  end
-
-  assign current_open = current_valid_r && target_open[current_r];
-  assign tree_urgent = tree_valid && urgent[tree_index] && target_open[tree_index];
-
-  // Which open message to read next: the run, else the tree's choice, which
-  // is three cycles old, or the message started last. When these have
-  // closed, the stand-in below is read. The read may go in the cycle that
-  // takes or drops the buffered line, so a message whose last line is
-  // buffered counts as closed already. The choice depends on registers
-  // only, and the pick only enables it. A message just opened can be chosen
-  // a cycle before its context is written, because the read leaves a cycle
-  // later.
-  assign buf_taken = choosing && (pick == PICK_OPEN_LINE);
-
-  assign run_closing = (buf_state_r == BUF_FULL) && buf_last_r && (buf_session == run_session_r);
-
-  always_comb begin
-    target_open = readable;
-    if (pend_valid_r) target_open[pend_session_r] = 1'b1;
-    if ((buf_state_r == BUF_FULL) && buf_last_r) target_open[buf_session] = 1'b0;
-  end
-
-  // Stand-in choice, a cycle old: a session with a message waiting, the one
-  // streaming in, the one served last, or the next open one after it
-  always_comb begin
-    logic [SESSIONS-1:0] after_last;
-    after_last = '0;
-    fallback   = last_served_r;
-    if (!readable[last_served_r]) begin
-      for (int s = 0; s < SESSIONS; s++) begin
-        after_last[s] = readable[s] && (CTX_W'(s) > last_served_r);
-      end
-      for (int s = SESSIONS - 1; s >= 0; s--) begin
-        if (readable[s]) fallback = CTX_W'(s);
-      end
-      for (int s = SESSIONS - 1; s >= 0; s--) begin
-        if (after_last[s]) fallback = CTX_W'(s);
-      end
-    end
-    if (i_stream_valid && int'(i_stream_session) < SESSIONS
-        && readable[CTX_W'(i_stream_session)]) begin
-      fallback = CTX_W'(i_stream_session);
-    end
-    for (int s = SESSIONS - 1; s >= 0; s--) begin
-      if (i_wanted[s] && readable[s]) fallback = CTX_W'(s);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fallback_r <= '0;
-    end else begin
-      fallback_r <= fallback;
-    end
-  end
-
-  always_comb begin
-    target = fallback_r;
-    if (tree_valid && target_open[tree_index]) target = tree_index;
-    if (!tree_urgent && current_open) target = current_r;
-    if (run_valid_r && !run_closing) target = run_session_r;
-    target_valid = target_open[target];
-  end
-
-  // The read leaves from a register. An open message only closes after its
-  // buffered line is used, so the target stays open while its read waits.
-  // A read of the session whose line was taken a cycle ago comes before
-  // that line's context update, so it takes the next line's address from
-  // the update.
-  assign read_want = target_valid && !rd_req_r && !cut_load
-      && ((buf_state_r == BUF_EMPTY) || buf_taken || buf_drop);
-  assign read_go = rd_req_r && i_rd_grant;
-  assign o_rd_req = rd_req_r;
-  assign link_forward = cons_valid_r && !cons_finish_r && (cons_session_r == target_r);
-
-  always_comb begin
-    o_rd_line = {open_page_r[target_r], open_line_bit_r[target_r]};
-    if (link_forward) begin
-      o_rd_line = {
-        open_line_bit_r[target_r] ? i_link_next : open_page_r[target_r], !open_line_bit_r[target_r]
-      };
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_req_r      <= 1'b0;
-      target_r      <= '0;
-      last_served_r <= '0;
-    end else begin
-      if (read_want) begin
-        rd_req_r      <= 1'b1;
-        target_r      <= target;
-        last_served_r <= target;
-      end else if (read_go || cut_load) begin
-        rd_req_r <= 1'b0;
-      end
-    end
-  end
-
-  // A buffered line of another session gives way to the run, and a line
-  // without a follower to an urgent one
-  assign buf_drop = (buf_state_r == BUF_FULL) && !(choosing && pick == PICK_OPEN_LINE)
-      && ((run_valid_r && buf_session != run_session_r) || (!run_valid_r && !buf_urgent_r
-      && ((tree_urgent && tree_index != buf_session) || (!tree_urgent && current_open
-      && current_r != buf_session))));
-
-  // Line buffer. A cut-in leaves the rest of its first line here, in place
-  // of whatever was buffered or being read, so it follows without a read,
-  // unless a run of another session holds the buffer.
+  // Open messages, keys and the line buffer. A cut-in leaves the rest of its
+  // first line in the buffer unless a run of another session holds it.
   assign cut_load = cut_now && (!run_valid_r || run_start);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      buf_state_r   <= BUF_EMPTY;
-      buf_session_r <= '0;
-      buf_beat_r    <= '0;
-      buf_urgent_r  <= 1'b0;
-      buf_last_r    <= 1'b0;
-      buf_grow_r    <= '0;
-    end else if (cut_load) begin
-      buf_state_r <= BUF_FULL;
-      buf_session_r <= new_session;
-      buf_beat_r <= BEAT_W'(1);
-      buf_urgent_r <= i_new_has_follower;
-      buf_last_r <= (i_new_desc.length <= MSG_LEN_W'(LINE_BYTES));
-      buf_grow_r <= grown_beats(
-          i_new_desc.marks.seq_len, i_new_desc.marks.body_length, i_new_desc.marks.body_length_len
-      );
-    end else begin
-      case (buf_state_r)
-        BUF_EMPTY: begin
-          if (read_go) begin
-            buf_state_r   <= BUF_PENDING;
-            buf_session_r <= target_r;
-            buf_beat_r    <= link_forward ? '0 : open_beat_r[target_r];
-            // Only the rest of a cut-in's first line starts past its first
-            // beat. Its marks are gone by now, so it counts the most.
-            buf_grow_r    <= (!link_forward && open_beat_r[target_r] != '0) ? GROW_W'(2) : '0;
-          end
-        end
-        BUF_PENDING: begin
-          buf_state_r  <= BUF_FULL;
-          buf_urgent_r <= urgent[buf_session];
-          buf_last_r   <= (buf_remaining <= buf_bytes);
-        end
-        default: begin
-          if ((choosing && pick == PICK_OPEN_LINE) || buf_drop) buf_state_r <= BUF_EMPTY;
-          else buf_urgent_r <= urgent[buf_session];
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (cut_load) begin
-      buf_line_r <= i_new_line;
-    end else if (buf_state_r == BUF_PENDING) begin
-      buf_line_r <= i_rd_data;
-    end
-  end
+  alb_hold_sched_open #(
+      .SESSIONS(SESSIONS)
+  ) u_open (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_now             (i_now),
+      .i_follow_valid    (i_follow_valid),
+      .i_follow_deadline (i_follow_deadline),
+      .i_wanted          (i_wanted),
+      .i_stream_valid    (i_stream_valid),
+      .i_stream_session  (i_stream_session),
+      .i_new_desc        (i_new_desc),
+      .i_new_line        (i_new_line),
+      .i_new_has_follower(i_new_has_follower),
+      .i_open_new        ((choosing && new_continues) || cut_now),
+      .i_cut             (cut_now),
+      .i_cut_load        (cut_load),
+      .i_free_new        (choosing && (pick == PICK_NEW_LINE) && !new_continues),
+      .i_line_taken      (choosing && (pick == PICK_OPEN_LINE)),
+      .o_buf_full        (buf_full),
+      .o_buf_session     (buf_session),
+      .o_buf_line        (buf_line),
+      .o_buf_beat        (buf_beat),
+      .o_buf_remaining   (buf_remaining),
+      .o_buf_last        (buf_last),
+      .o_buf_urgent      (buf_urgent),
+      .o_buf_grow        (buf_grow),
+      .o_cut_line        (cut_line),
+      .i_run_valid       (run_valid_r),
+      .i_run_session     (run_session_r),
+      .o_open            (open_sessions),
+      .o_pend_valid      (pend_valid),
+      .o_pend_session    (pend_session),
+      .o_rd_req          (o_rd_req),
+      .o_rd_line         (o_rd_line),
+      .i_rd_grant        (i_rd_grant),
+      .i_rd_data         (i_rd_data),
+      .o_link_page       (o_link_page),
+      .i_link_next       (i_link_next),
+      .o_free_slot_ok    (free_slot_ok),
+      .o_free_valid      (o_free_valid),
+      .i_free_ready      (i_free_ready),
+      .o_free            (o_free)
+  );
 
   // A cut-in puts the line quantum it cut aside, so the rest of its first
   // line, or the run that it starts, follows its first beat at once. The
@@ -785,16 +424,6 @@ module alb_hold_sched
   // it.
   assign cut_hold = cut_now && q_active_r && !q_r.host && !held_valid_r
       && (!run_valid_r || run_start);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cut_line_r <= 1'b0;
-    end else if (cut_load) begin
-      cut_line_r <= 1'b1;
-    end else if (buf_taken || buf_drop) begin
-      cut_line_r <= 1'b0;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -910,42 +539,6 @@ module alb_hold_sched
     if (cut_want) o_beat.seg_end = 1'b1;
   end
 
-  // Pages of a message whose last quantum has been taken. They leave a cycle
-  // after the pick, from the copy of the offer and the closing context, which
-  // keeps the pick off the free register's inputs.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      free_new_r <= 1'b0;
-    end else begin
-      free_new_r <= choosing && pick == PICK_NEW_LINE && !new_continues;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      free_valid_r <= 1'b0;
-      free_r       <= '0;
-    end else begin
-      if (free_valid_r && i_free_ready) begin
-        free_valid_r <= 1'b0;
-      end
-      if (free_new_r) begin
-        free_valid_r      <= 1'b1;
-        free_r.first_page <= pend_first_r;
-        free_r.last_page  <= pend_last_r;
-        free_r.pages      <= pend_pages_r;
-      end else if (cons_valid_r && cons_finish_r) begin
-        free_valid_r      <= 1'b1;
-        free_r.first_page <= open_first_r[cons_session_r];
-        free_r.last_page  <= open_last_r[cons_session_r];
-        free_r.pages      <= open_pages_r[cons_session_r];
-      end
-    end
-  end
-
-  assign o_free_valid = free_valid_r;
-  assign o_free = free_r;
-
 `ifndef SYNTHESIS
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -959,20 +552,9 @@ module alb_hold_sched
       o_next_session
   ))))
   else $error("alb_hold_sched: beat loaded for another session than announced");
-  a_read_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_req_r |-> open_r[target_r])
-  else $error("alb_hold_sched: line read for session %0d with nothing open", target_r);
-  a_buffer_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (buf_state_r != BUF_EMPTY) |-> busy[buf_session_r])
-  else $error("alb_hold_sched: buffered line of session %0d with nothing open", buf_session_r);
   a_new_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_new_valid |-> !busy[new_session])
   else $error("alb_hold_sched: message offered for busy session %0d", new_session);
-  a_free_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (free_new_r || (cons_valid_r && cons_finish_r)) |-> (!free_valid_r || i_free_ready))
-  else $error("alb_hold_sched: freed chain with the free register full");
   a_host_session :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (emit && cur.host) |-> (i_src.desc.session == cur.session))
@@ -981,23 +563,19 @@ module alb_hold_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_new_valid |-> (i_new_desc.length != '0))
   else $error("alb_hold_sched: empty message");
-  a_buffer_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (buf_state_r == BUF_FULL) |-> (buf_last_r == (buf_remaining <= buf_bytes)))
-  else $error("alb_hold_sched: last-line flag of the buffered line of session %0d", buf_session_r);
   a_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cut_now && (emit || choosing)))
   else $error("alb_hold_sched: cut-in and quantum in one cycle");
   if (INTERLEAVE) begin : g_interleave_checks
     a_host_session_free :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) host_open_r |-> !open_r[host_session_r])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) host_open_r |-> !open_sessions[host_session_r])
     else $error("alb_hold_sched: host message and open message on session %0d", host_session_r);
     a_run_busy :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) run_valid_r |-> busy[run_session_r])
     else $error("alb_hold_sched: run on session %0d with nothing open", run_session_r);
   end else begin : g_whole_checks
     a_whole_messages :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(open_r))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(open_sessions))
     else $error("alb_hold_sched: two open messages without interleaving");
     a_no_cut :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !cut_want && !run_valid_r)
