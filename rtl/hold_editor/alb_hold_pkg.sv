@@ -82,17 +82,16 @@ package alb_hold_pkg;
   // two digits only when 9 gains one too.
   localparam int unsigned GROW_W = 3;
 
-  function automatic logic [GROW_W-1:0] grown_beats(input logic [FIELD_LEN_W-1:0] seq_len,
-                                                    input logic [MSG_LEN_W-1:0] body_length,
-                                                    input logic [FIELD_LEN_W-1:0] body_length_len);
+  function automatic logic [GROW_W-1:0] grown_beats(input edit_marks_t marks);
     logic body_carry;
-    case (body_length_len)
-      FIELD_LEN_W'(1): body_carry = (body_length + MSG_LEN_W'(8) >= MSG_LEN_W'(10));
-      FIELD_LEN_W'(2): body_carry = (body_length + MSG_LEN_W'(8) >= MSG_LEN_W'(100));
-      FIELD_LEN_W'(3): body_carry = (body_length + MSG_LEN_W'(8) >= MSG_LEN_W'(1000));
+    case (marks.body_length_len)
+      FIELD_LEN_W'(1): body_carry = (marks.body_length + MSG_LEN_W'(8) >= MSG_LEN_W'(10));
+      FIELD_LEN_W'(2): body_carry = (marks.body_length + MSG_LEN_W'(8) >= MSG_LEN_W'(100));
+      FIELD_LEN_W'(3): body_carry = (marks.body_length + MSG_LEN_W'(8) >= MSG_LEN_W'(1000));
       default:         body_carry = 1'b0;
     endcase
-    if ((seq_len <= FIELD_LEN_W'(1)) || ((seq_len == FIELD_LEN_W'(2)) && body_carry)) begin
+    if ((marks.seq_len <= FIELD_LEN_W'(1))
+        || ((marks.seq_len == FIELD_LEN_W'(2)) && body_carry)) begin
       return GROW_W'(2);
     end
     return GROW_W'(1);

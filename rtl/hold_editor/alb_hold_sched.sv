@@ -215,14 +215,12 @@ module alb_hold_sched
         picked.line = i_new_line;
         picked.remaining = i_new_desc.length;
         picked.first = 1'b1;
-        picked.grow = grown_beats(i_new_desc.marks.seq_len, i_new_desc.marks.body_length,
-                                  i_new_desc.marks.body_length_len);
+        picked.grow = grown_beats(i_new_desc.marks);
         picked.marks = i_new_desc.marks;
       end
       PICK_NEW_HOST: begin
         picked.host = 1'b1;
-        picked.grow = grown_beats(i_src.desc.marks.seq_len, i_src.desc.marks.body_length,
-                                  i_src.desc.marks.body_length_len);
+        picked.grow = grown_beats(i_src.desc.marks);
         picked.session = i_src.desc.session;
       end
       PICK_HOST: begin

@@ -439,9 +439,7 @@ module alb_hold_sched_open
       buf_beat_r <= BEAT_W'(1);
       buf_urgent_r <= i_new_has_follower;
       buf_last_r <= (i_new_desc.length <= MSG_LEN_W'(LINE_BYTES));
-      buf_grow_r <= grown_beats(
-          i_new_desc.marks.seq_len, i_new_desc.marks.body_length, i_new_desc.marks.body_length_len
-      );
+      buf_grow_r <= grown_beats(i_new_desc.marks);
     end else begin
       case (buf_state_r)
         BUF_EMPTY: begin
