@@ -772,38 +772,51 @@ session, and around a cut-in.
 Added beats
 ~~~~~~~~~~~
 
-The editor rewrites 34 with the session's outbound counter and 9 with the
-new body length, and adds a beat to a segment for every 8 bytes that these
-gain in it. It holds the scheduler for a cycle per added beat, about three
-cycles after the segment's last beat leaves the scheduler, so the scheduler
-keeps the count with the segment rather than the quantum.
+The editor rewrites 34 with the session's outbound counter, 9 with the new
+body length and 10 with the new checksum. It removes the old digits of each
+value from the beats that hold them and places the new digits in the beat of
+the first old digit, and it adds a beat to a segment for every 8 bytes that
+the segment gains. It holds the scheduler for a cycle per added beat, about
+three cycles after the segment's last beat leaves the scheduler, so the
+scheduler keeps the count with the segment rather than the quantum.
 
 The count is exact. The editor's counters give the scheduler the number of
-digits of every session's next outbound 34. When a message starts, the
-scheduler works out the bytes that 34 gains (the counter's digits less the
-length of the old value, which may be negative) and the bytes that 9 gains
-(the digits of the new body length less the old ones), as the editor will. 9
-always lies in the first stored line. 34 lies in the line that holds the first
-digit of its value, which is the first line for most orders but can be a
-later one. A segment that ends inside a message holds whole beats, so it
-gains ceil(G / 8) beats for the G bytes of its lines, and the segment that
-ends the message gains ceil((S + G) / 8) - ceil(S / 8), where S is its stored
-bytes. A segment that shrinks gains nothing. For example, an order with
-``9=95`` and ``34=5`` against an outbound counter at 1,000,000,000 leaves
-with ``9=104`` and a ten-digit 34, ten bytes longer, so its first line of
-four beats takes six on exchange out. When the same order has its 34 past
-the first 32 bytes and each line is a segment of its own, its first line
-takes five beats and the line that holds the 34 takes six.
+digits of every session's next outbound 34 (``o_seq_digits``, registered).
+When a message starts, the scheduler works out the new lengths of 34 and 9
+as the editor will, and from the offsets in the marks it gives every beat of
+a line the bytes that the beat gains (``line_grow``). These can be negative,
+and 10 gains nothing overall but can move two bytes from one beat to the
+next. The open message keeps the offsets and lengths of its three values
+(``edit_fields_t``) and its line index, so a line read later is counted the
+same way, whether 34 lies in the first line or further on.
+
+Every beat adds its bytes to its segment as it enters the output register.
+When the segment ends the scheduler turns its bytes G into beats. A segment
+whose last beat holds b stored bytes takes ceil((b + G) / 8) - 1 added beats,
+so a segment that ends inside a message (b = 8) takes ceil(G / 8). A segment
+that shrinks takes none. A segment also ends when a cut-in marks the beat in
+the output register, even when the output stalls and the cut itself waits.
+A message whose first beat would gain bytes never cuts in, so the cut beat
+never has added beats. With FIX 4.4 the first digit of 9 is at byte 12, so
+this never happens.
+
+For example, an order with ``9=95`` and ``34=5`` against an outbound counter
+at 1,000,000,000 leaves with ``9=104`` and a ten-digit 34, ten bytes longer,
+so its first line of four beats takes six on exchange out. When the same
+order has its 34 past the first 32 bytes and each line is a segment of its
+own, its first line takes five beats and the line that holds the 34 takes
+six.
 
 A message of one line frees its session when it is picked, before the editor
-has advanced the session's counter. Its session therefore stays busy for
-four cycles after the pick, so the next message of the session is counted
-from the advanced counter.
+has advanced the session's counter. Its session therefore stays busy until
+three cycles after the editor takes its first beat, so the next message of
+the session is counted from the advanced counter.
 
 When the segment ends, its count moves through two registers, matching the
 editor's delay, and then runs down by one a cycle while the editor adds the
-beats. Waiting costs the count of the open segment, the two registers and
-what is left of the count that runs down.
+beats. Waiting costs the added beats of the open segment, counting the rest
+of the quantum in progress, the two registers and what is left of the count
+that runs down.
 
 First-byte budget
 ~~~~~~~~~~~~~~~~~

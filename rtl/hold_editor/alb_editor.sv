@@ -40,7 +40,10 @@ module alb_editor
     output logic                       o_sent_client,
     output logic [     SEQ_TEXT_W-1:0] o_sent_seq_text,
     output logic                       o_sent_order,
-    output logic [CLORDID_CHARS*8-1:0] o_sent_cl_ord_id
+    output logic [CLORDID_CHARS*8-1:0] o_sent_cl_ord_id,
+
+    // Digits of every session's next outbound 34
+    output logic [SEQ_LEN_W-1:0] o_seq_digits[SESSIONS]
 );
 
   localparam int unsigned SESSION_INDEX_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
@@ -393,7 +396,8 @@ module alb_editor
       .i_cmd_valid   (i_cmd_valid),
       .i_cmd         (i_cmd),
       .o_rsp_valid   (o_rsp_valid),
-      .o_rsp         (o_rsp)
+      .o_rsp         (o_rsp),
+      .o_digits      (o_seq_digits)
   );
 
   assign counter_len = seq_digit_count(counter_value);

@@ -18,7 +18,8 @@ module alb_editor_counters
     input  logic                      i_cmd_valid,
     input  host_cmd_t                 i_cmd,
     output logic                      o_rsp_valid,
-    output host_rsp_t                 o_rsp
+    output host_rsp_t                 o_rsp,
+    output logic      [SEQ_LEN_W-1:0] o_digits      [SESSIONS]
 );
 
   localparam int unsigned SESSION_INDEX_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
@@ -175,6 +176,19 @@ module alb_editor_counters
       end
       if (host_write) begin
         counter_r[session_r] <= bcd_r;
+      end
+    end
+  end
+
+  // Digits of every counter, for the scheduler's count of added beats
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int session = 0; session < SESSIONS; session++) begin
+        o_digits[session] <= SEQ_LEN_W'(1);
+      end
+    end else begin
+      for (int session = 0; session < SESSIONS; session++) begin
+        o_digits[session] <= seq_digit_count(counter_r[session]);
       end
     end
   end

@@ -132,6 +132,7 @@ module alb_hold_editor
   logic [LINE_BITS-1:0] new_line;
   logic new_has_follower;
   logic [TIME_W-1:0] new_deadline;
+  logic [alb_editor_pkg::SEQ_LEN_W-1:0] seq_digits[SESSIONS];
   logic sched_free_valid;
   logic sched_free_ready;
   page_chain_t sched_free;
@@ -303,6 +304,7 @@ module alb_hold_editor
       .i_new_line        (new_line),
       .i_new_has_follower(new_has_follower),
       .i_new_deadline    (new_deadline),
+      .i_seq_digits      (seq_digits),
       .i_now             (now_r),
       .i_follow_valid    (follow_valid),
       .i_follow_deadline (follow_deadline),
@@ -394,7 +396,8 @@ module alb_hold_editor
       .o_sent_client   (o_sent_client),
       .o_sent_seq_text (o_sent_seq_text),
       .o_sent_order    (o_sent_order),
-      .o_sent_cl_ord_id(o_sent_cl_ord_id)
+      .o_sent_cl_ord_id(o_sent_cl_ord_id),
+      .o_seq_digits    (seq_digits)
   );
 
   assign o_cnt_inc = '0;

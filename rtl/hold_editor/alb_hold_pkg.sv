@@ -2,6 +2,7 @@
 package alb_hold_pkg;
 
   import alb_ptr_pkg::*;
+  import alb_editor_pkg::*;
 
   // Buffer geometry
   localparam int unsigned LINE_BYTES = 32;
@@ -76,25 +77,108 @@ package alb_hold_pkg;
     end
   endfunction
 
-  // Every beat that the editor adds to a segment, where 9 or 34 gains
-  // digits, holds the scheduler for a cycle when the segment ends. A 34 of
-  // one digit can gain nine and 9 one more, which is two beats, and a 34 of
-  // two digits only when 9 gains one too.
-  localparam int unsigned GROW_W = 3;
+  // Bytes that a beat gains when the editor rewrites 9, 34 and 10: the new
+  // digits at the beat of the first old digit, less the old digits in the
+  // beat. The old value can spill into a following beat or line, so even the
+  // three digits of 10 move bytes between two segments.
+  localparam int unsigned GROW_W = 6;
+  localparam int unsigned DIGITS_W = 4;
+  localparam int unsigned ADDED_W = 3;
+  localparam int unsigned LINE_INDEX_W = MSG_LEN_W - $clog2(LINE_BYTES);
 
-  function automatic logic [GROW_W-1:0] grown_beats(input edit_marks_t marks);
-    logic body_carry;
-    case (marks.body_length_len)
-      FIELD_LEN_W'(1): body_carry = (marks.body_length + MSG_LEN_W'(8) >= MSG_LEN_W'(10));
-      FIELD_LEN_W'(2): body_carry = (marks.body_length + MSG_LEN_W'(8) >= MSG_LEN_W'(100));
-      FIELD_LEN_W'(3): body_carry = (marks.body_length + MSG_LEN_W'(8) >= MSG_LEN_W'(1000));
-      default:         body_carry = 1'b0;
-    endcase
-    if ((marks.seq_len <= FIELD_LEN_W'(1))
-        || ((marks.seq_len == FIELD_LEN_W'(2)) && body_carry)) begin
-      return GROW_W'(2);
+  typedef logic [GROW_W-1:0] grow_t;
+  typedef grow_t [BEATS_PER_LINE-1:0] line_grow_t;
+
+  typedef struct packed {
+    logic [OFFSET_W-1:0] offset;
+    logic [DIGITS_W-1:0] old_len;
+    logic [DIGITS_W-1:0] new_len;
+  } field_edit_t;
+
+  typedef struct packed {
+    logic renumber;
+    field_edit_t body;
+    field_edit_t seq;
+    field_edit_t checksum;
+  } edit_fields_t;
+
+  localparam int unsigned CHECKSUM_VALUE_AT = 3;
+
+  function automatic logic [DIGITS_W-1:0] decimal_digits(input logic [MSG_LEN_W:0] value);
+    if (value >= (MSG_LEN_W + 1)'(1000)) return DIGITS_W'(4);
+    if (value >= (MSG_LEN_W + 1)'(100)) return DIGITS_W'(3);
+    if (value >= (MSG_LEN_W + 1)'(10)) return DIGITS_W'(2);
+    return DIGITS_W'(1);
+  endfunction
+
+  // 9 takes the old body length plus the change of 34, as the editor writes
+  // it. Without renumbering the editor leaves every byte in place.
+  function automatic edit_fields_t edit_fields(input edit_marks_t marks, input logic renumber,
+                                               input logic [SEQ_LEN_W-1:0] seq_digits);
+    edit_fields_t fields;
+    logic [MSG_LEN_W:0] body;
+    fields.body.offset = marks.body_length_offset;
+    fields.body.old_len = DIGITS_W'(marks.body_length_len);
+    fields.seq.offset = marks.seq_offset;
+    fields.seq.old_len = DIGITS_W'(marks.seq_len);
+    body = (MSG_LEN_W + 1)'(marks.body_length) + (MSG_LEN_W + 1)'(seq_digits)
+        - (MSG_LEN_W + 1)'(marks.seq_len);
+    fields.body.new_len = renumber ? decimal_digits(body) : fields.body.old_len;
+    fields.seq.new_len = renumber ? DIGITS_W'(seq_digits) : fields.seq.old_len;
+    fields.checksum.offset = marks.checksum_offset + OFFSET_W'(CHECKSUM_VALUE_AT);
+    fields.checksum.old_len = DIGITS_W'(marks.msg_len - MSG_LEN_W'(fields.checksum.offset)
+        - MSG_LEN_W'(1));
+    fields.checksum.new_len = DIGITS_W'(CHECKSUM_DIGITS);
+    fields.renumber = renumber;
+    return fields;
+  endfunction
+
+  function automatic grow_t field_grow(input field_edit_t field, input logic [OFFSET_W-4:0] beat);
+    logic [OFFSET_W:0] first;
+    logic [OFFSET_W:0] last;
+    logic [OFFSET_W:0] beat_first;
+    logic [OFFSET_W:0] beat_last;
+    logic [GROW_W-1:0] overlap;
+    grow_t grow;
+    first = (OFFSET_W + 1)'(field.offset);
+    last = first + (OFFSET_W + 1)'(field.old_len);
+    beat_first = {1'b0, beat, 3'b000};
+    beat_last = beat_first + (OFFSET_W + 1)'(KEEP_W);
+    if (last > beat_last) last = beat_last;
+    if (first < beat_first) first = beat_first;
+    overlap = (last > first) ? GROW_W'(last - first) : '0;
+    grow = -overlap;
+    if (field.offset[OFFSET_W-1:3] == beat) grow = grow + GROW_W'(field.new_len);
+    return grow;
+  endfunction
+
+  function automatic line_grow_t line_grow(input edit_fields_t fields,
+                                           input logic [LINE_INDEX_W-1:0] line);
+    line_grow_t grow;
+    for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+      grow[beat] = field_grow(fields.body, (OFFSET_W - 3)'({line, 2'(beat)})) +
+          field_grow(fields.seq, (OFFSET_W - 3)'({line, 2'(beat)})) +
+          field_grow(fields.checksum, (OFFSET_W - 3)'({line, 2'(beat)}));
+      if (!fields.renumber) grow[beat] = '0;
     end
-    return GROW_W'(1);
+    return grow;
+  endfunction
+
+  // Beats that the editor adds to a segment that gained the given bytes and
+  // whose last beat holds last_bytes stored bytes. A segment that shrinks
+  // adds none.
+  function automatic logic [ADDED_W-1:0] added_beats(input grow_t grow,
+                                                     input logic [KEEP_W/2:0] last_bytes);
+    logic [GROW_W:0] total;
+    logic [ADDED_W-1:0] beats;
+    beats = '0;
+    if (!grow[GROW_W-1]) begin
+      total = (GROW_W + 1)'(grow) + (GROW_W + 1)'(last_bytes);
+      for (int extra = 1; extra < 2 ** ADDED_W; extra++) begin
+        if (total > (GROW_W + 1)'(KEEP_W * extra)) beats = ADDED_W'(extra);
+      end
+    end
+    return beats;
   endfunction
 
 endpackage

@@ -7,6 +7,7 @@
 // whole.
 module alb_hold_sched
   import alb_ptr_pkg::*;
+  import alb_editor_pkg::*;
   import alb_hold_pkg::*;
 #(
     parameter int unsigned SESSIONS = 64,
@@ -31,6 +32,9 @@ module alb_hold_sched
     input logic [LINE_BITS-1:0] i_new_line,
     input logic i_new_has_follower,
     input logic [TIME_W-1:0] i_new_deadline,
+
+    // Digits of every session's next outbound 34
+    input logic [SEQ_LEN_W-1:0] i_seq_digits[SESSIONS],
 
     // Host messages, whole, used only with INTERLEAVE
     input logic i_src_valid,
@@ -70,7 +74,7 @@ module alb_hold_sched
     logic [BEAT_W-1:0] index;
     logic [MSG_LEN_W-1:0] remaining;
     logic first;
-    logic [GROW_W-1:0] grow;
+    line_grow_t grow;
     edit_marks_t marks;
   } quantum_t;
 
@@ -129,21 +133,30 @@ module alb_hold_sched
   logic [MSG_LEN_W-1:0] buf_remaining;
   logic buf_last;
   logic buf_urgent;
-  logic [GROW_W-1:0] buf_grow;
+  line_grow_t buf_grow;
   logic cut_line;
   logic [SESSIONS-1:0] open_sessions;
   logic pend_valid;
   logic [CTX_W-1:0] pend_session;
   logic [WMARK_W+1:0] unused_desc_bits;
-  logic [GROW_W-1:0] unused_grow;
 
   // Beats the editor may still add: to the segment being loaded, to the
   // segments that ended in the last two cycles, and to those it flushes now
-  logic [GROW_W-1:0] seg_grow_r;
-  logic [GROW_W-1:0] ended_grow_r[2];
-  logic [GROW_W-1:0] owed_r;
-  logic [GROW_W-1:0] seg_grow_next;
-  logic [GROW_W-1:0] ended_grow;
+  edit_fields_t new_fields;
+  line_grow_t new_grow;
+  edit_fields_t host_fields;
+  edit_fields_t host_fields_r;
+  logic [LINE_INDEX_W-1:0] host_line_r;
+  grow_t quantum_grow;
+  grow_t seg_grow_r;
+  grow_t seg_grow_next;
+  logic [ADDED_W-1:0] ended_grow_r[2];
+  logic [ADDED_W-1:0] owed_r;
+  logic [ADDED_W-1:0] ended_grow;
+  logic guard_valid_r;
+  logic guard_started_r;
+  logic [1:0] guard_count_r;
+  logic [CTX_W-1:0] guard_session_r;
   logic seg_ends;
   logic [TIME_W:0] grow_wait;
 
@@ -155,6 +168,7 @@ module alb_hold_sched
   logic new_late;
   logic own_late;
   logic patch_needed;
+  logic seg_patch;
   logic cut_want;
   logic cut_now;
   logic cut_load;
@@ -163,7 +177,11 @@ module alb_hold_sched
   quantum_t held_r;
 
   assign unused_desc_bits = {i_new_desc.garbled, i_new_desc.overflow, i_new_desc.wmark};
-  assign unused_grow = cur.grow;
+  assign new_fields = edit_fields(i_new_desc.marks, 1'b1, i_seq_digits[new_session]);
+  assign new_grow = line_grow(new_fields, '0);
+  assign host_fields = edit_fields(
+      i_src.desc.marks, i_src.desc.renumber, i_seq_digits[CTX_W'(i_src.desc.session)]
+  );
   assign new_session = CTX_W'(i_new_desc.session);
 
   always_comb begin
@@ -171,6 +189,33 @@ module alb_hold_sched
     if (host_open_r) busy[host_session_r] = 1'b1;
     if (pend_valid) busy[pend_session] = 1'b1;
     if (held_valid_r) busy[CTX_W'(held_r.session)] = 1'b1;
+    if (guard_valid_r) busy[guard_session_r] = 1'b1;
+  end
+
+  // A message of one line frees its session at its pick, before the editor
+  // has advanced the session's counter. The session stays busy until three
+  // cycles after the editor takes the first beat, when the counter's digits
+  // have been registered again, so the next message is counted from them.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      guard_valid_r   <= 1'b0;
+      guard_started_r <= 1'b0;
+      guard_count_r   <= '0;
+      guard_session_r <= '0;
+    end else if (choosing && pick == PICK_NEW_LINE && !new_continues) begin
+      guard_valid_r   <= 1'b1;
+      guard_started_r <= 1'b0;
+      guard_count_r   <= 2'd3;
+      guard_session_r <= new_session;
+    end else if (guard_valid_r) begin
+      if (guard_started_r) begin
+        guard_count_r <= guard_count_r - 2'd1;
+        if (guard_count_r == 2'd1) guard_valid_r <= 1'b0;
+      end else if (o_valid && i_ready && o_beat.first
+          && CTX_W'(o_beat.desc.session) == guard_session_r) begin
+        guard_started_r <= 1'b1;
+      end
+    end
   end
   assign o_busy = busy;
 
@@ -215,16 +260,17 @@ module alb_hold_sched
         picked.line = i_new_line;
         picked.remaining = i_new_desc.length;
         picked.first = 1'b1;
-        picked.grow = grown_beats(i_new_desc.marks);
+        picked.grow = new_grow;
         picked.marks = i_new_desc.marks;
       end
       PICK_NEW_HOST: begin
         picked.host = 1'b1;
-        picked.grow = grown_beats(i_src.desc.marks);
+        picked.grow = line_grow(host_fields, '0);
         picked.session = i_src.desc.session;
       end
       PICK_HOST: begin
         picked.host    = 1'b1;
+        picked.grow    = line_grow(host_fields_r, host_line_r);
         picked.session = SESSION_W'(host_session_r);
       end
       PICK_HELD: picked = held_r;
@@ -246,8 +292,18 @@ module alb_hold_sched
   // stalled beat is never changed, so a cut that would have to change one
   // waits a cycle. The last quantum of a message no longer counts as busy,
   // so its session's next message must not cut into it.
-  assign grow_wait = (TIME_W + 1)'(seg_grow_r) + (TIME_W + 1)'(ended_grow_r[0])
-      + (TIME_W + 1)'(ended_grow_r[1]) + (TIME_W + 1)'(owed_r);
+  always_comb begin
+    quantum_grow = seg_grow_r;
+    if (q_active_r) begin
+      for (int position = 0; position < BEATS_PER_LINE; position++) begin
+        if (BEAT_W'(position) >= q_r.index) quantum_grow = quantum_grow + q_r.grow[position];
+      end
+    end
+  end
+
+  assign grow_wait = (TIME_W + 1)'(added_beats(
+      quantum_grow, 5'(KEEP_W)
+  )) + (TIME_W + 1)'(ended_grow_r[0]) + (TIME_W + 1)'(ended_grow_r[1]) + (TIME_W + 1)'(owed_r);
 
   always_comb begin
     logic [MSG_BEATS_W-1:0] message_left;
@@ -277,8 +333,9 @@ module alb_hold_sched
   assign cut_want = INTERLEAVE && i_new_valid && (i_new_desc.length > MSG_LEN_W'(KEEP_W))
       && (q_active_r || run_valid_r) && ((new_late && !new_slack[TIME_W-1]) || own_late)
       && !(patch_needed && stalled_r)
-      && !(q_active_r && CTX_W'(q_r.session) == new_session);
+      && !(q_active_r && CTX_W'(q_r.session) == new_session) && (new_grow[0] == '0);
   assign cut_now = cut_want && can_load;
+  assign seg_patch = cut_want && patch_needed;
 
   always_comb begin
     cut_beat = '0;
@@ -365,6 +422,15 @@ module alb_hold_sched
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (choosing && pick == PICK_NEW_HOST) begin
+      host_fields_r <= host_fields;
+      host_line_r   <= LINE_INDEX_W'(1);
+    end else if (choosing && pick == PICK_HOST) begin
+      host_line_r <= host_line_r + LINE_INDEX_W'(1);
+    end
+  end
+
   // Open messages, keys and the line buffer. A cut-in leaves the rest of its
   // first line in the buffer unless a run of another session holds it.
   assign cut_load = cut_now && (!run_valid_r || run_start);
@@ -383,6 +449,7 @@ module alb_hold_sched
       .i_new_desc        (i_new_desc),
       .i_new_line        (i_new_line),
       .i_new_has_follower(i_new_has_follower),
+      .i_new_fields      (new_fields),
       .i_open_new        ((choosing && new_continues) || cut_now),
       .i_cut             (cut_now),
       .i_cut_load        (cut_load),
@@ -462,33 +529,32 @@ module alb_hold_sched
     end
   end
 
-  // Editor growth. A quantum's beats count for its segment, and when the
-  // segment ends the editor adds them in consecutive cycles about three
-  // cycles later, holding the scheduler if it has a beat. So the count runs
-  // down by one a cycle from then on. A cut ends the segment in the output
-  // register, and the cut beat itself holds no edit.
-  function automatic logic [GROW_W-1:0] grow_sum(input logic [GROW_W-1:0] a,
-                                                 input logic [GROW_W-1:0] b);
-    logic [GROW_W:0] sum;
+  // Editor growth. Every beat adds its own bytes to its segment, and when
+  // the segment ends the editor adds its beats in consecutive cycles about
+  // three cycles later, holding the scheduler if it has a beat. So the count
+  // runs down by one a cycle from then on. A cut ends the segment in the
+  // output register, also when the output stalls and the cut waits, and the
+  // cut beat itself holds no edit.
+  function automatic logic [ADDED_W-1:0] added_sum(input logic [ADDED_W-1:0] a,
+                                                   input logic [ADDED_W-1:0] b);
+    logic [ADDED_W:0] sum;
     sum = {1'b0, a} + {1'b0, b};
-    return sum[GROW_W] ? '1 : sum[GROW_W-1:0];
+    return sum[ADDED_W] ? '1 : sum[ADDED_W-1:0];
   endfunction
 
   always_comb begin
-    logic [GROW_W-1:0] current;
-    logic [GROW_W-1:0] picked_grow;
-    picked_grow = choosing ? picked.grow : '0;
-    current = q_active_r ? seg_grow_r : grow_sum(seg_grow_r, picked_grow);
+    grow_t current;
+    current = seg_grow_r + cur.grow[cur.index];
     seg_grow_next = seg_grow_r;
     ended_grow = '0;
-    if (cut_now) begin
-      ended_grow    = seg_grow_r;
+    if (seg_patch) begin
+      ended_grow    = added_beats(seg_grow_r, 5'(KEEP_W));
       seg_grow_next = '0;
     end else if (seg_ends) begin
-      ended_grow    = current;
-      seg_grow_next = q_active_r ? picked_grow : '0;
+      ended_grow    = added_beats(current, 5'($countones(beat.keep)));
+      seg_grow_next = '0;
     end else if (emit) begin
-      seg_grow_next = q_active_r ? grow_sum(current, picked_grow) : current;
+      seg_grow_next = current;
     end
   end
 
@@ -502,7 +568,7 @@ module alb_hold_sched
       seg_grow_r <= seg_grow_next;
       ended_grow_r[0] <= ended_grow;
       ended_grow_r[1] <= ended_grow_r[0];
-      owed_r <= grow_sum(owed_r - GROW_W'(owed_r != '0), ended_grow_r[1]);
+      owed_r <= added_sum(owed_r - ADDED_W'(owed_r != '0), ended_grow_r[1]);
     end
   end
 

@@ -23,6 +23,7 @@ module alb_hold_sched_open
     input hold_desc_t i_new_desc,
     input logic [LINE_BITS-1:0] i_new_line,
     input logic i_new_has_follower,
+    input edit_fields_t i_new_fields,
     input logic i_open_new,
     input logic i_cut,
     input logic i_cut_load,
@@ -37,7 +38,7 @@ module alb_hold_sched_open
     output logic [MSG_LEN_W-1:0] o_buf_remaining,
     output logic o_buf_last,
     output logic o_buf_urgent,
-    output logic [GROW_W-1:0] o_buf_grow,
+    output line_grow_t o_buf_grow,
     output logic o_cut_line,
 
     // Run in progress in the scheduler
@@ -81,6 +82,8 @@ module alb_hold_sched_open
   logic [PAGE_W-1:0] open_page_r[SESSIONS];
   logic [SESSIONS-1:0] open_line_bit_r;
   logic [BEAT_W-1:0] open_beat_r[SESSIONS];
+  logic [LINE_INDEX_W-1:0] open_line_r[SESSIONS];
+  edit_fields_t open_fields_r[SESSIONS];
   logic [MSG_LEN_W-1:0] open_remaining_r[SESSIONS];
   logic [PAGE_W-1:0] open_first_r[SESSIONS];
   logic [PAGE_W-1:0] open_last_r[SESSIONS];
@@ -94,6 +97,7 @@ module alb_hold_sched_open
   logic [MSG_LEN_W-1:0] cons_used_r;
   logic pend_valid_r;
   logic pend_cut_r;
+  edit_fields_t pend_fields_r;
   logic [CTX_W-1:0] pend_session_r;
   logic [MSG_LEN_W-1:0] pend_remaining_r;
   logic [PAGE_W-1:0] pend_first_r;
@@ -133,7 +137,8 @@ module alb_hold_sched_open
   logic rd_req_r;
   logic [CTX_W-1:0] target_r;
   logic [CTX_W-1:0] last_served_r;
-  logic [GROW_W-1:0] buf_grow_r;
+  line_grow_t buf_grow_r;
+  logic [LINE_INDEX_W-1:0] buf_line_index_r;
   logic [MSG_LEN_W-1:0] buf_bytes;
   logic [MSG_LEN_W-1:0] buf_remaining;
   logic [CTX_W-1:0] buf_session;
@@ -143,7 +148,7 @@ module alb_hold_sched_open
   logic read_want;
   logic read_go;
   logic cut_line_r;
-  logic [WMARK_W+TIME_W+1:0] unused_desc_bits;
+  logic [$bits(edit_marks_t)+WMARK_W+TIME_W+1:0] unused_desc_bits;
 
   // Pages to free
   logic free_new_r;
@@ -152,7 +157,7 @@ module alb_hold_sched_open
   page_chain_t free_r;
 
   assign unused_desc_bits = {
-    i_new_desc.garbled, i_new_desc.overflow, i_new_desc.wmark, i_new_desc.deadline
+    i_new_desc.marks, i_new_desc.garbled, i_new_desc.overflow, i_new_desc.wmark, i_new_desc.deadline
   };
   assign new_session = CTX_W'(i_new_desc.session);
   assign buf_session = buf_session_r;
@@ -175,6 +180,7 @@ module alb_hold_sched_open
       for (int s = 0; s < SESSIONS; s++) begin
         open_page_r[s]      <= '0;
         open_beat_r[s]      <= '0;
+        open_line_r[s]      <= '0;
         open_remaining_r[s] <= '0;
         open_first_r[s]     <= '0;
         open_last_r[s]      <= '0;
@@ -186,6 +192,7 @@ module alb_hold_sched_open
         open_page_r[pend_session_r]      <= pend_first_r;
         open_line_bit_r[pend_session_r]  <= !pend_cut_r;
         open_beat_r[pend_session_r]      <= pend_cut_r ? BEAT_W'(1) : '0;
+        open_line_r[pend_session_r]      <= pend_cut_r ? '0 : LINE_INDEX_W'(1);
         open_remaining_r[pend_session_r] <= pend_remaining_r;
         open_first_r[pend_session_r]     <= pend_first_r;
         open_last_r[pend_session_r]      <= pend_last_r;
@@ -197,6 +204,7 @@ module alb_hold_sched_open
         end else begin
           open_remaining_r[cons_session_r] <= open_remaining_r[cons_session_r] - cons_used_r;
           open_beat_r[cons_session_r] <= '0;
+          open_line_r[cons_session_r] <= open_line_r[cons_session_r] + LINE_INDEX_W'(1);
           open_line_bit_r[cons_session_r] <= !open_line_bit_r[cons_session_r];
           if (open_line_bit_r[cons_session_r]) begin
             open_page_r[cons_session_r] <= i_link_next;
@@ -204,6 +212,10 @@ module alb_hold_sched_open
         end
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pend_valid_r) open_fields_r[pend_session_r] <= pend_fields_r;
   end
 
   // A newly opened message enters its context a cycle after its pick, and a
@@ -239,6 +251,7 @@ module alb_hold_sched_open
   always_ff @(posedge i_clk) begin
     pend_remaining_r <= i_new_desc.length - MSG_LEN_W'(i_cut ? KEEP_W : LINE_BYTES);
     pend_first_r     <= i_new_desc.first_page;
+    pend_fields_r    <= i_new_fields;
     pend_last_r      <= i_new_desc.last_page;
     pend_pages_r     <= i_new_desc.pages;
   end
@@ -433,13 +446,14 @@ module alb_hold_sched_open
       buf_urgent_r  <= 1'b0;
       buf_last_r    <= 1'b0;
       buf_grow_r    <= '0;
+      buf_line_index_r <= '0;
     end else if (i_cut_load) begin
       buf_state_r <= BUF_FULL;
       buf_session_r <= new_session;
       buf_beat_r <= BEAT_W'(1);
       buf_urgent_r <= i_new_has_follower;
       buf_last_r <= (i_new_desc.length <= MSG_LEN_W'(LINE_BYTES));
-      buf_grow_r <= grown_beats(i_new_desc.marks);
+      buf_grow_r <= line_grow(i_new_fields, '0);
     end else begin
       case (buf_state_r)
         BUF_EMPTY: begin
@@ -447,13 +461,12 @@ module alb_hold_sched_open
             buf_state_r   <= BUF_PENDING;
             buf_session_r <= target_r;
             buf_beat_r    <= link_forward ? '0 : open_beat_r[target_r];
-            // Only the rest of a cut-in's first line starts past its first
-            // beat. Its marks are gone by now, so it counts the most.
-            buf_grow_r    <= (!link_forward && open_beat_r[target_r] != '0) ? GROW_W'(2) : '0;
+            buf_line_index_r <= open_line_r[target_r] + LINE_INDEX_W'(link_forward);
           end
         end
         BUF_PENDING: begin
           buf_state_r  <= BUF_FULL;
+          buf_grow_r   <= line_grow(open_fields_r[buf_session], buf_line_index_r);
           buf_urgent_r <= urgent[buf_session];
           buf_last_r   <= (buf_remaining <= buf_bytes);
         end

@@ -1,5 +1,5 @@
-rtl/hold_editor/alb_hold_pkg.sv
 -f rtl/hold_editor/editor.f
+rtl/hold_editor/alb_hold_pkg.sv
 rtl/hold_editor/alb_hold_pages.sv
 rtl/hold_editor/alb_hold_largest.sv
 rtl/hold_editor/alb_hold_writer.sv

@@ -261,6 +261,13 @@ module tb_hold;
                    u_client.load_budget_excess
                    ));
     result("first-byte bound, target load", start_failures, u_client.failed);
+    $display("segments checked for added beats: %0d, of which %0d gained beats, %0d of them without a first beat",
+             u_client.added_segments, u_client.added_grown, u_client.added_grown_later);
+    start_failures = u_client.failed;
+    u_client.check(u_client.added_grown != 0, "no segment gained beats in the editor");
+    u_client.check(u_client.added_grown_later != 0,
+                   "no segment without a first beat gained beats in the editor");
+    result("added beats counted by the scheduler", start_failures, u_client.failed);
     $display("checks: %0d passed, %0d failed",
              u_client.passed + u_exchange.passed + u_small_client.passed + u_small_exchange.passed,
              u_client.failed + u_exchange.failed + u_small_client.failed + u_small_exchange.failed);

@@ -115,6 +115,8 @@ module tb_hold_env
   // Largest inbound 34; a one-digit 34 makes the first quantum grow once
   // the session's outbound counter has two digits
   int seq_max;
+  // Bytes of a 49 field placed before 34, which moves 34 into a later line
+  int sender_bytes;
 
   // Last message queued on each session
   int last_queued[SESSIONS];
@@ -187,15 +189,21 @@ module tb_hold_env
     // The smallest filler that reaches the length; where BodyLength gains a
     // digit the message comes out one byte longer
     for (int f = 1; f < total; f++) begin
-      body   = 5 + 3 + digits(seq) + 1 + 3 + f + 1;
+      body   = 5 + sender_bytes + 3 + digits(seq) + 1 + 3 + f + 1;
       header = 10 + 2 + digits(body) + 1;
       if (header + body + 7 >= total) begin
         filler = f;
         break;
       end
     end
-    body = 5 + 3 + digits(seq) + 1 + 3 + filler + 1;
-    put_string(bytes, $sformatf("8=FIX.4.4\0019=%0d\00135=D\00134=%0d\00158=", body, seq));
+    body = 5 + sender_bytes + 3 + digits(seq) + 1 + 3 + filler + 1;
+    put_string(bytes, $sformatf("8=FIX.4.4\0019=%0d\00135=D\001", body));
+    if (sender_bytes != 0) begin
+      put_string(bytes, "49=");
+      for (int i = 0; i < sender_bytes - 4; i++) bytes.push_back(8'h53);
+      bytes.push_back(8'h01);
+    end
+    put_string(bytes, $sformatf("34=%0d\00158=", seq));
     for (int i = 0; i < filler; i++) bytes.push_back(8'(33 + $urandom_range(0, 90)));
     bytes.push_back(8'h01);
     sum = 0;
@@ -207,7 +215,7 @@ module tb_hold_env
     m.marks.body_length = MSG_LEN_W'(body);
     m.marks.body_length_offset = OFFSET_W'(12);
     m.marks.body_length_len = FIELD_LEN_W'(digits(body));
-    m.marks.seq_offset = OFFSET_W'(12 + digits(body) + 1 + 5 + 3);
+    m.marks.seq_offset = OFFSET_W'(12 + digits(body) + 1 + 5 + sender_bytes + 3);
     m.marks.seq_len = FIELD_LEN_W'(digits(seq));
     m.marks.checksum_offset = OFFSET_W'(bytes.size() - 7);
     m.marks.msg_len = MSG_LEN_W'(bytes.size());
@@ -767,6 +775,70 @@ module tb_hold_env
     end
   end
 
+  // Beats that the editor adds to each segment on exchange out, against the
+  // scheduler's count. The scheduler counts a segment when its last beat
+  // enters the output register, or when a cut-in ends it there, and a cut
+  // beat is a segment of its own that gains nothing.
+  int added_expected[$];
+  int added_in[$];
+  bit added_in_later[$];
+  bit added_later;
+  int added_in_beats;
+  int added_out_beats;
+  int unsigned added_segments;
+  int unsigned added_grown;
+  int unsigned added_grown_later;
+  if (CLIENT) begin : g_added
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        added_expected.delete();
+        added_in.delete();
+        added_in_later.delete();
+        added_in_beats = 0;
+        added_out_beats = 0;
+      end else begin
+        if (u_dut.u_sched.seg_patch) added_expected.push_back(int'(u_dut.u_sched.ended_grow));
+        if (u_dut.u_sched.cut_now) begin
+          added_expected.push_back(0);
+        end else if (u_dut.u_sched.seg_ends) begin
+          added_expected.push_back(int'(u_dut.u_sched.ended_grow));
+        end
+        if (u_dut.edit_valid && u_dut.edit_ready) begin
+          if (added_in_beats == 0) added_later = !u_dut.edit_beat.first;
+          added_in_beats++;
+          if (u_dut.edit_beat.seg_end || u_dut.edit_beat.last) begin
+            added_in.push_back(added_in_beats);
+            added_in_later.push_back(added_later);
+            added_in_beats = 0;
+          end
+        end
+        if (m_tvalid && m_tready) begin
+          added_out_beats++;
+          if (m_tlast) begin
+            int gained;
+            int expected;
+            check(added_in.size() != 0 && added_expected.size() != 0,
+                  "segment on exchange out without a segment from the scheduler");
+            if (added_in.size() != 0 && added_expected.size() != 0) begin
+              bit later;
+              later = added_in_later.pop_front();
+              gained = added_out_beats - added_in.pop_front();
+              if (gained < 0) gained = 0;
+              expected = added_expected.pop_front();
+              check(gained == expected, $sformatf(
+                    "segment on session %0d gained %0d beats in the editor, scheduler counted %0d",
+                    m_tuser, gained, expected));
+              added_segments++;
+              if (gained != 0) added_grown++;
+              if (gained != 0 && later) added_grown_later++;
+            end
+            added_out_beats = 0;
+          end
+        end
+      end
+    end
+  end
+
   // Output port
   int out_prev_session;
   bit out_prev_last;
@@ -1268,7 +1340,9 @@ module tb_hold_env
     ready_pct = 100;
     seq_max = 9;
     grown_offers = '{default: 0};
-    for (int k = 0; k < rounds; k++) begin
+    for (int k = 0; k < 2 * rounds; k++) begin
+      // The second half of the rounds places 34 in the second stored line
+      sender_bytes = (k < rounds) ? 0 : 28;
       for (int delay = 21; delay <= 29; delay++) begin
         int a;
         int b;
@@ -1304,6 +1378,7 @@ module tb_hold_env
       end
     end
     check(grown_offers[2] != 0, "grown first quantum: no order offered with two beats of it left");
+    sender_bytes = 0;
     seq_max = 9999;
     idle_after_seg = 0;
     seg_beats_min = 1;
@@ -1311,6 +1386,7 @@ module tb_hold_env
 
   initial begin
     flush_request = -1;
+    sender_bytes = 0;
     seg_left = 0;
     seg_session = -1;
     idle_count = 0;
