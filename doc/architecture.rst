@@ -653,13 +653,15 @@ Deadlines
 
 Every message gets its deadline when the writer queues its descriptor, five
 cycles after its last input beat and well before its decision. A free-running
-10-bit cycle count in ``alb_hold_editor`` is shared by the writer and the
+13-bit cycle count in ``alb_hold_editor`` is shared by the writer and the
 scheduler, and the descriptor carries the cycle by which the message's first
 beat must leave the scheduler (``deadline``). That is the last input beat plus
 28, less the four cycles from the scheduler's output register to the port, so
-the writer stamps its own cycle plus 19. Deadlines are compared modulo 1,024.
-After a stall of exchange out longer than 512 cycles the order of the late
-messages is blurred for a while, which costs latency but loses nothing.
+the writer stamps its own cycle plus 19. Deadlines are compared modulo 8,192.
+A backlog of 24 messages of 129 beats leaves the last one about 3,100 cycles
+late, well inside the half range of 4,096, so the order of late messages is
+kept. Only a stall of exchange out of more than 4,000 cycles blurs it for a
+while, which costs latency but loses nothing.
 
 The egress keeps the descriptors of waiting messages in its slots from about
 three cycles after their end. For every session it registers the deadline of
@@ -667,7 +669,10 @@ its oldest slot that may still be forwarded (decided for forwarding or not
 decided yet), or of the descriptor at the head of the writer's queue when no
 slot of that session waits. That message is the follower of the session's
 open message, if any, and it is the only message behind the open one that the
-scheduler looks at.
+scheduler looks at. Note that a follower is seen only once it sits in a slot
+or at the head of the writer's queue. While more than 8 messages wait for the
+output, a follower further back is not seen, and its predecessor keeps its end
+key until it is.
 
 The egress offers only messages whose session has nothing open, the oldest
 first, so an offer never waits for its own session. Descriptors are queued in
@@ -694,15 +699,20 @@ leave the scheduler:
      - the earlier of its end key and the follower's deadline less its
        remaining beats R
    * - open message without a follower
-     - its end key, ``deadline`` plus its beats N, fixed when it starts
+     - its end key, ``deadline`` plus its stored beats N, fixed when it
+       starts
    * - host message
      - the cycle it was first offered plus 24, plus the beats it has sent
 
-N and R count the stored beats and the beats that the editor adds (below),
-so the key of an open message with a follower is the last cycle at which its
+The key of an open message with a follower is the last cycle at which its
 remaining beats can start and still let the follower start by its own
 deadline. The end key bounds how long a started message can be held back, and
-a message that gains a follower never becomes less urgent for it.
+a message that gains a follower never becomes less urgent for it. N and R
+count stored beats. The first line, where 9 and almost always 34 lie, has left
+by the time a message is open, so the beats that the editor still adds to the
+rest are at most those of a 34 in a later line and of a 10 that spans two
+lines. Equal keys go to the session of the quantum in progress, then to the
+lowest session, as in the ideal schedule.
 
 For example, session 4's open message has 20 beats left and its follower's
 deadline is 300, so its key is 280. Session 9's order, offered with deadline
@@ -724,6 +734,15 @@ One line is read ahead into a buffer, for the session that the tree names.
 The read goes when the buffer empties, and the line is back three cycles
 later, while a quantum takes four. A line's context advances only when the
 line is used, so a buffered line can be dropped at the cost of its read.
+
+The tree's answer is used only when its session still has a line to read. A
+message whose last line is buffered, or was taken in this cycle or the one
+before, no longer counts, so an answer from before the last line left cannot
+name it. Otherwise the read goes to a stand-in chosen a cycle earlier: a
+session with a message waiting, the one streaming in, the one served last or
+the next open one after it. A read in the cycle in which the same session's
+line is taken reads the following line, whose address comes from the context
+update in flight.
 
 Because the tree's answer is old, the buffered line is checked when it is
 granted. Its session's key is read from the key registers of that cycle,
@@ -766,6 +785,14 @@ counts as busy until then, because its last line may already have closed the
 session's context. A message whose last quantum is in progress no longer
 counts as busy, so the next message of that session never cuts into it.
 
+A second message can cut in while the first one's line is still in the
+buffer or in progress. Its rest then takes the buffer, and the first
+message's rest is read again later from its context, which still points at
+beat 1 of its first line. A quantum already put aside stays put aside, and
+the quantum in progress goes on after the cut beat. So the second message
+meets its deadline like the first, and the cost falls on the messages that
+were cut, which wait for a line they already had.
+
 A segment ends at the end of a message, where the next quantum is of another
 session, and around a cut-in.
 
@@ -794,7 +821,8 @@ Every beat adds its bytes to its segment as it enters the output register.
 When the segment ends the scheduler turns its bytes G into beats. A segment
 whose last beat holds b stored bytes takes ceil((b + G) / 8) - 1 added beats,
 so a segment that ends inside a message (b = 8) takes ceil(G / 8). A segment
-that shrinks takes none. A segment also ends when a cut-in marks the beat in
+that shrinks takes none, and it costs no cycle either, because the editor
+takes one stored beat a cycle whatever it emits. A segment also ends when a cut-in marks the beat in
 the output register, even when the output stalls and the cut itself waits.
 A message whose first beat would gain bytes never cuts in, so the cut beat
 never has added beats. With FIX 4.4 the first digit of 9 is at byte 12, so
@@ -806,6 +834,11 @@ so its first line of four beats takes six on exchange out. When the same
 order has its 34 past the first 32 bytes and each line is a segment of its
 own, its first line takes five beats and the line that holds the 34 takes
 six.
+
+A host command that writes a session's outbound counter between a message's
+start and the editor's read of the counter, four cycles at most, makes that
+one message's count wrong by the change in digits. No test writes a counter
+under traffic.
 
 A message of one line frees its session when it is picked, before the editor
 has advanced the session's counter. Its session therefore stays busy until

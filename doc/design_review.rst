@@ -974,3 +974,101 @@ review.
        forward. The counters of 34 stay in flip-flops, read in the cycle of
        the first beat.
      - editor unit test, ``-GOUT=1``
+
+Review of the third scheduler note
+----------------------------------
+
+The third note serves every line by earliest effective deadline, with no
+runs, and holds the design to an ideal schedule plus a pipeline allowance. A
+fresh reviewer had the requirements, the specification and the note, and
+checked the in-phase case with a model of the ideal written from the
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 64 sessions alternate 400 and 100-byte orders in phase at the target
+       load. Every other round asks exchange out for 64 beats per 42-cycle
+       slot, the ideal falls about 1,400 beats behind, 47 messages wait and
+       client in drops ``tready``.
+     - high
+     - Not fixed in the design. The specification now says that the target
+       load backs up when every session ends its long orders in the same
+       round, and gives this layout. Holding 48 messages would need more
+       slots and a longer descriptor queue.
+     - ``in_phase`` (listed as a known issue)
+   * - A backlog makes messages more than 512 cycles late with no stall, and
+       their slack wraps modulo 1,024, so they rank behind newer messages.
+     - high
+     - The cycle count, deadlines and keys are 13 bits wide, so a backlog of
+       24 messages of 129 beats stays inside the half range.
+     - ``in_phase``, ``line_rate_burst``
+   * - A host message ranks by its first offer and can take 129 beats of a
+       busy period that the ideal gives to orders.
+     - high
+     - The ideal gives no order a cycle in which the design sent a host
+       beat (four cycles later at the port).
+     - ``throughput_host`` (no host messages on exchange out yet)
+   * - A second decision one cycle after a cut-in must cut in as well, while
+       the first message's rest is buffered and a quantum is put aside.
+     - high
+     - Already handled: the second rest takes the buffer and the first is
+       read again from its context, which still points at beat 1. The note
+       now says so.
+     - hold unit test, ``load_21`` phase and assertions
+       ``a_buffer_open``, ``a_one_source``; no directed test of decisions
+       one cycle apart
+   * - The tree's three-cycle-old answer names a session whose last line
+       has just left, and the read for the next line needs the context
+       update in flight.
+     - medium
+     - Already handled: a session whose last line is buffered or was taken
+       in the last two cycles does not count, the read goes to the stand-in,
+       and a read of the session just taken takes its next address from the
+       update. The note now says so.
+     - hold unit test, assertion ``a_read_open``
+   * - A message split at every line pays a beat per segment that gains
+       bytes, which the ideal with one segment does not pay, so the lag
+       builds up over a busy period.
+     - medium
+     - The ideal's N now counts what a split at every line costs: a beat per
+       started 8 bytes that 9 gains, that 34 gains in its line, and one when
+       10 spans two lines.
+     - ``throughput``, ``in_phase`` (scoreboard)
+   * - A 34 that spans two lines, and a 34 that shrinks, break a count per
+       line.
+     - medium
+     - The count is per beat, as the editor places the digits: new digits
+       in the beat of the first old digit, old digits removed where they
+       are, and 10 counted the same way. A shrinking segment costs no cycle.
+     - hold unit test, added-beat check of every segment against the
+       editor's output (9,574 segments at seed 1, 856 with added beats, 55
+       without a first beat, 34 in the second line in the ``grown`` phase)
+   * - A follower waiting behind the 8 slots is not seen, so its predecessor
+       keeps its end key and the follower can be later than the allowance.
+     - medium
+     - Not fixed. The specification states that the bound assumes the
+       follower is in a slot or at the head of the writer's queue. Per-session
+       links in the descriptor queue would lift it.
+     - none
+   * - D is not seen at a port.
+     - medium
+     - The ideal takes D where the decision latency is measured
+       (``u_risk.o_dec_valid``), so the check runs in RTL simulation only.
+     - scoreboard
+   * - The tree's tie rule differs from the ideal's.
+     - low
+     - Equal keys go to the session of the quantum in progress, then to the
+       lowest session, as in the ideal.
+     - ``throughput_same``
+   * - A host write of an outbound counter between a message's start and the
+       editor's read makes its count wrong.
+     - low
+     - Not fixed, and stated in the note. No test writes a counter under
+       traffic.
+     - none

@@ -1170,7 +1170,9 @@ input beat on, in whole beats, would still owe about 1,500 beats at the
 input's last beat. That is at least 29 messages of at most 51 beats, so the
 input drops ``tready`` for some cycles near the end of such a burst.
 The target load, whose idle cycles of link overhead leave the output about a
-fifth of its cycles spare, never backs up.
+fifth of its cycles spare, never backs up while the sessions' message ends
+are spread over the round. When every session ends its long orders in the
+same round, the output can fall far behind (see `Latency`_).
 
 A reject report is longer than the order that it answers (about 150 bytes
 against 100). When exchange in runs at the target load, client out can carry
@@ -1200,11 +1202,13 @@ ready.
 Ideal schedule
 ~~~~~~~~~~~~~~
 
-The ideal schedule is computed from two cycles per message seen at the
-ports: T, the cycle that accepts its last input beat, and D, the cycle its
-decision leaves the decision pipeline. It sends one beat on exchange out in
-every cycle that has one to send, with no pipeline between a decision and the
-port. Host messages are not part of it.
+The ideal schedule is computed from two cycles per message: T, the cycle
+that accepts its last input beat, and D, the cycle its decision leaves the
+decision pipeline, seen at the same point as the decision latency. It sends
+one beat on exchange out in every cycle that has one to send, with no
+pipeline between a decision and the port. Host messages are not scheduled by
+it. A cycle t of the ideal is taken by a host message when exchange out
+carried a beat of one in cycle t + 4, and no order is sent in it.
 
 .. list-table::
    :header-rows: 1
@@ -1215,9 +1219,13 @@ port. Host messages are not part of it.
    * - due cycle d
      - T + 28.
    * - beats N
-     - The forwarded length on exchange out, after 34 and 9 are rewritten,
-       divided by 8 and rounded up. The beats that the editor adds are
-       counted here and nowhere else, as if the message left in one segment.
+     - The stored length divided by 8 and rounded up, plus one beat for every
+       started 8 bytes that 9 gains, plus one beat for every started 8 bytes
+       that 34 gains in the 32-byte stored line of its first digit (its new
+       length less its old digits in that line), plus one when the first
+       digit of 10 is among the last two bytes of a stored line. This is what
+       the design pays when it splits the message at every line, so the
+       ideal is never cheaper.
    * - queue of a session
      - Its messages in input order. A message joins in cycle T + 1 and
        leaves after its last beat is sent, or in cycle D when its decision is
@@ -1233,8 +1241,9 @@ port. Host messages are not part of it.
        started head with R beats still to send, d + N when it has no
        follower, and otherwise the earlier of d + N and d_f - R.
 
-In every cycle the ideal sends the next beat of the head, among those that
-can be sent, with the earliest effective deadline. Ties go to the message
+In every cycle that no host message takes, the ideal sends the next beat of
+the head, among those that can be sent, with the earliest effective
+deadline. Ties go to the message
 that was sent the beat of the previous cycle, then to the lowest session. The
 ideal first byte of a message is the cycle of its first beat.
 
@@ -1270,15 +1279,30 @@ The design adds to the ideal an allowance of 24 cycles, made up as below.
    * - allowance A
      - 24
 
-For every forwarded order the first byte on exchange out, F, must satisfy::
+For every forwarded order the first byte on exchange out, F, must satisfy
+the following, with every output ready::
 
   F <= max(T + 28, F_ideal + 24)
 
 where F_ideal is its ideal first byte. An order counts as past 28 when
 F > T + 28, and as past 28 in the ideal when F_ideal > T + 28.
 
+The bound assumes that a follower reaches the scheduler while it waits in
+one of the egress's 8 slots or at the head of the writer's queue. While more
+than 8 messages of the direction wait for the output, a follower behind them
+is not seen, and its predecessor can be held back longer than the allowance.
+
 The ideal itself is often past 28 at the target load. For example, session
 1's segment ends a 400-byte order A (51 beats) at cycle 17 and its 100-byte
 follower B at 30. A is decided at 41 and its last beat in the ideal leaves at
 91 at the earliest, so B's ideal first byte is 92 or later, 34 cycles past its
 due cycle of 58. The design may then send B's first byte up to cycle 116.
+
+When every session ends its long orders in the same round, even the ideal
+falls far behind. For example, 64 sessions each send 400 and 100-byte orders
+alternately, all at the same stream offset, in 256-byte segments at the
+target load. In every other round each session's segment ends one order of
+51 beats and one of 13, which asks exchange out for 64 beats in each slot of
+about 42 cycles. Over the 64 slots of the round the output falls about 1,400
+beats behind, first bytes come more than 1,000 cycles late, and client in
+drops ``tready`` once more than 24 messages wait.
