@@ -21,7 +21,7 @@ package alb_hold_pkg;
   localparam int unsigned WMARK_W = 8;
 
   // Cycle count for deadlines, compared modulo its width
-  localparam int unsigned TIME_W = 10;
+  localparam int unsigned TIME_W = 13;
 
   // First beat on exchange out within 28 cycles of the last input beat. The
   // descriptor is queued 5 cycles after that beat, and a beat leaves the
