@@ -639,14 +639,11 @@ gap because 34=810 is expected. The admin queue receives the header
 ``D`` and 0x32C is 812.
 
 On exchange out the scheduler sends quanta of one stored line (four beats
-before editing). At every line boundary it serves the session whose message
-has the earliest effective deadline, so that a short order is not held up by
-the long messages of other sessions, and a long message is kept moving while
-a later message of its own session waits behind it. There are no runs: every
-line is chosen afresh. The scheduler is split in two. ``alb_hold_sched``
-chooses the quanta, cuts in, counts the beats that the editor adds and holds
-the output register. ``alb_hold_sched_open`` keeps the open messages, their
-keys, the comparison tree and the line buffer.
+before editing) and serves them by deadline, so that a short order is not
+held up by the long messages of other sessions. ``alb_hold_sched`` chooses
+the quanta, cuts in, counts the beats that the editor adds and holds the
+output register. ``alb_hold_sched_open`` keeps the open messages, their keys,
+the comparison tree, the line buffer and the pages of finished messages.
 
 Deadlines
 ~~~~~~~~~
@@ -669,10 +666,13 @@ its oldest slot that may still be forwarded (decided for forwarding or not
 decided yet), or of the descriptor at the head of the writer's queue when no
 slot of that session waits. That message is the follower of the session's
 open message, if any, and it is the only message behind the open one that the
-scheduler looks at. Note that a follower is seen only once it sits in a slot
+scheduler looks at. With the message that it offers, the egress also says
+whether a later message of the same session waits, and gives the offered
+message's effective deadline (below), which it registers for every slot so
+that the offer only selects it. Note that a follower is seen only once it sits in a slot
 or at the head of the writer's queue. While more than 8 messages wait for the
-output, a follower further back is not seen, and its predecessor keeps its end
-key until it is.
+output, a follower further back is not seen, and its predecessor is not
+urgent until it is.
 
 The egress offers only messages whose session has nothing open, the oldest
 first, so an offer never waits for its own session. Descriptors are queued in
@@ -681,120 +681,83 @@ deadline. A host message likewise starts only on a session with nothing open,
 and no message is offered on a session while a host message is open on it,
 so every session has at most one message in progress on exchange out.
 
-Effective deadlines
-~~~~~~~~~~~~~~~~~~~
-
-Every candidate for a line has a key, the cycle by which its next beat should
-leave the scheduler:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Candidate
-     - Key
-   * - offered message, not started
-     - its own ``deadline``
-   * - open message with a follower
-     - the earlier of its end key and the follower's deadline less its
-       remaining beats R
-   * - open message without a follower
-     - its end key, ``deadline`` plus its stored beats N, fixed when it
-       starts
-   * - host message
-     - the cycle it was first offered plus 24, plus the beats it has sent
-
-The key of an open message with a follower is the last cycle at which its
-remaining beats can start and still let the follower start by its own
-deadline. The end key bounds how long a started message can be held back, and
-a message that gains a follower never becomes less urgent for it. N and R
-count stored beats. The first line, where 9 and almost always 34 lie, has left
-by the time a message is open, so the beats that the editor still adds to the
-rest are at most those of a 34 in a later line and of a 10 that spans two
-lines. Equal keys go to the session of the quantum in progress, then to the
-lowest session, as in the ideal schedule.
-
-For example, session 4's open message has 20 beats left and its follower's
-deadline is 300, so its key is 280. Session 9's order, offered with deadline
-284, waits, and session 4 takes the next line. When session 4 is down to 16
-beats its key is 284, the tie goes to the open message, and with 12 left its
-key of 288 lets session 9 in.
-
-The scheduler keeps each open message's remaining bytes, the beats the
-editor will still add to it and its end key in registers. Each cycle it
-forms every session's key as a slack against the cycle count, registers the
-64 keys and passes them through ``alb_hold_largest``, a comparison tree
-registered after its third level, so the tree's answer is three cycles old.
-Sessions with nothing readable take the lowest rank.
-
 Choosing the next quantum
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-One line is read ahead into a buffer, for the session that the tree names.
-The read goes when the buffer empties, and the line is back three cycles
-later, while a quantum takes four. A line's context advances only when the
-line is used, so a buffered line can be dropped at the cost of its read.
+The scheduler keeps at most one open (started) message per session. A
+message with a follower is urgent, because it must be out of the way before
+the follower's deadline. Its key is the follower's deadline less its own
+remaining beats and one cycle for the hand-over. Among the others, the message
+of the session streaming in comes first, then the oldest. The keys of all
+sessions are registered each cycle and go through ``alb_hold_largest``, a
+comparison tree registered after its third level, so the tree's answer is
+three cycles old.
 
-The tree's answer is used only when its session still has a line to read. A
-message whose last line is buffered, or was taken in this cycle or the one
-before, no longer counts, so an answer from before the last line left cannot
-name it. Otherwise the read goes to a stand-in chosen a cycle earlier: a
-session with a message waiting, the one streaming in, the one served last or
-the next open one after it. A read in the cycle in which the same session's
-line is taken reads the following line, whose address comes from the context
-update in flight.
+One line is read ahead into a buffer. The read goes to the session of the
+current run (below), else to the tree's choice when that is urgent, else to
+the message started last, else to the tree's choice, and when none of these
+is open, to a stand-in chosen a cycle earlier (a session with a message
+waiting, the one streaming in, or the next open one after the last served).
+The choice depends on registers only, so the pick merely enables the read. A buffered line of
+another session is dropped when a run starts or an urgent message appears,
+and a line's context advances only when the line is used, so a drop costs a
+read and nothing else. The read may go in the same cycle as the line before
+it is taken or dropped, and the buffer is full again three cycles later,
+while a full quantum takes four. A message whose last line has been taken no
+longer counts for the choice, so the read goes to another session.
 
-Because the tree's answer is old, the buffered line is checked when it is
-granted. Its session's key is read from the key registers of that cycle,
-which are one cycle old, and compared with the other candidates. When a newer
-tree answer names a session with an earlier key than the buffered one, the
-buffered line is dropped and the new choice read, but only while the quantum
-in progress has at least three beats left, so the new line arrives in time.
-After that the buffered line is kept. Either way the output never waits a
-line for a stale pick, and the late choice costs at most the line that was
-already read.
+A run is a message that goes on to its end. It starts when a new message
+with a follower is picked or cuts in, or when an urgent buffered line is
+picked, and while it lasts only its own lines are picked, so its key is
+frozen in effect. At the end of every quantum the scheduler picks, in this
+order:
 
-At the end of every quantum the scheduler takes, in this order:
-
+#. during a run, the run's buffered line, or nothing until it arrives;
 #. the rest of the first line of a message that has just cut in;
 #. a quantum put aside by a cut-in;
-#. among the buffered line, the offered new message and the next quantum of
-   a host message, the one with the earliest key. Ties go to the buffered
-   line, then to the new message.
-
-Nothing else is ever waited for. When only the buffered line's read is in
-flight and nothing else is at hand, the output idles until it arrives.
+#. the first quantum of the offered new message;
+#. the buffered line, when it is urgent;
+#. the next quantum of a host message;
+#. any other buffered line.
 
 Cut-in
 ~~~~~~
 
-A new message cannot always wait for the end of the current quantum. Waiting
-costs the beats left in that quantum and the beats that the editor will still
-add, counted below. When waiting would make the new message miss its own
-deadline, which it can still meet, its first beat leaves in the same cycle as
-the offer, in place of the current quantum's next beat. The beat in the
-output register then ends its segment. A stalled beat is never changed, so a
-cut that needs to end a stalled beat's segment waits a cycle. A message
-already past its deadline does not cut in, because that would only split the
-quantum in progress.
+A new message cannot always wait for the end of the current quantum. Its
+effective deadline is its own, or, when a later message of its session is
+waiting, that one's deadline less its own beats and one cycle, whichever is
+earlier. Waiting costs the beats left in the current quantum, the beats that
+the editor will still add (below), and a whole quantum plus one when a run
+waits for its next line. When waiting would miss the effective deadline, the new
+message's first beat leaves in the same cycle as the offer, in place of the
+current quantum's next beat, even when that was its last. A message already
+past its effective deadline does not cut in, because that would only split
+the quantum in progress, so it waits for the next quantum boundary. The
+exception is a message that would then miss its own deadline, which it can
+still meet, while no run is on. The beat in the output register then ends
+its segment. A stalled beat is never changed, so a
+cut that needs to end a stalled beat's segment waits a cycle. The rest of the
+new message's first line goes into the line buffer, in place of whatever was
+there.
 
-The rest of the new message's first line goes into the line buffer, in place
-of whatever was there, and follows the first beat at once. The quantum that
-the cut-in interrupted is put aside and resumes after that line. Its session
-counts as busy until then, because its last line may already have closed the
-session's context. A message whose last quantum is in progress no longer
-counts as busy, so the next message of that session never cuts into it.
+The line quantum that a cut-in interrupts is put aside, so the rest of the
+new message's first line follows its first beat without a gap. It resumes
+after that line, or after the whole message when the cut-in starts a run, and
+its session counts as busy until then, because its last line may already have
+closed the session's context. A cut into the quantum of a run in progress
+does not put it aside, so the run goes on after a single beat. A message
+whose last quantum is in progress no longer counts as busy, so the next
+message of that session never cuts into it.
 
-A second message can cut in while the first one's line is still in the
-buffer or in progress. Its rest then takes the buffer, and the first
-message's rest is read again later from its context, which still points at
-beat 1 of its first line. A quantum already put aside stays put aside, and
-the quantum in progress goes on after the cut beat. So the second message
-meets its deadline like the first, and the cost falls on the messages that
-were cut, which wait for a line they already had.
+A second message can cut in while the first one's rest is still in the
+buffer. Its rest then takes the buffer, and the first message's rest is read
+again later from its context, which still points at beat 1 of its first line.
+A quantum already put aside stays put aside, and the quantum in progress goes
+on after the cut beat.
 
 A segment ends at the end of a message, where the next quantum is of another
-session, and around a cut-in.
+session, and around a cut-in. The editor may add beats to a segment where 9,
+34 or 10 change length.
 
 Added beats
 ~~~~~~~~~~~

@@ -978,11 +978,13 @@ review.
 Review of the third scheduler note
 ----------------------------------
 
-The third note serves every line by earliest effective deadline, with no
-runs, and holds the design to an ideal schedule plus a pipeline allowance. A
+The third note served every line by earliest effective deadline, with no
+runs, and held the design to an ideal schedule plus a pipeline allowance. A
 fresh reviewer had the requirements, the specification and the note, and
 checked the in-phase case with a model of the ideal written from the
-specification.
+specification. The specification's ideal schedule and the exact count of
+added beats were kept. The selection itself was built and measured slower
+than the scheduler with runs, so it was not merged (after the table).
 
 .. list-table::
    :header-rows: 1
@@ -1047,7 +1049,7 @@ specification.
        in the beat of the first old digit, old digits removed where they
        are, and 10 counted the same way. A shrinking segment costs no cycle.
      - hold unit test, added-beat check of every segment against the
-       editor's output (9,574 segments at seed 1, 856 with added beats, 55
+       editor's output (9,568 segments at seed 1, 857 with added beats, 57
        without a first beat, 34 in the second line in the ``grown`` phase)
    * - A follower waiting behind the 8 slots is not seen, so its predecessor
        keeps its end key and the follower can be later than the allowance.
@@ -1063,12 +1065,33 @@ specification.
      - scoreboard
    * - The tree's tie rule differs from the ideal's.
      - low
-     - Equal keys go to the session of the quantum in progress, then to the
-       lowest session, as in the ideal.
-     - ``throughput_same``
+     - Not built. The scheduler keeps its runs (below), so a message in
+       progress with a follower is not interrupted, and the tie rule was
+       tried only with the selection of the note.
+     - none
    * - A host write of an outbound counter between a message's start and the
        editor's read makes its count wrong.
      - low
      - Not fixed, and stated in the note. No test writes a counter under
        traffic.
      - none
+
+The selection of the note was built as described: keys from the follower's
+deadline less the remaining beats or from the end key, no runs, the buffered
+line checked against its session's key when granted, and a buffered line
+dropped only while a new read could still arrive in time. On
+``throughput_same`` at seed 1 its first byte reached 65 cycles, against 28
+with runs. In that test three 105-byte orders of one session often end in
+one segment, 13 beats apart at the input, and each takes 14 or 15 beats on
+exchange out. Served just in time, the first of them leaves no slack, so the
+chain slips by one or two cycles per order. The rest of a cut-in's first line
+also holds the only line buffer, so the next line of the same message is read
+two cycles late. Margins were then added one at a time. Follower keys 8, 32
+and 64 cycles earlier, end keys 64 and 256 cycles later, new messages cutting
+in 4 and 12 cycles before they must, the session in progress going on unless
+another is due 8 or 32 cycles earlier, and a message just started read first
+and allowed to displace a buffered line. Together (64, 256, 12 and 32) they
+brought ``throughput_same`` to 33 cycles at seed 1, but ``throughput`` rose to 62
+cycles at seed 1 and ``in_phase`` to 299 cycles at seed 1, against 35 and 130
+with runs. The built scheduler therefore keeps its runs, with the 13-bit
+deadlines and the exact count of added beats.
