@@ -187,22 +187,8 @@ module alb_hold_egress
   logic [SLOT_W-1:0] offer_index;
   logic offer_taken;
 
-  // Followers of the scheduler's open messages
+  // Slots that may still be forwarded, for the followers
   logic [SLOTS-1:0] waiting;
-  logic [SLOTS-1:0] oldest_waiting;
-  logic [SLOTS-1:0] has_follower;
-  logic [SLOTS-1:0] behind[SLOTS];
-  logic [TIME_W-1:0] next_deadline[SLOTS];
-  logic [TIME_W-1:0] clear_by[SLOTS];
-  logic [TIME_W-1:0] clear_early[SLOTS];
-  logic [TIME_W-1:0] effective[SLOTS];
-  logic [SLOTS-1:0] has_follower_r;
-  logic [TIME_W-1:0] effective_r[SLOTS];
-  logic head_waiting;
-  logic [SESSIONS-1:0] follow_valid;
-  logic [TIME_W-1:0] follow_deadline[SESSIONS];
-  logic [SESSIONS-1:0] follow_valid_r;
-  logic [TIME_W-1:0] follow_deadline_r[SESSIONS];
 
   logic adm_can_load;
   logic adm_emit;
@@ -442,103 +428,34 @@ module alb_hold_egress
     end
   end
 
-  // Deadline of the oldest waiting message of every session, a cycle late
+  // Slots that may still be forwarded
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
       waiting[i] = slot_valid_r[i] && (slot_state_r[i] == SLOT_FORWARD || (slot_state_r[i] == SLOT_DECIDE
           && !slot_desc_r[i].garbled && !slot_desc_r[i].overflow));
     end
-    for (int i = 0; i < SLOTS; i++) begin
-      oldest_waiting[i] = waiting[i];
-      for (int j = 0; j < SLOTS; j++) begin
-        if (j != i && waiting[j] && older_r[j][i] && same_session_r[i][j]) oldest_waiting[i] = 1'b0;
-      end
-    end
-    for (int s = 0; s < SESSIONS; s++) begin
-      follow_deadline[s] = '0;
-      for (int i = 0; i < SLOTS; i++) begin
-        if (oldest_waiting[i] && CTX_W'(slot_desc_r[i].session) == CTX_W'(s)) begin
-          follow_deadline[s] = follow_deadline[s] | slot_desc_r[i].deadline;
-        end
-      end
-    end
-
-    // The descriptor at the head of the writer's queue is younger than every
-    // slot, and counts where its session has no slot waiting
-    head_waiting = i_desc_valid && !i_desc.garbled && !i_desc.overflow;
-    follow_valid = o_wanted;
-    if (head_waiting && !o_wanted[CTX_W'(i_desc.session)]) begin
-      follow_valid[CTX_W'(i_desc.session)]    = 1'b1;
-      follow_deadline[CTX_W'(i_desc.session)] = i_desc.deadline;
-    end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      follow_valid_r <= '0;
-      for (int s = 0; s < SESSIONS; s++) begin
-        follow_deadline_r[s] <= '0;
-      end
-    end else begin
-      follow_valid_r    <= follow_valid;
-      follow_deadline_r <= follow_deadline;
-    end
-  end
-
-  // Whether the offered message has a later one of its session waiting,
-  // and the deadline of the next one
-  always_comb begin
-    for (int i = 0; i < SLOTS; i++) begin
-      for (int j = 0; j < SLOTS; j++) begin
-        behind[i][j] = (j != i) && waiting[j] && older_r[i][j] && same_session_r[i][j];
-      end
-    end
-    for (int i = 0; i < SLOTS; i++) begin
-      has_follower[i]  = (behind[i] != '0);
-      next_deadline[i] = '0;
-      for (int j = 0; j < SLOTS; j++) begin
-        logic next;
-        next = behind[i][j];
-        for (int k = 0; k < SLOTS; k++) begin
-          if (k != j && behind[i][k] && older_r[k][j]) next = 1'b0;
-        end
-        if (next) next_deadline[i] = next_deadline[i] | slot_desc_r[j].deadline;
-      end
-      if (!has_follower[i] && head_waiting && i_desc.session == slot_desc_r[i].session) begin
-        has_follower[i]  = 1'b1;
-        next_deadline[i] = i_desc.deadline;
-      end
-    end
-  end
-  // Effective deadline of every slot, a cycle late: its own, or the next
-  // message's less its own beats and a cycle, whichever is earlier. It is
-  // registered so that the offer only selects it.
-  always_comb begin
-    for (int i = 0; i < SLOTS; i++) begin
-      clear_by[i] = next_deadline[i] - TIME_W'(beats_of_length(slot_desc_r[i].length)) - TIME_W'(1);
-      clear_early[i] = clear_by[i] - slot_desc_r[i].deadline;
-      effective[i] = (has_follower[i] && clear_early[i][TIME_W-1]) ? clear_by[i] :
-          slot_desc_r[i].deadline;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      has_follower_r <= '0;
-      for (int i = 0; i < SLOTS; i++) begin
-        effective_r[i] <= '0;
-      end
-    end else begin
-      has_follower_r <= has_follower;
-      effective_r    <= effective;
-    end
-  end
-
-  assign o_new_has_follower = has_follower_r[offer_slot];
-  assign o_new_deadline = effective_r[offer_slot];
-
-  assign o_follow_valid = follow_valid_r;
-  assign o_follow_deadline = follow_deadline_r;
+  // Followers
+  alb_hold_egress_follow #(
+      .SESSIONS(SESSIONS),
+      .SLOTS   (SLOTS)
+  ) u_follow (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_waiting         (waiting),
+      .i_wanted          (o_wanted),
+      .i_older           (older_r),
+      .i_same_session    (same_session_r),
+      .i_slot_desc       (slot_desc_r),
+      .i_head_valid      (i_desc_valid),
+      .i_head            (i_desc),
+      .i_offer_slot      (offer_slot),
+      .o_follow_valid    (o_follow_valid),
+      .o_follow_deadline (o_follow_deadline),
+      .o_new_has_follower(o_new_has_follower),
+      .o_new_deadline    (o_new_deadline)
+  );
 
   // Which slots hold the same session, noted as each slot fills so that the
   // offer compares no sessions
