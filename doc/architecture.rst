@@ -661,7 +661,8 @@ kept. Only a stall of exchange out of more than 4,000 cycles blurs it for a
 while, which costs latency but loses nothing.
 
 The egress keeps the descriptors of waiting messages in its slots from about
-three cycles after their end. For every session it registers the deadline of
+three cycles after their end. For every session its follower logic
+(``alb_hold_egress_follow``) registers the deadline of
 its oldest slot that may still be forwarded (decided for forwarding or not
 decided yet), or of the descriptor at the head of the writer's queue when no
 slot of that session waits. That message is the follower of the session's
