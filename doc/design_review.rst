@@ -1093,5 +1093,10 @@ another is due 8 or 32 cycles earlier, and a message just started read first
 and allowed to displace a buffered line. Together (64, 256, 12 and 32) they
 brought ``throughput_same`` to 33 cycles at seed 1, but ``throughput`` rose to 62
 cycles at seed 1 and ``in_phase`` to 299 cycles at seed 1, against 35 and 130
-with runs. The built scheduler therefore keeps its runs, with the 13-bit
+with runs. A second attempt gave an open message with a follower a key that
+does not move as it is served, the follower's deadline less all the
+message's beats, so that urgent messages stop taking turns line by line. It
+reached 33 cycles on ``throughput_same`` and 290 on ``in_phase`` at seed 1
+with the same margins, and 68 and 456 with follower keys 8 cycles earlier and
+no end margin. The built scheduler therefore keeps its runs, with the 13-bit
 deadlines and the exact count of added beats.
