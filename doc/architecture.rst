@@ -664,36 +664,47 @@ gap because 34=810 is expected. The admin queue receives the header
 
 On exchange out the scheduler sends quanta of one stored line (four beats
 before editing) and serves them by deadline, so that a short order is not
-held up by the long messages of other sessions.
+held up by the long messages of other sessions. ``alb_hold_sched`` chooses
+the quanta, cuts in, counts the beats that the editor adds and holds the
+output register. ``alb_hold_sched_open`` keeps the open messages, their keys,
+the comparison tree, the line buffer and the pages of finished messages.
 
 Deadlines
 ~~~~~~~~~
 
 Every message gets its deadline when the writer queues its descriptor, five
 cycles after its last input beat and well before its decision. A free-running
-10-bit cycle count in ``alb_hold_editor`` is shared by the writer and the
+13-bit cycle count in ``alb_hold_editor`` is shared by the writer and the
 scheduler, and the descriptor carries the cycle by which the message's first
 beat must leave the scheduler (``deadline``). That is the last input beat plus
 28, less the four cycles from the scheduler's output register to the port, so
-the writer stamps its own cycle plus 19. Deadlines are compared modulo 1,024.
-After a stall of exchange out longer than 512 cycles the order of the late
-messages is blurred for a while, which costs latency but loses nothing.
+the writer stamps its own cycle plus 19. Deadlines are compared modulo 8,192.
+A backlog of 24 messages of 129 beats leaves the last one about 3,100 cycles
+late, well inside the half range of 4,096, so the order of late messages is
+kept. Only a stall of exchange out of more than 4,000 cycles blurs it for a
+while, which costs latency but loses nothing.
 
 The egress keeps the descriptors of waiting messages in its slots from about
-three cycles after their end. For every session it registers the deadline of
+three cycles after their end. For every session its follower logic
+(``alb_hold_egress_follow``) registers the deadline of
 its oldest slot that may still be forwarded (decided for forwarding or not
 decided yet), or of the descriptor at the head of the writer's queue when no
 slot of that session waits. That message is the follower of the session's
-open message, if any. With the message that it offers, the egress also says
+open message, if any, and it is the only message behind the open one that the
+scheduler looks at. With the message that it offers, the egress also says
 whether a later message of the same session waits, and gives the offered
 message's effective deadline (below), which it registers for every slot so
-that the offer only selects it.
+that the offer only selects it. Note that a follower is seen only once it sits in a slot
+or at the head of the writer's queue. While more than 8 messages wait for the
+output, a follower further back is not seen, and its predecessor is not
+urgent until it is.
 
 The egress offers only messages whose session has nothing open, the oldest
-first, so an offer never waits for its own session. A host message likewise
-starts only on a session with nothing open, and no message is offered on a
-session while a host message is open on it, so every session has at most one
-message in progress on exchange out.
+first, so an offer never waits for its own session. Descriptors are queued in
+message-end order, so the oldest offer is also the one with the earliest
+deadline. A host message likewise starts only on a session with nothing open,
+and no message is offered on a session while a host message is open on it,
+so every session has at most one message in progress on exchange out.
 
 Choosing the next quantum
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -741,7 +752,7 @@ A new message cannot always wait for the end of the current quantum. Its
 effective deadline is its own, or, when a later message of its session is
 waiting, that one's deadline less its own beats and one cycle, whichever is
 earlier. Waiting costs the beats left in the current quantum, the beats that
-the editor may still add (below), and a whole quantum plus one when a run
+the editor will still add (below), and a whole quantum plus one when a run
 waits for its next line. When waiting would miss the effective deadline, the new
 message's first beat leaves in the same cycle as the offer, in place of the
 current quantum's next beat, even when that was its last. A message already
@@ -763,29 +774,70 @@ does not put it aside, so the run goes on after a single beat. A message
 whose last quantum is in progress no longer counts as busy, so the next
 message of that session never cuts into it.
 
+A second message can cut in while the first one's rest is still in the
+buffer. Its rest then takes the buffer, and the first message's rest is read
+again later from its context, which still points at beat 1 of its first line.
+A quantum already put aside stays put aside, and the quantum in progress goes
+on after the cut beat.
+
 A segment ends at the end of a message, where the next quantum is of another
-session, and around a cut-in. The editor may add a beat to a segment when 9 or
-34 grows.
+session, and around a cut-in. The editor may add beats to a segment where 9,
+34 or 10 change length.
 
 Added beats
 ~~~~~~~~~~~
 
-The editor adds a beat for every 8 bytes that 9 and 34 gain in a segment, and
-it holds the scheduler for a cycle per added beat, about three cycles after
-the segment's last beat leaves the scheduler. By then the scheduler is often
-in the next quantum, so it keeps the count with the segment rather than the
-quantum. A first line counts two beats when its 34 has one digit, or two
-digits while 9 is within 8 of gaining a digit, because a ten-digit outbound
-34 then adds nine or eight bytes and 9 one more. Any other first line counts
-one beat. For example, an order with ``9=95`` and ``34=5`` against an
-outbound counter at 1,000,000,000 leaves with ``9=104`` and a ten-digit 34,
-ten bytes longer, so its first line of four beats takes six on exchange out.
+The editor rewrites 34 with the session's outbound counter, 9 with the new
+body length and 10 with the new checksum. It removes the old digits of each
+value from the beats that hold them and places the new digits in the beat of
+the first old digit, and it adds a beat to a segment for every 8 bytes that
+the segment gains. It holds the scheduler for a cycle per added beat, about
+three cycles after the segment's last beat leaves the scheduler, so the
+scheduler keeps the count with the segment rather than the quantum.
+
+The count is exact. The editor's counters give the scheduler the number of
+digits of every session's next outbound 34 (``o_seq_digits``, registered).
+When a message starts, the scheduler works out the new lengths of 34 and 9
+as the editor will, and from the offsets in the marks it gives every beat of
+a line the bytes that the beat gains (``line_grow``). These can be negative,
+and 10 gains nothing overall but can move two bytes from one beat to the
+next. The open message keeps the offsets and lengths of its three values
+(``edit_fields_t``) and its line index, so a line read later is counted the
+same way, whether 34 lies in the first line or further on.
+
+Every beat adds its bytes to its segment as it enters the output register.
+When the segment ends the scheduler turns its bytes G into beats. A segment
+whose last beat holds b stored bytes takes ceil((b + G) / 8) - 1 added beats,
+so a segment that ends inside a message (b = 8) takes ceil(G / 8). A segment
+that shrinks takes none, and it costs no cycle either, because the editor
+takes one stored beat a cycle whatever it emits. A segment also ends when a cut-in marks the beat in
+the output register, even when the output stalls and the cut itself waits.
+A message whose first beat would gain bytes never cuts in, so the cut beat
+never has added beats. With FIX 4.4 the first digit of 9 is at byte 12, so
+this never happens.
+
+For example, an order with ``9=95`` and ``34=5`` against an outbound counter
+at 1,000,000,000 leaves with ``9=104`` and a ten-digit 34, ten bytes longer,
+so its first line of four beats takes six on exchange out. When the same
+order has its 34 past the first 32 bytes and each line is a segment of its
+own, its first line takes five beats and the line that holds the 34 takes
+six.
+
+A host command that writes a session's outbound counter between a message's
+start and the editor's read of the counter, four cycles at most, makes that
+one message's count wrong by the change in digits. No test writes a counter
+under traffic.
+
+A message of one line frees its session when it is picked, before the editor
+has advanced the session's counter. Its session therefore stays busy until
+three cycles after the editor takes its first beat, so the next message of
+the session is counted from the advanced counter.
 
 When the segment ends, its count moves through two registers, matching the
 editor's delay, and then runs down by one a cycle while the editor adds the
-beats. Waiting costs the count of the open segment, the two registers and
-what is left of the count that runs down. The rest of a cut-in's first line
-is read back later without its marks, so it counts two beats.
+beats. Waiting costs the added beats of the open segment, counting the rest
+of the quantum in progress, the two registers and what is left of the count
+that runs down.
 
 First-byte budget
 ~~~~~~~~~~~~~~~~~
@@ -812,7 +864,7 @@ on exchange out, for a message whose session has nothing before it.
    * - first byte total
      - 22 to 28
 
-The scheduler waits only while the effective deadline allows it, so the
+The scheduler waits only while the new message's deadline allows it, so the
 total stays at 28 whenever the first beat can leave by its deadline at all. A
 cut-in leaves in the decision cycle, so that holds for decisions up to cycle
 23. Two messages decided in the same few cycles share this slack, because the
@@ -835,13 +887,14 @@ path:
      - 1
    * - comparison tree
      - 2
-   * - drop and line read into the buffer
+   * - line read into the buffer
      - 3 to 4
 
 So the key of an open message reflects its follower about eight cycles after
-the follower's last input beat, and its line is buffered about four cycles
-later. The offer carries the follower directly, so a message decided after
-its follower has ended starts a run with its first beat.
+the follower's last input beat, the tree names it two cycles later and its
+line is buffered three or four cycles after that. These delays, the quantum
+granularity and the four cycles to the port make up the pipeline allowance
+that the specification adds to the ideal schedule.
 
 An editor takes ``edit_beat_t`` streams. The descriptor on the first beat of
 a message gives the session, whether to renumber, and the edit marks. When it

@@ -1015,6 +1015,132 @@ Review of completion order across directions
      - pipeline unit test, ``test_refusal_races``, covers the decided case
        only (a refusal with the 34 of a later D once that D has decided)
 
+Review of the third scheduler note
+----------------------------------
+
+The third note served every line by earliest effective deadline, with no
+runs, and held the design to an ideal schedule plus a pipeline allowance. A
+fresh reviewer had the requirements, the specification and the note, and
+checked the in-phase case with a model of the ideal written from the
+specification. The specification's ideal schedule and the exact count of
+added beats were kept. The selection itself was built and measured slower
+than the scheduler with runs, so it was not merged (after the table).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 64 sessions alternate 400 and 100-byte orders in phase at the target
+       load. Every other round asks exchange out for 64 beats per 42-cycle
+       slot, the ideal falls about 1,400 beats behind, 47 messages wait and
+       client in drops ``tready``.
+     - high
+     - Not fixed in the design. The specification now says that the target
+       load backs up when every session ends its long orders in the same
+       round, and gives this layout. Holding 48 messages would need more
+       slots and a longer descriptor queue.
+     - ``in_phase`` (listed as a known issue)
+   * - A backlog makes messages more than 512 cycles late with no stall, and
+       their slack wraps modulo 1,024, so they rank behind newer messages.
+     - high
+     - The cycle count, deadlines and keys are 13 bits wide, so a backlog of
+       24 messages of 129 beats stays inside the half range.
+     - ``in_phase``, ``line_rate_burst``
+   * - A host message ranks by its first offer and can take 129 beats of a
+       busy period that the ideal gives to orders.
+     - high
+     - The ideal gives no order a cycle in which the design sent a host
+       beat (four cycles later at the port).
+     - ``throughput_host`` (no host messages on exchange out yet)
+   * - A second decision one cycle after a cut-in must cut in as well, while
+       the first message's rest is buffered and a quantum is put aside.
+     - high
+     - Already handled: the second rest takes the buffer and the first is
+       read again from its context, which still points at beat 1. The note
+       now says so.
+     - hold unit test, ``load_21`` phase and assertions
+       ``a_buffer_open``, ``a_one_source``; no directed test of decisions
+       one cycle apart
+   * - The tree's three-cycle-old answer names a session whose last line
+       has just left, and the read for the next line needs the context
+       update in flight.
+     - medium
+     - Already handled: a session whose last line is buffered or was taken
+       in the last two cycles does not count, the read goes to the stand-in,
+       and a read of the session just taken takes its next address from the
+       update. The note now says so.
+     - hold unit test, assertion ``a_read_open``
+   * - A message split at every line pays a beat per segment that gains
+       bytes, which the ideal with one segment does not pay, so the lag
+       builds up over a busy period.
+     - medium
+     - The ideal's N now counts what a split at every line costs: a beat per
+       started 8 bytes that 9 gains, that 34 gains in its line, and one when
+       10 spans two lines.
+     - ``throughput``, ``in_phase`` (scoreboard)
+   * - A 34 that spans two lines, and a 34 that shrinks, break a count per
+       line.
+     - medium
+     - The count is per beat, as the editor places the digits: new digits
+       in the beat of the first old digit, old digits removed where they
+       are, and 10 counted the same way. A shrinking segment costs no cycle.
+     - hold unit test, added-beat check of every segment against the
+       editor's output (9,568 segments at seed 1, 857 with added beats, 57
+       without a first beat, 34 in the second line in the ``grown`` phase)
+   * - A follower waiting behind the 8 slots is not seen, so its predecessor
+       keeps its end key and the follower can be later than the allowance.
+     - medium
+     - Not fixed. The specification states that the bound assumes the
+       follower is in a slot or at the head of the writer's queue. Per-session
+       links in the descriptor queue would lift it.
+     - none
+   * - D is not seen at a port.
+     - medium
+     - The ideal takes D where the decision latency is measured
+       (``u_risk.o_dec_valid``), so the check runs in RTL simulation only.
+     - scoreboard
+   * - The tree's tie rule differs from the ideal's.
+     - low
+     - Not built. The scheduler keeps its runs (below), so a message in
+       progress with a follower is not interrupted, and the tie rule was
+       tried only with the selection of the note.
+     - none
+   * - A host write of an outbound counter between a message's start and the
+       editor's read makes its count wrong.
+     - low
+     - Not fixed, and stated in the note. No test writes a counter under
+       traffic.
+     - none
+
+The selection of the note was built as described: keys from the follower's
+deadline less the remaining beats or from the end key, no runs, the buffered
+line checked against its session's key when granted, and a buffered line
+dropped only while a new read could still arrive in time. On
+``throughput_same`` at seed 1 its first byte reached 65 cycles, against 28
+with runs. In that test three 105-byte orders of one session often end in
+one segment, 13 beats apart at the input, and each takes 14 or 15 beats on
+exchange out. Served just in time, the first of them leaves no slack, so the
+chain slips by one or two cycles per order. The rest of a cut-in's first line
+also holds the only line buffer, so the next line of the same message is read
+two cycles late. Margins were then added one at a time. Follower keys 8, 32
+and 64 cycles earlier, end keys 64 and 256 cycles later, new messages cutting
+in 4 and 12 cycles before they must, the session in progress going on unless
+another is due 8 or 32 cycles earlier, and a message just started read first
+and allowed to displace a buffered line. Together (64, 256, 12 and 32) they
+brought ``throughput_same`` to 33 cycles at seed 1, but ``throughput`` rose to 62
+cycles at seed 1 and ``in_phase`` to 299 cycles at seed 1, against 35 and 130
+with runs. A second attempt gave an open message with a follower a key that
+does not move as it is served, the follower's deadline less all the
+message's beats, so that urgent messages stop taking turns line by line. It
+reached 33 cycles on ``throughput_same`` and 290 on ``in_phase`` at seed 1
+with the same margins, and 68 and 456 with follower keys 8 cycles earlier and
+no end margin. The built scheduler therefore keeps its runs, with the 13-bit
+deadlines and the exact count of added beats.
+
 Release fixes
 -------------
 

@@ -1201,7 +1201,9 @@ input beat on, in whole beats, would still owe about 1,500 beats at the
 input's last beat. That is at least 29 messages of at most 51 beats, so the
 input drops ``tready`` for some cycles near the end of such a burst.
 The target load, whose idle cycles of link overhead leave the output about a
-fifth of its cycles spare, never backs up.
+fifth of its cycles spare, never backs up while the sessions' message ends
+are spread over the round. When every session ends its long orders in the
+same round, the output can fall far behind (see `Latency`_).
 
 A reject report is longer than the order that it answers (about 150 bytes
 against 100). When exchange in runs at the target load, client out can carry
@@ -1221,24 +1223,117 @@ each followed by the idle cycles of 78 bytes of link overhead, orders of 100
 to 400 bytes, both directions at once.
 
 A message also waits for the earlier messages of its own session, which share
-its byte stream, so the 28 cycles cannot hold for every order. For such a
-follower the design has a bound of its own, which is not the requirement. Take
-A as the session's previous forwarded message, with its last input beat at
-T_A, N_A beats on exchange out (after the 34 and 9 edits) and C_A first beats
-of other messages cutting into it there. When the follower ended before A's
-first beat left, it starts on exchange out by the later of its own target
-and T_A + 28 + N_A + C_A + 4. Otherwise it starts by the later of its own
-target and five cycles after A's last beat. For example, a 400-byte order A
-followed in the same segment by a 352-byte order, which ends 44 cycles after
-A, lets the follower start up to 28 + 50 + 4 - 44 = 38 cycles after its own
-last input beat when nothing cuts into A. These bounds hold with every output
+its byte stream, and for messages of other sessions that are due before it,
+so the 28 cycles cannot hold for every order. Beyond the 28 cycles each
+forwarded order is held to an ideal schedule, which shows what session order
+and the other sessions force, plus a fixed pipeline allowance. This bound is
+the design's own and is not the requirement. It holds with every output
 ready.
 
-The bound cannot always be met at the target load. Suppose session 1's
-segment ends a 400-byte order A at cycle 17 and its 100-byte follower B at 30,
-and session 2's next segment ends a 100-byte order X at 54 and its follower Y
-at 66. With decisions at 24 cycles, A cannot start before 45 and X must cut
-in by 82. From cycle 45 A and X need 63 beats, so whichever ends last ends at
-107 or later, while B and Y must start by 100 (one cut-in each). One
-of the two followers is at least 8 cycles late under any schedule.
+Ideal schedule
+~~~~~~~~~~~~~~
 
+The ideal schedule is computed from two cycles per message: T, the cycle
+that accepts its last input beat, and D, the cycle its decision leaves the
+decision pipeline, seen at the same point as the decision latency. It sends
+one beat on exchange out in every cycle that has one to send, with no
+pipeline between a decision and the port. Host messages are not scheduled by
+it. A cycle t of the ideal is taken by a host message when exchange out
+carried a beat of one in cycle t + 4, and no order is sent in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Term
+     - Definition
+   * - due cycle d
+     - T + 28.
+   * - beats N
+     - The stored length divided by 8 and rounded up, plus one beat for every
+       started 8 bytes that 9 gains, plus one beat for every started 8 bytes
+       that 34 gains in the 32-byte stored line of its first digit (its new
+       length less its old digits in that line), plus one when the first
+       digit of 10 is among the last two bytes of a stored line. This is what
+       the design pays when it splits the message at every line, so the
+       ideal is never cheaper.
+   * - queue of a session
+     - Its messages in input order. A message joins in cycle T + 1 and
+       leaves after its last beat is sent, or in cycle D when its decision is
+       anything but forwarding. Garbled messages never join.
+   * - head
+     - The oldest message in the queue. It can be sent from cycle D on, when
+       its decision is to forward it.
+   * - follower f
+     - The message right behind the head, decided or not. The rule looks
+       one message down the queue and no further.
+   * - effective deadline e
+     - For a head whose first beat has not been sent, its due cycle d. For a
+       started head with R beats still to send, d + N when it has no
+       follower, and otherwise the earlier of d + N and d_f - R.
+
+In every cycle that no host message takes, the ideal sends the next beat of
+the head, among those that can be sent, with the earliest effective
+deadline. Ties go to the message
+that was sent the beat of the previous cycle, then to the lowest session. The
+ideal first byte of a message is the cycle of its first beat.
+
+For example, session 1's order A is in progress with 30 beats left at cycle
+100, and its follower B is due at 140, so A's effective deadline is
+140 - 30 = 110. Session 2's new order X is due at 115. A is sent until cycle
+106, when with 24 beats left its effective deadline of 116 is later than
+X's 115, and X's first beat is sent. From cycle 107 X counts d + N = 128,
+and A, at 116, goes on.
+
+Checking the first byte
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The design adds to the ideal an allowance of 24 cycles, made up as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 75 25
+
+   * - Part of the allowance
+     - Cycles
+   * - decision to the port (scheduler output register, editor)
+     - 4
+   * - a follower reaches the scheduler's keys at T + 9 rather than T + 1
+     - 8
+   * - comparison tree over the sessions' keys
+     - 2
+   * - line quantum in progress (four stored beats and two added beats),
+       where the ideal can switch at any beat
+     - 6
+   * - a line already read ahead for the previous choice
+     - 4
+   * - allowance A
+     - 24
+
+For every forwarded order the first byte on exchange out, F, must satisfy
+the following, with every output ready::
+
+  F <= max(T + 28, F_ideal + 24)
+
+where F_ideal is its ideal first byte. An order counts as past 28 when
+F > T + 28, and as past 28 in the ideal when F_ideal > T + 28.
+
+The bound assumes that a follower reaches the scheduler while it waits in
+one of the egress's 8 slots or at the head of the writer's queue. While more
+than 8 messages of the direction wait for the output, a follower behind them
+is not seen, and its predecessor can be held back longer than the allowance.
+
+The ideal itself is often past 28 at the target load. For example, session
+1's segment ends a 400-byte order A (51 beats) at cycle 17 and its 100-byte
+follower B at 30. A is decided at 41 and its last beat in the ideal leaves at
+91 at the earliest, so B's ideal first byte is 92 or later, 34 cycles past its
+due cycle of 58. The design may then send B's first byte up to cycle 116.
+
+When every session ends its long orders in the same round, even the ideal
+falls far behind. For example, 64 sessions each send 400 and 100-byte orders
+alternately, all at the same stream offset, in 256-byte segments at the
+target load. In every other round each session's segment ends one order of
+51 beats and one of 13, which asks exchange out for 64 beats in each slot of
+about 42 cycles. Over the 64 slots of the round the output falls about 1,400
+beats behind, first bytes come more than 1,000 cycles late, and client in
+drops ``tready`` once more than 24 messages wait.
