@@ -228,7 +228,7 @@ stages.
        window of decided index writes; an insert claims its slot
    * - I+3
      - entry
-     - instrument entry read
+     - instrument entry read, and the multiplier of the 41's instrument
    * - I+4
      - R0
      - order table read for 11
@@ -238,7 +238,8 @@ stages.
        lot, collar and notional start
    * - I+6
      - R2
-     - entries of 11 and 41 forwarded, leaves notional of both starts
+     - entries of 11 and 41 forwarded, leaves notional of both and fill
+       notional at the 41's multiplier start
    * - I+10
      - R6
      - entries of 11 and 41 forwarded again, the op's own changes
@@ -363,7 +364,20 @@ The price that a report needs at R2 for its leaves notional may belong to an
 insert that has not decided yet. The risk unit takes it from that op's stage
 by the claim tag, because the price of an entry never changes after its
 insert. If the insert is refused, the key is absent and the report never uses
-that leaves notional (the 41 has its own). The issue stage keeps the session,
+that leaves notional (the 41 has its own).
+
+A report is issued on the instrument of its 11 whenever the 11 names an
+entry, and it still falls back to its 41 when that entry is gone by R6. The
+41 may be on another instrument with another multiplier, so the lookup keeps
+a second copy of the multipliers, written with the instrument entries and
+read at I+3 with the instrument of the 41's probe. The leaves notional of the
+41 uses that multiplier, and a fourth notional multiplier works out the fill
+at it from R2. At R6 the report takes the fill notional that belongs to the
+entry it acts on. For example, a fill 11=K 41=J whose K was a refused D on a
+multiplier-50 instrument moves J's account by |LastPx| x LastQty x 20 when J
+is on a multiplier-20 instrument.
+
+The issue stage keeps the session,
 the way-0 hash of the 11 and 41 and a variant bit of the last eight ops, and a
 report still waits in these cases:
 

@@ -874,13 +874,11 @@ requirements and the specification.
        41=J follows, J on a multiplier-20 instrument. The report acts on J
        with the multiplier of K's instrument.
      - high
-     - Not fixed. Both the leaves and the fill notional take the multiplier
-       of the instrument read at I+3, which is that of the 11 when its probe
-       names an entry. A second multiplier for the 41 needs another input
-       of the shared arithmetic unit and a copy of the multipliers in the
-       lookup. Listed as a known issue.
-     - pipe unit test, ``test_fallback_multiplier`` (run with
-       ``-GFALLBACK_MULTIPLIER=1``, listed in ``dv/known_issues.list``)
+     - The lookup keeps a copy of the multipliers and reads the one of the
+       41's instrument at I+3. The 41's leaves notional takes it, a fourth
+       multiplier works out the fill at it, and R6 picks the fill notional
+       of the entry the report acts on.
+     - pipe unit test, ``test_fallback_multiplier``
    * - A G and a report on its 11 complete together. The report waits five
        cycles for the G to decide, and nine behind a D that resends a live
        ClOrdID, so decisions reach 25 to 30 cycles.

@@ -570,6 +570,9 @@ package alb_ptr_pkg;
     instr_entry_t entry;
     logic [RECIP_W-1:0] tick_recip;
     logic [RECIP_W-1:0] lot_recip;
+    // Multiplier of the instrument of the 41's entry, for a report that
+    // acts on the 41 when it was issued on the 11's instrument
+    logic [MULT_W-1:0] orig_multiplier;
     // The slot behind is left empty for the second variant of a report
     logic variant_slot;
     // Refusal that ends the entry of its named order: the client 34 of the
@@ -669,6 +672,7 @@ package alb_ptr_pkg;
     logic [QTY_W-1:0] position_limit;
     logic [BAND_W-1:0] band;
     logic [MULT_W-1:0] multiplier;
+    logic [MULT_W-1:0] orig_multiplier;
     logic session_kill;
     logic account_kill;
     logic overflow;

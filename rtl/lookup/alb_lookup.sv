@@ -528,6 +528,23 @@ module alb_lookup
       .i_wdata(entry_wdata)
   );
 
+  // A report that falls back from its 11 to its 41 needs the multiplier of
+  // the 41's instrument as well, so the multipliers are kept a second time
+  logic [MULT_W-1:0] orig_multiplier;
+
+  alb_ram_1r1w #(
+      .DEPTH(INSTRUMENTS),
+      .WIDTH(MULT_W)
+  ) u_orig_multipliers (
+      .i_clk  (i_clk),
+      .i_re   (s2_valid),
+      .i_raddr(s2_issue.orig.attr.instrument[INSTR_W-1:0]),
+      .o_rdata(orig_multiplier),
+      .i_we   (entry_we),
+      .i_waddr(entry_waddr),
+      .i_wdata(sweep_valid ? '0 : cmd_entry.multiplier)
+  );
+
   // Stage 3
   logic   s3_valid;
   logic   s3_risk;
@@ -554,6 +571,7 @@ module alb_lookup
   always_comb begin
     s3_out = s3_issue;
     {s3_out.entry, s3_out.tick_recip, s3_out.lot_recip} = entry_rdata;
+    s3_out.orig_multiplier = orig_multiplier;
     s3_out.ref_end = s3_ref_end;
     s3_out.ref_seq = s3_ref_end ? s3_ref_seq : '0;
   end

@@ -6,6 +6,7 @@ module alb_order_update
 (
     input  risk_op_t                  i_op,
     input  logic     [NOTIONAL_W-1:0] i_leaves_notional,
+    input  logic     [NOTIONAL_W-1:0] i_fill_notional_orig,
     input  logic     [           7:0] i_host_side,
     output risk_op_t                  o_op
 );
@@ -137,7 +138,7 @@ module alb_order_update
     if (report8 && well_formed && known && origin_ok && !(op.exec_type == "E" && !op.orig.found)) begin
       op.touch = 1'b1;
       if (fill && op.exec_type != "E") begin
-        op.d_filled = RISK_SUM_W'(op.notional);
+        op.d_filled = RISK_SUM_W'(use_orig ? i_fill_notional_orig : op.notional);
         op.d_net = op.buy ? RISK_QSUM_W'(op.num.last_qty) : -RISK_QSUM_W'(op.num.last_qty);
       end
       ends = (op.exec_type inside {"4", "8", "C", "3"}) || (op.num.leaves == '0);

@@ -198,6 +198,7 @@ module alb_risk
     r0.position_limit = i_issue.entry.position_limit;
     r0.band = i_issue.entry.band;
     r0.multiplier = i_issue.entry.multiplier;
+    r0.orig_multiplier = i_issue.orig_multiplier;
     r0.session_kill = session_kill_r[KILL_DELAY-1][i_issue.session[$clog2(SESSIONS)-1:0]];
     r0.account_kill = i_issue.account_found && account_kill_r[KILL_DELAY-1][i_issue.account];
   end
@@ -343,32 +344,38 @@ module alb_risk
   logic [1:0] mul_leaves_valid;
   logic [1:0][NOTIONAL_W-1:0] leaves_product;
   logic [1:0][PRICE_W-1:0] leaves_price_abs;
+  logic fill_orig_valid;
+  logic [NOTIONAL_W-1:0] fill_orig_product;
   risk_op_t r2;
 
   alb_risk_arith u_arith (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_r1_valid       (r1.valid),
-      .i_r1_num         (r1.num),
-      .i_r1_fill        (is_report(r1.host, r1.dir, r1.msg_type)),
-      .i_r1_multiplier  (r1.multiplier),
-      .i_r1_entry       (r1_entry),
-      .i_tick_recip     (r1_tick_recip),
-      .i_lot_recip      (r1_lot_recip),
-      .i_r2_valid       (r2.valid),
-      .i_leaves_price   (leaves_price_abs),
-      .i_leaves         (r2.num.leaves),
-      .i_r2_multiplier  (r2.multiplier),
-      .o_tick_valid     (tick_valid),
-      .o_tick_multiple  (tick_multiple),
-      .o_lot_valid      (lot_valid),
-      .o_lot_multiple   (lot_multiple),
-      .o_collar_valid   (collar_valid),
-      .o_collar_within  (collar_within),
-      .o_notional_valid (mul0_valid),
-      .o_notional       (mul0_product),
-      .o_leaves_valid   (mul_leaves_valid),
-      .o_leaves_notional(leaves_product)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_r1_valid          (r1.valid),
+      .i_r1_num            (r1.num),
+      .i_r1_fill           (is_report(r1.host, r1.dir, r1.msg_type)),
+      .i_r1_multiplier     (r1.multiplier),
+      .i_r1_entry          (r1_entry),
+      .i_tick_recip        (r1_tick_recip),
+      .i_lot_recip         (r1_lot_recip),
+      .i_r2_valid          (r2.valid),
+      .i_leaves_price      (leaves_price_abs),
+      .i_leaves            (r2.num.leaves),
+      .i_r2_multiplier     ({r2.orig_multiplier, r2.multiplier}),
+      .i_fill_price        (r2.num.last_px_abs),
+      .i_fill_qty          (r2.num.last_qty),
+      .o_tick_valid        (tick_valid),
+      .o_tick_multiple     (tick_multiple),
+      .o_lot_valid         (lot_valid),
+      .o_lot_multiple      (lot_multiple),
+      .o_collar_valid      (collar_valid),
+      .o_collar_within     (collar_within),
+      .o_notional_valid    (mul0_valid),
+      .o_notional          (mul0_product),
+      .o_leaves_valid      (mul_leaves_valid),
+      .o_leaves_notional   (leaves_product),
+      .o_fill_orig_valid   (fill_orig_valid),
+      .o_fill_orig_notional(fill_orig_product)
   );
 
   // R2: entry of 41; the leaves notional of both entries starts, because
@@ -515,17 +522,19 @@ module alb_risk
   risk_op_t r6_a;
 
   alb_order_update u_update (
-      .i_op             (r6_in),
-      .i_leaves_notional(r6_leaves_notional),
-      .i_host_side      (cmd_r.data[224+:8]),
-      .o_op             (r6_a)
+      .i_op                (r6_in),
+      .i_leaves_notional   (r6_leaves_notional),
+      .i_fill_notional_orig(fill_orig_product),
+      .i_host_side         (cmd_r.data[224+:8]),
+      .o_op                (r6_a)
   );
 
   alb_order_update u_update_b (
-      .i_op             (r6_in_b),
-      .i_leaves_notional(r6_leaves_notional_b),
-      .i_host_side      (cmd_r.data[224+:8]),
-      .o_op             (r6_b)
+      .i_op                (r6_in_b),
+      .i_leaves_notional   (r6_leaves_notional_b),
+      .i_fill_notional_orig(fill_orig_product),
+      .i_host_side         (cmd_r.data[224+:8]),
+      .o_op                (r6_b)
   );
 
   always_comb begin
@@ -979,7 +988,8 @@ module alb_risk
   a_arith_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (tick_valid == l1.valid) && (lot_valid == l1.valid) && (mul0_valid == r5.valid) &&
-    (collar_valid == r5.valid) && (mul_leaves_valid == {2{stage_r[STAGE_DELTA-1].valid}}))
+    (collar_valid == r5.valid) && (mul_leaves_valid == {2{stage_r[STAGE_DELTA-1].valid}}) &&
+    (fill_orig_valid == stage_r[STAGE_DELTA-1].valid))
   else $error("alb_risk: arithmetic result out of step with its op");
   a_host_num_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,7 +1,8 @@
 // Arithmetic of the risk engine between R1 and R6: tick and lot checks,
 // collar, the notional of the order or fill, and the leaves notional of the
-// entries of 11 and 41. Each unit keeps its own latency, which the stage
-// numbers of alb_risk follow.
+// entries of 11 and 41. A fill also gets a notional at the multiplier of the
+// 41's instrument, in case it acts on the 41. Each unit keeps its own
+// latency, which the stage numbers of alb_risk follow.
 module alb_risk_arith
   import alb_ptr_pkg::*;
 (
@@ -18,10 +19,12 @@ module alb_risk_arith
     input logic         [RECIP_W-1:0] i_lot_recip,
 
     // R2
-    input logic                           i_r2_valid,
-    input logic [       1:0][PRICE_W-1:0] i_leaves_price,
-    input logic [ QTY_W-1:0]              i_leaves,
-    input logic [MULT_W-1:0]              i_r2_multiplier,
+    input logic                            i_r2_valid,
+    input logic [        1:0][PRICE_W-1:0] i_leaves_price,
+    input logic [  QTY_W-1:0]              i_leaves,
+    input logic [        1:0][ MULT_W-1:0] i_r2_multiplier,
+    input logic [PRICE_W-1:0]              i_fill_price,
+    input logic [  QTY_W-1:0]              i_fill_qty,
 
     output logic                                  o_tick_valid,
     output logic                                  o_tick_multiple,
@@ -32,7 +35,9 @@ module alb_risk_arith
     output logic                                  o_notional_valid,
     output logic [NOTIONAL_W-1:0]                 o_notional,
     output logic [           1:0]                 o_leaves_valid,
-    output logic [           1:0][NOTIONAL_W-1:0] o_leaves_notional
+    output logic [           1:0][NOTIONAL_W-1:0] o_leaves_notional,
+    output logic                                  o_fill_orig_valid,
+    output logic [NOTIONAL_W-1:0]                 o_fill_orig_notional
 );
 
   alb_mod_check u_tick (
@@ -86,11 +91,22 @@ module alb_risk_arith
         .i_valid    (i_r2_valid),
         .i_price_abs(i_leaves_price[key]),
         .i_qty      (i_leaves),
-        .i_mult     (i_r2_multiplier),
+        .i_mult     (i_r2_multiplier[key]),
         .o_valid    (o_leaves_valid[key]),
         .o_product  (o_leaves_notional[key])
     );
   end
+
+  alb_notional_mul u_mul_fill_orig (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (i_r2_valid),
+      .i_price_abs(i_fill_price),
+      .i_qty      (i_fill_qty),
+      .i_mult     (i_r2_multiplier[1]),
+      .o_valid    (o_fill_orig_valid),
+      .o_product  (o_fill_orig_notional)
+  );
 
   // Fields of the number record and the entry that the checks do not use
   logic unused_entry;

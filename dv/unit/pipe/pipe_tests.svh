@@ -1091,8 +1091,7 @@ task automatic test_report_variants();
 endtask
 
 // A fill whose 11 is an order refused in flight acts on its 41, which is of
-// another instrument (multiplier 1 against 50). Known to fail: the leaves
-// and fill notionals take the multiplier of the 11's instrument.
+// another instrument (multiplier 1 against 50)
 task automatic test_fallback_multiplier();
   string id;
   string live_id;
@@ -1213,6 +1212,10 @@ task automatic run_tests();
   test_replaced_accounts();
   $display("%0d: test_report_variants", cycle);
   test_report_variants();
+  if (FALLBACK_MULTIPLIER) begin
+    $display("%0d: test_fallback_multiplier", cycle);
+    test_fallback_multiplier();
+  end
   $display("%0d: test_random", cycle);
   test_random(600);
   $display("%0d: test_table_full", cycle);

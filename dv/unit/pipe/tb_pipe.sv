@@ -11,11 +11,11 @@ module tb_pipe
     parameter int unsigned ORDERS = 1024,
     parameter int unsigned INSTRUMENTS = 256,
     parameter int unsigned PRICE_SCALE = 4,
-    // Run only the stash tests, or only the known failing case of a fill that
-    // falls back to a 41 of another instrument. Parameters rather than
-    // plusargs, so each build carries one sequence in its process.
+    // Run only the stash tests. Parameters rather than plusargs, so each
+    // build carries one sequence in its process.
     parameter bit STASH_TESTS = 1'b0,
-    parameter bit FALLBACK_MULTIPLIER = 1'b0,
+    // Add the fills that fall back to a 41 of another instrument
+    parameter bit FALLBACK_MULTIPLIER = 1'b1,
     // Run only the refusals that end the entry of the order they name
     parameter bit REFUSAL_TESTS = 1'b0
 );
@@ -771,13 +771,6 @@ module tb_pipe
       run_stash_tests();
     end else if (REFUSAL_TESTS) begin
       run_refusal_tests();
-    end else if (FALLBACK_MULTIPLIER) begin
-      case_name = "fallback multiplier: ";
-      order_number = 0;
-      test_init();
-      setup_tables();
-      release_all();
-      test_fallback_multiplier();
     end else begin
       run_tests();
     end
