@@ -260,8 +260,8 @@ stages.
      - W
      - decision out, index window, order table, free list and exposure writes
 
-Session state (expected numbers, stop bits, token buckets) is read and
-written in L2 as a single-cycle read-modify-write, by traffic and by
+Session state (expected numbers, client epochs, stop bits, token buckets) is
+read and written in L2 as a single-cycle read-modify-write, by traffic and by
 ``SESSION_WRITE`` alike, so the op behind always sees it. Every other state
 is written at W.
 
@@ -562,27 +562,52 @@ things differ:
 - The lookup stages convert the BCD digits to binary (digit pairs, groups of
   four, the top six digits, and a last multiply-add on the way into R0).
 - At R6 the end is taken only if the entry's ``origin_valid`` is set and its
-  ``origin_seq`` equals that number.
+  ``origin_seq`` and ``origin_epoch`` equal the record's number and epoch.
 - The decision keeps the refusal's own outcome (forwarded with an admin copy),
   and the unknown-order and malformed-report counters never count it.
 
-So the end needs an equal 34, no abandon, and the 11 present at the decision
+So the end needs an equal 34 and epoch, no abandon, and the 11 present at the decision
 with every op ahead counted, like any 150=8. Its own 11, 41 and numbers are not
 read.
 
-Every order entry carries ``origin_valid`` and ``origin_seq``. A client D or G
-sets them from its own 34 when it inserts, and ORDER_INSERT clears them. A
-report copies the entry whole when it updates it, so the origin stays, and it
-travels with the rest of the entry through the forwarding. An insert still in
-flight therefore shows a refusal its own origin. An end does not write the
-entry, but an ended index is absent in every resolution, so we never compare
-its stale origin.
+Every order entry carries ``origin_valid``, ``origin_seq`` and
+``origin_epoch``. A client D or G sets them from its own 34 and its session's
+epoch when it inserts, and ORDER_INSERT clears them. A report copies the entry
+whole when it updates it, so the origin stays, and it travels with the rest of
+the entry through the forwarding. An end does not write the entry, but an
+ended index is absent in every resolution, so we never compare its stale
+origin.
+
+The 34 alone does not name an order for good, because the client's expected
+34 can go down (a SequenceReset, ``SESSION_WRITE``) or wrap, after which a new
+order may repeat both the 11 and the 34 of an ended one. The session state
+therefore keeps a 12-bit epoch per session beside the expected client 34,
+read and written in L2 with it. Whenever the new expected value is below the
+old one, from traffic or from ``SESSION_WRITE``, the epoch goes up by one. A
+client op takes the epoch it read in L2 into its entry (``origin_epoch``) and
+into its decision (``decision_t.epoch``). The egress writes the decision's
+epoch into the message's edit marks when it pairs them, and the exchange-out
+editor reports it with the number (``o_sent_epoch``), so the map entry of a D
+or G holds the epoch that its order entry holds. The record hands it to
+issue, and the lookup stages carry it beside the converted 34 to R0
+(``ref_epoch``).
+
+The epoch of an entry is set only in L2, so an insert that has not decided
+yet carries none. That never matters for the named order, which decided
+before it left on exchange out and so before its refusal arrived. When a
+refusal's probe finds its 11 only as a claim in flight, the claim is a later
+order, and R6 takes the key as absent for that refusal.
 
 For example, D 11=Q1 34=500 is forwarded and inserts Q1 with origin 500. A
 150=4 ends it, and D 11=Q1 34=600 inserts a new Q1, which may take the same
-order index. A 35=3 naming the first D issues right behind the second D, reads
-the new entry through the forwarding, finds origin 600 and changes nothing. A
-35=3 naming the second D ends it like a 150=8 would.
+order index. A 35=3 naming the first D that issues two cycles behind the
+second D finds Q1 only as a claim and changes nothing. Issued after the
+second D has decided, it reads the new entry through the forwarding, finds
+origin 600 and changes nothing either. A
+35=3 naming the second D ends it like a 150=8 would. Had a SequenceReset set
+the expected 34 back to 500 before the second D, that D would repeat 34=500
+with the next epoch, and the refusal of the first D would still change
+nothing.
 
 Hold buffer, egress and editors
 -------------------------------
@@ -870,9 +895,10 @@ RefSeqNum map
 exchange out. It is one ``alb_ram_1r1w`` of ``SESSIONS`` x 16 entries, each
 holding the outbound number, whether the message came from a client, that
 client's own 34 and, for a client D or G, its ClOrdID (``order`` and
-``cl_ord_id``). The numbers are kept as ten BCD digits, because the editor
-counters and the decoder both work in BCD. An entry is 243 bits, so at 64
-sessions the map is 1,024 x 243 bits in 32 register-file macros. The slot of a number n is n mod 16,
+``cl_ord_id``) with its session epoch. The numbers are kept as ten BCD
+digits, because the editor counters and the decoder both work in BCD. An
+entry is 255 bits, so at 64 sessions the map is 1,024 x 255 bits in 32
+register-file macros. The slot of a number n is n mod 16,
 which in BCD is (d0 + 10 d1 + 4 d2 + 8 d3) mod 16, since every higher power of
 ten is a multiple of 16. The map is cleared by its own sweep of ``SESSIONS`` x
 16 cycles, which ends well inside the lookup's sweep.

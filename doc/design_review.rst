@@ -745,8 +745,8 @@ Review of the end of a refused entry
        Q1.
      - high
      - The origin (the client's 34 of the inserting D or G) is part of the
-       entry and travels with every forwarding path, an undecided insert in
-       flight included, so the refusal compares against the new Q1's own 34.
+       entry and travels with every decided forwarding path, so the refusal
+       compares against the new Q1's own 34.
      - pipeline unit test ``-GREFUSAL_TESTS=1`` (reused index);
        ``refusal_reuse``
    * - A 35=8 that carries a 45 naming a forwarded D would be taken for a
@@ -771,11 +771,24 @@ Review of the end of a refused entry
    * - The same session, ClOrdID and 34 recur after the host lowers the
        client's expected 34 with SESSION_WRITE, not only after a
        SequenceReset, and the refusal then ends the later order.
-     - low
-     - The specification states the exception for any lowered or wrapped
-       34. An exact serial would have to ride with the decision to the map.
-     - ``refusal_end`` (SequenceReset and SESSION_WRITE cases against the
-       model)
+     - high
+     - Each session keeps an epoch that goes up whenever its expected
+       client 34 goes down, a wrap included. The entry, the decision, the
+       edit marks, the map entry and the record carry it, and the refusal
+       compares it with the 34. The specification no longer has the
+       exception.
+     - pipeline unit test ``-GREFUSAL_TESTS=1``,
+       ``test_refusal_after_lowering`` (SequenceReset, SESSION_WRITE and
+       wrap); ``refusal_end``
+   * - An insert of the refused ClOrdID that is still undecided at the
+       refusal's R6 has no epoch in its stage record yet, because the epoch
+       is read in L2. Variant A of the refusal would compare against it.
+     - medium
+     - The named D or G decided before it left on exchange out, so a key
+       that the refusal's probe finds only as a claim in flight belongs to
+       a later order. R6 takes the key as absent for the refusal.
+     - pipeline unit test ``-GREFUSAL_TESTS=1``, ``test_refusal_races`` (a
+       refusal naming a D still in flight) and ``test_refusal_random``
    * - The cost of the change is not added up.
      - low
      - The architecture gives the map, marks and order-table growth.

@@ -635,18 +635,20 @@ its entry as a 150=8 report would, whatever the exchange reported before,
 since an exchange does not refuse a message that it has acknowledged. A
 refusal changes no other exposure, and it never stops the session.
 
-An entry is told apart by its session, its ClOrdID and the client's 34 of
-the message that inserted it. An entry that has already ended, an entry
-inserted by ``ORDER_INSERT`` and a later order with the same ClOrdID are not
-touched. The one exception is a later order of the session that repeats both
-the ClOrdID and the 34, which can only happen after the client's expected 34
-was lowered (by a SequenceReset or ``SESSION_WRITE``) or wrapped; that order
-is ended in its place. The refusal's own 11, 41, 150, 39 and quantities play
-no part, a malformed refusal that is forwarded ends the entry as well, and
-counters 12 and 26 never count it. The end takes effect in the refusal's
-place in issue order, like any op's. So when it applies, a D that completes
-on client in after the refusal and reuses the refused ClOrdID is checked on
-its own and is not a duplicate.
+An entry is told apart by its session, its ClOrdID, the client's 34 of the
+message that inserted it and the session's epoch when that message was
+checked. The epoch of a session is 0 after reset and counts, modulo 4096, the
+times the client's expected 34 was set below its current value, by a
+SequenceReset, by ``SESSION_WRITE`` or by a wrap from 2^32 - 1 to 0. An entry
+that has already ended, an entry inserted by ``ORDER_INSERT`` and a later
+order with the same ClOrdID are not touched, even when that order repeats the
+34 after such a change. Only an order that repeats both after a multiple of
+4096 changes would be taken for the refused one. The refusal's own 11, 41,
+150, 39 and quantities play no part, a malformed refusal that is forwarded
+ends the entry as well, and counters 12 and 26 never count it. The end takes
+effect in the refusal's place in issue order, like any op's. So when it
+applies, a D that completes on client in after the refusal and reuses the
+refused ClOrdID is checked on its own and is not a duplicate.
 
 For example, when the client sends a D with 34=12 that leaves as 34=7000, and
 the exchange answers 35=3 with 45=7000, the client receives 45=12, the D's

@@ -45,6 +45,10 @@ package alb_ptr_pkg;
   localparam int unsigned SEQ_TEXT_DIGITS = 10;
   localparam int unsigned SEQ_TEXT_W = 4 * SEQ_TEXT_DIGITS;
 
+  // Epoch of a session: how often its expected client 34 went down, modulo
+  // 2^EPOCH_W. It tells an order from a later one that repeats its 34.
+  localparam int unsigned EPOCH_W = 12;
+
   // Reject queue credits held by the issue stage
   localparam int unsigned REJECT_CREDITS = 16;
 
@@ -302,6 +306,8 @@ package alb_ptr_pkg;
     // Client D or G, and its 11, for the map entry it writes on exchange out
     logic order;
     logic [CLORDID_CHARS*8-1:0] cl_ord_id;
+    // Epoch of the session when the risk unit checked the message
+    logic [EPOCH_W-1:0] epoch;
   } edit_marks_t;
 
   typedef struct packed {
@@ -363,6 +369,7 @@ package alb_ptr_pkg;
     logic [CLORDID_CHARS*8-1:0] cl_ord_id;
     logic [1:0][HASH_W-1:0] cl_ord_id_hash;
     logic [SEQ_TEXT_W-1:0] seq_text;
+    logic [EPOCH_W-1:0] epoch;
   } ref_result_t;
 
   // Risk to egress, one decision per held message, in order per direction
@@ -373,6 +380,8 @@ package alb_ptr_pkg;
     // Inbound 34 and MsgType, for the admin record of an abandoned message
     logic [SEQ_W-1:0] seq;
     logic [15:0] msg_type_str;
+    // Session epoch at the check of a client message
+    logic [EPOCH_W-1:0] epoch;
   } decision_t;
 
   // Risk to reject generator
@@ -576,9 +585,10 @@ package alb_ptr_pkg;
     // The slot behind is left empty for the second variant of a report
     logic variant_slot;
     // Refusal that ends the entry of its named order: the client 34 of the
-    // D or G that the map found, in binary
+    // D or G that the map found, in binary, and its session epoch
     logic ref_end;
     logic [SEQ_W-1:0] ref_seq;
+    logic [EPOCH_W-1:0] ref_epoch;
   } issue_t;
 
   typedef struct packed {
@@ -623,9 +633,11 @@ package alb_ptr_pkg;
     logic [ACCOUNT_W-1:0] account;
     logic [INSTR_INDEX_W-1:0] instrument;
     logic pending;
-    // Client 34 of the D or G that inserted the entry; clear for ORDER_INSERT
+    // Client 34 and session epoch of the D or G that inserted the entry;
+    // clear for ORDER_INSERT
     logic origin_valid;
     logic [SEQ_W-1:0] origin_seq;
+    logic [EPOCH_W-1:0] origin_epoch;
   } order_entry_t;
 
   // One op as it moves down the pipeline. orig_end marks the slot behind a
@@ -642,6 +654,7 @@ package alb_ptr_pkg;
     logic [PIPE_TAG_W-1:0] variant_tag;
     logic ref_end;
     logic [SEQ_W-1:0] ref_seq;
+    logic [EPOCH_W-1:0] ref_epoch;
     logic acting_orig;
     logic [PIPE_TAG_W-1:0] tag;
     logic host;

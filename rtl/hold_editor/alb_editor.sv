@@ -40,7 +40,8 @@ module alb_editor
     output logic                       o_sent_client,
     output logic [     SEQ_TEXT_W-1:0] o_sent_seq_text,
     output logic                       o_sent_order,
-    output logic [CLORDID_CHARS*8-1:0] o_sent_cl_ord_id
+    output logic [CLORDID_CHARS*8-1:0] o_sent_cl_ord_id,
+    output logic [        EPOCH_W-1:0] o_sent_epoch
 );
 
   localparam int unsigned SESSION_INDEX_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
@@ -415,6 +416,7 @@ module alb_editor
     logic [SEQ_TEXT_W-1:0] seq_text;
     logic order;
     logic [CLORDID_CHARS*8-1:0] cl_ord_id;
+    logic [EPOCH_W-1:0] epoch;
   } sent_t;
 
   localparam int unsigned SENT_DEPTH = 4;
@@ -433,6 +435,7 @@ module alb_editor
   assign sent_in.seq_text  = i_beat.desc.marks.seq_text;
   assign sent_in.order     = !OUTPUT && i_beat.desc.marks.order;
   assign sent_in.cl_ord_id = OUTPUT ? '0 : i_beat.desc.marks.cl_ord_id;
+  assign sent_in.epoch     = OUTPUT ? '0 : i_beat.desc.marks.epoch;
 
   alb_fifo #(
       .DEPTH(SENT_DEPTH),
@@ -456,6 +459,7 @@ module alb_editor
   assign o_sent_seq_text  = sent_head.seq_text;
   assign o_sent_order     = sent_head.order;
   assign o_sent_cl_ord_id = sent_head.cl_ord_id;
+  assign o_sent_epoch     = sent_head.epoch;
 
   // First preparation cycle, new BodyLength in BCD
   always_ff @(posedge i_clk) begin

@@ -70,6 +70,7 @@ module alb_hold_editor
     output logic [     SEQ_TEXT_W-1:0] o_sent_seq_text,
     output logic                       o_sent_order,
     output logic [CLORDID_CHARS*8-1:0] o_sent_cl_ord_id,
+    output logic [        EPOCH_W-1:0] o_sent_epoch,
     output logic [       COUNTERS-1:0] o_cnt_inc
 );
 
@@ -394,7 +395,8 @@ module alb_hold_editor
       .o_sent_client   (o_sent_client),
       .o_sent_seq_text (o_sent_seq_text),
       .o_sent_order    (o_sent_order),
-      .o_sent_cl_ord_id(o_sent_cl_ord_id)
+      .o_sent_cl_ord_id(o_sent_cl_ord_id),
+      .o_sent_epoch    (o_sent_epoch)
   );
 
   assign o_cnt_inc = '0;

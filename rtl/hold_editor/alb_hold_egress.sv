@@ -258,6 +258,11 @@ module alb_hold_egress
       slot_line_r[fill_slot_r] <= i_rd_data;
     end
 
+    // A forwarded client D or G takes its session epoch to the RefSeqNum map
+    if (pair_done) begin
+      slot_desc_r[pair_slot].marks.epoch <= dec_head.epoch;
+    end
+
     // An abandoned message has no line, so its slot keeps the record beat
     if (pair_done && pair_admin) begin
       slot_cause_r[pair_slot] <= pair_record ? ADM_ABANDONED : dec_head.cause;
@@ -426,8 +431,13 @@ module alb_hold_egress
   assign pair_offer = pair_forward && !pair_blocked && (eligible == '0);
   assign o_new_valid = (eligible != '0) || pair_offer;
   assign offer_slot = (eligible != '0) ? offer_index : pair_slot;
-  assign o_new_desc = slot_desc_r[offer_slot];
-  assign o_new_line = slot_line_r[offer_slot];
+
+  always_comb begin
+    o_new_desc = slot_desc_r[offer_slot];
+    if (eligible == '0) o_new_desc.marks.epoch = dec_head.epoch;
+  end
+
+  assign o_new_line  = slot_line_r[offer_slot];
   assign offer_taken = o_new_valid && i_new_ready;
 
   // Sessions with a message waiting, decided for forwarding or not decided

@@ -366,6 +366,7 @@ module alb_host_reject
       report_r.marks.ref_text <= '0;
       report_r.marks.order <= 1'b0;
       report_r.marks.cl_ord_id <= '0;
+      report_r.marks.epoch <= '0;
     end
   end
 

@@ -51,6 +51,7 @@ module alb_issue
     output logic                       o_variant_slot,
     output logic                       o_ref_end,
     output logic      [SEQ_TEXT_W-1:0] o_ref_seq_text,
+    output logic      [   EPOCH_W-1:0] o_ref_epoch,
     output host_cmd_t                  o_cmd,
     output logic      [   RECIP_W-1:0] o_tick_recip,
     output logic      [   RECIP_W-1:0] o_lot_recip
@@ -698,6 +699,7 @@ module alb_issue
   assign o_variant_slot = issue_variant;
   assign o_ref_end = queue_pop[DIR_EXCHANGE] && exchange_ref_end;
   assign o_ref_seq_text = ref_head_r.seq_text;
+  assign o_ref_epoch = ref_head_r.epoch;
   assign o_cmd = cmd_r;
   assign o_tick_recip = tick_recip_r;
   assign o_lot_recip = lot_recip_r;

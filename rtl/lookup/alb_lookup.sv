@@ -90,6 +90,7 @@ module alb_lookup
   logic claim_live;
   logic ref_end;
   logic [SEQ_TEXT_W-1:0] ref_seq_text;
+  logic [EPOCH_W-1:0] ref_epoch;
 
   alb_issue #(
       .SESSIONS(SESSIONS),
@@ -122,6 +123,7 @@ module alb_lookup
       .o_variant_slot     (variant_slot),
       .o_ref_end          (ref_end),
       .o_ref_seq_text     (ref_seq_text),
+      .o_ref_epoch        (ref_epoch),
       .o_cmd              (cmd_r),
       .o_tick_recip       (tick_recip_r),
       .o_lot_recip        (lot_recip_r)
@@ -139,6 +141,7 @@ module alb_lookup
   logic [PIPE_TAG_W-1:0] p0_tag;
   logic p0_ref_end;
   logic [SEQ_TEXT_W-1:0] p0_ref_text;
+  logic [EPOCH_W-1:0] p0_ref_epoch;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -152,6 +155,7 @@ module alb_lookup
       p0_tag <= '0;
       p0_ref_end <= 1'b0;
       p0_ref_text <= '0;
+      p0_ref_epoch <= '0;
     end else begin
       p0_valid <= issue_any;
       p0_risk <= issue_to_risk;
@@ -165,7 +169,8 @@ module alb_lookup
         p0_tag <= tag_r;
       end
       if (ref_end) begin
-        p0_ref_text <= ref_seq_text;
+        p0_ref_text  <= ref_seq_text;
+        p0_ref_epoch <= ref_epoch;
       end
     end
   end
@@ -299,6 +304,7 @@ module alb_lookup
   logic [UPPER_W-1:0] s3_ref_upper;
   logic [QUAD_W-1:0] s3_ref_lower;
   logic [SEQ_W-1:0] s3_ref_seq;
+  logic [2:0][EPOCH_W-1:0] ref_epoch_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -309,6 +315,7 @@ module alb_lookup
       s2_ref_quad  <= '0;
       s3_ref_upper <= '0;
       s3_ref_lower <= '0;
+      ref_epoch_r  <= '0;
     end else begin
       s1_ref_end <= p0_ref_end;
       s2_ref_end <= s1_ref_end;
@@ -322,6 +329,7 @@ module alb_lookup
       s2_ref_quad[2] <= QUAD_W'(s1_ref_pair[4]);
       s3_ref_upper   <= UPPER_W'(s2_ref_quad[2]) * UPPER_W'(10_000) + UPPER_W'(s2_ref_quad[1]);
       s3_ref_lower   <= s2_ref_quad[0];
+      ref_epoch_r    <= {ref_epoch_r[1:0], p0_ref_epoch};
     end
   end
 
@@ -574,6 +582,7 @@ module alb_lookup
     s3_out.orig_multiplier = orig_multiplier;
     s3_out.ref_end = s3_ref_end;
     s3_out.ref_seq = s3_ref_end ? s3_ref_seq : '0;
+    s3_out.ref_epoch = s3_ref_end ? ref_epoch_r[2] : '0;
   end
 
   // The op leaves with the instrument entry straight from the RAM register

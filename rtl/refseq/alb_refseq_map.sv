@@ -21,6 +21,7 @@ module alb_refseq_map
     input logic [     SEQ_TEXT_W-1:0] i_sent_seq_text,
     input logic                       i_sent_order,
     input logic [CLORDID_CHARS*8-1:0] i_sent_cl_ord_id,
+    input logic [        EPOCH_W-1:0] i_sent_epoch,
 
     // Exchange ops and message bytes as they leave the decoder, and the
     // session flush, all a cycle late toward the hold writer
@@ -58,6 +59,7 @@ module alb_refseq_map
     logic [SEQ_TEXT_W-1:0] seq_text;
     logic order;
     logic [CLORDID_CHARS*8-1:0] cl_ord_id;
+    logic [EPOCH_W-1:0] epoch;
   } map_entry_t;
 
   // n mod 16 from BCD digits, since 10^k is a multiple of 16 from k = 4 on
@@ -114,6 +116,7 @@ module alb_refseq_map
       sent_entry_r.seq_text <= i_sent_client ? i_sent_seq_text : '0;
       sent_entry_r.order <= i_sent_client && i_sent_order;
       sent_entry_r.cl_ord_id <= (i_sent_client && i_sent_order) ? i_sent_cl_ord_id : '0;
+      sent_entry_r.epoch <= (i_sent_client && i_sent_order) ? i_sent_epoch : '0;
     end
   end
 
@@ -207,6 +210,7 @@ module alb_refseq_map
       o_ref.found_order = 1'b1;
       o_ref.cl_ord_id   = map_rdata.cl_ord_id;
       o_ref.seq_text    = map_rdata.seq_text;
+      o_ref.epoch       = map_rdata.epoch;
       for (int way = 0; way < 2; way++) begin
         o_ref.cl_ord_id_hash[way] =
             h3_hash(HT_ORDER, way[0], order_key_of(look_session_r, map_rdata.cl_ord_id));

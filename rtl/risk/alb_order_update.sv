@@ -120,7 +120,8 @@ module alb_order_update
       use_orig = 1'b0;
       op.report_malformed = 1'b0;
       op.report_unknown = 1'b0;
-      origin_ok = op.entry_ord.origin_valid && op.entry_ord.origin_seq == op.ref_seq;
+      origin_ok = op.entry_ord.origin_valid && op.entry_ord.origin_seq == op.ref_seq &&
+          op.entry_ord.origin_epoch == op.ref_epoch;
     end
     acting = use_orig ? op.entry_orig : op.entry_ord;
     acting_loc = use_orig ? op.orig.loc : op.ord.loc;

@@ -194,6 +194,7 @@ module alb_risk
     r0.variant_slot = i_issue.variant_slot;
     r0.ref_end = i_issue.ref_end;
     r0.ref_seq = i_issue.ref_seq;
+    r0.ref_epoch = i_issue.ref_epoch;
     r0.max_qty = i_issue.entry.max_qty;
     r0.position_limit = i_issue.entry.position_limit;
     r0.band = i_issue.entry.band;
@@ -498,9 +499,18 @@ module alb_risk
     end
   end
 
+  // The D or G that a refusal names decided before it left on exchange out.
+  // An insert of the key that was still undecided when the refusal probed is
+  // a later order, and its entry carries no epoch before L2, so the refusal
+  // takes the key as absent.
+  logic r6_named_in_flight;
+
+  assign r6_named_in_flight = stage_r[STAGE_DELTA-1].ref_end &&
+      stage_r[STAGE_DELTA-1].ord.tentative && !stage_r[STAGE_DELTA-1].ord.found;
+
   always_comb begin
     r6_in = stage_r[STAGE_DELTA-1];
-    r6_in.ord.found = a_present[0];
+    r6_in.ord.found = a_present[0] && !r6_named_in_flight;
     r6_in.orig.found = a_present[1];
     r6_in.entry_ord = a_entry[0];
     r6_in.entry_orig = a_entry[1];
@@ -509,7 +519,7 @@ module alb_risk
     r6_leaves_notional = (r6_in.exec_type == "E" || !a_present[0]) ? leaves_product[1] :
                                                                      leaves_product[0];
     r6_in_b = stage_r[STAGE_DELTA-1];
-    r6_in_b.ord.found = r6_present[0];
+    r6_in_b.ord.found = r6_present[0] && !r6_named_in_flight;
     r6_in_b.orig.found = r6_present[1];
     r6_in_b.entry_ord = r6_entry[0];
     r6_in_b.entry_orig = r6_entry[1];
@@ -707,6 +717,7 @@ module alb_risk
   logic [SEQ_W-1:0] expected;
   logic [SEQ_W-1:0] expected_client;
   logic [SEQ_W-1:0] expected_exchange;
+  logic [EPOCH_W-1:0] epoch_client;
   logic stopped;
   logic [31:0] tokens;
   logic [15:0] token_rate;
@@ -731,6 +742,7 @@ module alb_risk
       .o_expected            (expected),
       .o_expected_client     (expected_client),
       .o_expected_exchange   (expected_exchange),
+      .o_epoch_client        (epoch_client),
       .o_stopped             (stopped),
       .o_tokens              (tokens),
       .o_rate                (token_rate),
@@ -794,6 +806,7 @@ module alb_risk
     place_lost = l2.place_wait && !before_free;
     l2_placed = l2;
     l2_placed.no_slot = l2.no_slot || place_lost;
+    if (!l2.host && l2.dir == DIR_CLIENT) l2_placed.entry_new.origin_epoch = epoch_client;
   end
 
   always_ff @(posedge i_clk) begin
@@ -906,6 +919,7 @@ module alb_risk
       o_dec[out_r.dir] = out_r.dec;
       o_dec[out_r.dir].seq = out_r.seq_ok ? out_r.ref_seq : '0;
       o_dec[out_r.dir].msg_type_str = reject_info_q.msg_type_str;
+      if (out_r.dir == DIR_CLIENT) o_dec[DIR_CLIENT].epoch = w.entry_new.origin_epoch;
     end
   end
 

@@ -1,8 +1,9 @@
 // Per-session state of the decision pipeline: the expected inbound 34 of
-// each direction, the stop bit and the token bucket, in registers. Ops read
-// and update it in the decision stage, so the op behind sees the update of
-// the op ahead. The bucket is read three cycles early for its refill, so the
-// takes of the last three decisions are forwarded, refilled cycle by cycle.
+// each direction, the client epoch, the stop bit and the token bucket, in
+// registers. Ops read and update it in the decision stage, so the op behind
+// sees the update of the op ahead. The bucket is read three cycles early for
+// its refill, so the takes of the last three decisions are forwarded,
+// refilled cycle by cycle.
 module alb_session_state
   import alb_ptr_pkg::*;
 #(
@@ -29,6 +30,7 @@ module alb_session_state
     output logic [    SEQ_W-1:0] o_expected,
     output logic [    SEQ_W-1:0] o_expected_client,
     output logic [    SEQ_W-1:0] o_expected_exchange,
+    output logic [  EPOCH_W-1:0] o_epoch_client,
     output logic                 o_stopped,
     output logic [  TOKEN_W-1:0] o_tokens,
     output logic [   RATE_W-1:0] o_rate,
@@ -56,6 +58,7 @@ module alb_session_state
   localparam logic [TOKEN_W-1:0] ONE_TOKEN = TOKEN_W'(1 << 16);
 
   logic [SEQ_W-1:0] expected_r[2][SESSIONS];
+  logic [EPOCH_W-1:0] epoch_r[SESSIONS];
   logic [SESSIONS-1:0] stopped_r;
   logic [TOKEN_W-1:0] tokens_r[SESSIONS];
   logic [STAMP_W-1:0] last_r[SESSIONS];
@@ -188,6 +191,7 @@ module alb_session_state
   assign o_expected_client = expected_r[DIR_CLIENT][session];
   assign o_expected_exchange = expected_r[DIR_EXCHANGE][session];
   assign o_expected = expected_r[i_dir][session];
+  assign o_epoch_client = epoch_r[session];
   assign o_stopped = stopped_r[session];
   assign o_rate = rate_r[session];
   assign o_depth = depth_r[session];
@@ -212,6 +216,14 @@ module alb_session_state
     end
   end
 
+  // The client epoch moves on whenever the expected client 34 goes down,
+  // which includes the wrap of a consumed number
+  logic client_lowered;
+
+  assign client_lowered =
+      (i_seq_write && i_dir == DIR_CLIENT && i_seq_value < o_expected_client) ||
+      (i_host_write && i_host_mask[0] && i_host_client_seq < o_expected_client);
+
   // Updates
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -219,6 +231,7 @@ module alb_session_state
       for (int entry = 0; entry < SESSIONS; entry++) begin
         expected_r[DIR_CLIENT][entry] <= SEQ_W'(1);
         expected_r[DIR_EXCHANGE][entry] <= SEQ_W'(1);
+        epoch_r[entry] <= '0;
         tokens_r[entry] <= '0;
         last_r[entry] <= '0;
         rate_r[entry] <= '0;
@@ -227,6 +240,9 @@ module alb_session_state
     end else begin
       if (i_seq_write) begin
         expected_r[i_dir][session] <= i_seq_value;
+      end
+      if (client_lowered) begin
+        epoch_r[session] <= epoch_r[session] + 1'b1;
       end
       if (i_stop) begin
         stopped_r[session] <= 1'b1;
@@ -258,6 +274,9 @@ module alb_session_state
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_take_token |-> (refill_valid && o_tokens >= ONE_TOKEN))
   else $error("alb_session_state: token taken from an empty bucket");
+  a_one_session_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_seq_write && i_host_write))
+  else $error("alb_session_state: traffic and host write the expected 34 together");
   a_session_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_seq_write || i_stop || i_take_token || i_host_write) |-> (32'(i_session) < SESSIONS))

@@ -181,6 +181,7 @@ module alb_ptr
   logic [DIRS-1:0][SEQ_TEXT_W-1:0] sent_seq_text;
   logic [DIRS-1:0] sent_order;
   logic [DIRS-1:0][CLORDID_CHARS*8-1:0] sent_cl_ord_id;
+  logic [DIRS-1:0][EPOCH_W-1:0] sent_epoch;
   logic ref_valid;
   ref_result_t ref_result;
   logic [COUNTERS-1:0] cnt_map;
@@ -375,6 +376,7 @@ module alb_ptr
       .o_sent_seq_text (sent_seq_text[DIR_CLIENT]),
       .o_sent_order    (sent_order[DIR_CLIENT]),
       .o_sent_cl_ord_id(sent_cl_ord_id[DIR_CLIENT]),
+      .o_sent_epoch    (sent_epoch[DIR_CLIENT]),
       .o_cnt_inc       (cnt_hold[DIR_CLIENT])
   );
 
@@ -424,6 +426,7 @@ module alb_ptr
       .o_sent_seq_text (sent_seq_text[DIR_EXCHANGE]),
       .o_sent_order    (sent_order[DIR_EXCHANGE]),
       .o_sent_cl_ord_id(sent_cl_ord_id[DIR_EXCHANGE]),
+      .o_sent_epoch    (sent_epoch[DIR_EXCHANGE]),
       .o_cnt_inc       (cnt_hold[DIR_EXCHANGE])
   );
 
@@ -445,6 +448,7 @@ module alb_ptr
       .i_sent_seq_text  (sent_seq_text[DIR_CLIENT]),
       .i_sent_order     (sent_order[DIR_CLIENT]),
       .i_sent_cl_ord_id (sent_cl_ord_id[DIR_CLIENT]),
+      .i_sent_epoch     (sent_epoch[DIR_CLIENT]),
       .i_op_valid       (op_valid[DIR_EXCHANGE]),
       .i_op             (ref_op[DIR_EXCHANGE]),
       .i_hold_valid     (hold_beat_valid[DIR_EXCHANGE]),
@@ -468,7 +472,8 @@ module alb_ptr
   assign unused_refseq = ^{sent_valid[DIR_EXCHANGE], sent_session[DIR_EXCHANGE],
                            sent_number[DIR_EXCHANGE], sent_client[DIR_EXCHANGE],
                            sent_seq_text[DIR_EXCHANGE], sent_order[DIR_EXCHANGE],
-                           sent_cl_ord_id[DIR_EXCHANGE], ref_op[DIR_CLIENT]};
+                           sent_cl_ord_id[DIR_EXCHANGE], sent_epoch[DIR_EXCHANGE],
+                           ref_op[DIR_CLIENT]};
 
   // Client out and its copy leave together
   alb_host_copy u_copy (

@@ -20,9 +20,12 @@ typedef struct {
   int account;
   int instrument;
   bit pending;
-  // Client 34 of the D or G that inserted the order; clear for ORDER_INSERT
+  // Client 34 and session epoch of the D or G that inserted the order, and
+  // its issue cycle; clear for ORDER_INSERT
   bit origin_valid;
   bit [31:0] origin_seq;
+  bit [EPOCH_W-1:0] origin_epoch;
+  longint origin_cycle;
   bit in_stash;
   int way;
   int bucket;
@@ -52,8 +55,10 @@ class pipe_model;
   int refill_offset = 12;
   int in_flight = 14;
 
-  // Sessions
+  // Sessions, and the client epoch as the op being processed found it
   bit [31:0] expected[2][64];
+  bit [EPOCH_W-1:0] epoch[64];
+  bit [EPOCH_W-1:0] op_epoch;
   bit stopped[64];
   longint unsigned tokens[64];
   longint unsigned last[64];
@@ -112,6 +117,7 @@ class pipe_model;
     for (int s = 0; s < 64; s++) begin
       expected[0][s] = 1;
       expected[1][s] = 1;
+      epoch[s] = 0;
       stopped[s] = 1;
       tokens[s] = 0;
       last[s] = 0;
@@ -326,14 +332,25 @@ class pipe_model;
     return value;
   endfunction
 
+  // Every lowering of the expected client 34, a wrap included, starts a new
+  // epoch of the session
+  function void set_expected(int d, int s, bit [31:0] value);
+    if (d == DIR_CLIENT && value < expected[d][s]) epoch[s]++;
+    expected[d][s] = value;
+  endfunction
+
   // A refusal of a forwarded D or G ends the order that this very message
-  // inserted, found by its key and the client 34 it carried
+  // inserted, found by its key, the client 34 it carried and its epoch. A
+  // refused D or G decided before it left, so an insert that the refusal's
+  // probe finds only as a claim in flight is a later order. From IN_FLIGHT
+  // cycles after its issue the probe finds the key itself.
   function void refusal_end(op_t op, ref_result_t rec, longint cyc);
     order_key_t named;
     if (!op.ref_wait || !rec.found_order) return;
     named = {op.session, rec.cl_ord_id};
     if (book.exists(named) && book[named].origin_valid &&
-        longint'(book[named].origin_seq) == longint'(bcd_value(rec.seq_text))) begin
+        longint'(book[named].origin_seq) == longint'(bcd_value(rec.seq_text)) &&
+        book[named].origin_epoch == rec.epoch && cyc - book[named].origin_cycle >= in_flight) begin
       end_order(named, cyc);
       refusal_ends++;
     end else begin
@@ -363,6 +380,7 @@ class pipe_model;
     result.rej = '0;
     s = op.session;
     d = op.dir;
+    op_epoch = epoch[s];
     key = {op.session, op.cl_ord_id};
     orig_key = {op.session, op.orig_cl_ord_id};
     result.valid = 1;
@@ -379,11 +397,11 @@ class pipe_model;
     new_seq_ok = num.status[NUM_NEW_SEQ].present && !num.status[NUM_NEW_SEQ].bad;
     if (op.msg_type == MT_SEQ_RESET && !op.gap_fill) begin
       pass = 1;
-      if (!overflow && new_seq_ok) expected[d][s] = num.new_seq;
+      if (!overflow && new_seq_ok) set_expected(d, s, num.new_seq);
     end else if (seq_ok && num.seq == expected[d][s]) begin
       pass = 1;
       if (!overflow || (d == DIR_CLIENT && !session_level(op.msg_type))) begin
-        expected[d][s]++;
+        set_expected(d, s, expected[d][s] + 1);
       end
     end else if (seq_ok && num.seq < expected[d][s] && op.poss_dup) begin
       action = ACT_DISCARD;
@@ -470,6 +488,7 @@ class pipe_model;
     result.dec.cause   = cause;
     result.dec.seq     = seq_ok ? num.seq : 0;
     result.dec.msg_type_str = op.msg_type_str;
+    if (d == DIR_CLIENT) result.dec.epoch = op_epoch;
     return result;
   endfunction
 
@@ -603,6 +622,8 @@ class pipe_model;
     order.pending = replace;
     order.origin_valid = 1;
     order.origin_seq = num.seq;
+    order.origin_epoch = op_epoch;
+    order.origin_cycle = cyc;
     order.in_stash = in_stash;
     order.way = way;
     order.bucket = bucket;
@@ -829,6 +850,8 @@ class pipe_model;
           order.pending = 0;
           order.origin_valid = 0;
           order.origin_seq = 0;
+          order.origin_epoch = 0;
+          order.origin_cycle = cyc;
           order.in_stash = in_stash;
           order.way = way;
           order.bucket = bucket;
@@ -865,7 +888,7 @@ class pipe_model;
         if (index >= sessions) begin
           rsp.status = CST_REFUSED;
         end else begin
-          if (cmd.data[0]) expected[0][index] = cmd.data[32+:32];
+          if (cmd.data[0]) set_expected(DIR_CLIENT, index, cmd.data[32+:32]);
           if (cmd.data[1]) expected[1][index] = cmd.data[64+:32];
           if (cmd.data[2]) begin
             rate[index]   = cmd.data[96+:16];

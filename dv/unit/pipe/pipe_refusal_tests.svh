@@ -11,7 +11,7 @@ function automatic logic [SEQ_TEXT_W-1:0] bcd_text(longint unsigned value);
 endfunction
 
 // An exchange 3 or j whose 45 the map looked up. An empty name gives a record
-// that found no D or G.
+// that found no D or G. The record carries the session's epoch of now.
 function automatic message_t refusal(int session, msg_type_e kind, string named,
                                      longint unsigned named_seq);
   message_t m;
@@ -25,6 +25,7 @@ function automatic message_t refusal(int session, msg_type_e kind, string named,
           h3_hash(HT_ORDER, 1'(way), KEY_W'({SESSION_W'(session), text20(named)}));
     end
     m.ref_record.seq_text = bcd_text(named_seq);
+    m.ref_record.epoch = model.epoch[session];
   end
   return m;
 endfunction
@@ -390,6 +391,75 @@ task automatic test_refusal_reused_index();
   read_checks(1, 0);
 endtask
 
+// After the expected client 34 went down (SequenceReset, SESSION_WRITE, a
+// wrap), a D repeats the ClOrdID and the 34 of an earlier D that has ended.
+// The refusal of the earlier D leaves it, and its own refusal ends it.
+task automatic test_refusal_after_lowering();
+  for (int round = 0; round < 3; round++) begin
+    message_t m;
+    string name;
+    int unsigned first_seq;
+    bit [EPOCH_W-1:0] first_epoch;
+    bit [EPOCH_W-1:0] second_epoch;
+    name = $sformatf("RQ7%0d", round);
+    if (round == 2) begin
+      write_session(1, 1, 32'hFFFF_FFFF, 0, 0, 0);
+      next_seq[DIR_CLIENT][1] = 32'hFFFF_FFFF;
+    end
+    first_epoch = model.epoch[1];
+    send_order(1, name, 3, first_seq);
+    wait_idle();
+    send(report(1, name, "", "4", 0, 0, 0));
+    wait_idle();
+
+    // Lower the expected number back to the first D's 34
+    case (round)
+      0: begin
+        m = message(DIR_CLIENT, 1, MT_SEQ_RESET);
+        m.num.new_seq = first_seq;
+        m.num.status[NUM_NEW_SEQ] = good();
+        send(m);
+        wait_idle();
+        release_all();
+      end
+      1: write_session(1, 1, first_seq, 0, 0, 0);
+      default: write_session(1, 1, first_seq, 0, 0, 0);
+    endcase
+    next_seq[DIR_CLIENT][1] = first_seq;
+
+    // The later D with the same 11 and 34
+    second_epoch = model.epoch[1];
+    check(second_epoch != first_epoch, $sformatf(
+          "round %0d: epoch of session 1 still %0d after the lowering", round, first_epoch));
+    m = order(1, name, "ACC1", "ESZ6", 1, 5 * LOT, ES_PRICE);
+    check(m.num.seq == first_seq, $sformatf("%s repeats 34 %0d, not %0d", name, m.num.seq,
+                                            first_seq));
+    send(m);
+    wait_idle();
+    check(open_in_model(1, name), $sformatf("later %s was not accepted", name));
+
+    // Refusal of the first D, then of the second
+    m = refusal(1, MT_SESSION_REJ, name, first_seq);
+    m.ref_record.epoch = first_epoch;
+    send(m);
+    wait_idle();
+    check(open_in_model(1, name), $sformatf("later %s ended by the refusal of the first D", name));
+    read_checks(1, 0);
+    read_order(1, name);
+    m = refusal(1, MT_BUSINESS_REJ, name, first_seq);
+    m.ref_record.epoch = second_epoch;
+    send(m);
+    wait_idle();
+    check(!open_in_model(1, name), $sformatf("later %s not ended by its own refusal", name));
+    read_checks(1, 0);
+    read_order(1, name);
+  end
+
+  // Back to an ordinary number, which is no lowering
+  write_session(1, 1, 1000, 0, 0, 0);
+  next_seq[DIR_CLIENT][1] = 1000;
+endtask
+
 // Orders, reports and refusals at random, on both directions at the highest
 // op rate
 task automatic test_refusal_random(int count);
@@ -477,6 +547,8 @@ task automatic run_refusal_tests();
   test_refusal_no_origin();
   $display("%0d: test_refusal_reused_index", cycle);
   test_refusal_reused_index();
+  $display("%0d: test_refusal_after_lowering", cycle);
+  test_refusal_after_lowering();
   $display("%0d: test_refusal_random", cycle);
   test_refusal_random(1500);
   check_counters("refusals");

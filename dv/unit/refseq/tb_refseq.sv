@@ -22,6 +22,7 @@ module tb_refseq #(
   logic [SEQ_TEXT_W-1:0] sent_seq_text;
   logic sent_order;
   logic [CLORDID_CHARS*8-1:0] sent_cl_ord_id;
+  logic [EPOCH_W-1:0] sent_epoch;
   logic op_valid;
   ref_op_t op;
   logic hold_valid;
@@ -51,6 +52,7 @@ module tb_refseq #(
       .i_sent_seq_text  (sent_seq_text),
       .i_sent_order     (sent_order),
       .i_sent_cl_ord_id (sent_cl_ord_id),
+      .i_sent_epoch     (sent_epoch),
       .i_op_valid       (op_valid),
       .i_op             (op),
       .i_hold_valid     (hold_valid),
@@ -78,6 +80,7 @@ module tb_refseq #(
     longint seq;
     bit order;
     logic [CLORDID_CHARS*8-1:0] cl_ord_id;
+    logic [EPOCH_W-1:0] epoch;
   } slot_t;
 
   typedef struct {
@@ -88,6 +91,7 @@ module tb_refseq #(
     longint seq;
     bit order;
     logic [CLORDID_CHARS*8-1:0] cl_ord_id;
+    logic [EPOCH_W-1:0] epoch;
   } write_t;
 
   // Record expected for a looked-up op, and the cycle it is due
@@ -158,6 +162,7 @@ module tb_refseq #(
       record.found_order = 1'b1;
       record.cl_ord_id = slot.cl_ord_id;
       record.seq_text = to_bcd(slot.seq);
+      record.epoch = slot.epoch;
       for (int way = 0; way < 2; way++) begin
         record.cl_ord_id_hash[way] = h3_hash(HT_ORDER, way[0], key);
       end
@@ -194,7 +199,8 @@ module tb_refseq #(
             w.client,
             w.seq,
             w.client && w.order,
-            (w.client && w.order) ? w.cl_ord_id : '0
+            (w.client && w.order) ? w.cl_ord_id : '0,
+            (w.client && w.order) ? w.epoch : '0
         };
       end
 
@@ -285,6 +291,7 @@ module tb_refseq #(
         // Host messages come with junk order marks, which the map must not keep
         w.order = ($urandom_range(2) != 0);
         w.cl_ord_id = random_cl_ord_id();
+        w.epoch = EPOCH_W'($urandom);
         pending.push_back(w);
         last_write_session = w.session;
         last_write_number  = w.number;
@@ -294,6 +301,7 @@ module tb_refseq #(
         sent_seq_text      = to_bcd(w.seq);
         sent_order         = w.order;
         sent_cl_ord_id     = w.cl_ord_id;
+        sent_epoch         = w.epoch;
       end
 
       forward_start   = ($urandom_range(99) < 30);
@@ -374,6 +382,7 @@ module tb_refseq #(
     forward_start = 1'b0;
     sent_order = 1'b0;
     sent_cl_ord_id = '0;
+    sent_epoch = '0;
     hold = '0;
     op = '0;
     for (int session = 0; session < SESSIONS; session++) begin
