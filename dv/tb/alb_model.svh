@@ -503,8 +503,8 @@ class alb_model;
   // An exchange refusal names our outbound 34 in its first 45. The lookup sees every message
   // whose first beat left exchange out by two cycles after the refusal's last input beat. When
   // the slot holds that number for a client message, the client sees its own 34. When that
-  // message was a D or G, the open entry of its session and 11 ends if a D or G with the same
-  // client 34 inserted it, whichever order that is now.
+  // message was a D or G, the open entry of its session and 11 ends if that very D or G
+  // inserted it. A later order that repeats the 11 and the 34 is left alone.
   function string translate_refusal(alb_rx_msg m);
     num_t named;
     alb_sent_entry sent;
@@ -552,9 +552,10 @@ class alb_model;
         hit("refusal of a ClOrdID entered by the host");
       end else if (order.origin_seq != client_seq.value) begin
         hit("refusal of a ClOrdID entered again");
+      end else if (order != sent.order) begin
+        hit("refusal of a later order with the same ClOrdID and 34");
       end else begin
-        hit(order == sent.order ? "refusal ends an open entry" :
-                "refusal ends a later order with the same 34");
+        hit("refusal ends an open entry");
         end_order(order);
       end
     end

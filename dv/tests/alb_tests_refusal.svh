@@ -369,7 +369,7 @@ class alb_test_refusal_end extends alb_test_refseq_translation;
     check_case("refusal on a killed session");
 
     // After a SequenceReset lowered the client's numbers, a D that repeats the ClOrdID and 34 of
-    // a canceled D is ended by a refusal of the first one
+    // a canceled D is left open by a refusal of the first one
     ids.push_back("T1");
     forward_client(order("T1", "4"), number);
     exchange(env.execution(s, "T1", "", "4", "4", "ESZ6", "1", 0));
@@ -380,10 +380,11 @@ class alb_test_refusal_end extends alb_test_refseq_translation;
     env.drain();
     env.release_session(s);
     env.next_seq[DIR_CLIENT][s] -= 2;
-    forward_client(order("T1", "6"), other_number);
+    again = order("T1", "6");
+    forward_client(again, other_number);
     check_case("D repeating ClOrdID and 34 after a SequenceReset");
     exchange(refusal("3", number));
-    expect_entry("T1", 0, "", "a refusal naming an order with the same ClOrdID and 34");
+    expect_entry("T1", 1, again.get("34"), "a refusal naming an order with the same ClOrdID and 34");
     check_case("refusal naming an earlier order with the same ClOrdID and 34");
 
     // The same after a 150=8, with the D one cycle behind the refusal: the refusal is decided
@@ -409,9 +410,10 @@ class alb_test_refusal_end extends alb_test_refseq_translation;
     exchange(env.execution(s, "W1", "", "4", "4", "ESZ6", "1", 0));
     env.next_seq[DIR_CLIENT][s]--;
     env.session_write(s, 1, env.next_seq[DIR_CLIENT][s], 0);
-    forward_client(order("W1", "5"), other_number);
+    again = order("W1", "5");
+    forward_client(again, other_number);
     exchange(refusal("3", number));
-    expect_entry("W1", 0, "", "a refusal naming an order with the same ClOrdID and 34");
+    expect_entry("W1", 1, again.get("34"), "a refusal naming an order with the same ClOrdID and 34");
     check_case("refusal after a SESSION_WRITE lowered the client's 34");
 
     // The refusal's own 11, 41, 150, 39 and 151 are ignored, also when 11 appears twice
