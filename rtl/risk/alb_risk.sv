@@ -389,6 +389,37 @@ module alb_risk
       stage_r[STAGE_ENTRY41-1].host, stage_r[STAGE_ENTRY41-1].dir, stage_r[STAGE_ENTRY41-1].msg_type
   ) ? table_q : '0;
 
+  // Undecided claims in the stages, for the owner search of R2 and R6
+  logic [STAGES-1:0] stage_claim;
+  logic [STAGES-1:0][PIPE_TAG_W-1:0] stage_tag;
+  logic [STAGES-1:0][PRICE_W-1:0] stage_price;
+
+  always_comb begin
+    for (int stage = 0; stage < STAGES; stage++) begin
+      stage_claim[stage] = stage_r[stage].valid && stage_r[stage].claim;
+      stage_tag[stage]   = stage_r[stage].tag;
+      stage_price[stage] = stage_r[stage].num.price;
+    end
+  end
+
+  // Whether the claim of owner_tag is in the stages from first_stage up to
+  // L2, and its price
+  function automatic logic find_owner(
+      input logic [PIPE_TAG_W-1:0] owner_tag, input int first_stage, input logic [STAGES-1:0] claim,
+      input logic [STAGES-1:0][PIPE_TAG_W-1:0] tag, input logic [STAGES-1:0][PRICE_W-1:0] price,
+      output logic [PRICE_W-1:0] owner_price);
+    logic found;
+    found = 1'b0;
+    owner_price = '0;
+    for (int stage = 0; stage < STAGE_W - 1; stage++) begin
+      if (stage >= first_stage && claim[stage] && tag[stage] == owner_tag) begin
+        found = 1'b1;
+        owner_price = price[stage];
+      end
+    end
+    return found;
+  endfunction
+
   // An insert that has claimed a key and not yet decided is still in the
   // stages; its price is the one its entry will carry. If it is refused the
   // key is absent and the report never uses that leaves notional.
@@ -400,15 +431,14 @@ module alb_risk
 
   always_comb begin
     for (int key = 0; key < 2; key++) begin
-      r2_owner_live[key]  = 1'b0;
-      r2_owner_price[key] = '0;
-      for (int stage = STAGE_ENTRY41; stage < STAGE_W - 1; stage++) begin
-        if (stage_r[stage].valid && stage_r[stage].claim &&
-            stage_r[stage].tag == r2_probe[key].owner_tag) begin
-          r2_owner_live[key]  = r2_probe[key].tentative && !r2_probe[key].found;
-          r2_owner_price[key] = stage_r[stage].num.price;
-        end
-      end
+      r2_owner_live[key] = find_owner(
+        r2_probe[key].owner_tag,
+        STAGE_ENTRY41,
+        stage_claim,
+        stage_tag,
+        stage_price,
+        r2_owner_price[key]
+      ) && r2_probe[key].tentative && !r2_probe[key].found;
     end
   end
 
@@ -443,6 +473,7 @@ module alb_risk
   order_entry_t [1:0] r6_entry;
   logic [1:0][ORDER_INDEX_W-1:0] r6_index;
   logic [1:0] r6_owner_live;
+  logic [1:0][PRICE_W-1:0] r6_owner_price;
   logic [1:0] a_present;
   order_entry_t [1:0] a_entry;
   logic r6_variant;
@@ -455,13 +486,14 @@ module alb_risk
 
   always_comb begin
     for (int key = 0; key < 2; key++) begin
-      r6_owner_live[key] = 1'b0;
-      for (int stage = STAGE_DELTA; stage < STAGE_W - 1; stage++) begin
-        if (stage_r[stage].valid && stage_r[stage].claim &&
-            stage_r[stage].tag == r6_probe[key].owner_tag) begin
-          r6_owner_live[key] = r6_probe[key].tentative;
-        end
-      end
+      r6_owner_live[key] = find_owner(
+        r6_probe[key].owner_tag,
+        STAGE_DELTA,
+        stage_claim,
+        stage_tag,
+        stage_price,
+        r6_owner_price[key]
+      ) && r6_probe[key].tentative;
     end
   end
 
@@ -508,25 +540,43 @@ module alb_risk
   assign r6_named_in_flight = stage_r[STAGE_DELTA-1].ref_end &&
       stage_r[STAGE_DELTA-1].ord.tentative && !stage_r[STAGE_DELTA-1].ord.found;
 
+  // One view of the report's entries, and the leaves notional of the entry
+  // it acts on in that view
+  function automatic risk_op_t r6_view(
+      input risk_op_t op, input logic [1:0] present, input order_entry_t [1:0] entry,
+      input logic [1:0][ORDER_INDEX_W-1:0] index, input logic named_in_flight,
+      input logic [1:0][NOTIONAL_W-1:0] leaves, output logic [NOTIONAL_W-1:0] leaves_notional);
+    risk_op_t view;
+    view = op;
+    view.ord.found = present[0] && !named_in_flight;
+    view.orig.found = present[1];
+    view.entry_ord = entry[0];
+    view.entry_orig = entry[1];
+    view.ord.attr.order_index = index[0];
+    view.orig.attr.order_index = index[1];
+    leaves_notional = (op.exec_type == "E" || !present[0]) ? leaves[1] : leaves[0];
+    return view;
+  endfunction
+
   always_comb begin
-    r6_in = stage_r[STAGE_DELTA-1];
-    r6_in.ord.found = a_present[0] && !r6_named_in_flight;
-    r6_in.orig.found = a_present[1];
-    r6_in.entry_ord = a_entry[0];
-    r6_in.entry_orig = a_entry[1];
-    r6_in.ord.attr.order_index = r6_index[0];
-    r6_in.orig.attr.order_index = r6_index[1];
-    r6_leaves_notional = (r6_in.exec_type == "E" || !a_present[0]) ? leaves_product[1] :
-                                                                     leaves_product[0];
-    r6_in_b = stage_r[STAGE_DELTA-1];
-    r6_in_b.ord.found = r6_present[0] && !r6_named_in_flight;
-    r6_in_b.orig.found = r6_present[1];
-    r6_in_b.entry_ord = r6_entry[0];
-    r6_in_b.entry_orig = r6_entry[1];
-    r6_in_b.ord.attr.order_index = r6_index[0];
-    r6_in_b.orig.attr.order_index = r6_index[1];
-    r6_leaves_notional_b = (r6_in_b.exec_type == "E" || !r6_present[0]) ? leaves_product[1] :
-                                                                          leaves_product[0];
+    r6_in = r6_view(
+      stage_r[STAGE_DELTA-1],
+      a_present,
+      a_entry,
+      r6_index,
+      r6_named_in_flight,
+      leaves_product,
+      r6_leaves_notional
+    );
+    r6_in_b = r6_view(
+      stage_r[STAGE_DELTA-1],
+      r6_present,
+      r6_entry,
+      r6_index,
+      r6_named_in_flight,
+      leaves_product,
+      r6_leaves_notional_b
+    );
   end
 
   risk_op_t r6_a;
@@ -974,11 +1024,11 @@ module alb_risk
   assign o_rsp = out_r.rsp;
   assign o_cnt_inc = out_r.valid ? out_r.cnt : '0;
 
-  // Stage fields that the last stages do not read, and state bits above the
-  // mailbox fields
+  // Stage fields that the last stages do not read, state bits above the
+  // mailbox fields, and the owner price that only R2 needs
   logic unused_fields;
 
-  assign unused_fields = ^{l0, w, r1_entry};
+  assign unused_fields = ^{l0, w, r1_entry, r6_owner_price};
 
 `ifndef SYNTHESIS
   initial begin
