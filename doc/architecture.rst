@@ -194,7 +194,9 @@ issue. ``alb_lookup`` holds the issue stage (``alb_issue``), the cuckoo
 tables (``alb_order_index`` with its mover ``alb_order_mover``) and the
 instrument entries. ``alb_risk`` holds the number-record queues
 (``alb_risk_numbers``), the arithmetic (``alb_risk_arith``), the order table
-with its forwarding (``alb_order_forward``, ``alb_order_update``), exposure
+with its forwarding (``alb_order_forward``) and the stage registers. R6 and
+R7 sit in ``alb_risk_r6``, with the order update (``alb_order_update``) of
+both variants. The stages L0 to L2 sit in ``alb_risk_l0_l2``, with exposure
 (``alb_exposure``), session state and the decision (``alb_risk_decide``). The
 records between the two units (``issue_t`` and ``risk_feedback_t``) are
 internal to the pipeline. An op that depends on an older op in flight takes

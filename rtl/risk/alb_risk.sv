@@ -45,8 +45,6 @@ module alb_risk
   localparam int unsigned ORDER_W = $clog2(ORDERS);
   localparam int unsigned INSTR_W = $clog2(INSTRUMENTS);
   localparam int unsigned TAGS = 2 ** PIPE_TAG_W;
-  localparam int unsigned EXPOSURE_W = NOTIONAL_W + 2;
-  localparam int unsigned QUANTITY_W = POSITION_W + 2;
   localparam int unsigned KILL_DELAY = 4;
   localparam int unsigned STAGES = 11;
   localparam int unsigned STAGE_ENTRY41 = 2;
@@ -73,13 +71,6 @@ module alb_risk
 
   risk_op_t stage_r[STAGES];
   risk_op_t w;
-
-  // Variant choice of a report at L2, from the commit of the op it names
-  logic [TAGS-1:0] applied_r;
-  logic variant_applied;
-  logic select_b;
-  logic select_b_r;
-
 
   risk_decision_t out_nxt;
   risk_decision_t out_r;
@@ -462,24 +453,15 @@ module alb_risk
     r5.collar_ok = collar_within || (r5.band == '0);
   end
 
-  // R6: entries as every decided op left them (variant B). A report issued
-  // with a variant slot also applies the one op on its entries that has not
-  // decided (variant A). That op's change is already in its stage record.
-  risk_op_t r6_in;
-  risk_op_t r6_in_b;
-  risk_op_t r6;
-  risk_op_t r6_b;
+  // R6 and R7
+  risk_op_t [STAGE_W-2:STAGE_DELTA-1] r6_stages;
+  risk_op_t r6_stage;
+  risk_op_t r7;
   logic [1:0] r6_present;
   order_entry_t [1:0] r6_entry;
   logic [1:0][ORDER_INDEX_W-1:0] r6_index;
   logic [1:0] r6_owner_live;
   logic [1:0][PRICE_W-1:0] r6_owner_price;
-  logic [1:0] a_present;
-  order_entry_t [1:0] a_entry;
-  logic r6_variant;
-  logic [PIPE_TAG_W-1:0] r6_variant_tag;
-  logic [NOTIONAL_W-1:0] r6_leaves_notional;
-  logic [NOTIONAL_W-1:0] r6_leaves_notional_b;
   order_probe_t [1:0] r6_probe;
 
   assign r6_probe = {stage_r[STAGE_DELTA-1].orig, stage_r[STAGE_DELTA-1].ord};
@@ -498,318 +480,27 @@ module alb_risk
   end
 
   always_comb begin
-    a_present = r6_present;
-    a_entry = r6_entry;
-    r6_variant = 1'b0;
-    r6_variant_tag = '0;
-    for (int stage = STAGE_DELTA; stage < STAGE_W - 1; stage++) begin
-      for (int key = 0; key < 2; key++) begin
-        if (stage_r[STAGE_DELTA-1].variant_slot && stage_r[stage].valid) begin
-          if (r6_owner_live[key] && stage_r[stage].claim &&
-              stage_r[stage].tag == r6_probe[key].owner_tag) begin
-            a_present[key] = 1'b1;
-            a_entry[key] = stage_r[stage].entry_new;
-            r6_variant = 1'b1;
-            r6_variant_tag = stage_r[stage].tag;
-          end
-          if (r6_present[key] && stage_r[stage].entry_write &&
-              stage_r[stage].entry_index == r6_index[key]) begin
-            a_entry[key] = stage_r[stage].entry_new;
-            r6_variant = 1'b1;
-            r6_variant_tag = stage_r[stage].tag;
-          end
-          for (int del = 0; del < 2; del++) begin
-            if (r6_present[key] && stage_r[stage].del_valid[del] &&
-                stage_r[stage].free_index[del] == r6_index[key]) begin
-              a_present[key] = 1'b0;
-              r6_variant = 1'b1;
-              r6_variant_tag = stage_r[stage].tag;
-            end
-          end
-        end
-      end
+    for (int stage = STAGE_DELTA - 1; stage < STAGE_W - 1; stage++) begin
+      r6_stages[stage] = stage_r[stage];
     end
   end
 
-  // The D or G that a refusal names decided before it left on exchange out.
-  // An insert of the key that was still undecided when the refusal probed is
-  // a later order, and its entry carries no epoch before L2, so the refusal
-  // takes the key as absent.
-  logic r6_named_in_flight;
-
-  assign r6_named_in_flight = stage_r[STAGE_DELTA-1].ref_end &&
-      stage_r[STAGE_DELTA-1].ord.tentative && !stage_r[STAGE_DELTA-1].ord.found;
-
-  // One view of the report's entries, and the leaves notional of the entry
-  // it acts on in that view
-  function automatic risk_op_t r6_view(
-      input risk_op_t op, input logic [1:0] present, input order_entry_t [1:0] entry,
-      input logic [1:0][ORDER_INDEX_W-1:0] index, input logic named_in_flight,
-      input logic [1:0][NOTIONAL_W-1:0] leaves, output logic [NOTIONAL_W-1:0] leaves_notional);
-    risk_op_t view;
-    view = op;
-    view.ord.found = present[0] && !named_in_flight;
-    view.orig.found = present[1];
-    view.entry_ord = entry[0];
-    view.entry_orig = entry[1];
-    view.ord.attr.order_index = index[0];
-    view.orig.attr.order_index = index[1];
-    leaves_notional = (op.exec_type == "E" || !present[0]) ? leaves[1] : leaves[0];
-    return view;
-  endfunction
-
-  always_comb begin
-    r6_in = r6_view(
-      stage_r[STAGE_DELTA-1],
-      a_present,
-      a_entry,
-      r6_index,
-      r6_named_in_flight,
-      leaves_product,
-      r6_leaves_notional
-    );
-    r6_in_b = r6_view(
-      stage_r[STAGE_DELTA-1],
-      r6_present,
-      r6_entry,
-      r6_index,
-      r6_named_in_flight,
-      leaves_product,
-      r6_leaves_notional_b
-    );
-  end
-
-  risk_op_t r6_a;
-
-  alb_order_update u_update (
-      .i_op                (r6_in),
-      .i_leaves_notional   (r6_leaves_notional),
+  alb_risk_r6 #(
+      .STAGE_DELTA(STAGE_DELTA),
+      .STAGE_W    (STAGE_W)
+  ) u_r6 (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_stage             (r6_stages),
+      .i_owner_live        (r6_owner_live),
+      .i_present           (r6_present),
+      .i_entry             (r6_entry),
+      .i_index             (r6_index),
+      .i_leaves_notional   (leaves_product),
       .i_fill_notional_orig(fill_orig_product),
       .i_host_side         (cmd_r.data[224+:8]),
-      .o_op                (r6_a)
-  );
-
-  alb_order_update u_update_b (
-      .i_op                (r6_in_b),
-      .i_leaves_notional   (r6_leaves_notional_b),
-      .i_fill_notional_orig(fill_orig_product),
-      .i_host_side         (cmd_r.data[224+:8]),
-      .o_op                (r6_b)
-  );
-
-  always_comb begin
-    r6 = r6_a;
-    r6.variant = r6_variant;
-    r6.variant_tag = r6_variant_tag;
-    // Presence at L2 is resolved again from the decided view
-    r6.ord.found = r6_present[0];
-    r6.orig.found = r6_present[1];
-  end
-
-  // Variant B waits a cycle and then fills the empty slot behind the report
-  risk_op_t b_slot_r;
-  logic b_due;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      b_slot_r <= '0;
-    end else if (r6.valid && r6.variant_slot) begin
-      b_slot_r <= r6_b;
-      b_slot_r.valid <= 1'b0;
-      b_slot_r.alt_b <= 1'b1;
-      b_slot_r.variant <= r6_variant;
-      b_slot_r.variant_tag <= r6_variant_tag;
-    end
-  end
-
-  assign b_due = stage_r[6].valid && stage_r[6].variant_slot;
-
-  // Slot behind a replaced report: the end of its 41 entry, on that entry's
-  // own account and instrument. It reaches exposure like an op but makes no
-  // decision, and commits with the report.
-  risk_op_t orig_end_op;
-  logic orig_end_due;
-
-  assign orig_end_due = stage_r[6].valid && stage_r[6].del_valid[1];
-
-  always_comb begin
-    orig_end_op = '0;
-    orig_end_op.orig_end = 1'b1;
-    orig_end_op.tag = stage_r[6].tag;
-    orig_end_op.dir = stage_r[6].dir;
-    orig_end_op.session = stage_r[6].session;
-    orig_end_op.touch = 1'b1;
-    orig_end_op.account = stage_r[6].entry_orig.account;
-    orig_end_op.instrument = stage_r[6].entry_orig.instrument;
-    orig_end_op.buy = (stage_r[6].entry_orig.side == "1");
-    orig_end_op.d_open = -RISK_SUM_W'(stage_r[6].entry_orig.reservation);
-    if (orig_end_op.buy) orig_end_op.d_open_buy = -RISK_QSUM_W'(stage_r[6].entry_orig.open_qty);
-    else orig_end_op.d_open_sell = -RISK_QSUM_W'(stage_r[6].entry_orig.open_qty);
-  end
-
-  // R7: the gross change, one add ahead of the exposure stages
-  risk_op_t r7;
-
-  always_comb begin
-    r7 = stage_r[6];
-    r7.d_gross = r7.d_open + r7.d_filled;
-  end
-
-  // L0..L2: exposure, sessions and the decision
-  risk_op_t l0;
-  risk_op_t l1;
-  risk_op_t l2;
-
-  assign l0 = stage_r[STAGE_L0-1];
-  // At L2 every older op has decided. A report with two variants takes its
-  // table and index changes from the slot behind when the op it waited on
-  // did not commit, and its indices from the keys as resolved here, because
-  // an insert in flight had none at R6.
-  logic [1:0] l2_present;
-  logic [1:0][ORDER_INDEX_W-1:0] l2_index;
-
-  always_comb begin
-    l2 = stage_r[STAGE_L2-1];
-    if (l2.valid && l2.variant) begin
-      if (select_b) begin
-        l2.touch = stage_r[STAGE_L1-1].touch;
-        l2.entry_write = stage_r[STAGE_L1-1].entry_write;
-        l2.entry_new = stage_r[STAGE_L1-1].entry_new;
-        l2.del_valid = stage_r[STAGE_L1-1].del_valid;
-        l2.del_loc = stage_r[STAGE_L1-1].del_loc;
-        l2.acting_orig = stage_r[STAGE_L1-1].acting_orig;
-        l2.report_unknown = stage_r[STAGE_L1-1].report_unknown;
-        l2.report_malformed = stage_r[STAGE_L1-1].report_malformed;
-      end
-      l2.entry_index   = l2_index[l2.acting_orig];
-      l2.free_index[0] = l2_index[l2.acting_orig];
-      l2.free_index[1] = l2_index[1];
-    end
-  end
-
-  always_comb begin
-    l1 = stage_r[STAGE_L1-1];
-    l1.tick_ok = tick_multiple;
-    l1.lot_ok = lot_multiple;
-  end
-
-  logic exp_open_ok;
-  logic exp_gross_ok;
-  logic exp_position_ok;
-  logic [EXPOSURE_W-1:0] exp_open;
-  logic [EXPOSURE_W-1:0] exp_gross;
-  logic signed [QUANTITY_W-1:0] exp_net;
-  logic [QUANTITY_W-1:0] exp_open_buy;
-  logic [QUANTITY_W-1:0] exp_open_sell;
-  logic [NOTIONAL_W-1:0] exp_open_limit;
-  logic [NOTIONAL_W-1:0] exp_gross_limit;
-  logic commit;
-  logic exposure_commit;
-
-  // A report with two variants commits exposure in its own slot (A) when the
-  // op it waited on committed, and otherwise in the slot behind (B)
-  assign variant_applied = (out_r.valid && w.tag == stage_r[STAGE_L2-1].variant_tag) ?
-      (out_r.apply || out_r.commit_insert) : applied_r[stage_r[STAGE_L2-1].variant_tag];
-  assign select_b = stage_r[STAGE_L2-1].valid && stage_r[STAGE_L2-1].variant && !variant_applied;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      applied_r  <= '0;
-      select_b_r <= 1'b0;
-    end else begin
-      if (out_r.valid) applied_r[w.tag] <= out_r.apply || out_r.commit_insert;
-      select_b_r <= select_b;
-    end
-  end
-
-  assign exposure_commit = l2.orig_end ? (out_r.valid && out_r.apply) :
-      l2.alt_b ? (out_r.valid && out_r.apply && select_b_r) : (commit && !select_b);
-
-  alb_exposure #(
-      .INSTRUMENTS(INSTRUMENTS)
-  ) u_exposure (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_sweep_valid   (sweep_instruments_r),
-      .i_sweep_index   (sweep_count_r[INSTR_W-1:0]),
-      .i_valid         (l0.valid || l0.orig_end || l0.alt_b),
-      .i_touch         (l0.touch),
-      .i_account       (l0.account),
-      .i_instrument    (l0.instrument[INSTR_W-1:0]),
-      .i_d_open        (l0.d_open),
-      .i_d_filled      (l0.d_filled),
-      .i_d_gross       (l0.d_gross),
-      .i_clear_filled  (l0.clear_filled),
-      .i_d_net         (l0.d_net),
-      .i_d_open_buy    (l0.d_open_buy),
-      .i_d_open_sell   (l0.d_open_sell),
-      .i_notional      (l0.notional),
-      .i_qty           (l0.num.qty),
-      .i_buy           (l0.buy),
-      .i_position_limit(l0.position_limit),
-      .o_open_ok       (exp_open_ok),
-      .o_gross_ok      (exp_gross_ok),
-      .o_position_ok   (exp_position_ok),
-      .o_open          (exp_open),
-      .o_gross         (exp_gross),
-      .o_net           (exp_net),
-      .o_open_buy      (exp_open_buy),
-      .o_open_sell     (exp_open_sell),
-      .o_open_limit    (exp_open_limit),
-      .o_gross_limit   (exp_gross_limit),
-      .i_commit        (exposure_commit),
-      .i_limit_we      (out_r.valid && out_r.limit_we),
-      .i_limit_account (stage_r[STAGE_W-1].account),
-      .i_limit_data    (cmd_r.data[0+:2*NOTIONAL_W])
-  );
-
-  // Session state
-  logic [SEQ_W-1:0] expected;
-  logic [SEQ_W-1:0] expected_client;
-  logic [SEQ_W-1:0] expected_exchange;
-  logic [EPOCH_W-1:0] epoch_client;
-  logic stopped;
-  logic [31:0] tokens;
-  logic [15:0] token_rate;
-  logic [15:0] token_depth;
-  logic seq_write;
-  logic [SEQ_W-1:0] seq_value;
-  logic stop_set;
-  logic take_token;
-  logic session_write;
-
-  alb_session_state #(
-      .SESSIONS     (SESSIONS),
-      .RELEASE_DELAY(RELEASE_DELAY)
-  ) u_session (
-      .i_clk                 (i_clk),
-      .i_rst_n               (i_rst_n),
-      .i_select_session_valid(stage_r[STAGE_L0-2].valid),
-      .i_select_session      (stage_r[STAGE_L0-2].session),
-      .i_refill_valid        (l0.valid),
-      .i_session             (l2.session),
-      .i_dir                 (l2.dir),
-      .o_expected            (expected),
-      .o_expected_client     (expected_client),
-      .o_expected_exchange   (expected_exchange),
-      .o_epoch_client        (epoch_client),
-      .o_stopped             (stopped),
-      .o_tokens              (tokens),
-      .o_rate                (token_rate),
-      .o_depth               (token_depth),
-      .i_seq_write           (seq_write),
-      .i_seq_value           (seq_value),
-      .i_stop                (stop_set),
-      .i_take_token          (take_token),
-      .i_host_write          (session_write),
-      .i_host_mask           (cmd_r.data[2:0]),
-      .i_host_client_seq     (cmd_r.data[32+:SEQ_W]),
-      .i_host_exchange_seq   (cmd_r.data[64+:SEQ_W]),
-      .i_host_rate           (cmd_r.data[96+:16]),
-      .i_host_depth          (cmd_r.data[128+:16]),
-      .i_release_valid       (i_release_valid),
-      .i_release_session     (i_release_session),
-      .o_stopped_all         (o_session_stopped)
+      .o_stage             (r6_stage),
+      .o_r7                (r7)
   );
 
   // Free order indices
@@ -835,72 +526,49 @@ module alb_risk
       .i_push_index (free_push_index)
   );
 
-
-  // A claim that shares its place with an older claim has the place when
-  // that claim neither committed nor lost its own place. The older op is at W
-  // or has left it, so its outcome is known by tag.
-
-  assign w = stage_r[STAGE_W-1];
-
-  logic [TAGS-1:0] place_free_r;
-  logic w_place_free;
-  logic place_lost;
+  // L0..L2: exposure, sessions and the decision
+  risk_op_t [STAGE_W-1:STAGE_L0-2] l0_l2_stages;
+  risk_op_t l1;
   risk_op_t l2_placed;
-
-  assign w_place_free = !out_r.commit_insert && !w.no_slot;
+  logic [1:0] l2_present;
+  logic [1:0][ORDER_INDEX_W-1:0] l2_index;
 
   always_comb begin
-    logic before_free;
-    before_free = (out_r.valid && w.claim && w.tag == l2.place_tag) ? w_place_free :
-        place_free_r[l2.place_tag];
-    place_lost = l2.place_wait && !before_free;
-    l2_placed = l2;
-    l2_placed.no_slot = l2.no_slot || place_lost;
-    if (!l2.host && l2.dir == DIR_CLIENT) l2_placed.entry_new.origin_epoch = epoch_client;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      place_free_r <= '0;
-    end else if (out_r.valid && w.claim) begin
-      place_free_r[w.tag] <= w_place_free;
+    for (int stage = STAGE_L0 - 2; stage < STAGE_W; stage++) begin
+      l0_l2_stages[stage] = stage_r[stage];
     end
   end
 
-  alb_risk_decide #(
-      .SESSIONS   (SESSIONS),
-      .INSTRUMENTS(INSTRUMENTS)
-  ) u_decide (
-      .i_op               (l2_placed),
-      .i_present          (l2_present),
-      .i_index            (l2_index),
-      .i_cmd              (cmd_r),
-      .i_expected         (expected),
-      .i_expected_client  (expected_client),
-      .i_expected_exchange(expected_exchange),
-      .i_stopped          (stopped),
-      .i_tokens           (tokens),
-      .i_token_rate       (token_rate),
-      .i_token_depth      (token_depth),
-      .i_open_ok          (exp_open_ok),
-      .i_gross_ok         (exp_gross_ok),
-      .i_position_ok      (exp_position_ok),
-      .i_open             (exp_open),
-      .i_gross            (exp_gross),
-      .i_net              (exp_net),
-      .i_open_buy         (exp_open_buy),
-      .i_open_sell        (exp_open_sell),
-      .i_open_limit       (exp_open_limit),
-      .i_gross_limit      (exp_gross_limit),
-      .i_free_avail_next  (free_avail_next),
-      .o_out              (out_nxt),
-      .o_commit           (commit),
-      .o_seq_write        (seq_write),
-      .o_seq_value        (seq_value),
-      .o_stop             (stop_set),
-      .o_take_token       (take_token),
-      .o_session_write    (session_write)
+  alb_risk_l0_l2 #(
+      .SESSIONS     (SESSIONS),
+      .INSTRUMENTS  (INSTRUMENTS),
+      .RELEASE_DELAY(RELEASE_DELAY),
+      .STAGE_L0     (STAGE_L0),
+      .STAGE_L1     (STAGE_L1),
+      .STAGE_L2     (STAGE_L2),
+      .STAGE_W      (STAGE_W)
+  ) u_l0_l2 (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_stage          (l0_l2_stages),
+      .i_out            (out_r),
+      .i_tick_multiple  (tick_multiple),
+      .i_lot_multiple   (lot_multiple),
+      .i_present        (l2_present),
+      .i_index          (l2_index),
+      .i_cmd            (cmd_r),
+      .i_free_avail_next(free_avail_next),
+      .i_sweep_valid    (sweep_instruments_r),
+      .i_sweep_index    (sweep_count_r[INSTR_W-1:0]),
+      .i_release_valid  (i_release_valid),
+      .i_release_session(i_release_session),
+      .o_session_stopped(o_session_stopped),
+      .o_l1             (l1),
+      .o_l2             (l2_placed),
+      .o_out            (out_nxt)
   );
+
+  assign w = stage_r[STAGE_W-1];
 
   // Stage registers
   always_ff @(posedge i_clk) begin
@@ -916,7 +584,7 @@ module alb_risk
       stage_r[3] <= stage_r[2];
       stage_r[4] <= stage_r[3];
       stage_r[5] <= r5;
-      stage_r[6] <= orig_end_due ? orig_end_op : b_due ? b_slot_r : r6;
+      stage_r[6] <= r6_stage;
       stage_r[7] <= r7;
       stage_r[8] <= stage_r[7];
       stage_r[9] <= l1;
@@ -1028,7 +696,7 @@ module alb_risk
   // mailbox fields, and the owner price that only R2 needs
   logic unused_fields;
 
-  assign unused_fields = ^{l0, w, r1_entry, r6_owner_price};
+  assign unused_fields = ^{w, r1_entry, r6_owner_price};
 
 `ifndef SYNTHESIS
   initial begin
@@ -1068,16 +736,10 @@ module alb_risk
   a_pop_available :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_pop |-> free_avail)
   else $error("alb_risk: no free order index for an accepted order");
-  a_variant_slot_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_due |-> !r6.valid)
-  else $error("alb_risk: no empty slot behind a report with two variants");
   a_variant_behind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (stage_r[STAGE_L2-1].valid && stage_r[STAGE_L2-1].variant) |-> stage_r[STAGE_L1-1].alt_b)
   else $error("alb_risk: variant B not right behind its report");
-  a_orig_end_slot_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) orig_end_due |-> !r6.valid)
-  else $error("alb_risk: no empty slot behind a replaced report");
   a_no_op_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_valid |-> !sweep_valid)
   else $error("alb_risk: op issued during the init sweep");

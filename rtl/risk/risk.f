@@ -7,4 +7,6 @@ rtl/risk/alb_risk_decide.sv
 rtl/risk/alb_risk_numbers.sv
 rtl/risk/alb_risk_arith.sv
 rtl/risk/alb_session_state.sv
+rtl/risk/alb_risk_r6.sv
+rtl/risk/alb_risk_l0_l2.sv
 rtl/risk/alb_risk.sv
