@@ -376,7 +376,7 @@ read at I+3 with the instrument of the 41's probe. The leaves notional of the
 41 uses that multiplier, and a fourth notional multiplier works out the fill
 at it from R2. At R6 the report takes the fill notional that belongs to the
 entry it acts on. For example, a fill 11=K 41=J whose K was a refused D on a
-multiplier-50 instrument moves J's account by |LastPx| x LastQty x 20 when J
+multiplier-50 instrument moves J's account by \|LastPx\| x LastQty x 20 when J
 is on a multiplier-20 instrument.
 
 The issue stage keeps the session,
