@@ -736,10 +736,6 @@ module alb_risk
   a_pop_available :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_pop |-> free_avail)
   else $error("alb_risk: no free order index for an accepted order");
-  a_variant_behind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (stage_r[STAGE_L2-1].valid && stage_r[STAGE_L2-1].variant) |-> stage_r[STAGE_L1-1].alt_b)
-  else $error("alb_risk: variant B not right behind its report");
   a_no_op_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_valid |-> !sweep_valid)
   else $error("alb_risk: op issued during the init sweep");

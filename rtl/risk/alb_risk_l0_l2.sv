@@ -279,4 +279,18 @@ module alb_risk_l0_l2
 
   assign unused_fields = ^{i_out, w, l0};
 
+`ifndef SYNTHESIS
+  a_variant_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_stage[STAGE_L2-1].valid && i_stage[STAGE_L2-1].variant) |-> i_stage[STAGE_L1-1].alt_b)
+  else $error("alb_risk_l0_l2: variant B not right behind its report");
+  a_select_b_variant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    select_b |-> (i_stage[STAGE_L2-1].valid && i_stage[STAGE_L2-1].variant))
+  else $error("alb_risk_l0_l2: slot behind chosen for a report without two variants");
+  a_decision_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_out.valid))
+  else $error("alb_risk_l0_l2: decision valid unknown");
+`endif
+
 endmodule
