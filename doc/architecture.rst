@@ -355,6 +355,15 @@ variant are taken at the report's L2, where a per-tag commit bit of every
 decided op is kept, and the order indices come from the key presence
 resolved at L2, because an insert in flight has no index at R6.
 
+Which stage holds the insert that a report's probe found only as a claim is
+looked up a cycle early. At R5 the risk unit compares the probe's claim tag
+with the stages R6 to L1, and registers the matches shifted by one stage,
+which is where those ops are when the report reaches R6. Every op moves up
+one stage a cycle, and a slot that R6 fills behind a report was empty, so the
+registered matches are exact (``alb_risk`` asserts that they equal the search
+at R6). This keeps the tag compares off the path from the W record and the
+L2 record into R6.
+
 For example, fill F1 of order X issues at t and fill F2 of X at t+2. At F2's
 R6 (t+12) F1 is at L0. Variant A takes X with F1's leaves, variant B takes X
 as before F1. F1 commits at its L2 (t+14), so F2's own slot applies

@@ -393,22 +393,23 @@ module alb_risk
     end
   end
 
-  // Whether the claim of owner_tag is in the stages from first_stage up to
-  // L2, and its price
-  function automatic logic find_owner(
-      input logic [PIPE_TAG_W-1:0] owner_tag, input int first_stage, input logic [STAGES-1:0] claim,
-      input logic [STAGES-1:0][PIPE_TAG_W-1:0] tag, input logic [STAGES-1:0][PRICE_W-1:0] price,
-      output logic [PRICE_W-1:0] owner_price);
-    logic found;
-    found = 1'b0;
+  // The stages from first_stage to last_stage that hold the claim of
+  // owner_tag, and its price
+  function automatic logic [STAGES-1:0] find_owner(
+      input logic [PIPE_TAG_W-1:0] owner_tag, input int first_stage, input int last_stage,
+      input logic [STAGES-1:0] claim, input logic [STAGES-1:0][PIPE_TAG_W-1:0] tag,
+      input logic [STAGES-1:0][PRICE_W-1:0] price, output logic [PRICE_W-1:0] owner_price);
+    logic [STAGES-1:0] match;
+    match = '0;
     owner_price = '0;
-    for (int stage = 0; stage < STAGE_W - 1; stage++) begin
-      if (stage >= first_stage && claim[stage] && tag[stage] == owner_tag) begin
-        found = 1'b1;
-        owner_price = price[stage];
+    for (int stage = 0; stage < STAGES; stage++) begin
+      if (stage >= first_stage && stage <= last_stage && claim[stage] &&
+          tag[stage] == owner_tag) begin
+        match[stage] = 1'b1;
+        owner_price  = price[stage];
       end
     end
-    return found;
+    return match;
   endfunction
 
   // An insert that has claimed a key and not yet decided is still in the
@@ -422,14 +423,15 @@ module alb_risk
 
   always_comb begin
     for (int key = 0; key < 2; key++) begin
-      r2_owner_live[key] = find_owner(
+      r2_owner_live[key] = (find_owner(
         r2_probe[key].owner_tag,
         STAGE_ENTRY41,
+        STAGE_W - 2,
         stage_claim,
         stage_tag,
         stage_price,
         r2_owner_price[key]
-      ) && r2_probe[key].tentative && !r2_probe[key].found;
+      ) != '0) && r2_probe[key].tentative && !r2_probe[key].found;
     end
   end
 
@@ -461,21 +463,47 @@ module alb_risk
   order_entry_t [1:0] r6_entry;
   logic [1:0][ORDER_INDEX_W-1:0] r6_index;
   logic [1:0] r6_owner_live;
-  logic [1:0][PRICE_W-1:0] r6_owner_price;
-  order_probe_t [1:0] r6_probe;
 
-  assign r6_probe = {stage_r[STAGE_DELTA-1].orig, stage_r[STAGE_DELTA-1].ord};
+  // The owner search of R6 runs a cycle early, on the op at R5 and the
+  // claims one stage behind where they will be, and its result is
+  // registered. Every stage moves up by one each cycle, and a slot that R6
+  // fills behind a report was empty, so the registered stages are exact.
+  // This keeps the tag compares off the path from the W record into R6.
+  order_probe_t [1:0] r5_probe;
+  logic [1:0][STAGES-1:0] r5_owner_match;
+  logic [1:0][PRICE_W-1:0] r5_owner_price;
+  logic [1:0][STAGES-1:0] r6_owner_match_r;
+
+  assign r5_probe = {stage_r[STAGE_DELTA-2].orig, stage_r[STAGE_DELTA-2].ord};
 
   always_comb begin
     for (int key = 0; key < 2; key++) begin
-      r6_owner_live[key] = find_owner(
-        r6_probe[key].owner_tag,
-        STAGE_DELTA,
+      r5_owner_match[key] = find_owner(
+        r5_probe[key].owner_tag,
+        STAGE_DELTA - 1,
+        STAGE_W - 3,
         stage_claim,
         stage_tag,
         stage_price,
-        r6_owner_price[key]
-      ) && r6_probe[key].tentative;
+        r5_owner_price[key]
+      );
+      if (!r5_probe[key].tentative) r5_owner_match[key] = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r6_owner_match_r <= '0;
+    end else begin
+      for (int key = 0; key < 2; key++) begin
+        r6_owner_match_r[key] <= r5_owner_match[key] << 1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int key = 0; key < 2; key++) begin
+      r6_owner_live[key] = (r6_owner_match_r[key] != '0);
     end
   end
 
@@ -489,18 +517,20 @@ module alb_risk
       .STAGE_DELTA(STAGE_DELTA),
       .STAGE_W    (STAGE_W)
   ) u_r6 (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_stage             (r6_stages),
-      .i_owner_live        (r6_owner_live),
-      .i_present           (r6_present),
-      .i_entry             (r6_entry),
-      .i_index             (r6_index),
-      .i_leaves_notional   (leaves_product),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_stage(r6_stages),
+      .i_owner_match({
+        r6_owner_match_r[1][STAGE_W-2:STAGE_DELTA], r6_owner_match_r[0][STAGE_W-2:STAGE_DELTA]
+      }),
+      .i_present(r6_present),
+      .i_entry(r6_entry),
+      .i_index(r6_index),
+      .i_leaves_notional(leaves_product),
       .i_fill_notional_orig(fill_orig_product),
-      .i_host_side         (cmd_r.data[224+:8]),
-      .o_stage             (r6_stage),
-      .o_r7                (r7)
+      .i_host_side(cmd_r.data[224+:8]),
+      .o_stage(r6_stage),
+      .o_r7(r7)
   );
 
   // Free order indices
@@ -693,10 +723,11 @@ module alb_risk
   assign o_cnt_inc = out_r.valid ? out_r.cnt : '0;
 
   // Stage fields that the last stages do not read, state bits above the
-  // mailbox fields, and the owner price that only R2 needs
+  // mailbox fields, the owner price that only R2 needs, and match bits of
+  // stages that R6 does not search
   logic unused_fields;
 
-  assign unused_fields = ^{w, r1_entry, r6_owner_price};
+  assign unused_fields = ^{w, r1_entry, r5_owner_price, r6_owner_match_r};
 
 `ifndef SYNTHESIS
   initial begin
@@ -704,6 +735,36 @@ module alb_risk
       $error("alb_risk: PRICE_SCALE %0d outside 4 to 9", PRICE_SCALE);
     end
   end
+
+  // The owner search registered at R5 is the one that R6 would make
+  order_probe_t [1:0] r6_probe;
+  logic [1:0][STAGES-1:0] r6_owner_match;
+  logic [1:0][PRICE_W-1:0] r6_owner_price;
+
+  assign r6_probe = {stage_r[STAGE_DELTA-1].orig, stage_r[STAGE_DELTA-1].ord};
+
+  always_comb begin
+    for (int key = 0; key < 2; key++) begin
+      r6_owner_match[key] = find_owner(
+        r6_probe[key].owner_tag,
+        STAGE_DELTA,
+        STAGE_W - 2,
+        stage_claim,
+        stage_tag,
+        stage_price,
+        r6_owner_price[key]
+      );
+      if (!r6_probe[key].tentative) r6_owner_match[key] = '0;
+    end
+  end
+
+  logic unused_check;
+
+  assign unused_check = ^r6_owner_price;
+
+  a_owner_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r6_owner_match_r == r6_owner_match)
+  else $error("alb_risk: owner search registered at R5 differs from the one at R6");
 
   // Every op meets its number record and flag
   a_num_present :

@@ -13,9 +13,10 @@ module alb_risk_r6
     input logic i_clk,
     input logic i_rst_n,
 
-    // Stage records from R6 up to L2, and which probes name a claim there
+    // Stage records from R6 up to L2, and the stages that hold the claim
+    // that each probe names
     input risk_op_t [STAGE_W-2:STAGE_DELTA-1] i_stage,
-    input logic     [                    1:0] i_owner_live,
+    input logic [1:0][STAGE_W-2:STAGE_DELTA] i_owner_match,
 
     // Entries and order indices as every decided op left them
     input logic         [1:0]                    i_present,
@@ -41,10 +42,6 @@ module alb_risk_r6
   logic [PIPE_TAG_W-1:0] r6_variant_tag;
   logic [NOTIONAL_W-1:0] r6_leaves_notional;
   logic [NOTIONAL_W-1:0] r6_leaves_notional_b;
-  order_probe_t [1:0] r6_probe;
-
-  assign r6_probe = {i_stage[STAGE_DELTA-1].orig, i_stage[STAGE_DELTA-1].ord};
-
   always_comb begin
     a_present = i_present;
     a_entry = i_entry;
@@ -53,8 +50,7 @@ module alb_risk_r6
     for (int stage = STAGE_DELTA; stage < STAGE_W - 1; stage++) begin
       for (int key = 0; key < 2; key++) begin
         if (i_stage[STAGE_DELTA-1].variant_slot && i_stage[stage].valid) begin
-          if (i_owner_live[key] && i_stage[stage].claim &&
-              i_stage[stage].tag == r6_probe[key].owner_tag) begin
+          if (i_owner_match[key][stage]) begin
             a_present[key] = 1'b1;
             a_entry[key] = i_stage[stage].entry_new;
             r6_variant = 1'b1;
