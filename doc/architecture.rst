@@ -196,7 +196,9 @@ tables (``alb_order_index`` with its place choice ``alb_order_place`` and
 its mover ``alb_order_mover``) and the
 instrument entries. ``alb_risk`` holds the number-record queues
 (``alb_risk_numbers``), the arithmetic (``alb_risk_arith``), the order table
-with its forwarding (``alb_order_forward``, ``alb_order_update``), exposure
+with its forwarding (``alb_order_forward``) and the stage registers. R6 and
+R7 sit in ``alb_risk_r6``, with the order update (``alb_order_update``) of
+both variants. The stages L0 to L2 sit in ``alb_risk_l0_l2``, with exposure
 (``alb_exposure``), session state and the decision (``alb_risk_decide``). The
 records between the two units (``issue_t`` and ``risk_feedback_t``) are
 internal to the pipeline. An op that depends on an older op in flight takes
@@ -230,7 +232,7 @@ stages.
        window of decided index writes; an insert claims its slot
    * - I+3
      - entry
-     - instrument entry read
+     - instrument entry read, and the multiplier of the 41's instrument
    * - I+4
      - R0
      - order table read for 11
@@ -240,7 +242,8 @@ stages.
        lot, collar and notional start
    * - I+6
      - R2
-     - entries of 11 and 41 forwarded, leaves notional of both starts
+     - entries of 11 and 41 forwarded, leaves notional of both and fill
+       notional at the 41's multiplier start
    * - I+10
      - R6
      - entries of 11 and 41 forwarded again, the op's own changes
@@ -261,8 +264,8 @@ stages.
      - W
      - decision out, index window, order table, free list and exposure writes
 
-Session state (expected numbers, stop bits, token buckets) is read and
-written in L2 as a single-cycle read-modify-write, by traffic and by
+Session state (expected numbers, client epochs, stop bits, token buckets) is
+read and written in L2 as a single-cycle read-modify-write, by traffic and by
 ``SESSION_WRITE`` alike, so the op behind always sees it. Every other state
 is written at W.
 
@@ -370,6 +373,15 @@ variant are taken at the report's L2, where a per-tag commit bit of every
 decided op is kept, and the order indices come from the key presence
 resolved at L2, because an insert in flight has no index at R6.
 
+Which stage holds the insert that a report's probe found only as a claim is
+looked up a cycle early. At R5 the risk unit compares the probe's claim tag
+with the stages R6 to L1, and registers the matches shifted by one stage,
+which is where those ops are when the report reaches R6. Every op moves up
+one stage a cycle, and a slot that R6 fills behind a report was empty, so the
+registered matches are exact (``alb_risk`` asserts that they equal the search
+at R6). This keeps the tag compares off the path from the W record and the
+L2 record into R6.
+
 For example, fill F1 of order X issues at t and fill F2 of X at t+2. At F2's
 R6 (t+12) F1 is at L0. Variant A takes X with F1's leaves, variant B takes X
 as before F1. F1 commits at its L2 (t+14), so F2's own slot applies
@@ -381,7 +393,20 @@ The price that a report needs at R2 for its leaves notional may belong to an
 insert that has not decided yet. The risk unit takes it from that op's stage
 by the claim tag, because the price of an entry never changes after its
 insert. If the insert is refused, the key is absent and the report never uses
-that leaves notional (the 41 has its own). The issue stage keeps the session,
+that leaves notional (the 41 has its own).
+
+A report is issued on the instrument of its 11 whenever the 11 names an
+entry, and it still falls back to its 41 when that entry is gone by R6. The
+41 may be on another instrument with another multiplier, so the lookup keeps
+a second copy of the multipliers, written with the instrument entries and
+read at I+3 with the instrument of the 41's probe. The leaves notional of the
+41 uses that multiplier, and a fourth notional multiplier works out the fill
+at it from R2. At R6 the report takes the fill notional that belongs to the
+entry it acts on. For example, a fill 11=K 41=J whose K was a refused D on a
+multiplier-50 instrument moves J's account by \|LastPx\| x LastQty x 20 when J
+is on a multiplier-20 instrument.
+
+The issue stage keeps the session,
 the way-0 hash of the 11 and 41 and a variant bit of the last eight ops, and a
 report still waits in these cases:
 
@@ -572,27 +597,52 @@ things differ:
 - The lookup stages convert the BCD digits to binary (digit pairs, groups of
   four, the top six digits, and a last multiply-add on the way into R0).
 - At R6 the end is taken only if the entry's ``origin_valid`` is set and its
-  ``origin_seq`` equals that number.
+  ``origin_seq`` and ``origin_epoch`` equal the record's number and epoch.
 - The decision keeps the refusal's own outcome (forwarded with an admin copy),
   and the unknown-order and malformed-report counters never count it.
 
-So the end needs an equal 34, no abandon, and the 11 present at the decision
+So the end needs an equal 34 and epoch, no abandon, and the 11 present at the decision
 with every op ahead counted, like any 150=8. Its own 11, 41 and numbers are not
 read.
 
-Every order entry carries ``origin_valid`` and ``origin_seq``. A client D or G
-sets them from its own 34 when it inserts, and ORDER_INSERT clears them. A
-report copies the entry whole when it updates it, so the origin stays, and it
-travels with the rest of the entry through the forwarding. An end does not
-write the entry, but an ended index is absent in every resolution, so we
-never compare its stale origin.
+Every order entry carries ``origin_valid``, ``origin_seq`` and
+``origin_epoch``. A client D or G sets them from its own 34 and its session's
+epoch when it inserts, and ORDER_INSERT clears them. A report copies the entry
+whole when it updates it, so the origin stays, and it travels with the rest of
+the entry through the forwarding. An end does not write the entry, but an
+ended index is absent in every resolution, so we never compare its stale
+origin.
+
+The 34 alone does not name an order for good, because the client's expected
+34 can go down (a SequenceReset, ``SESSION_WRITE``) or wrap, after which a new
+order may repeat both the 11 and the 34 of an ended one. The session state
+therefore keeps a 12-bit epoch per session beside the expected client 34,
+read and written in L2 with it. Whenever the new expected value is below the
+old one, from traffic or from ``SESSION_WRITE``, the epoch goes up by one. A
+client op takes the epoch it read in L2 into its entry (``origin_epoch``) and
+into its decision (``decision_t.epoch``). The egress writes the decision's
+epoch into the message's edit marks when it pairs them, and the exchange-out
+editor reports it with the number (``o_sent_epoch``), so the map entry of a D
+or G holds the epoch that its order entry holds. The record hands it to
+issue, and the lookup stages carry it beside the converted 34 to R0
+(``ref_epoch``).
+
+The epoch of an entry is set only in L2, so an insert that has not decided
+yet carries none. That never matters for the named order, which decided
+before it left on exchange out and so before its refusal arrived. When a
+refusal's probe finds its 11 only as a claim in flight, the claim is a later
+order, and R6 takes the key as absent for that refusal.
 
 For example, D 11=Q1 34=500 is forwarded and inserts Q1 with origin 500. A
 150=4 ends it, and D 11=Q1 34=600 inserts a new Q1, which may take the same
-order index. A 35=3 naming the first D issues right behind the second D. It
-finds Q1 ended (the end's delete event applies to the committed index) and
-changes nothing. A 35=3 naming the second D, which comes only after that D
-has decided and left, ends it like a 150=8 would.
+order index. A 35=3 naming the first D that issues two cycles behind the
+second D finds Q1 only as a claim and changes nothing. Issued after the
+second D has decided, it reads the new entry through the forwarding, finds
+origin 600 and changes nothing either. A
+35=3 naming the second D ends it like a 150=8 would. Had a SequenceReset set
+the expected 34 back to 500 before the second D, that D would repeat 34=500
+with the next epoch, and the refusal of the first D would still change
+nothing.
 
 Hold buffer, egress and editors
 -------------------------------
@@ -933,9 +983,10 @@ RefSeqNum map
 exchange out. It is one ``alb_ram_1r1w`` of ``SESSIONS`` x 16 entries, each
 holding the outbound number, whether the message came from a client, that
 client's own 34 and, for a client D or G, its ClOrdID (``order`` and
-``cl_ord_id``). The numbers are kept as ten BCD digits, because the editor
-counters and the decoder both work in BCD. An entry is 243 bits, so at 64
-sessions the map is 1,024 x 243 bits in 32 register-file macros. The slot of a number n is n mod 16,
+``cl_ord_id``) with its session epoch. The numbers are kept as ten BCD
+digits, because the editor counters and the decoder both work in BCD. An
+entry is 255 bits, so at 64 sessions the map is 1,024 x 255 bits in 32
+register-file macros. The slot of a number n is n mod 16,
 which in BCD is (d0 + 10 d1 + 4 d2 + 8 d3) mod 16, since every higher power of
 ten is a multiple of 16. The map is cleared by its own sweep of ``SESSIONS`` x
 16 cycles, which ends well inside the lookup's sweep.

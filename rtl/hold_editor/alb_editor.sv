@@ -41,6 +41,7 @@ module alb_editor
     output logic [     SEQ_TEXT_W-1:0] o_sent_seq_text,
     output logic                       o_sent_order,
     output logic [CLORDID_CHARS*8-1:0] o_sent_cl_ord_id,
+    output logic [        EPOCH_W-1:0] o_sent_epoch,
 
     // Digits of every session's next outbound 34
     output logic [SEQ_LEN_W-1:0] o_seq_digits[SESSIONS]
@@ -419,6 +420,7 @@ module alb_editor
     logic [SEQ_TEXT_W-1:0] seq_text;
     logic order;
     logic [CLORDID_CHARS*8-1:0] cl_ord_id;
+    logic [EPOCH_W-1:0] epoch;
   } sent_t;
 
   localparam int unsigned SENT_DEPTH = 4;
@@ -437,6 +439,7 @@ module alb_editor
   assign sent_in.seq_text  = i_beat.desc.marks.seq_text;
   assign sent_in.order     = !OUTPUT && i_beat.desc.marks.order;
   assign sent_in.cl_ord_id = OUTPUT ? '0 : i_beat.desc.marks.cl_ord_id;
+  assign sent_in.epoch     = OUTPUT ? '0 : i_beat.desc.marks.epoch;
 
   alb_fifo #(
       .DEPTH(SENT_DEPTH),
@@ -460,6 +463,7 @@ module alb_editor
   assign o_sent_seq_text  = sent_head.seq_text;
   assign o_sent_order     = sent_head.order;
   assign o_sent_cl_ord_id = sent_head.cl_ord_id;
+  assign o_sent_epoch     = sent_head.epoch;
 
   // First preparation cycle, new BodyLength in BCD
   always_ff @(posedge i_clk) begin

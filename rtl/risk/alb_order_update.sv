@@ -6,6 +6,7 @@ module alb_order_update
 (
     input  risk_op_t                  i_op,
     input  logic     [NOTIONAL_W-1:0] i_leaves_notional,
+    input  logic     [NOTIONAL_W-1:0] i_fill_notional_orig,
     input  logic     [           7:0] i_host_side,
     output risk_op_t                  o_op
 );
@@ -119,7 +120,8 @@ module alb_order_update
       use_orig = 1'b0;
       op.report_malformed = 1'b0;
       op.report_unknown = 1'b0;
-      origin_ok = op.entry_ord.origin_valid && op.entry_ord.origin_seq == op.ref_seq;
+      origin_ok = op.entry_ord.origin_valid && op.entry_ord.origin_seq == op.ref_seq &&
+          op.entry_ord.origin_epoch == op.ref_epoch;
     end
     acting = use_orig ? op.entry_orig : op.entry_ord;
     acting_loc = use_orig ? op.orig.loc : op.ord.loc;
@@ -137,7 +139,7 @@ module alb_order_update
     if (report8 && well_formed && known && origin_ok && !(op.exec_type == "E" && !op.orig.found)) begin
       op.touch = 1'b1;
       if (fill && op.exec_type != "E") begin
-        op.d_filled = RISK_SUM_W'(op.notional);
+        op.d_filled = RISK_SUM_W'(use_orig ? i_fill_notional_orig : op.notional);
         op.d_net = op.buy ? RISK_QSUM_W'(op.num.last_qty) : -RISK_QSUM_W'(op.num.last_qty);
       end
       ends = (op.exec_type inside {"4", "8", "C", "3"}) || (op.num.leaves == '0);

@@ -45,8 +45,6 @@ module alb_risk
   localparam int unsigned ORDER_W = $clog2(ORDERS);
   localparam int unsigned INSTR_W = $clog2(INSTRUMENTS);
   localparam int unsigned TAGS = 2 ** PIPE_TAG_W;
-  localparam int unsigned EXPOSURE_W = NOTIONAL_W + 2;
-  localparam int unsigned QUANTITY_W = POSITION_W + 2;
   localparam int unsigned KILL_DELAY = 4;
   localparam int unsigned STAGES = 11;
   localparam int unsigned STAGE_ENTRY41 = 2;
@@ -73,13 +71,6 @@ module alb_risk
 
   risk_op_t stage_r[STAGES];
   risk_op_t w;
-
-  // Variant choice of a report at L2, from the commit of the op it names
-  logic [TAGS-1:0] applied_r;
-  logic variant_applied;
-  logic select_b;
-  logic select_b_r;
-
 
   risk_decision_t out_nxt;
   risk_decision_t out_r;
@@ -194,10 +185,12 @@ module alb_risk
     r0.variant_slot = i_issue.variant_slot;
     r0.ref_end = i_issue.ref_end;
     r0.ref_seq = i_issue.ref_seq;
+    r0.ref_epoch = i_issue.ref_epoch;
     r0.max_qty = i_issue.entry.max_qty;
     r0.position_limit = i_issue.entry.position_limit;
     r0.band = i_issue.entry.band;
     r0.multiplier = i_issue.entry.multiplier;
+    r0.orig_multiplier = i_issue.orig_multiplier;
     r0.session_kill = session_kill_r[KILL_DELAY-1][i_issue.session[$clog2(SESSIONS)-1:0]];
     r0.account_kill = i_issue.account_found && account_kill_r[KILL_DELAY-1][i_issue.account];
   end
@@ -343,32 +336,38 @@ module alb_risk
   logic [1:0] mul_leaves_valid;
   logic [1:0][NOTIONAL_W-1:0] leaves_product;
   logic [1:0][PRICE_W-1:0] leaves_price_abs;
+  logic fill_orig_valid;
+  logic [NOTIONAL_W-1:0] fill_orig_product;
   risk_op_t r2;
 
   alb_risk_arith u_arith (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_r1_valid       (r1.valid),
-      .i_r1_num         (r1.num),
-      .i_r1_fill        (is_report(r1.host, r1.dir, r1.msg_type)),
-      .i_r1_multiplier  (r1.multiplier),
-      .i_r1_entry       (r1_entry),
-      .i_tick_recip     (r1_tick_recip),
-      .i_lot_recip      (r1_lot_recip),
-      .i_r2_valid       (r2.valid),
-      .i_leaves_price   (leaves_price_abs),
-      .i_leaves         (r2.num.leaves),
-      .i_r2_multiplier  (r2.multiplier),
-      .o_tick_valid     (tick_valid),
-      .o_tick_multiple  (tick_multiple),
-      .o_lot_valid      (lot_valid),
-      .o_lot_multiple   (lot_multiple),
-      .o_collar_valid   (collar_valid),
-      .o_collar_within  (collar_within),
-      .o_notional_valid (mul0_valid),
-      .o_notional       (mul0_product),
-      .o_leaves_valid   (mul_leaves_valid),
-      .o_leaves_notional(leaves_product)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_r1_valid          (r1.valid),
+      .i_r1_num            (r1.num),
+      .i_r1_fill           (is_report(r1.host, r1.dir, r1.msg_type)),
+      .i_r1_multiplier     (r1.multiplier),
+      .i_r1_entry          (r1_entry),
+      .i_tick_recip        (r1_tick_recip),
+      .i_lot_recip         (r1_lot_recip),
+      .i_r2_valid          (r2.valid),
+      .i_leaves_price      (leaves_price_abs),
+      .i_leaves            (r2.num.leaves),
+      .i_r2_multiplier     ({r2.orig_multiplier, r2.multiplier}),
+      .i_fill_price        (r2.num.last_px_abs),
+      .i_fill_qty          (r2.num.last_qty),
+      .o_tick_valid        (tick_valid),
+      .o_tick_multiple     (tick_multiple),
+      .o_lot_valid         (lot_valid),
+      .o_lot_multiple      (lot_multiple),
+      .o_collar_valid      (collar_valid),
+      .o_collar_within     (collar_within),
+      .o_notional_valid    (mul0_valid),
+      .o_notional          (mul0_product),
+      .o_leaves_valid      (mul_leaves_valid),
+      .o_leaves_notional   (leaves_product),
+      .o_fill_orig_valid   (fill_orig_valid),
+      .o_fill_orig_notional(fill_orig_product)
   );
 
   // R2: entry of 41; the leaves notional of both entries starts, because
@@ -381,6 +380,38 @@ module alb_risk
       stage_r[STAGE_ENTRY41-1].host, stage_r[STAGE_ENTRY41-1].dir, stage_r[STAGE_ENTRY41-1].msg_type
   ) ? table_q : '0;
 
+  // Undecided claims in the stages, for the owner search of R2 and R6
+  logic [STAGES-1:0] stage_claim;
+  logic [STAGES-1:0][PIPE_TAG_W-1:0] stage_tag;
+  logic [STAGES-1:0][PRICE_W-1:0] stage_price;
+
+  always_comb begin
+    for (int stage = 0; stage < STAGES; stage++) begin
+      stage_claim[stage] = stage_r[stage].valid && stage_r[stage].claim;
+      stage_tag[stage]   = stage_r[stage].tag;
+      stage_price[stage] = stage_r[stage].num.price;
+    end
+  end
+
+  // The stages from first_stage to last_stage that hold the claim of
+  // owner_tag, and its price
+  function automatic logic [STAGES-1:0] find_owner(
+      input logic [PIPE_TAG_W-1:0] owner_tag, input int first_stage, input int last_stage,
+      input logic [STAGES-1:0] claim, input logic [STAGES-1:0][PIPE_TAG_W-1:0] tag,
+      input logic [STAGES-1:0][PRICE_W-1:0] price, output logic [PRICE_W-1:0] owner_price);
+    logic [STAGES-1:0] match;
+    match = '0;
+    owner_price = '0;
+    for (int stage = 0; stage < STAGES; stage++) begin
+      if (stage >= first_stage && stage <= last_stage && claim[stage] &&
+          tag[stage] == owner_tag) begin
+        match[stage] = 1'b1;
+        owner_price  = price[stage];
+      end
+    end
+    return match;
+  endfunction
+
   // An insert that has claimed a key and not yet decided is still in the
   // stages; its price is the one its entry will carry. If it is refused the
   // key is absent and the report never uses that leaves notional.
@@ -392,15 +423,15 @@ module alb_risk
 
   always_comb begin
     for (int key = 0; key < 2; key++) begin
-      r2_owner_live[key]  = 1'b0;
-      r2_owner_price[key] = '0;
-      for (int stage = STAGE_ENTRY41; stage < STAGE_W - 1; stage++) begin
-        if (stage_r[stage].valid && stage_r[stage].claim &&
-            stage_r[stage].tag == r2_probe[key].owner_tag) begin
-          r2_owner_live[key]  = r2_probe[key].tentative && !r2_probe[key].found;
-          r2_owner_price[key] = stage_r[stage].num.price;
-        end
-      end
+      r2_owner_live[key] = (find_owner(
+        r2_probe[key].owner_tag,
+        STAGE_ENTRY41,
+        STAGE_W - 2,
+        stage_claim,
+        stage_tag,
+        stage_price,
+        r2_owner_price[key]
+      ) != '0) && r2_probe[key].tentative && !r2_probe[key].found;
     end
   end
 
@@ -424,321 +455,82 @@ module alb_risk
     r5.collar_ok = collar_within || (r5.band == '0);
   end
 
-  // R6: entries as every decided op left them (variant B). A report issued
-  // with a variant slot also applies the one op on its entries that has not
-  // decided (variant A). That op's change is already in its stage record.
-  risk_op_t r6_in;
-  risk_op_t r6_in_b;
-  risk_op_t r6;
-  risk_op_t r6_b;
+  // R6 and R7
+  risk_op_t [STAGE_W-2:STAGE_DELTA-1] r6_stages;
+  risk_op_t r6_stage;
+  risk_op_t r7;
   logic [1:0] r6_present;
   order_entry_t [1:0] r6_entry;
   logic [1:0][ORDER_INDEX_W-1:0] r6_index;
   logic [1:0] r6_owner_live;
-  logic [1:0] a_present;
-  order_entry_t [1:0] a_entry;
-  logic r6_variant;
-  logic [PIPE_TAG_W-1:0] r6_variant_tag;
-  logic [NOTIONAL_W-1:0] r6_leaves_notional;
-  logic [NOTIONAL_W-1:0] r6_leaves_notional_b;
-  order_probe_t [1:0] r6_probe;
 
-  assign r6_probe = {stage_r[STAGE_DELTA-1].orig, stage_r[STAGE_DELTA-1].ord};
+  // The owner search of R6 runs a cycle early, on the op at R5 and the
+  // claims one stage behind where they will be, and its result is
+  // registered. Every stage moves up by one each cycle, and a slot that R6
+  // fills behind a report was empty, so the registered stages are exact.
+  // This keeps the tag compares off the path from the W record into R6.
+  order_probe_t [1:0] r5_probe;
+  logic [1:0][STAGES-1:0] r5_owner_match;
+  logic [1:0][PRICE_W-1:0] r5_owner_price;
+  logic [1:0][STAGES-1:0] r6_owner_match_r;
+
+  assign r5_probe = {stage_r[STAGE_DELTA-2].orig, stage_r[STAGE_DELTA-2].ord};
 
   always_comb begin
     for (int key = 0; key < 2; key++) begin
-      r6_owner_live[key] = 1'b0;
-      for (int stage = STAGE_DELTA; stage < STAGE_W - 1; stage++) begin
-        if (stage_r[stage].valid && stage_r[stage].claim &&
-            stage_r[stage].tag == r6_probe[key].owner_tag) begin
-          r6_owner_live[key] = r6_probe[key].tentative;
-        end
-      end
+      r5_owner_match[key] = find_owner(
+        r5_probe[key].owner_tag,
+        STAGE_DELTA - 1,
+        STAGE_W - 3,
+        stage_claim,
+        stage_tag,
+        stage_price,
+        r5_owner_price[key]
+      );
+      if (!r5_probe[key].tentative) r5_owner_match[key] = '0;
     end
   end
-
-  always_comb begin
-    a_present = r6_present;
-    a_entry = r6_entry;
-    r6_variant = 1'b0;
-    r6_variant_tag = '0;
-    for (int stage = STAGE_DELTA; stage < STAGE_W - 1; stage++) begin
-      for (int key = 0; key < 2; key++) begin
-        if (stage_r[STAGE_DELTA-1].variant_slot && stage_r[stage].valid) begin
-          if (r6_owner_live[key] && stage_r[stage].claim &&
-              stage_r[stage].tag == r6_probe[key].owner_tag) begin
-            a_present[key] = 1'b1;
-            a_entry[key] = stage_r[stage].entry_new;
-            r6_variant = 1'b1;
-            r6_variant_tag = stage_r[stage].tag;
-          end
-          if (r6_present[key] && stage_r[stage].entry_write &&
-              stage_r[stage].entry_index == r6_index[key]) begin
-            a_entry[key] = stage_r[stage].entry_new;
-            r6_variant = 1'b1;
-            r6_variant_tag = stage_r[stage].tag;
-          end
-          for (int del = 0; del < 2; del++) begin
-            if (r6_present[key] && stage_r[stage].del_valid[del] &&
-                stage_r[stage].free_index[del] == r6_index[key]) begin
-              a_present[key] = 1'b0;
-              r6_variant = 1'b1;
-              r6_variant_tag = stage_r[stage].tag;
-            end
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    r6_in = stage_r[STAGE_DELTA-1];
-    r6_in.ord.found = a_present[0];
-    r6_in.orig.found = a_present[1];
-    r6_in.entry_ord = a_entry[0];
-    r6_in.entry_orig = a_entry[1];
-    r6_in.ord.attr.order_index = r6_index[0];
-    r6_in.orig.attr.order_index = r6_index[1];
-    r6_leaves_notional = (r6_in.exec_type == "E" || !a_present[0]) ? leaves_product[1] :
-                                                                     leaves_product[0];
-    r6_in_b = stage_r[STAGE_DELTA-1];
-    r6_in_b.ord.found = r6_present[0];
-    r6_in_b.orig.found = r6_present[1];
-    r6_in_b.entry_ord = r6_entry[0];
-    r6_in_b.entry_orig = r6_entry[1];
-    r6_in_b.ord.attr.order_index = r6_index[0];
-    r6_in_b.orig.attr.order_index = r6_index[1];
-    r6_leaves_notional_b = (r6_in_b.exec_type == "E" || !r6_present[0]) ? leaves_product[1] :
-                                                                          leaves_product[0];
-  end
-
-  risk_op_t r6_a;
-
-  alb_order_update u_update (
-      .i_op             (r6_in),
-      .i_leaves_notional(r6_leaves_notional),
-      .i_host_side      (cmd_r.data[224+:8]),
-      .o_op             (r6_a)
-  );
-
-  alb_order_update u_update_b (
-      .i_op             (r6_in_b),
-      .i_leaves_notional(r6_leaves_notional_b),
-      .i_host_side      (cmd_r.data[224+:8]),
-      .o_op             (r6_b)
-  );
-
-  always_comb begin
-    r6 = r6_a;
-    r6.variant = r6_variant;
-    r6.variant_tag = r6_variant_tag;
-    // Presence at L2 is resolved again from the decided view
-    r6.ord.found = r6_present[0];
-    r6.orig.found = r6_present[1];
-  end
-
-  // Variant B waits a cycle and then fills the empty slot behind the report
-  risk_op_t b_slot_r;
-  logic b_due;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      b_slot_r <= '0;
-    end else if (r6.valid && r6.variant_slot) begin
-      b_slot_r <= r6_b;
-      b_slot_r.valid <= 1'b0;
-      b_slot_r.alt_b <= 1'b1;
-      b_slot_r.variant <= r6_variant;
-      b_slot_r.variant_tag <= r6_variant_tag;
-    end
-  end
-
-  assign b_due = stage_r[6].valid && stage_r[6].variant_slot;
-
-  // Slot behind a replaced report: the end of its 41 entry, on that entry's
-  // own account and instrument. It reaches exposure like an op but makes no
-  // decision, and commits with the report.
-  risk_op_t orig_end_op;
-  logic orig_end_due;
-
-  assign orig_end_due = stage_r[6].valid && stage_r[6].del_valid[1];
-
-  always_comb begin
-    orig_end_op = '0;
-    orig_end_op.orig_end = 1'b1;
-    orig_end_op.tag = stage_r[6].tag;
-    orig_end_op.dir = stage_r[6].dir;
-    orig_end_op.session = stage_r[6].session;
-    orig_end_op.touch = 1'b1;
-    orig_end_op.account = stage_r[6].entry_orig.account;
-    orig_end_op.instrument = stage_r[6].entry_orig.instrument;
-    orig_end_op.buy = (stage_r[6].entry_orig.side == "1");
-    orig_end_op.d_open = -RISK_SUM_W'(stage_r[6].entry_orig.reservation);
-    if (orig_end_op.buy) orig_end_op.d_open_buy = -RISK_QSUM_W'(stage_r[6].entry_orig.open_qty);
-    else orig_end_op.d_open_sell = -RISK_QSUM_W'(stage_r[6].entry_orig.open_qty);
-  end
-
-  // R7: the gross change, one add ahead of the exposure stages
-  risk_op_t r7;
-
-  always_comb begin
-    r7 = stage_r[6];
-    r7.d_gross = r7.d_open + r7.d_filled;
-  end
-
-  // L0..L2: exposure, sessions and the decision
-  risk_op_t l0;
-  risk_op_t l1;
-  risk_op_t l2;
-
-  assign l0 = stage_r[STAGE_L0-1];
-  // At L2 every older op has decided. A report with two variants takes its
-  // table and index changes from the slot behind when the op it waited on
-  // did not commit, and its indices from the keys as resolved here, because
-  // an insert in flight had none at R6.
-  logic [1:0] l2_present;
-  logic [1:0][ORDER_INDEX_W-1:0] l2_index;
-
-  always_comb begin
-    l2 = stage_r[STAGE_L2-1];
-    if (l2.valid && l2.variant) begin
-      if (select_b) begin
-        l2.touch = stage_r[STAGE_L1-1].touch;
-        l2.entry_write = stage_r[STAGE_L1-1].entry_write;
-        l2.entry_new = stage_r[STAGE_L1-1].entry_new;
-        l2.del_valid = stage_r[STAGE_L1-1].del_valid;
-        l2.del_loc = stage_r[STAGE_L1-1].del_loc;
-        l2.acting_orig = stage_r[STAGE_L1-1].acting_orig;
-        l2.report_unknown = stage_r[STAGE_L1-1].report_unknown;
-        l2.report_malformed = stage_r[STAGE_L1-1].report_malformed;
-      end
-      l2.entry_index   = l2_index[l2.acting_orig];
-      l2.free_index[0] = l2_index[l2.acting_orig];
-      l2.free_index[1] = l2_index[1];
-    end
-  end
-
-  always_comb begin
-    l1 = stage_r[STAGE_L1-1];
-    l1.tick_ok = tick_multiple;
-    l1.lot_ok = lot_multiple;
-  end
-
-  logic exp_open_ok;
-  logic exp_gross_ok;
-  logic exp_position_ok;
-  logic [EXPOSURE_W-1:0] exp_open;
-  logic [EXPOSURE_W-1:0] exp_gross;
-  logic signed [QUANTITY_W-1:0] exp_net;
-  logic [QUANTITY_W-1:0] exp_open_buy;
-  logic [QUANTITY_W-1:0] exp_open_sell;
-  logic [NOTIONAL_W-1:0] exp_open_limit;
-  logic [NOTIONAL_W-1:0] exp_gross_limit;
-  logic commit;
-  logic exposure_commit;
-
-  // A report with two variants commits exposure in its own slot (A) when the
-  // op it waited on committed, and otherwise in the slot behind (B)
-  assign variant_applied = (out_r.valid && w.tag == stage_r[STAGE_L2-1].variant_tag) ?
-      (out_r.apply || out_r.commit_insert) : applied_r[stage_r[STAGE_L2-1].variant_tag];
-  assign select_b = stage_r[STAGE_L2-1].valid && stage_r[STAGE_L2-1].variant && !variant_applied;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      applied_r  <= '0;
-      select_b_r <= 1'b0;
+      r6_owner_match_r <= '0;
     end else begin
-      if (out_r.valid) applied_r[w.tag] <= out_r.apply || out_r.commit_insert;
-      select_b_r <= select_b;
+      for (int key = 0; key < 2; key++) begin
+        r6_owner_match_r[key] <= r5_owner_match[key] << 1;
+      end
     end
   end
 
-  assign exposure_commit = l2.orig_end ? (out_r.valid && out_r.apply) :
-      l2.alt_b ? (out_r.valid && out_r.apply && select_b_r) : (commit && !select_b);
+  always_comb begin
+    for (int key = 0; key < 2; key++) begin
+      r6_owner_live[key] = (r6_owner_match_r[key] != '0);
+    end
+  end
 
-  alb_exposure #(
-      .INSTRUMENTS(INSTRUMENTS)
-  ) u_exposure (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_sweep_valid   (sweep_instruments_r),
-      .i_sweep_index   (sweep_count_r[INSTR_W-1:0]),
-      .i_valid         (l0.valid || l0.orig_end || l0.alt_b),
-      .i_touch         (l0.touch),
-      .i_account       (l0.account),
-      .i_instrument    (l0.instrument[INSTR_W-1:0]),
-      .i_d_open        (l0.d_open),
-      .i_d_filled      (l0.d_filled),
-      .i_d_gross       (l0.d_gross),
-      .i_clear_filled  (l0.clear_filled),
-      .i_d_net         (l0.d_net),
-      .i_d_open_buy    (l0.d_open_buy),
-      .i_d_open_sell   (l0.d_open_sell),
-      .i_notional      (l0.notional),
-      .i_qty           (l0.num.qty),
-      .i_buy           (l0.buy),
-      .i_position_limit(l0.position_limit),
-      .o_open_ok       (exp_open_ok),
-      .o_gross_ok      (exp_gross_ok),
-      .o_position_ok   (exp_position_ok),
-      .o_open          (exp_open),
-      .o_gross         (exp_gross),
-      .o_net           (exp_net),
-      .o_open_buy      (exp_open_buy),
-      .o_open_sell     (exp_open_sell),
-      .o_open_limit    (exp_open_limit),
-      .o_gross_limit   (exp_gross_limit),
-      .i_commit        (exposure_commit),
-      .i_limit_we      (out_r.valid && out_r.limit_we),
-      .i_limit_account (stage_r[STAGE_W-1].account),
-      .i_limit_data    (cmd_r.data[0+:2*NOTIONAL_W])
-  );
+  always_comb begin
+    for (int stage = STAGE_DELTA - 1; stage < STAGE_W - 1; stage++) begin
+      r6_stages[stage] = stage_r[stage];
+    end
+  end
 
-  // Session state
-  logic [SEQ_W-1:0] expected;
-  logic [SEQ_W-1:0] expected_client;
-  logic [SEQ_W-1:0] expected_exchange;
-  logic stopped;
-  logic [31:0] tokens;
-  logic [15:0] token_rate;
-  logic [15:0] token_depth;
-  logic seq_write;
-  logic [SEQ_W-1:0] seq_value;
-  logic stop_set;
-  logic take_token;
-  logic session_write;
-
-  alb_session_state #(
-      .SESSIONS     (SESSIONS),
-      .RELEASE_DELAY(RELEASE_DELAY)
-  ) u_session (
-      .i_clk                 (i_clk),
-      .i_rst_n               (i_rst_n),
-      .i_select_session_valid(stage_r[STAGE_L0-2].valid),
-      .i_select_session      (stage_r[STAGE_L0-2].session),
-      .i_refill_valid        (l0.valid),
-      .i_session             (l2.session),
-      .i_dir                 (l2.dir),
-      .o_expected            (expected),
-      .o_expected_client     (expected_client),
-      .o_expected_exchange   (expected_exchange),
-      .o_stopped             (stopped),
-      .o_tokens              (tokens),
-      .o_rate                (token_rate),
-      .o_depth               (token_depth),
-      .i_seq_write           (seq_write),
-      .i_seq_value           (seq_value),
-      .i_stop                (stop_set),
-      .i_take_token          (take_token),
-      .i_host_write          (session_write),
-      .i_host_mask           (cmd_r.data[2:0]),
-      .i_host_client_seq     (cmd_r.data[32+:SEQ_W]),
-      .i_host_exchange_seq   (cmd_r.data[64+:SEQ_W]),
-      .i_host_rate           (cmd_r.data[96+:16]),
-      .i_host_depth          (cmd_r.data[128+:16]),
-      .i_release_valid       (i_release_valid),
-      .i_release_session     (i_release_session),
-      .o_stopped_all         (o_session_stopped)
+  alb_risk_r6 #(
+      .STAGE_DELTA(STAGE_DELTA),
+      .STAGE_W    (STAGE_W)
+  ) u_r6 (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_stage(r6_stages),
+      .i_owner_match({
+        r6_owner_match_r[1][STAGE_W-2:STAGE_DELTA], r6_owner_match_r[0][STAGE_W-2:STAGE_DELTA]
+      }),
+      .i_present(r6_present),
+      .i_entry(r6_entry),
+      .i_index(r6_index),
+      .i_leaves_notional(leaves_product),
+      .i_fill_notional_orig(fill_orig_product),
+      .i_host_side(cmd_r.data[224+:8]),
+      .o_stage(r6_stage),
+      .o_r7(r7)
   );
 
   // Free order indices
@@ -764,71 +556,49 @@ module alb_risk
       .i_push_index (free_push_index)
   );
 
-
-  // A claim that shares its place with an older claim has the place when
-  // that claim neither committed nor lost its own place. The older op is at W
-  // or has left it, so its outcome is known by tag.
-
-  assign w = stage_r[STAGE_W-1];
-
-  logic [TAGS-1:0] place_free_r;
-  logic w_place_free;
-  logic place_lost;
+  // L0..L2: exposure, sessions and the decision
+  risk_op_t [STAGE_W-1:STAGE_L0-2] l0_l2_stages;
+  risk_op_t l1;
   risk_op_t l2_placed;
-
-  assign w_place_free = !out_r.commit_insert && !w.no_slot;
+  logic [1:0] l2_present;
+  logic [1:0][ORDER_INDEX_W-1:0] l2_index;
 
   always_comb begin
-    logic before_free;
-    before_free = (out_r.valid && w.claim && w.tag == l2.place_tag) ? w_place_free :
-        place_free_r[l2.place_tag];
-    place_lost = l2.place_wait && !before_free;
-    l2_placed = l2;
-    l2_placed.no_slot = l2.no_slot || place_lost;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      place_free_r <= '0;
-    end else if (out_r.valid && w.claim) begin
-      place_free_r[w.tag] <= w_place_free;
+    for (int stage = STAGE_L0 - 2; stage < STAGE_W; stage++) begin
+      l0_l2_stages[stage] = stage_r[stage];
     end
   end
 
-  alb_risk_decide #(
-      .SESSIONS   (SESSIONS),
-      .INSTRUMENTS(INSTRUMENTS)
-  ) u_decide (
-      .i_op               (l2_placed),
-      .i_present          (l2_present),
-      .i_index            (l2_index),
-      .i_cmd              (cmd_r),
-      .i_expected         (expected),
-      .i_expected_client  (expected_client),
-      .i_expected_exchange(expected_exchange),
-      .i_stopped          (stopped),
-      .i_tokens           (tokens),
-      .i_token_rate       (token_rate),
-      .i_token_depth      (token_depth),
-      .i_open_ok          (exp_open_ok),
-      .i_gross_ok         (exp_gross_ok),
-      .i_position_ok      (exp_position_ok),
-      .i_open             (exp_open),
-      .i_gross            (exp_gross),
-      .i_net              (exp_net),
-      .i_open_buy         (exp_open_buy),
-      .i_open_sell        (exp_open_sell),
-      .i_open_limit       (exp_open_limit),
-      .i_gross_limit      (exp_gross_limit),
-      .i_free_avail_next  (free_avail_next),
-      .o_out              (out_nxt),
-      .o_commit           (commit),
-      .o_seq_write        (seq_write),
-      .o_seq_value        (seq_value),
-      .o_stop             (stop_set),
-      .o_take_token       (take_token),
-      .o_session_write    (session_write)
+  alb_risk_l0_l2 #(
+      .SESSIONS     (SESSIONS),
+      .INSTRUMENTS  (INSTRUMENTS),
+      .RELEASE_DELAY(RELEASE_DELAY),
+      .STAGE_L0     (STAGE_L0),
+      .STAGE_L1     (STAGE_L1),
+      .STAGE_L2     (STAGE_L2),
+      .STAGE_W      (STAGE_W)
+  ) u_l0_l2 (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_stage          (l0_l2_stages),
+      .i_out            (out_r),
+      .i_tick_multiple  (tick_multiple),
+      .i_lot_multiple   (lot_multiple),
+      .i_present        (l2_present),
+      .i_index          (l2_index),
+      .i_cmd            (cmd_r),
+      .i_free_avail_next(free_avail_next),
+      .i_sweep_valid    (sweep_instruments_r),
+      .i_sweep_index    (sweep_count_r[INSTR_W-1:0]),
+      .i_release_valid  (i_release_valid),
+      .i_release_session(i_release_session),
+      .o_session_stopped(o_session_stopped),
+      .o_l1             (l1),
+      .o_l2             (l2_placed),
+      .o_out            (out_nxt)
   );
+
+  assign w = stage_r[STAGE_W-1];
 
   // Stage registers
   always_ff @(posedge i_clk) begin
@@ -844,7 +614,7 @@ module alb_risk
       stage_r[3] <= stage_r[2];
       stage_r[4] <= stage_r[3];
       stage_r[5] <= r5;
-      stage_r[6] <= orig_end_due ? orig_end_op : b_due ? b_slot_r : r6;
+      stage_r[6] <= r6_stage;
       stage_r[7] <= r7;
       stage_r[8] <= stage_r[7];
       stage_r[9] <= l1;
@@ -897,6 +667,7 @@ module alb_risk
       o_dec[out_r.dir] = out_r.dec;
       o_dec[out_r.dir].seq = out_r.seq_ok ? out_r.ref_seq : '0;
       o_dec[out_r.dir].msg_type_str = reject_info_q.msg_type_str;
+      if (out_r.dir == DIR_CLIENT) o_dec[DIR_CLIENT].epoch = w.entry_new.origin_epoch;
     end
   end
 
@@ -951,11 +722,12 @@ module alb_risk
   assign o_rsp = out_r.rsp;
   assign o_cnt_inc = out_r.valid ? out_r.cnt : '0;
 
-  // Stage fields that the last stages do not read, and state bits above the
-  // mailbox fields
+  // Stage fields that the last stages do not read, state bits above the
+  // mailbox fields, the owner price that only R2 needs, and match bits of
+  // stages that R6 does not search
   logic unused_fields;
 
-  assign unused_fields = ^{l0, w, r1_entry};
+  assign unused_fields = ^{w, r1_entry, r5_owner_price, r6_owner_match_r};
 
 `ifndef SYNTHESIS
   initial begin
@@ -963,6 +735,36 @@ module alb_risk
       $error("alb_risk: PRICE_SCALE %0d outside 4 to 9", PRICE_SCALE);
     end
   end
+
+  // The owner search registered at R5 is the one that R6 would make
+  order_probe_t [1:0] r6_probe;
+  logic [1:0][STAGES-1:0] r6_owner_match;
+  logic [1:0][PRICE_W-1:0] r6_owner_price;
+
+  assign r6_probe = {stage_r[STAGE_DELTA-1].orig, stage_r[STAGE_DELTA-1].ord};
+
+  always_comb begin
+    for (int key = 0; key < 2; key++) begin
+      r6_owner_match[key] = find_owner(
+        r6_probe[key].owner_tag,
+        STAGE_DELTA,
+        STAGE_W - 2,
+        stage_claim,
+        stage_tag,
+        stage_price,
+        r6_owner_price[key]
+      );
+      if (!r6_probe[key].tentative) r6_owner_match[key] = '0;
+    end
+  end
+
+  logic unused_check;
+
+  assign unused_check = ^r6_owner_price;
+
+  a_owner_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r6_owner_match_r == r6_owner_match)
+  else $error("alb_risk: owner search registered at R5 differs from the one at R6");
 
   // Every op meets its number record and flag
   a_num_present :
@@ -979,7 +781,8 @@ module alb_risk
   a_arith_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (tick_valid == l1.valid) && (lot_valid == l1.valid) && (mul0_valid == r5.valid) &&
-    (collar_valid == r5.valid) && (mul_leaves_valid == {2{stage_r[STAGE_DELTA-1].valid}}))
+    (collar_valid == r5.valid) && (mul_leaves_valid == {2{stage_r[STAGE_DELTA-1].valid}}) &&
+    (fill_orig_valid == stage_r[STAGE_DELTA-1].valid))
   else $error("alb_risk: arithmetic result out of step with its op");
   a_host_num_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -994,16 +797,6 @@ module alb_risk
   a_pop_available :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_pop |-> free_avail)
   else $error("alb_risk: no free order index for an accepted order");
-  a_variant_slot_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_due |-> !r6.valid)
-  else $error("alb_risk: no empty slot behind a report with two variants");
-  a_variant_behind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (stage_r[STAGE_L2-1].valid && stage_r[STAGE_L2-1].variant) |-> stage_r[STAGE_L1-1].alt_b)
-  else $error("alb_risk: variant B not right behind its report");
-  a_orig_end_slot_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) orig_end_due |-> !r6.valid)
-  else $error("alb_risk: no empty slot behind a replaced report");
   a_no_op_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue_valid |-> !sweep_valid)
   else $error("alb_risk: op issued during the init sweep");
