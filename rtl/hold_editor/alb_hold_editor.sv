@@ -119,6 +119,9 @@ module alb_hold_editor
   // Cycle count for deadlines
   logic [TIME_W-1:0] now_r;
 
+  // Beats as stored
+  hold_beat_t hold_in;
+
   // Egress to scheduler
   logic [SESSIONS-1:0] busy;
   logic [SESSIONS-1:0] wanted;
@@ -159,6 +162,17 @@ module alb_hold_editor
     end
   end
 
+  // Only orders toward the exchange take their ClOrdID to the RefSeqNum map.
+  // The exchange direction clears it and the order mark at the input, so that
+  // synthesis drops those bits from every record stored below.
+  always_comb begin
+    hold_in = i_hold;
+    if (DIR != DIR_CLIENT) begin
+      hold_in.marks.order     = 1'b0;
+      hold_in.marks.cl_ord_id = '0;
+    end
+  end
+
   alb_hold_pages u_pages (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -185,7 +199,7 @@ module alb_hold_editor
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_hold_valid    (i_hold_valid),
-      .i_hold          (i_hold),
+      .i_hold          (hold_in),
       .i_flush_valid   (i_flush_valid),
       .i_flush_session (i_flush_session),
       .o_space_ok      (o_space_ok),
