@@ -16,6 +16,7 @@ module alb_hold_writer
     parameter int unsigned WQ_DEPTH = 8,
     localparam int unsigned CTX_W = $clog2(SESSIONS),
     localparam int unsigned DESC_COUNT_W = $clog2(DESC_DEPTH + 1),
+    localparam int unsigned DESC_PTR_W = $clog2(DESC_DEPTH),
     localparam int unsigned WQ_COUNT_W = $clog2(WQ_DEPTH + 1)
 ) (
     input logic i_clk,
@@ -122,6 +123,14 @@ module alb_hold_writer
   logic desc_full;
   logic desc_empty;
   logic desc_push;
+  logic desc_pop;
+  logic [DESC_PTR_W-1:0] desc_wr_ptr_r;
+  logic [DESC_PTR_W-1:0] desc_rd_ptr_r;
+  logic [DESC_PTR_W-1:0] desc_head;
+  logic [DESC_COUNT_W-1:0] desc_count_r;
+  hold_desc_t desc_rdata;
+  logic desc_bypass_r;
+  hold_desc_t desc_bypass_data_r;
   hold_desc_t desc;
 
   logic stream_valid_r;
@@ -582,28 +591,60 @@ module alb_hold_writer
     end
   end
 
-  assign o_wr_valid  = (wq_count_r != '0);
-  assign o_wr_line   = wq_r[wq_rd_ptr_r].line;
-  assign o_wr_data   = wq_r[wq_rd_ptr_r].data;
+  assign o_wr_valid = (wq_count_r != '0);
+  assign o_wr_line = wq_r[wq_rd_ptr_r].line;
+  assign o_wr_data = wq_r[wq_rd_ptr_r].data;
   assign o_wr_urgent = (wq_count_r >= WQ_COUNT_W'(WQ_DEPTH - 4));
   assign o_wr_pushed = wq_pushed_r;
-  assign o_wr_count  = wq_count_r;
+  assign o_wr_count = wq_count_r;
 
-  // Descriptor queue
-  alb_fifo #(
+  // Descriptor queue in RAM. The RAM is read at the slot that is the head
+  // after this cycle's pop, on a pop and in the cycle after a push into the
+  // head slot. It returns the old word when that slot is written in the same
+  // cycle, so such a push is bypassed.
+  assign desc_pop = i_desc_pop && !desc_empty;
+  assign desc_head = (desc_pop && desc_rd_ptr_r == DESC_PTR_W'(DESC_DEPTH - 1)) ? '0 :
+      desc_rd_ptr_r + DESC_PTR_W'(desc_pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      desc_wr_ptr_r <= '0;
+      desc_rd_ptr_r <= '0;
+      desc_count_r  <= '0;
+      desc_bypass_r <= 1'b0;
+    end else begin
+      if (desc_push) begin
+        desc_wr_ptr_r <= (desc_wr_ptr_r == DESC_PTR_W'(DESC_DEPTH - 1)) ? '0 : desc_wr_ptr_r + 1'b1;
+      end
+      desc_rd_ptr_r <= desc_head;
+      desc_count_r  <= desc_count_r + DESC_COUNT_W'(desc_push) - DESC_COUNT_W'(desc_pop);
+      desc_bypass_r <= desc_push && (desc_wr_ptr_r == desc_head);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (desc_push) begin
+      desc_bypass_data_r <= desc;
+    end
+  end
+
+  alb_ram_1r1w #(
       .DEPTH(DESC_DEPTH),
       .WIDTH($bits(hold_desc_t))
-  ) u_desc_fifo (
+  ) u_desc_ram (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (desc_push),
-      .i_data (desc),
-      .o_full (desc_full),
-      .i_pop  (i_desc_pop),
-      .o_data (o_desc),
-      .o_empty(desc_empty),
-      .o_count(desc_count)
+      .i_re   (desc_pop || desc_bypass_r),
+      .i_raddr(desc_head),
+      .o_rdata(desc_rdata),
+      .i_we   (desc_push),
+      .i_waddr(desc_wr_ptr_r),
+      .i_wdata(desc)
   );
+
+  assign desc_count   = desc_count_r;
+  assign desc_empty   = (desc_count_r == '0);
+  assign desc_full    = (desc_count_r == DESC_COUNT_W'(DESC_DEPTH));
+  assign o_desc       = desc_bypass_r ? desc_bypass_data_r : desc_rdata;
   assign o_desc_valid = !desc_empty;
 
   // Flow control and flags
@@ -671,6 +712,9 @@ module alb_hold_writer
   a_desc_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_push |-> !desc_full)
   else $error("alb_hold_writer: descriptor queue overflow");
+  a_desc_pop_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_desc_pop |-> !desc_empty)
+  else $error("alb_hold_writer: descriptor popped from an empty queue");
   // Sizes seen by the candidate tree are two cycles old, and in two cycles
   // the unfinished messages grow by two beats at most
   logic victim_near_largest;
