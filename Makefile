@@ -3,7 +3,7 @@
 .DEFAULT_GOAL := all
 
 include tools/tools.mk
-include tools/arith.mk tools/decimal.mk tools/pnr.mk tools/gates.mk
+include tools/arith.mk tools/decimal.mk tools/pnr.mk tools/gates.mk tools/hold.mk
 
 SEED  ?= 1
 TEST  ?=

@@ -24,5 +24,20 @@ pnr:
 	exit $$failed
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
-	@PNR_MAX_CELLS=$(or $(PNR_CELLS_$*),$(PNR_MAX_CELLS),40000) \
+	@PNR_MAX_CELLS=$(or $(PNR_CELLS_$*),$(PNR_MAX_CELLS),40000) SYNTH_KEEP_REGISTERS=$(PNR_KEEP_REGISTERS_$*) \
+	  PNR_X_DONT_CARE=$(PNR_X_DONT_CARE_$*) \
 	  tools/pnr_unit.sh $* $(PNR_TOP_$*) $(PNR_LIST_$*) $(PNR_BUILD)/$* $(PNR_PARAMS_$*)
+
+# Port timing of every unit from its synthesis alone (make pnr-ports), and
+# the SDC additions of the ports that a unit hands over through logic
+.PHONY: pnr-ports
+pnr-ports:
+	@mkdir -p $(PNR_BUILD)/ports
+	@for u in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory -s pnr-ports-$$u BUILD=$(BUILD) || exit 1; \
+	done
+	@python3 syn/pnr/port_delays.py syn/pnr/units.mk $(PNR_BUILD)/ports syn/pnr/ports | tee $(PNR_BUILD)/ports/handed.txt
+
+pnr-ports-%:
+	@SYNTH_PORT_REPORT=$(PNR_BUILD)/ports/$*.rpt $(SYNTH_SCRIPT) $(PNR_TOP_$*) $(PNR_LIST_$*) syn/pnr/constraint.sdc \
+	  $(PNR_BUILD)/ports/$* $(PNR_PARAMS_$*) > $(PNR_BUILD)/ports/$*.log 2>&1 || { tail -5 $(PNR_BUILD)/ports/$*.log; exit 1; }

@@ -12,6 +12,8 @@ cores=${NUM_CORES:-$(nproc)}
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 mkdir -p "$out"
 rm -f "$out/result.txt"
+# The constraints add the unit's own port delays
+export ALB_UNIT=$unit ALB_ROOT=$root
 summary=$out/summary.txt
 : > "$summary"
 
@@ -61,7 +63,7 @@ for m in $macros; do
 done
 gparams=()
 for p in "${params[@]}"; do gparams+=(-G "$p"); done
-TMPDIR=/tmp gatesyn ref --top "$top" -D ALB_ASAP7_MACROS "${gparams[@]}" \
+TMPDIR=/tmp gatesyn ref --top "$top" -D ALB_ASAP7_MACROS "${gparams[@]}" --findings "$out/ref_findings.txt" \
   $(printf -- '--lib %s ' "${libs[@]/#/$out/eq/}") -o "$out/eq/in/ref.v" "${files[@]}" \
   > "$out/eq/ref.log" 2>&1 || fail "reference failed" "$out/eq/ref.log"
 cp "$results/6_final.v" "$out/eq/in/routed.v"
@@ -69,6 +71,9 @@ liblist=$(printf "'%s', " "${libs[@]}")
 # A unit without a clock port (the order update) names no clock
 clocks="['i_clk']"
 grep -qE 'input[^;]*\bi_clk\b' "$out/eq/in/routed.v" || clocks="[]"
+# A unit may let the values that its RTL leaves open (x) take any value
+golden_x=free
+[ -n "${PNR_X_DONT_CARE:-}" ] && golden_x=dont_care
 cat > "$out/eq/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -77,11 +82,12 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [${liblist%, }]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: $clocks
 hints: ['in/stages']
 budget_wall_s: 3600
+threads: $cores
 JOB
 (cd "$out/eq" && eqcheck --config job.yaml > eq.log 2>&1)
 echo "equivalence_exit $?" >> "$summary"

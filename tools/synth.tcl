@@ -36,6 +36,13 @@ set threads [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 
 set_thread_count $threads
 set_design_rules -same_polarity
 set_reset_inputs i_rst_n
+# SYNTH_KEEP_REGISTERS keeps every register of the RTL under its own name and
+# moves none, so that equivalence can pair them one to one
+if {[info exists ::env(SYNTH_KEEP_REGISTERS)] && $::env(SYNTH_KEEP_REGISTERS) ne ""} {
+  set_keep_registers
+  set_register_policy keep
+  set_retiming -off
+}
 # Windows that are compared in parallel (in-flight keys, write-backs) stay in
 # registers; RAMs go through the wrappers, which map them to macros.
 set_memory_limit 16384
@@ -81,4 +88,45 @@ if {[info exists ::env(SYNTH_REPORT_TO)]} {
     }
     report_checks -to $pins -path_count 1 -format end -digits 0 >> $groups
   }
+}
+
+# SYNTH_PORT_REPORT names a file for the timing of each port bit: for an
+# output what drives it (a register, logic, or an input straight through) and
+# its latest arrival after the clock edge, for an input its latest path into
+# the unit, setup included. The port delays are set to zero for this report,
+# after the netlist is written.
+if {[info exists ::env(SYNTH_PORT_REPORT)]} {
+  set clock [lindex [all_clocks] 0]
+  set budget [get_property $clock period]
+  set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports i_clk]]
+  set_input_delay -clock [get_name $clock] 0 $data_inputs
+  set_output_delay -clock [get_name $clock] 0 [all_outputs]
+  set fh [open $::env(SYNTH_PORT_REPORT) w]
+  puts $fh "direction port driver ps"
+  foreach port [all_outputs] {
+    set driver register
+    foreach start [get_fanin -to $port -startpoints_only] {
+      if {[$start is_top_level_port]} {
+        set driver input
+        break
+      }
+    }
+    if {$driver eq "register"} {
+      foreach cell [get_fanin -to $port -only_cells] {
+        if {![regexp {^(DFF|INV|BUF|HB)} [get_property $cell ref_name]]} {
+          set driver logic
+          break
+        }
+      }
+    }
+    set slack [get_property $port slack_max]
+    set arrival [expr {$slack > 1e29 ? 0 : round($budget - $slack)}]
+    puts $fh "output [get_full_name $port] $driver $arrival"
+  }
+  foreach port $data_inputs {
+    set slack [get_property $port slack_max]
+    set arrival [expr {$slack > 1e29 ? 0 : round($budget - $slack)}]
+    puts $fh "input [get_full_name $port] - $arrival"
+  }
+  close $fh
 }
