@@ -12,6 +12,15 @@ set_input_delay -clock clk -min $io_min $data_inputs
 set_output_delay -clock clk -max $io_max [all_outputs]
 set_output_delay -clock clk -min $io_min [all_outputs]
 
+# Ports that a neighbouring unit drives or reads through logic take the
+# delay of that neighbour's path instead
+if {[info exists ::env(ALB_UNIT)] && [info exists ::env(ALB_ROOT)]} {
+  set handed [file join $::env(ALB_ROOT) syn pnr ports $::env(ALB_UNIT).sdc]
+  if {[file exists $handed]} {
+    source $handed
+  }
+}
+
 # Before placement the reset has no buffer tree yet, so only layout times it
 if {![info exists ::env(ALB_TIME_RESET)]} {
   set_false_path -from [get_ports i_rst_n]

@@ -1,0 +1,2 @@
+# Ports handed over through logic, with the delay of the neighbour's path (ps)
+set_output_delay -clock clk -max 780 [get_ports {o_avail_next}]

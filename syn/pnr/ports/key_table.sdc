@@ -1,0 +1,2 @@
+# Ports handed over through logic, with the delay of the neighbour's path (ps)
+set_input_delay -clock clk -max 280 [get_ports {i_wr_slot i_wr_way}]

@@ -121,6 +121,64 @@ laid out by their submodules. The order index, which no parameter brings
 under 40,000 cells and which has no submodules but its RAMs, is laid out at
 256 orders.
 
+### Port timing of the units
+
+`syn/pnr/constraint.sdc` gives every port of a unit 200 ps of the cycle
+outside it (20 ps as the minimum), which holds where the neighbouring unit
+has a register right behind the port. Many units hand their neighbour a
+value through logic, so `make pnr-ports` synthesizes every unit alone, takes
+for each output bit its arrival after the clock edge and for each input bit
+the latest path behind it, and follows each output through the RTL to the
+units that it reaches. An output bit that arrives later than 200 ps, or
+whose path and the one behind it pass 2,560 ps together, is timed by the
+neighbour: the output gets the path behind the input as its output delay,
+and the input gets the output's arrival as its input delay. Where the two
+paths pass the period together, the period is shared between them in
+proportion to their lengths, so that both units must shorten their side.
+The delays are written by unit to `syn/pnr/ports/`, and the constraints
+source the file of the unit being laid out. Every other port keeps 200 ps.
+
+The figures are those of the netlist as written, before layout buffers
+nets of high fan-out, so they run late. The ports timed by the neighbour
+are these (arrival of the latest output bit, and the longest path through
+both units, in ps):
+
+| Driving unit | Outputs | Reading unit | Arrival | Both paths |
+|---|---|---|---|---|
+| framer | `o_beat` | field decoder | 91 | 2,689 |
+| field decoder | `o_num`, `o_num_valid` | decimal | 787 | 3,231 |
+| field decoder | `o_op` | issue stage | 1,622 | 1,810 |
+| field decoder | `o_hold`, `o_hold_valid`, `o_ref` | RefSeqNum map | 967 | 1,441 |
+| field decoder | `o_hold_valid` | hold writer | 369 | 940 |
+| decimal | `o_rec` | risk numbers | 136 | 2,587 |
+| RefSeqNum map | `o_ref` | issue stage | 1,088 | 1,234 |
+| editor | `o_sent_client`, `o_sent_number`, `o_sent_seq_text`, `o_sent_session` | RefSeqNum map | 667 | 1,008 |
+| hold writer | `o_desc`, `o_desc_valid` | egress | 567 | 2,002 |
+| egress | `o_new_desc`, `o_new_deadline`, `o_new_valid`, `o_new_has_follower`, `o_new_line`, `o_wanted` | scheduler | 1,475 | 3,296 |
+| egress | `o_desc_pop` | hold writer | 918 | 1,698 |
+| scheduler | `o_busy`, `o_new_ready` | egress | 1,820 | 1,966 |
+| host admin | `o_ready` | egress | 632 | 1,135 |
+| host admin | `o_not_empty` | host registers | 246 | 539 |
+| host transmit | `o_x` | scheduler | 579 | 2,344 |
+| issue stage | `o_cmd` | key table | 271 | 471 |
+| issue stage | `o_mover_go` | order index | 1,449 | 1,771 |
+| order index | `o_mover_want` | issue stage | 793 | 1,954 |
+| exposure | `o_gross`, `o_gross_limit`, `o_gross_ok`, `o_net`, `o_open`, `o_open_buy`, `o_open_limit`, `o_open_ok`, `o_open_sell`, `o_position_ok` | decision | 1,612 | 2,354 |
+| free list | `o_avail_next` | decision | 259 | 1,039 |
+| order forwarding | `o_l2_index`, `o_l2_present` | decision | 1,461 | 2,091 |
+| session state | `o_depth`, `o_expected`, `o_expected_client`, `o_expected_exchange`, `o_rate`, `o_stopped`, `o_tokens` | decision | 807 | 2,089 |
+| decision | `o_seq_value`, `o_seq_write`, `o_session_write`, `o_stop`, `o_take_token` | session state | 1,355 | 2,272 |
+
+Four of these pass the period as written. The egress outputs into the
+scheduler (`o_new_desc`, `o_new_deadline`, `o_new_valid`) and the decoder's
+`o_num` into the decimal converter would need a register at the boundary.
+The framer's beats and the decimal records leave from registers already,
+and the path behind them in the decoder and the risk numbers (2,598 and
+2,451 ps as written) is that unit's own, which layout buffering has closed
+so far. Ports that meet the logic of the top, the hold buffers, lookup,
+the risk engine or the host unit outside every unit keep 200 ps, because
+that logic is in no layout.
+
 ## Measured results
 
 Each figure names the make target that measured it. The targets are the
