@@ -123,6 +123,14 @@ PNR_TOP_issue            := alb_issue
 PNR_LIST_issue           := syn/pnr/lookup.f
 PNR_PARAMS_issue         := SESSIONS=8 WINDOW=32
 PNR_CELLS_issue          := 80000
+# Its registers keep their RTL names through synthesis, with no retiming, and
+# the values that its RTL leaves open may take any value in the equivalence
+# check: a read past the end of the seven-entry record queue, which the count
+# never lets through, and choices in the reciprocal dividers that the
+# reference leaves as x where no arm applies. Without these the proof ends
+# undecided.
+PNR_KEEP_REGISTERS_issue := 1
+PNR_X_DONT_CARE_issue    := 1
 
 # The order index has no submodule but its RAMs, and its logic (claims by
 # tag, the write window and the stash) does not shrink with ORDERS: 149,000
