@@ -197,6 +197,7 @@ requirements' figures.
 | synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -525 ps (the risk engine's W stage record into its variant slot and R6); with the layout buffering that synthesis estimates, missed by 6 ps on the notional multiplier's leaf product (known issue 8) | `make synth` |
 | synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -478 ps (the same risk engine paths); estimate met with 49 ps to spare (known issue 8) | `make synth` |
 | cells, default build | | 1,102,777 cells (2,115 macros), 208,753 registers, 759,573 um2 | `make synth` |
+| registers of one hold buffer, default build, synthesized alone | | client direction 31,145 (41,161 before the descriptor queue moved to the RAM wrapper), exchange direction 30,376 (42,602 before the ClOrdID left its marks and the queue moved) | `make synth-hold` |
 | cells, smallest build | | 957,082 cells (306 macros), 199,512 registers, 242,858 um2 | `make synth` |
 | layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | 29 of 30 units meet every target. On this build the field decoder, exposure unit, scheduler, egress, issue stage, editor (client out), order mover, order update, decision, host reject generator, hold writer, order forwarding and host transmit units were laid out again and the RefSeqNum map for the first time; the five units with register-file macros route clean with their macros set on the M5 track grid. The order index, laid out at 256 orders, routes with no violation but misses setup at the slow corner by 43 ps (known issue 7) | `make pnr` |
 | equivalence of each routed netlist with its RTL | proven | proven for every clean unit but the issue stage, and for the order index; undecided for the issue stage (known issue 7) | `make pnr` |
@@ -332,8 +333,3 @@ that it does not fail CI while any other failure does.
     client op that passes an earlier exchange op. An exchange op that passes an
     earlier client op is not flagged, because a client op waiting for a reject
     credit is allowed to be passed.
-16. The ClOrdID of a client D or G rides in the edit marks of its message to
-    exchange out, where the RefSeqNum map keeps it (161 bits a message). In
-    `make synth` each direction's hold buffer grew by about 7,000 registers
-    with it, the exchange direction too, which carries the field as zeros.
-    Carrying it in the client direction only would save half of that.
