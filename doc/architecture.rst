@@ -583,11 +583,11 @@ length, edit marks, garbled, overflow). The egress pairs descriptors with
 decisions in order, discarding garbled messages without one, and reads the
 first line of each message ahead of its decision.
 
-The 32 descriptors wait in a register file behind the RAM wrapper rather
-than in registers. The wrapper has one cycle of read latency, so the writer
-reads the slot that will be the head after this cycle's pop, and a
-descriptor pushed into that very slot is taken from a bypass register for
-its first cycle. A descriptor is therefore visible to the egress one cycle
+The 32 descriptors wait behind the RAM wrapper (six register-file macros on
+ASAP7) rather than in registers. The wrapper has one cycle of read latency,
+so the writer reads the slot that will be the head after this cycle's pop,
+and a descriptor pushed into that very slot is taken from a bypass register
+for its first cycle. A descriptor is therefore visible to the egress one cycle
 after its push, as before. Only client orders need their ClOrdID in the
 marks (the RefSeqNum map keeps it for exchange out), so the exchange
 direction's hold buffer clears it and the order mark at its input, and
