@@ -48,9 +48,6 @@ PNR_PARAMS_editor     := SESSIONS=8 OUTPUT=1
 PNR_TOP_hold_writer    := alb_hold_writer
 PNR_LIST_hold_writer   := syn/hold/hold.f
 PNR_PARAMS_hold_writer := SESSIONS=8
-# The writer is 65,200 cells at the smallest build, with the ClOrdID in the
-# marks of every held message, so it gets a higher cell limit
-PNR_CELLS_hold_writer  := 70000
 
 PNR_TOP_hold_sched     := alb_hold_sched
 PNR_LIST_hold_sched    := syn/hold/hold.f
