@@ -177,7 +177,10 @@ and the path behind them in the decoder and the risk numbers (2,598 and
 2,451 ps as written) is that unit's own, which layout buffering has closed
 so far. Ports that meet the logic of the top, the hold buffers, lookup,
 the risk engine or the host unit outside every unit keep 200 ps, because
-that logic is in no layout.
+that logic is in no layout. So do the ports of the units that sit inside
+another unit (the reciprocal dividers in the issue stage, the token refill in
+the session state, the arithmetic units in the risk arithmetic and the order
+mover in the order index), whose neighbour is their parent's own logic.
 
 ## Measured results
 
