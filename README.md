@@ -203,7 +203,7 @@ requirements' figures.
 | registers of one hold buffer, default build, synthesized alone | | client direction 31,145 (41,161 before the descriptor queue moved to the RAM wrapper), exchange direction 30,376 (42,602 before the ClOrdID left its marks and the queue moved) | `make synth-hold` |
 | cells, smallest build | | 957,082 cells (306 macros), 199,512 registers, 242,858 um2 | `make synth` |
 | layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | 29 of 30 units meet every target. On this build the field decoder, exposure unit, scheduler, egress, issue stage, editor (client out), order mover, order update, decision, host reject generator, hold writer, order forwarding and host transmit units were laid out again and the RefSeqNum map for the first time; the five units with register-file macros route clean with their macros set on the M5 track grid. The order index, laid out at 256 orders, routes with no violation but misses setup at the slow corner by 43 ps (known issue 7) | `make pnr` |
-| equivalence of each routed netlist with its RTL | proven | proven for every clean unit but the issue stage, and for the order index; undecided for the issue stage (known issue 7) | `make pnr` |
+| equivalence of each routed netlist with its RTL | proven | proven for every clean unit and for the order index. The issue stage, laid out again with its registers kept by name and its port delays from its neighbours, routes clean (setup slack 397.7 ps slow and 719.7 ps fast, hold 64.2 and 26.3 ps) and is proven equal in 63 s, with the x values of its RTL taken as don't care (known issue 7); the whole run took 5.5 minutes on 3 cores | `make pnr`, `make pnr-issue` |
 | gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes on the netlist (104 checks); every control output known in the 2,747 cycles after reset | `make gates` |
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
 | mutants | all killed or proved equal, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
@@ -287,11 +287,13 @@ that it does not fail CI while any other failure does.
    corner by 43 ps: the path from its bucket register through the window and
    claim compares takes 1,829 ps after 574 ps of clock tree at the launching
    register, against an output delay of 200 ps. Two earlier packings missed
-   by 109 ps (40%) and 68 ps with 18 violations (55%). The issue stage
-   routes clean and meets the clock at both corners, but its equivalence
-   check ends undecided after 17 minutes (no relation found between the
-   registers around the new record queue head), and naming the reset gave
-   no result within 25 minutes. The lookup and risk glue cannot be laid out
+   by 109 ps (40%) and 68 ps with 18 violations (55%). The issue stage's
+   equivalence check decides only where the x values of its RTL may take any
+   value: its seven-entry record queue can be read past its end (an x in the
+   reference, never reached because the count holds the read back), and
+   with that x free the check found no relation between the registers
+   around the record queue head in 17 minutes, with the reset named or its
+   registers kept by name. The lookup and risk glue cannot be laid out
    apart from their submodules, and the editor is laid out for client out
    only. Equivalence runs per unit, with registers matched freely rather
    than one to one, and not on the whole gate.
