@@ -290,10 +290,11 @@ that it does not fail CI while any other failure does.
    by 109 ps (40%) and 68 ps with 18 violations (55%). The issue stage's
    equivalence check decides only where the x values of its RTL may take any
    value: its seven-entry record queue can be read past its end (an x in the
-   reference, never reached because the count holds the read back), and
-   with that x free the check found no relation between the registers
-   around the record queue head in 17 minutes, with the reset named or its
-   registers kept by name. The lookup and risk glue cannot be laid out
+   reference, never reached because the count holds the read back). With
+   that x free, the check found no relation between the registers around the
+   record queue head: undecided after 17 minutes as synthesized before, after
+   15 minutes with the registers kept by name, and without a result in 25
+   minutes with the reset named. The lookup and risk glue cannot be laid out
    apart from their submodules, and the editor is laid out for client out
    only. Equivalence runs per unit, with registers matched freely rather
    than one to one, and not on the whole gate.
