@@ -293,8 +293,8 @@ that it does not fail CI while any other failure does.
    reference, never reached because the count holds the read back). With
    that x free, the check found no relation between the registers around the
    record queue head: undecided after 17 minutes as synthesized before, after
-   15 minutes with the registers kept by name, and without a result in 25
-   minutes with the reset named. The lookup and risk glue cannot be laid out
+   15 minutes with the registers kept by name (on the synthesized netlist),
+   and without a result in 25 minutes with the reset named. The lookup and risk glue cannot be laid out
    apart from their submodules, and the editor is laid out for client out
    only. Equivalence runs per unit, with registers matched freely rather
    than one to one, and not on the whole gate.
