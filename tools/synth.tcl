@@ -37,7 +37,7 @@ set_thread_count $threads
 set_design_rules -same_polarity
 set_reset_inputs i_rst_n
 # SYNTH_KEEP_REGISTERS keeps every register of the RTL under its own name and
-# moves none, so that equivalence can pair them one to one
+# moves none, so that equivalence finds each one under its RTL name
 if {[info exists ::env(SYNTH_KEEP_REGISTERS)] && $::env(SYNTH_KEEP_REGISTERS) ne ""} {
   set_keep_registers
   set_register_policy keep
@@ -97,7 +97,7 @@ if {[info exists ::env(SYNTH_REPORT_TO)]} {
 # after the netlist is written.
 if {[info exists ::env(SYNTH_PORT_REPORT)]} {
   set clock [lindex [all_clocks] 0]
-  set budget [get_property $clock period]
+  set clock_period [get_property $clock period]
   set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports i_clk]]
   set_input_delay -clock [get_name $clock] 0 $data_inputs
   set_output_delay -clock [get_name $clock] 0 [all_outputs]
@@ -120,12 +120,12 @@ if {[info exists ::env(SYNTH_PORT_REPORT)]} {
       }
     }
     set slack [get_property $port slack_max]
-    set arrival [expr {$slack > 1e29 ? 0 : round($budget - $slack)}]
+    set arrival [expr {$slack > 1e29 ? 0 : round($clock_period - $slack)}]
     puts $fh "output [get_full_name $port] $driver $arrival"
   }
   foreach port $data_inputs {
     set slack [get_property $port slack_max]
-    set arrival [expr {$slack > 1e29 ? 0 : round($budget - $slack)}]
+    set arrival [expr {$slack > 1e29 ? 0 : round($clock_period - $slack)}]
     puts $fh "input [get_full_name $port] - $arrival"
   }
   close $fh
