@@ -197,12 +197,12 @@ requirements' figures.
 | first forwarded byte with all sessions completing in phase | 28 cycles or the follower bound | 130 cycles at seed 1 and 78 at seed 2; 503 and 181 orders past their bound (worst 91 and 38 cycles past), missed, known issue 1 | `make test TEST=in_phase` |
 | input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 41 cycles at the burst's end, where the output still owes 1,528 beats (known issue 3) | `make test TEST=line_rate_burst` |
 | order table filled with random ClOrdIDs | no table full below 90% of ORDERS | none at 1,024 and 8,192 orders; only the test's two forced stash overflows are refused | `make test TEST=order_occupancy` |
-| synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -525 ps (the risk engine's W stage record into its variant slot and R6); with the layout buffering that synthesis estimates, missed by 6 ps on the notional multiplier's leaf product (known issue 8) | `make synth` |
-| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -478 ps (the same risk engine paths); estimate met with 49 ps to spare (known issue 8) | `make synth` |
-| cells, default build | | 1,102,777 cells (2,115 macros), 208,753 registers, 759,573 um2 | `make synth` |
+| synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -606 ps (the client scheduler's session register into its segment growth and quantum registers); with the layout buffering that synthesis estimates, met with 4 ps to spare (known issue 8) | `make synth` |
+| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -420 ps (the risk engine's stage record into its B slot); estimate met with 4 ps to spare (known issue 8) | `make synth` |
+| cells, default build | | 1,025,783 cells (2,127 macros), 186,513 registers, 750,701 um2 | `make synth` |
 | registers of one hold buffer, default build, synthesized alone | | client direction 31,145 (41,161 before the descriptor queue moved to the RAM wrapper), exchange direction 30,376 (42,602 before the ClOrdID left its marks and the queue moved) | `make synth-hold` |
-| cells, smallest build | | 957,082 cells (306 macros), 199,512 registers, 242,858 um2 | `make synth` |
-| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | 29 of 30 units meet every target. On this build the field decoder, exposure unit, scheduler, egress, issue stage, editor (client out), order mover, order update, decision, host reject generator, hold writer, order forwarding and host transmit units were laid out again and the RefSeqNum map for the first time; the five units with register-file macros route clean with their macros set on the M5 track grid. The order index, laid out at 256 orders, routes with no violation but misses setup at the slow corner by 43 ps (known issue 7) | `make pnr` |
+| cells, smallest build | | 888,119 cells (318 macros), 177,272 registers, 234,885 um2 | `make synth` |
+| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | 29 of 30 units meet every target. On this build the field decoder, exposure unit, scheduler, egress, issue stage, editor (client out), order mover, order update, decision, host reject generator, hold writer, order forwarding and host transmit units were laid out again and the RefSeqNum map for the first time; the five units with register-file macros route clean with their macros set on the M5 track grid. The order index, laid out at 256 orders, routes with no violation but misses setup at the slow corner by 43 ps (known issue 7). After the descriptor queue moved into RAM and the port delays came by unit, the issue stage and the hold writer (22,406 cells with six register-file macros) were laid out again and meet every target; the hold writer has 562.3 ps of setup slack slow and 718.2 ps fast, and 73.8 and 33.5 ps of hold slack. The other units were not laid out again with their port delays | `make pnr`, `make pnr-issue`, `make pnr-hold_writer` |
 | equivalence of each routed netlist with its RTL | proven | proven for every clean unit and for the order index. The issue stage, laid out again with its registers kept by name and its port delays from its neighbours, routes clean (setup slack 397.7 ps slow and 719.7 ps fast, hold 64.2 and 26.3 ps) and is proven equal in 63 s, with the x values of its RTL taken as don't care (known issue 7); the whole run took 5.5 minutes on 3 cores | `make pnr`, `make pnr-issue` |
 | gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes on the netlist (104 checks); every control output known in the 2,747 cycles after reset | `make gates` |
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
@@ -214,14 +214,14 @@ Cells and registers by unit, from `make synth`:
 
 | Unit | Cells, default | Registers, default | Macros, default | Cells, smallest | Registers, smallest | Macros, smallest |
 |---|---|---|---|---|---|---|
-| lookup | 291,406 | 41,589 | 1,452 | 243,030 | 40,888 | 166 |
-| risk | 271,877 | 58,286 | 542 | 217,280 | 48,078 | 86 |
-| hold, exchange direction | 188,590 | 42,602 | 13 | 158,291 | 38,467 | 4 |
-| hold, client direction | 188,737 | 41,162 | 12 | 154,840 | 36,319 | 4 |
-| host | 55,324 | 11,046 | 16 | 62,242 | 13,239 | 12 |
-| decimal (each) | 23,548 | 2,946 | 9 | 32,089 | 7,292 | 0 |
-| field decoder (each) | 25,690 | 3,558 | 15 | 25,782 | 3,499 | 15 |
-| framer (each) | 1,284 | 260 | 0 | 828 | 204 | 0 |
+| lookup | 286,547 | 41,589 | 1,452 | 243,924 | 40,888 | 166 |
+| risk | 270,025 | 58,286 | 542 | 218,633 | 48,078 | 86 |
+| hold, client direction | 156,419 | 31,147 | 18 | 120,658 | 26,304 | 10 |
+| hold, exchange direction | 149,397 | 30,377 | 19 | 118,859 | 26,242 | 10 |
+| host | 54,899 | 11,046 | 16 | 63,375 | 13,239 | 12 |
+| decimal (each) | 23,462 | 2,946 | 9 | 32,158 | 7,292 | 0 |
+| field decoder (each) | 25,780 | 3,558 | 15 | 25,947 | 3,499 | 15 |
+| framer (each) | 1,306 | 260 | 0 | 833 | 204 | 0 |
 | RefSeqNum map | 693 | 693 | 32 | 687 | 687 | 4 |
 
 ## Known issues
@@ -298,18 +298,18 @@ that it does not fail CI while any other failure does.
    apart from their submodules, and the editor is laid out for client out
    only. Equivalence runs per unit, with registers matched freely rather
    than one to one, and not on the whole gate.
-8. Synthesis of the netlist as written misses 2,560 ps by 525 ps at the
-   default build and 478 ps at the smallest (`make synth`). The worst paths
-   are unbuffered fan-out in the risk engine, from its W stage record into
-   the variant slot and R6, through about 60 cells with nets of up to 29
-   loads. With the buffering that layout adds, the estimate meets the clock
-   at the smallest build with 49 ps to spare and misses it at the default
-   build by 6 ps, on the final adder of a leaf product of the notional
-   multiplier. That path did not change in this build, and the multiplier
-   laid out alone meets the clock. Several paths sit within about 10 ps of
-   the clock in the estimate, so small changes elsewhere move the worst one:
-   the run before the exposure change of this build missed by 9 ps on the
-   exposure unit's position sum, which that change shortened.
+8. Synthesis of the netlist as written misses 2,560 ps by 606 ps at the
+   default build and 420 ps at the smallest (`make synth`). At the default
+   build the worst paths are unbuffered fan-out in the client scheduler, from
+   its pending session register into its segment growth, run session and
+   quantum registers; at the smallest they are in the risk engine, from its
+   stage record into its B slot. With the buffering that layout adds, the
+   estimate meets the clock at both builds with 4 ps to spare. Several paths
+   sit within about 10 ps of the clock in the estimate, so small changes
+   elsewhere move the worst one: before the hold buffers' descriptors moved
+   into RAM, the default build missed by 6 ps on the final adder of a leaf
+   product of the notional multiplier (which laid out alone meets the
+   clock), and the smallest met it with 49 ps to spare.
 9. The editors' 34 counters are still held in registers (2,560 bits per
    editor), because the session of a message's first beat on client out is
    not known a cycle ahead. The other per-session state of the editors is in
