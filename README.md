@@ -98,7 +98,9 @@ make coverage    # line and branch coverage of the RTL and the test plan's cover
 make formal      # proofs at small sizes
 make mutants     # deliberate test bugs, each run on a copy against its test
 make synth       # synthesis of the default and smallest builds at the slow ASAP7 corner
+make synth-hold  # one hold buffer of each direction alone, registers by submodule
 make pnr         # layout of each unit at the smallest build, both corners, with equivalence
+make pnr-ports   # port timing of each unit, and the port delays of syn/pnr/ports
 make gates       # one top-level test on the synthesized smallest build, from X
 make exposure-long  # exposure at every drained point of 2 million messages
 ```
