@@ -5,8 +5,7 @@ Reads the port report of every unit (direction, port bit, driver, ps) from a
 folder and follows the port connections of the RTL down from the top through
 the modules that are not laid out. Where an output bit that logic drives
 reaches an input of another unit (an output bit that arrives later than the
-port delay of the constraints, or whose path and the one behind it together
-pass the period), the input takes its arrival as input delay
+port delay of the constraints), the input takes its arrival as input delay
 and the output takes the path behind the input as output delay. Bits pair one
 to one where both ends are tied to a whole net of the same width; elsewhere
 each bit takes the latest of the bus. Where the two paths together pass the
@@ -147,7 +146,7 @@ def main():
                     paired = whole and reader_whole and len(reader_bits) == len(bits)
                     targets = [reader_bits[index]] if paired else list(reader_bits.values())
                     behind = max(t[2] for t in targets)
-                    if arrival <= IO_PS and arrival + behind <= PERIOD_PS:
+                    if arrival <= IO_PS:
                         continue
                     given = arrival if paired else max(b[2] for b in bits.values())
                     kept_behind, kept_given = behind, given

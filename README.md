@@ -131,9 +131,8 @@ has a register right behind the port. Many units hand their neighbour a
 value through logic, so `make pnr-ports` synthesizes every unit alone, takes
 for each output bit its arrival after the clock edge and for each input bit
 the latest path behind it, and follows each output through the RTL to the
-units that it reaches. An output bit that arrives later than 200 ps, or
-whose path and the one behind it pass 2,560 ps together, is timed by the
-neighbour: the output gets the path behind the input as its output delay,
+units that it reaches. An output bit that arrives later than 200 ps is
+timed by the neighbour: the output gets the path behind the input as its output delay,
 and the input gets the output's arrival as its input delay. Where the two
 paths pass the period together, the period is shared between them in
 proportion to their lengths, so that both units must shorten their side.
@@ -147,12 +146,10 @@ both units, in ps):
 
 | Driving unit | Outputs | Reading unit | Arrival | Both paths |
 |---|---|---|---|---|
-| framer | `o_beat` | field decoder | 91 | 2,689 |
 | field decoder | `o_num`, `o_num_valid` | decimal | 787 | 3,231 |
 | field decoder | `o_op` | issue stage | 1,622 | 1,810 |
 | field decoder | `o_hold`, `o_hold_valid`, `o_ref` | RefSeqNum map | 967 | 1,441 |
 | field decoder | `o_hold_valid` | hold writer | 369 | 940 |
-| decimal | `o_rec` | risk numbers | 136 | 2,587 |
 | RefSeqNum map | `o_ref` | issue stage | 1,088 | 1,234 |
 | editor | `o_sent_client`, `o_sent_number`, `o_sent_seq_text`, `o_sent_session` | RefSeqNum map | 667 | 1,008 |
 | hold writer | `o_desc`, `o_desc_valid` | egress | 567 | 2,002 |
@@ -171,18 +168,21 @@ both units, in ps):
 | session state | `o_depth`, `o_expected`, `o_expected_client`, `o_expected_exchange`, `o_rate`, `o_stopped`, `o_tokens` | decision | 807 | 2,089 |
 | decision | `o_seq_value`, `o_seq_write`, `o_session_write`, `o_stop`, `o_take_token` | session state | 1,355 | 2,272 |
 
-Four of these pass the period as written. The egress outputs into the
-scheduler (`o_new_desc`, `o_new_deadline`, `o_new_valid`) and the decoder's
-`o_num` into the decimal converter would need a register at the boundary.
-The framer's beats and the decimal records leave from registers already,
-and the path behind them in the decoder and the risk numbers (2,598 and
-2,451 ps as written) is that unit's own, which layout buffering has closed
-so far. Ports that meet the logic of the top, the hold buffers, lookup,
-the risk engine or the host unit outside every unit keep 200 ps, because
-that logic is in no layout. So do the ports of the units that sit inside
-another unit (the reciprocal dividers in the issue stage, the token refill in
-the session state, the arithmetic units in the risk arithmetic and the order
-mover in the order index), whose neighbour is their parent's own logic.
+Two of these pass the period as written, and there the period is shared:
+the egress outputs into the scheduler (`o_new_desc`, `o_new_deadline`,
+`o_new_valid`) and the decoder's `o_num` into the decimal converter. The
+egress and the scheduler were laid out with the shared period and meet it.
+An output that leaves a register keeps 200 ps even where the path behind it
+in the neighbour is long (the framer's beats into the decoder, 2,598 ps as
+written, and the decimal records into the risk numbers, 2,451 ps), because
+that path is the neighbour's own.
+
+Ports that meet the logic of the top, the hold buffers, lookup, the risk
+engine or the host unit outside every unit keep 200 ps, because that logic
+is in no layout. So do the ports of the units that sit inside another unit
+(the reciprocal dividers in the issue stage, the token refill in the session
+state, the arithmetic units in the risk arithmetic and the order mover in
+the order index), whose neighbour is their parent's own logic.
 
 ## Measured results
 
