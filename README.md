@@ -171,7 +171,12 @@ both units, in ps):
 Two of these pass the period as written, and there the period is shared:
 the egress outputs into the scheduler (`o_new_desc`, `o_new_deadline`,
 `o_new_valid`) and the decoder's `o_num` into the decimal converter. The
-egress and the scheduler were laid out with the shared period and meet it.
+egress, scheduler, field decoder and decimal converter were laid out with
+the shared period and meet it. Pairs are timed one at a time, so a path
+that crosses a unit through logic alone is shared twice: the exposure
+unit's `o_gross_ok` through the decision's `o_take_token` into the session
+state leaves the decision too little (known issue 16), and a register at
+either port would settle it.
 An output that leaves a register keeps 200 ps even where the path behind it
 in the neighbour is long (the framer's beats into the decoder, 2,598 ps as
 written, and the decimal records into the risk numbers, 2,451 ps), because
