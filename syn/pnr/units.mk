@@ -48,9 +48,6 @@ PNR_PARAMS_editor     := SESSIONS=8 OUTPUT=1
 PNR_TOP_hold_writer    := alb_hold_writer
 PNR_LIST_hold_writer   := syn/hold/hold.f
 PNR_PARAMS_hold_writer := SESSIONS=8
-# The writer is 65,200 cells at the smallest build, with the ClOrdID in the
-# marks of every held message, so it gets a higher cell limit
-PNR_CELLS_hold_writer  := 70000
 
 PNR_TOP_hold_sched     := alb_hold_sched
 PNR_LIST_hold_sched    := syn/hold/hold.f
@@ -123,6 +120,14 @@ PNR_TOP_issue            := alb_issue
 PNR_LIST_issue           := syn/pnr/lookup.f
 PNR_PARAMS_issue         := SESSIONS=8 WINDOW=32
 PNR_CELLS_issue          := 80000
+# Its registers keep their RTL names through synthesis, with no retiming, and
+# the values that its RTL leaves open may take any value in the equivalence
+# check: a read past the end of the seven-entry record queue, which the count
+# never lets through, and choices in the reciprocal dividers that the
+# reference leaves as x where no arm applies. Without these the proof ends
+# undecided.
+PNR_KEEP_REGISTERS_issue := 1
+PNR_X_DONT_CARE_issue    := 1
 
 # The order index has no submodule but its RAMs, and its logic (claims by
 # tag, the write window and the stash) does not shrink with ORDERS: 149,000

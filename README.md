@@ -98,7 +98,9 @@ make coverage    # line and branch coverage of the RTL and the test plan's cover
 make formal      # proofs at small sizes
 make mutants     # deliberate test bugs, each run on a copy against its test
 make synth       # synthesis of the default and smallest builds at the slow ASAP7 corner
+make synth-hold  # one hold buffer of each direction alone, registers by submodule
 make pnr         # layout of each unit at the smallest build, both corners, with equivalence
+make pnr-ports   # port timing of each unit, and the port delays of syn/pnr/ports
 make gates       # one top-level test on the synthesized smallest build, from X
 make exposure-long  # exposure at every drained point of 2 million messages
 ```
@@ -121,6 +123,72 @@ laid out by their submodules. The order index, which no parameter brings
 under 40,000 cells and which has no submodules but its RAMs, is laid out at
 256 orders.
 
+### Port timing of the units
+
+`syn/pnr/constraint.sdc` gives every port of a unit 200 ps of the cycle
+outside it (20 ps as the minimum), which holds where the neighbouring unit
+has a register right behind the port. Many units hand their neighbour a
+value through logic, so `make pnr-ports` synthesizes every unit alone, takes
+for each output bit its arrival after the clock edge and for each input bit
+the latest path behind it, and follows each output through the RTL to the
+units that it reaches. An output bit that arrives later than 200 ps is
+timed by the neighbour: the output gets the path behind the input as its output delay,
+and the input gets the output's arrival as its input delay. Where the two
+paths pass the period together, the period is shared between them in
+proportion to their lengths, so that both units must shorten their side.
+The delays are written by unit to `syn/pnr/ports/`, and the constraints
+source the file of the unit being laid out. Every other port keeps 200 ps.
+
+The figures are those of the netlist as written, before layout buffers
+nets of high fan-out, so they run late. The ports timed by the neighbour
+are these (arrival of the latest output bit, and the longest path through
+both units, in ps):
+
+| Driving unit | Outputs | Reading unit | Arrival | Both paths |
+|---|---|---|---|---|
+| field decoder | `o_num`, `o_num_valid` | decimal | 787 | 3,231 |
+| field decoder | `o_op` | issue stage | 1,622 | 1,810 |
+| field decoder | `o_hold`, `o_hold_valid`, `o_ref` | RefSeqNum map | 967 | 1,441 |
+| field decoder | `o_hold_valid` | hold writer | 369 | 940 |
+| RefSeqNum map | `o_ref` | issue stage | 1,088 | 1,234 |
+| editor | `o_sent_client`, `o_sent_number`, `o_sent_seq_text`, `o_sent_session` | RefSeqNum map | 667 | 1,008 |
+| hold writer | `o_desc`, `o_desc_valid` | egress | 567 | 2,002 |
+| egress | `o_new_desc`, `o_new_deadline`, `o_new_valid`, `o_new_has_follower`, `o_new_line`, `o_wanted` | scheduler | 1,475 | 3,296 |
+| egress | `o_desc_pop` | hold writer | 918 | 1,698 |
+| scheduler | `o_busy`, `o_new_ready` | egress | 1,820 | 1,966 |
+| host admin | `o_ready` | egress | 632 | 1,135 |
+| host admin | `o_not_empty` | host registers | 246 | 539 |
+| host transmit | `o_x` | scheduler | 579 | 2,344 |
+| issue stage | `o_cmd` | key table | 271 | 471 |
+| issue stage | `o_mover_go` | order index | 1,449 | 1,771 |
+| order index | `o_mover_want` | issue stage | 793 | 1,954 |
+| exposure | `o_gross`, `o_gross_limit`, `o_gross_ok`, `o_net`, `o_open`, `o_open_buy`, `o_open_limit`, `o_open_ok`, `o_open_sell`, `o_position_ok` | decision | 1,612 | 2,354 |
+| free list | `o_avail_next` | decision | 259 | 1,039 |
+| order forwarding | `o_l2_index`, `o_l2_present` | decision | 1,461 | 2,091 |
+| session state | `o_depth`, `o_expected`, `o_expected_client`, `o_expected_exchange`, `o_rate`, `o_stopped`, `o_tokens` | decision | 807 | 2,089 |
+| decision | `o_seq_value`, `o_seq_write`, `o_session_write`, `o_stop`, `o_take_token` | session state | 1,355 | 2,272 |
+
+Two of these pass the period as written, and there the period is shared:
+the egress outputs into the scheduler (`o_new_desc`, `o_new_deadline`,
+`o_new_valid`) and the decoder's `o_num` into the decimal converter. The
+egress, scheduler, field decoder and decimal converter were laid out with
+the shared period and meet it. Pairs are timed one at a time, so a path
+that crosses a unit through logic alone is shared twice: the exposure
+unit's `o_gross_ok` through the decision's `o_take_token` into the session
+state leaves the decision too little (known issue 16), and a register at
+either port would settle it.
+An output that leaves a register keeps 200 ps even where the path behind it
+in the neighbour is long (the framer's beats into the decoder, 2,598 ps as
+written, and the decimal records into the risk numbers, 2,451 ps), because
+that path is the neighbour's own.
+
+Ports that meet the logic of the top, the hold buffers, lookup, the risk
+engine or the host unit outside every unit keep 200 ps, because that logic
+is in no layout. So do the ports of the units that sit inside another unit
+(the reciprocal dividers in the issue stage, the token refill in the session
+state, the arithmetic units in the risk arithmetic and the order mover in
+the order index), whose neighbour is their parent's own logic.
+
 ## Measured results
 
 Each figure names the make target that measured it. The targets are the
@@ -136,12 +204,13 @@ requirements' figures.
 | first forwarded byte with all sessions completing in phase | 28 cycles or the follower bound | 130 cycles at seed 1 and 78 at seed 2; 503 and 181 orders past their bound (worst 91 and 38 cycles past), missed, known issue 1 | `make test TEST=in_phase` |
 | input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 41 cycles at the burst's end, where the output still owes 1,528 beats (known issue 3) | `make test TEST=line_rate_burst` |
 | order table filled with random ClOrdIDs | no table full below 90% of ORDERS | none at 1,024 and 8,192 orders; only the test's two forced stash overflows are refused | `make test TEST=order_occupancy` |
-| synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -525 ps (the risk engine's W stage record into its variant slot and R6); with the layout buffering that synthesis estimates, missed by 6 ps on the notional multiplier's leaf product (known issue 8) | `make synth` |
-| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -478 ps (the same risk engine paths); estimate met with 49 ps to spare (known issue 8) | `make synth` |
-| cells, default build | | 1,102,777 cells (2,115 macros), 208,753 registers, 759,573 um2 | `make synth` |
-| cells, smallest build | | 957,082 cells (306 macros), 199,512 registers, 242,858 um2 | `make synth` |
-| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | 29 of 30 units meet every target. On this build the field decoder, exposure unit, scheduler, egress, issue stage, editor (client out), order mover, order update, decision, host reject generator, hold writer, order forwarding and host transmit units were laid out again and the RefSeqNum map for the first time; the five units with register-file macros route clean with their macros set on the M5 track grid. The order index, laid out at 256 orders, routes with no violation but misses setup at the slow corner by 43 ps (known issue 7) | `make pnr` |
-| equivalence of each routed netlist with its RTL | proven | proven for every clean unit but the issue stage, and for the order index; undecided for the issue stage (known issue 7) | `make pnr` |
+| synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -606 ps (the client scheduler's session register into its segment growth and quantum registers); with the layout buffering that synthesis estimates, met with 4 ps to spare (known issue 8) | `make synth` |
+| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -420 ps (the risk engine's stage record into its B slot); estimate met with 4 ps to spare (known issue 8) | `make synth` |
+| cells, default build | | 1,025,783 cells (2,127 macros), 186,513 registers, 750,701 um2 | `make synth` |
+| registers of one hold buffer, default build, synthesized alone | | client direction 31,145 (41,161 before the descriptor queue moved to the RAM wrapper), exchange direction 30,376 (42,602 before the ClOrdID left its marks and the queue moved) | `make synth-hold` |
+| cells, smallest build | | 888,119 cells (318 macros), 177,272 registers, 234,885 um2 | `make synth` |
+| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | 29 of 30 units meet every target. On this build the field decoder, exposure unit, scheduler, egress, issue stage, editor (client out), order mover, order update, decision, host reject generator, hold writer, order forwarding and host transmit units were laid out again and the RefSeqNum map for the first time; the five units with register-file macros route clean with their macros set on the M5 track grid. The order index, laid out at 256 orders, routes with no violation but misses setup at the slow corner by 43 ps (known issue 7). After the descriptor queue moved into RAM and the port delays came by unit, the units with port delays of their own were laid out again. The issue stage, hold writer (22,257 cells with six register-file macros), egress, scheduler, decimal converter, field decoder, session state, RefSeqNum map, editor, host transmit, order forwarding, host admin, host registers and free list meet every target and are proven equal. The decision misses setup by 144.7 ps slow and 108.3 ps fast, the exposure unit by 16.3 ps slow and the order index by 158.4 ps slow, and the key table ends with 25 router violations (known issue 16) | `make pnr`, `make pnr-UNIT` |
+| equivalence of each routed netlist with its RTL | proven | proven for every clean unit and for the order index. The issue stage, laid out again with its registers kept by name and its port delays from its neighbours, routes clean (setup slack 397.7 ps slow and 719.7 ps fast, hold 64.2 and 26.3 ps) and is proven equal in 63 s, with the x values of its RTL taken as don't care (known issue 7); the whole run took 5.5 minutes on 3 cores | `make pnr`, `make pnr-issue` |
 | gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes on the netlist (104 checks); every control output known in the 2,747 cycles after reset | `make gates` |
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
 | mutants | all killed or proved equal, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
@@ -152,14 +221,14 @@ Cells and registers by unit, from `make synth`:
 
 | Unit | Cells, default | Registers, default | Macros, default | Cells, smallest | Registers, smallest | Macros, smallest |
 |---|---|---|---|---|---|---|
-| lookup | 291,406 | 41,589 | 1,452 | 243,030 | 40,888 | 166 |
-| risk | 271,877 | 58,286 | 542 | 217,280 | 48,078 | 86 |
-| hold, exchange direction | 188,590 | 42,602 | 13 | 158,291 | 38,467 | 4 |
-| hold, client direction | 188,737 | 41,162 | 12 | 154,840 | 36,319 | 4 |
-| host | 55,324 | 11,046 | 16 | 62,242 | 13,239 | 12 |
-| decimal (each) | 23,548 | 2,946 | 9 | 32,089 | 7,292 | 0 |
-| field decoder (each) | 25,690 | 3,558 | 15 | 25,782 | 3,499 | 15 |
-| framer (each) | 1,284 | 260 | 0 | 828 | 204 | 0 |
+| lookup | 286,547 | 41,589 | 1,452 | 243,924 | 40,888 | 166 |
+| risk | 270,025 | 58,286 | 542 | 218,633 | 48,078 | 86 |
+| hold, client direction | 156,419 | 31,147 | 18 | 120,658 | 26,304 | 10 |
+| hold, exchange direction | 149,397 | 30,377 | 19 | 118,859 | 26,242 | 10 |
+| host | 54,899 | 11,046 | 16 | 63,375 | 13,239 | 12 |
+| decimal (each) | 23,462 | 2,946 | 9 | 32,158 | 7,292 | 0 |
+| field decoder (each) | 25,780 | 3,558 | 15 | 25,947 | 3,499 | 15 |
+| framer (each) | 1,306 | 260 | 0 | 833 | 204 | 0 |
 | RefSeqNum map | 693 | 693 | 32 | 687 | 687 | 4 |
 
 ## Known issues
@@ -225,26 +294,29 @@ that it does not fail CI while any other failure does.
    corner by 43 ps: the path from its bucket register through the window and
    claim compares takes 1,829 ps after 574 ps of clock tree at the launching
    register, against an output delay of 200 ps. Two earlier packings missed
-   by 109 ps (40%) and 68 ps with 18 violations (55%). The issue stage
-   routes clean and meets the clock at both corners, but its equivalence
-   check ends undecided after 17 minutes (no relation found between the
-   registers around the new record queue head), and naming the reset gave
-   no result within 25 minutes. The lookup and risk glue cannot be laid out
+   by 109 ps (40%) and 68 ps with 18 violations (55%). The issue stage's
+   equivalence check decides only where the x values of its RTL may take any
+   value: its seven-entry record queue can be read past its end (an x in the
+   reference, never reached because the count holds the read back). With
+   that x free, the check found no relation between the registers around the
+   record queue head: undecided after 17 minutes as synthesized before, after
+   15 minutes with the registers kept by name (on the synthesized netlist),
+   and without a result in 25 minutes with the reset named. The lookup and risk glue cannot be laid out
    apart from their submodules, and the editor is laid out for client out
    only. Equivalence runs per unit, with registers matched freely rather
    than one to one, and not on the whole gate.
-8. Synthesis of the netlist as written misses 2,560 ps by 525 ps at the
-   default build and 478 ps at the smallest (`make synth`). The worst paths
-   are unbuffered fan-out in the risk engine, from its W stage record into
-   the variant slot and R6, through about 60 cells with nets of up to 29
-   loads. With the buffering that layout adds, the estimate meets the clock
-   at the smallest build with 49 ps to spare and misses it at the default
-   build by 6 ps, on the final adder of a leaf product of the notional
-   multiplier. That path did not change in this build, and the multiplier
-   laid out alone meets the clock. Several paths sit within about 10 ps of
-   the clock in the estimate, so small changes elsewhere move the worst one:
-   the run before the exposure change of this build missed by 9 ps on the
-   exposure unit's position sum, which that change shortened.
+8. Synthesis of the netlist as written misses 2,560 ps by 606 ps at the
+   default build and 420 ps at the smallest (`make synth`). At the default
+   build the worst paths are unbuffered fan-out in the client scheduler, from
+   its pending session register into its segment growth, run session and
+   quantum registers; at the smallest they are in the risk engine, from its
+   stage record into its B slot. With the buffering that layout adds, the
+   estimate meets the clock at both builds with 4 ps to spare. Several paths
+   sit within about 10 ps of the clock in the estimate, so small changes
+   elsewhere move the worst one: before the hold buffers' descriptors moved
+   into RAM, the default build missed by 6 ps on the final adder of a leaf
+   product of the notional multiplier (which laid out alone meets the
+   clock), and the smallest met it with 49 ps to spare.
 9. The editors' 34 counters are still held in registers (2,560 bits per
    editor), because the session of a message's first beat on client out is
    not known a cycle ahead. The other per-session state of the editors is in
@@ -274,8 +346,20 @@ that it does not fail CI while any other failure does.
     client op that passes an earlier exchange op. An exchange op that passes an
     earlier client op is not flagged, because a client op waiting for a reject
     credit is allowed to be passed.
-16. The ClOrdID of a client D or G rides in the edit marks of its message to
-    exchange out, where the RefSeqNum map keeps it (161 bits a message). In
-    `make synth` each direction's hold buffer grew by about 7,000 registers
-    with it, the exchange direction too, which carries the field as zeros.
-    Carrying it in the client direction only would save half of that.
+16. Port delays by unit (`syn/pnr/ports`) break three layouts that met
+    every target with 200 ps on every port, and a fourth misses by more. The decision misses setup by
+    144.7 ps at the slow corner on a path that crosses it through logic
+    alone, from the exposure unit's `o_gross_ok` (1,620 ps of input delay)
+    to `o_take_token` into the session state (1,010 ps of output delay).
+    That path runs through three units, so sharing the period pair by pair
+    leaves the decision too little, and a register at `o_take_token` or
+    `o_gross_ok` would settle it. The exposure unit misses by 16.3 ps on its
+    own path from `i_d_open_sell` into its first stage, whose port delay did
+    not change. The key table ends with 25 router violations, mostly end-of-line
+    and spacing rules on M5 with two shorts, where its only change is 280 ps of input delay on
+    `i_wr_slot` and `i_wr_way` from the issue stage. Each was laid out once
+    with its port delays. The order index, laid out again with port delays
+    on `o_mover_want` and `i_mover_go` only, routes with no violation but
+    misses setup at the slow corner by 158.4 ps on its probe outputs
+    (`o_probe_a`, whose delay stays 200 ps), where it missed by 43 ps
+    before (known issue 7).
