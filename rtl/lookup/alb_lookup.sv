@@ -34,6 +34,12 @@ module alb_lookup
     output issue_t         o_issue,
     input  risk_feedback_t i_feedback,
 
+    // Place of an insert at its decision
+    input  logic                        i_place_query,
+    input  logic       [PIPE_TAG_W-1:0] i_place_tag,
+    output logic                        o_place_found,
+    output order_loc_t                  o_place,
+
     output logic                o_init_done,
     output logic [COUNTERS-1:0] o_cnt_inc
 );
@@ -332,9 +338,6 @@ module alb_lookup
   order_probe_t probe_ord;
   order_probe_t probe_orig;
   logic claim;
-  logic no_slot;
-  logic place_wait;
-  logic [PIPE_TAG_W-1:0] place_tag;
   order_attr_t claim_attr;
   logic claim_req;
   logic stash_insert;
@@ -361,10 +364,11 @@ module alb_lookup
       .o_probe_a     (probe_ord),
       .o_probe_b     (probe_orig),
       .o_claim       (claim),
-      .o_no_slot     (no_slot),
-      .o_place_wait  (place_wait),
-      .o_place_tag   (place_tag),
       .i_feedback    (i_feedback),
+      .i_place_query (i_place_query),
+      .i_place_tag   (i_place_tag),
+      .o_place_found (o_place_found),
+      .o_place       (o_place),
       .i_sweep_valid (sweep_valid && sweep_count_r < SWEEP_W'(ORDER_BUCKETS)),
       .i_sweep_bucket(sweep_count_r[ORDER_BUCKET_BITS-1:0]),
       .o_mover_want  (mover_want),
@@ -499,7 +503,6 @@ module alb_lookup
         s2_issue.ord <= report_ord;
         s2_issue.orig <= probe_orig;
         s2_issue.claim <= claim;
-        s2_issue.no_slot <= no_slot;
         s2_issue.variant_slot <= s1_variant_slot;
       end
     end
@@ -559,8 +562,6 @@ module alb_lookup
       s3_risk  <= s2_risk;
       if (s2_valid) begin
         s3_issue <= s2_issue;
-        s3_issue.place_wait <= place_wait;
-        s3_issue.place_tag <= place_tag;
       end
     end
   end

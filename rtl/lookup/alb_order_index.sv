@@ -28,16 +28,19 @@ module alb_order_index
     input logic                               i_claim_from_b,
 
     // Results one cycle after issue
-    input  order_attr_t                   i_claim_attr,
-    output order_probe_t                  o_probe_a,
-    output order_probe_t                  o_probe_b,
-    output logic                          o_claim,
-    output logic                          o_no_slot,
-    output logic                          o_place_wait,
-    output logic         [PIPE_TAG_W-1:0] o_place_tag,
+    input  order_attr_t  i_claim_attr,
+    output order_probe_t o_probe_a,
+    output order_probe_t o_probe_b,
+    output logic         o_claim,
 
     // Decisions from the risk unit
     input risk_feedback_t i_feedback,
+
+    // Place of an insert at its decision, after every older op
+    input  logic                        i_place_query,
+    input  logic       [PIPE_TAG_W-1:0] i_place_tag,
+    output logic                        o_place_found,
+    output order_loc_t                  o_place,
 
     // Init sweep
     input logic                i_sweep_valid,
@@ -87,7 +90,7 @@ module alb_order_index
   // Claims of ops in flight, by tag
   logic [TAGS-1:0] claim_valid_r;
   logic [TAGS-1:0] claim_head_r;
-  logic [TAGS-1:0] claim_tail_r;  // newest claim on its place
+  logic [TAGS-1:0] claim_placed_r;
   logic [ORDER_KEY_W-1:0] claim_key_r[TAGS];
   order_loc_t claim_loc_r[TAGS];
   order_attr_t claim_attr_r[TAGS];
@@ -281,127 +284,19 @@ module alb_order_index
     end
   end
 
-  // Place for an insert of key a: a free slot of either bucket, else the
-  // stash. Failing both, the insert shares a place that is free in the table
-  // but claimed by an op in flight (held), and the risk unit decides at L2
-  // whether that op left it free.
-  logic place_found;
-  order_loc_t place;
-  logic held_found;
-  order_loc_t held_place;
-  logic [PIPE_TAG_W-1:0] held_tag;
-  logic [TAGS-1:0] tail_live;
-  logic [1:0][1:0] slot_tail;
-  logic [1:0][1:0][PIPE_TAG_W-1:0] slot_tail_tag;
-  logic [STASH_ENTRIES-1:0] stash_tail;
-  logic [STASH_ENTRIES-1:0][PIPE_TAG_W-1:0] stash_tail_tag;
-
-  alb_order_place #(
-      .ORDERS(ORDERS)
-  ) u_place (
-      .i_slots         (state[0]),
-      .i_buckets       (s1_bucket_a),
-      .i_stash_valid   (stash_valid_r),
-      .i_claim_valid   (claim_valid_r),
-      .i_claim_loc     (claim_loc_r),
-      .i_tail_live     (tail_live),
-      .o_place_found   (place_found),
-      .o_place         (place),
-      .o_held_found    (held_found),
-      .o_held_place    (held_place),
-      .o_held_tag      (held_tag),
-      .o_slot_tail     (slot_tail),
-      .o_slot_tail_tag (slot_tail_tag),
-      .o_stash_tail    (stash_tail),
-      .o_stash_tail_tag(stash_tail_tag)
-  );
-
-  // An insert whose key is still claimed by an undecided op joins that claim:
-  // it takes the same place and becomes the head that later probes see. At
-  // most one op of the chain commits, since the risk unit rejects every later
-  // one as a duplicate once an earlier one has committed. An insert of a key
-  // that is present claims the key's own place, because it can only commit
-  // after an older op has ended the entry, whose delete then lands first.
-  // A join or a held place names the newest claim on the place before it.
-  // A join's place is the probe's, a slot of the key's buckets or a stash
-  // entry, so that claim comes from the per-place tails.
+  // An insert whose key is still claimed by an undecided op joins that claim
+  // as the head that later probes see. At most one op of the chain commits,
+  // since the risk unit rejects every later one as a duplicate once an
+  // earlier one has committed. Every insert claims, and its place is chosen
+  // only at its decision.
   logic claim_now;
   logic claim_join;
-  logic claim_held;
-  order_loc_t claim_place;
   order_attr_t claim_attr;
-  logic late_claim_r;
-  logic late_held_r;
-  logic late_join_r;
-  logic late_known_r;
-  logic [PIPE_TAG_W-1:0] late_held_tag_r;
-  logic late_in_stash_r;
-  logic [STASH_INDEX_W-1:0] late_stash_index_r;
-  logic late_way_r;
-  logic late_slot_r;
-  logic [1:0][1:0] late_slot_tail_r;
-  logic [1:0][1:0][PIPE_TAG_W-1:0] late_slot_tail_tag_r;
-  logic [STASH_ENTRIES-1:0] late_stash_tail_r;
-  logic [STASH_ENTRIES-1:0][PIPE_TAG_W-1:0] late_stash_tail_tag_r;
-  logic late_tail_found;
-  logic [PIPE_TAG_W-1:0] late_tail_tag;
-  logic tail_clear;
-  logic [PIPE_TAG_W-1:0] tail_clear_tag;
 
   assign claim_join = s1_claim_req && o_probe_a.tentative;
-  assign claim_held = s1_claim_req && !o_probe_a.found && !o_probe_a.tentative && !place_found &&
-      held_found;
-  assign claim_now = s1_claim_req && (o_probe_a.found || o_probe_a.tentative || place_found ||
-                                      held_found);
-  assign claim_place = (o_probe_a.found || o_probe_a.tentative) ? o_probe_a.loc :
-      place_found ? place : held_place;
+  assign claim_now = s1_claim_req;
   assign o_claim = claim_now;
-  assign o_no_slot = s1_claim_req && !o_probe_a.found && !o_probe_a.tentative && !place_found &&
-      !held_found;
   assign claim_attr = s1_claim_from_b ? o_probe_b.attr : i_claim_attr;
-
-  // The claim named is picked in the cycle after the probe, from registered
-  // tails, so o_place_wait and o_place_tag belong to the op one stage on. The
-  // claim that stops being the newest on its place is masked in that cycle.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      late_claim_r <= 1'b0;
-      late_held_r  <= 1'b0;
-      late_join_r  <= 1'b0;
-      late_known_r <= 1'b0;
-    end else begin
-      late_claim_r <= claim_now;
-      late_held_r  <= claim_held;
-      late_join_r  <= claim_join;
-      late_known_r <= o_probe_a.found || o_probe_a.tentative;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    late_held_tag_r <= held_tag;
-    late_in_stash_r <= o_probe_a.loc.in_stash;
-    late_stash_index_r <= o_probe_a.loc.stash_index;
-    late_way_r <= o_probe_a.loc.way;
-    late_slot_r <= o_probe_a.loc.slot;
-    late_slot_tail_r <= slot_tail;
-    late_slot_tail_tag_r <= slot_tail_tag;
-    late_stash_tail_r <= stash_tail;
-    late_stash_tail_tag_r <= stash_tail_tag;
-  end
-
-  assign late_tail_found = late_in_stash_r ? late_stash_tail_r[late_stash_index_r] :
-      late_slot_tail_r[late_way_r][late_slot_r];
-  assign late_tail_tag = late_in_stash_r ? late_stash_tail_tag_r[late_stash_index_r] :
-      late_slot_tail_tag_r[late_way_r][late_slot_r];
-  assign o_place_wait = late_held_r || (late_join_r && late_tail_found);
-  assign o_place_tag = late_held_r ? late_held_tag_r : late_tail_tag;
-  assign tail_clear = late_claim_r && (late_held_r || (late_known_r && late_tail_found));
-  assign tail_clear_tag = o_place_tag;
-
-  always_comb begin
-    tail_live = claim_tail_r;
-    if (tail_clear) tail_live[tail_clear_tag] = 1'b0;
-  end
 
   // Feedback: claims become entries or vanish, deletes join the window
   logic fb_claim;
@@ -443,11 +338,11 @@ module alb_order_index
   // Claims and stash
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      claim_valid_r <= '0;
-      claim_head_r  <= '0;
-      claim_tail_r  <= '0;
+      claim_valid_r  <= '0;
+      claim_head_r   <= '0;
+      claim_placed_r <= '0;
 
-      stash_valid_r <= '0;
+      stash_valid_r  <= '0;
     end else begin
       if (fb_claim) begin
         claim_valid_r[i_feedback.tag] <= 1'b0;
@@ -455,11 +350,11 @@ module alb_order_index
       if (claim_join) begin
         claim_head_r <= claim_head_r & ~(claim_valid_r & claim_hit_a);
       end
-      if (tail_clear) claim_tail_r[tail_clear_tag] <= 1'b0;
+      if (i_place_query && o_place_found) claim_placed_r[i_place_tag] <= 1'b1;
       if (claim_now) begin
-        claim_valid_r[s1_tag] <= 1'b1;
-        claim_head_r[s1_tag]  <= 1'b1;
-        claim_tail_r[s1_tag]  <= 1'b1;
+        claim_valid_r[s1_tag]  <= 1'b1;
+        claim_head_r[s1_tag]   <= 1'b1;
+        claim_placed_r[s1_tag] <= 1'b0;
       end
       if (fb_commit && fb_claim_loc.in_stash) begin
         stash_valid_r[fb_claim_loc.stash_index] <= 1'b1;
@@ -476,9 +371,9 @@ module alb_order_index
   end
 
   always_ff @(posedge i_clk) begin
+    if (i_place_query) claim_loc_r[i_place_tag] <= o_place;
     if (claim_now) begin
       claim_key_r[s1_tag]  <= s1_key_a;
-      claim_loc_r[s1_tag]  <= claim_place;
       claim_attr_r[s1_tag] <= claim_attr;
       claim_home_r[s1_tag] <= s1_bucket_a;
     end
@@ -533,8 +428,10 @@ module alb_order_index
       .i_stash_home  (stash_home_r),
       .i_match_valid (match_valid_r),
       .i_match_loc   (match_loc_r),
-      .i_claim_valid (claim_valid_r),
+      .i_claim_valid (claim_valid_r & claim_placed_r),
       .i_claim_loc   (claim_loc_r),
+      .i_open_valid  (claim_valid_r & ~claim_placed_r),
+      .i_open_home   (claim_home_r),
       .i_touch_valid (push_valid[2:0]),
       .i_touch_way   (touch_way),
       .i_touch_bucket(touch_bucket),
@@ -551,6 +448,82 @@ module alb_order_index
   );
 
   assign o_relocation = move_done;
+
+  // Free places of each insert in flight: its four slots and the stash as
+  // its probe saw them, then every delete and commit of an older op. Claims
+  // of other ops do not count, because an op that is rejected leaves its
+  // place free. The mover keeps out of these buckets, and a stash entry that
+  // it empties is left for later inserts, so the answer is the one at issue.
+  logic [TAGS-1:0][1:0][1:0] cand_slot_r;
+  logic [TAGS-1:0][STASH_ENTRIES-1:0] cand_stash_r;
+  logic [TAGS-1:0][1:0][1:0] cand_slot_now;
+  logic [TAGS-1:0][STASH_ENTRIES-1:0] cand_stash_now;
+  logic [1:0][1:0] probe_slot_free;
+  logic [1:0][1:0] probe_slot_now;
+  logic [STASH_ENTRIES-1:0] probe_stash_now;
+  logic [STASH_ENTRIES-1:0] stash_taken;
+  logic [STASH_ENTRIES-1:0] stash_freed;
+
+  function automatic logic [1:0][1:0] slots_after(
+      input logic [1:0][1:0] free, input logic [1:0][BUCKET_W-1:0] home, input logic [2:0] valid,
+      input window_entry_t [2:0] entry);
+    logic [1:0][1:0] result;
+    result = free;
+    for (int push = 0; push < 3; push++) begin
+      if (valid[push] && entry[push].bucket == home[entry[push].way]) begin
+        result[entry[push].way][entry[push].slot] = !entry[push].insert;
+      end
+    end
+    return result;
+  endfunction
+
+  // Stash changes of this cycle from ops
+  always_comb begin
+    stash_taken = '0;
+    stash_freed = '0;
+    if (fb_commit && fb_claim_loc.in_stash) stash_taken[fb_claim_loc.stash_index] = 1'b1;
+    for (int del = 0; del < 2; del++) begin
+      if (i_feedback.valid && i_feedback.del_valid[del] && i_feedback.del_loc[del].in_stash) begin
+        stash_freed[i_feedback.del_loc[del].stash_index] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int tag = 0; tag < TAGS; tag++) begin
+      cand_slot_now[tag] =
+          slots_after(cand_slot_r[tag], claim_home_r[tag], push_valid[2:0], push_entry[2:0]);
+      cand_stash_now[tag] = (cand_stash_r[tag] & ~stash_taken) | stash_freed;
+    end
+    for (int way = 0; way < 2; way++) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        probe_slot_free[way][slot] = !state[0][way][slot].valid;
+      end
+    end
+    probe_slot_now  = slots_after(probe_slot_free, s1_bucket_a, push_valid[2:0], push_entry[2:0]);
+    probe_stash_now = (~stash_valid_r & ~stash_taken) | stash_freed;
+  end
+
+  always_ff @(posedge i_clk) begin
+    cand_slot_r  <= cand_slot_now;
+    cand_stash_r <= cand_stash_now;
+    if (claim_now) begin
+      cand_slot_r[s1_tag]  <= probe_slot_now;
+      cand_stash_r[s1_tag] <= probe_stash_now;
+    end
+  end
+
+  // The decision stage asks in the cycle when the op ahead of it is at W, so
+  // that op's commit or delete is taken into the answer
+  alb_order_place #(
+      .ORDERS(ORDERS)
+  ) u_place (
+      .i_slot_free (cand_slot_now[i_place_tag]),
+      .i_buckets   (claim_home_r[i_place_tag]),
+      .i_stash_free(cand_stash_now[i_place_tag]),
+      .o_found     (o_place_found),
+      .o_place     (o_place)
+  );
 
   // Window pointers
   logic [2:0] push_count;
@@ -703,6 +676,14 @@ module alb_order_index
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     claim_now |-> (!claim_valid_r[s1_tag] || (fb_claim && i_feedback.tag == s1_tag)))
   else $error("alb_order_index: tag already holds a claim");
+  a_place_query_claimed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_place_query |-> claim_valid_r[i_place_tag])
+  else $error("alb_order_index: place asked for an op without a claim");
+  a_commit_placed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fb_commit |-> claim_placed_r[i_feedback.tag])
+  else $error("alb_order_index: commit of a claim without a place");
   a_stash_commit_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (fb_commit && fb_claim_loc.in_stash) |-> !stash_valid_r[fb_claim_loc.stash_index])

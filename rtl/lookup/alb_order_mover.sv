@@ -5,7 +5,7 @@
 // bucket (level 3), so that the next try on the same stash key finds level 2.
 // Each read takes an issue cycle left empty and is decided at once, and a
 // move never takes a key or fills a slot that an op in flight has matched or
-// claimed. Stash entries are tried in turn, and one without room is skipped
+// claimed, nor touches the buckets of an insert whose place is still open. Stash entries are tried in turn, and one without room is skipped
 // until a delete, a dropped claim or a far move.
 module alb_order_mover
   import alb_ptr_pkg::*;
@@ -36,10 +36,12 @@ module alb_order_mover
     input logic        [              1:0][BUCKET_W-1:0] i_stash_home [STASH_ENTRIES],
 
     // Places that ops in flight matched or claimed
-    input logic       [TAGS-1:0][1:0] i_match_valid,
-    input order_loc_t [TAGS-1:0][1:0] i_match_loc,
-    input logic       [TAGS-1:0]      i_claim_valid,
-    input order_loc_t                 i_claim_loc  [TAGS],
+    input logic       [TAGS-1:0][         1:0] i_match_valid,
+    input order_loc_t [TAGS-1:0][         1:0] i_match_loc,
+    input logic       [TAGS-1:0]               i_claim_valid,
+    input order_loc_t                          i_claim_loc  [TAGS],
+    input logic       [TAGS-1:0]               i_open_valid,
+    input logic       [     1:0][BUCKET_W-1:0] i_open_home  [TAGS],
 
     // Index changes of this cycle other than the mover's own
     input logic [2:0]               i_touch_valid,
@@ -94,7 +96,9 @@ module alb_order_mover
   logic [1:0] home_touched_r;
   logic [1:0][1:0] alt_touched_r;
 
-  // A place that an op in flight has matched or claimed
+  // A place that an op in flight has matched or claimed. An insert whose
+  // place is still open counts its free slots as they were at its probe, so
+  // we keep out of its buckets until it has chosen.
   function automatic logic slot_blocked(input logic way, input logic [BUCKET_W-1:0] bucket,
                                         input logic slot);
     logic hit;
@@ -111,6 +115,7 @@ module alb_order_mover
           i_claim_loc[tag].slot == slot && i_claim_loc[tag].bucket == ORDER_BUCKET_W'(bucket)) begin
         hit = 1'b1;
       end
+      if (i_open_valid[tag] && i_open_home[tag][way] == bucket) hit = 1'b1;
     end
     return hit;
   endfunction

@@ -1,9 +1,10 @@
 // Order entries and key presence as an op in flight must see them. Every
 // decided op leaves an event (insert, update or end of an order index) that
 // we keep for the life of a younger op, and every op that claimed a key
-// leaves, by tag, whether the key is present after it and at which index. A
-// probe result is resolved at R2 (price), R6 (entry) and L2 (presence) by
-// starting from the probe and the table read and applying newer events.
+// leaves, by tag, whether the key is present after it, at which index and in
+// which place. A probe result is resolved at R2 (price), R6 (entry) and L2
+// (presence and place) by starting from the probe and the table read and
+// applying newer events.
 module alb_order_forward
   import alb_ptr_pkg::*;
 #(
@@ -44,7 +45,11 @@ module alb_order_forward
     // L2: presence for the duplicate and target checks
     input  order_probe_t [1:0]                    i_l2_probe,
     output logic         [1:0]                    o_l2_present,
-    output logic         [1:0][ORDER_INDEX_W-1:0] o_l2_index
+    output logic         [1:0][ORDER_INDEX_W-1:0] o_l2_index,
+    output order_loc_t   [1:0]                    o_l2_loc,
+
+    // Place that the index gave the insert at L2
+    input order_loc_t i_l2_place
 );
 
   // Events reach back to the probe, two cycles after issue: R2 is four
@@ -65,6 +70,7 @@ module alb_order_forward
   typedef struct packed {
     logic present;
     logic [ORDER_INDEX_W-1:0] index;
+    order_loc_t loc;
     order_entry_t entry;
   } resolved_t;
 
@@ -95,11 +101,16 @@ module alb_order_forward
   // Key state after each claimer, by tag
   logic [TAGS-1:0] chain_present_r;
   logic [ORDER_INDEX_W-1:0] chain_index_r[TAGS];
+  order_loc_t chain_loc_r[TAGS];
   logic w_chain_present;
   logic [ORDER_INDEX_W-1:0] w_chain_index;
+  order_loc_t w_chain_loc;
+  order_loc_t w_place_r;
+  order_loc_t w_loc_before_r;
 
   assign w_chain_present = i_w_insert || i_w_present_before;
   assign w_chain_index   = i_w_insert ? ORDER_INDEX_W'(i_w_insert_index) : i_w_index_before;
+  assign w_chain_loc     = i_w_insert ? w_place_r : w_loc_before_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -112,34 +123,40 @@ module alb_order_forward
   always_ff @(posedge i_clk) begin
     if (i_w_valid && i_w_claim) begin
       chain_index_r[i_w_tag] <= w_chain_index;
+      chain_loc_r[i_w_tag]   <= w_chain_loc;
     end
   end
 
   // Start from the probe, then apply the events newer than it, oldest first
   function automatic resolved_t resolve(
       input logic found, input logic tentative, input logic [PIPE_TAG_W-1:0] owner_tag,
-      input logic [ORDER_INDEX_W-1:0] found_index, input order_entry_t table_entry,
-      input int unsigned view, input logic owner_live);
+      input logic [ORDER_INDEX_W-1:0] found_index, input order_loc_t found_loc,
+      input order_entry_t table_entry, input int unsigned view, input logic owner_live);
     resolved_t result;
     logic owner_present;
     logic [ORDER_INDEX_W-1:0] owner_index;
+    order_loc_t owner_loc;
     result = '0;
     result.entry = table_entry;
     if (i_w_valid && i_w_claim && i_w_tag == owner_tag) begin
       owner_present = w_chain_present;
       owner_index   = w_chain_index;
+      owner_loc     = w_chain_loc;
     end else begin
       owner_present = chain_present_r[owner_tag];
       owner_index   = chain_index_r[owner_tag];
+      owner_loc     = chain_loc_r[owner_tag];
     end
     // An owner still in flight has no record yet; without it the key is as
     // the committed index has it
     if (tentative && !owner_live) begin
       result.present = owner_present;
       result.index   = owner_index;
+      result.loc     = owner_loc;
     end else if (found) begin
       result.present = 1'b1;
       result.index   = found_index;
+      result.loc     = found_loc;
     end
     // A key with no index is absent, because an insert of it would be a
     // newer claim
@@ -178,6 +195,7 @@ module alb_order_forward
         i_r2_probe[key].tentative,
         i_r2_probe[key].owner_tag,
         i_r2_probe[key].attr.order_index,
+        i_r2_probe[key].loc,
         i_r2_table[key],
         VIEW_R2,
         1'b0
@@ -187,6 +205,7 @@ module alb_order_forward
         i_r6_probe[key].tentative,
         i_r6_probe[key].owner_tag,
         i_r6_probe[key].attr.order_index,
+        i_r6_probe[key].loc,
         i_r6_table[key],
         VIEW_R6,
         i_r6_owner_live[key]
@@ -196,6 +215,7 @@ module alb_order_forward
         i_l2_probe[key].tentative,
         i_l2_probe[key].owner_tag,
         i_l2_probe[key].attr.order_index,
+        i_l2_probe[key].loc,
         '0,
         HISTORY,
         1'b0
@@ -206,7 +226,14 @@ module alb_order_forward
       o_r6_index[key] = r6_resolved[key].index;
       o_l2_present[key] = l2_resolved[key].present;
       o_l2_index[key] = l2_resolved[key].index;
+      o_l2_loc[key] = l2_resolved[key].loc;
     end
+  end
+
+  // The op at L2 is at W in the next cycle
+  always_ff @(posedge i_clk) begin
+    w_place_r      <= i_l2_place;
+    w_loc_before_r <= l2_resolved[0].loc;
   end
 
   // Probe fields that only the update and the index need
@@ -214,13 +241,15 @@ module alb_order_forward
 
   always_comb begin
     unused_fields = ^{r2_resolved[0].present, r2_resolved[1].present, r2_resolved[0].index,
-                      r2_resolved[1].index, l2_resolved[0].entry, l2_resolved[1].entry};
+                      r2_resolved[1].index, r2_resolved[0].loc, r2_resolved[1].loc,
+                      r6_resolved[0].loc, r6_resolved[1].loc, l2_resolved[0].entry,
+                      l2_resolved[1].entry};
     for (int key = 0; key < 2; key++) begin
-      unused_fields ^= ^{i_r2_probe[key].loc, i_r2_probe[key].attr.account,
+      unused_fields ^= ^{i_r2_probe[key].attr.account,
                          i_r2_probe[key].attr.instrument, i_r2_probe[key].attr.buy,
-                         i_r6_probe[key].loc, i_r6_probe[key].attr.account,
+                         i_r6_probe[key].attr.account,
                          i_r6_probe[key].attr.instrument, i_r6_probe[key].attr.buy,
-                         i_l2_probe[key].loc, i_l2_probe[key].attr.account,
+                         i_l2_probe[key].attr.account,
                          i_l2_probe[key].attr.instrument, i_l2_probe[key].attr.buy};
     end
   end

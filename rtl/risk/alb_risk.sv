@@ -18,6 +18,12 @@ module alb_risk
     input  issue_t         i_issue,
     output risk_feedback_t o_feedback,
 
+    // Place of an insert, chosen by the index at L2
+    output logic                        o_place_query,
+    output logic       [PIPE_TAG_W-1:0] o_place_tag,
+    input  logic                        i_place_found,
+    input  order_loc_t                  i_place,
+
     input logic        [1:0] i_num_valid,
     input num_record_t [1:0] i_num,
     input logic        [1:0] i_msg_flag_valid,
@@ -188,9 +194,6 @@ module alb_risk
     r0.ord = i_issue.ord;
     r0.orig = i_issue.orig;
     r0.claim = i_issue.claim;
-    r0.no_slot = i_issue.no_slot;
-    r0.place_wait = i_issue.place_wait;
-    r0.place_tag = i_issue.place_tag;
     r0.variant_slot = i_issue.variant_slot;
     r0.ref_end = i_issue.ref_end;
     r0.ref_seq = i_issue.ref_seq;
@@ -765,34 +768,21 @@ module alb_risk
   );
 
 
-  // A claim that shares its place with an older claim has the place when
-  // that claim neither committed nor lost its own place. The older op is at W
-  // or has left it, so its outcome is known by tag.
-
+  // An insert takes its place here, once every older op has decided. Its
+  // deletes go to the places as resolved here, because a key inserted by an
+  // op in flight had no place at the probe.
   assign w = stage_r[STAGE_W-1];
+  assign o_place_query = l2.valid && l2.claim;
+  assign o_place_tag = l2.tag;
 
-  logic [TAGS-1:0] place_free_r;
-  logic w_place_free;
-  logic place_lost;
   risk_op_t l2_placed;
-
-  assign w_place_free = !out_r.commit_insert && !w.no_slot;
+  order_loc_t [1:0] l2_loc;
 
   always_comb begin
-    logic before_free;
-    before_free = (out_r.valid && w.claim && w.tag == l2.place_tag) ? w_place_free :
-        place_free_r[l2.place_tag];
-    place_lost = l2.place_wait && !before_free;
     l2_placed = l2;
-    l2_placed.no_slot = l2.no_slot || place_lost;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      place_free_r <= '0;
-    end else if (out_r.valid && w.claim) begin
-      place_free_r[w.tag] <= w_place_free;
-    end
+    l2_placed.no_slot = !(l2.claim && i_place_found);
+    l2_placed.del_loc[0] = l2_loc[l2.acting_orig];
+    l2_placed.del_loc[1] = l2_loc[1];
   end
 
   alb_risk_decide #(
@@ -929,7 +919,9 @@ module alb_risk
       .o_r6_index        (r6_index),
       .i_l2_probe        ({stage_r[STAGE_L2-1].orig, stage_r[STAGE_L2-1].ord}),
       .o_l2_present      (l2_present),
-      .o_l2_index        (l2_index)
+      .o_l2_index        (l2_index),
+      .o_l2_loc          (l2_loc),
+      .i_l2_place        (i_place)
   );
 
   assign o_rej_valid = out_r.valid && out_r.reject;

@@ -132,6 +132,10 @@ module alb_ptr
   logic issue_valid;
   issue_t issue;
   risk_feedback_t risk_feedback;
+  logic place_query;
+  logic [PIPE_TAG_W-1:0] place_tag;
+  logic place_found;
+  order_loc_t place;
 
   // Host controls
   logic cmd_valid;
@@ -297,6 +301,10 @@ module alb_ptr
       .o_issue_valid      (issue_valid),
       .o_issue            (issue),
       .i_feedback         (risk_feedback),
+      .i_place_query      (place_query),
+      .i_place_tag        (place_tag),
+      .o_place_found      (place_found),
+      .o_place            (place),
       .o_init_done        (init_done),
       .o_cnt_inc          (cnt_lookup)
   );
@@ -312,6 +320,10 @@ module alb_ptr
       .i_issue_valid    (issue_valid),
       .i_issue          (issue),
       .o_feedback       (risk_feedback),
+      .o_place_query    (place_query),
+      .o_place_tag      (place_tag),
+      .i_place_found    (place_found),
+      .i_place          (place),
       .i_num_valid      (num_rec_valid),
       .i_num            (num_rec),
       .i_msg_flag_valid (msg_flag_valid),

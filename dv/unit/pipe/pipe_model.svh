@@ -47,10 +47,8 @@ class pipe_model;
   int buckets;
 
   // Pipeline timing that the model needs: an op's token refill is stamped
-  // REFILL_OFFSET cycles after issue, a host token write as well,
-  // and an op stays in flight for IN_FLIGHT cycles after issue.
+  // REFILL_OFFSET cycles after issue, a host token write as well.
   int refill_offset = 12;
-  int in_flight = 14;
 
   // Sessions
   bit [31:0] expected[2][64];
@@ -73,20 +71,7 @@ class pipe_model;
   // Orders and where their keys sit
   model_order_t book[order_key_t];
   bit slot_live[2][][2];
-  longint slot_busy_until[2][][2];
   bit stash_live[8];
-  longint stash_busy_until[8];
-  // Newest claim on each place: in flight until, and whether it left the place free
-  longint slot_claim_until[2][][2];
-  bit slot_claim_free[2][][2];
-  longint stash_claim_until[8];
-  bit stash_claim_free[8];
-  longint claim_cycle[order_key_t];
-  int claim_place[order_key_t][5];
-  // Keys ended by an op still in flight: an insert of the key then claims
-  // the key's own place, because its probe still finds the key there
-  longint ended_cycle[order_key_t];
-  int ended_place[order_key_t][5];
 
   longint unsigned counters[COUNTERS];
 
@@ -101,9 +86,6 @@ class pipe_model;
     this.buckets = orders / 2;
     for (int way = 0; way < 2; way++) begin
       slot_live[way] = new[buckets];
-      slot_busy_until[way] = new[buckets];
-      slot_claim_until[way] = new[buckets];
-      slot_claim_free[way] = new[buckets];
     end
     reset();
   endfunction
@@ -132,25 +114,15 @@ class pipe_model;
     open_buy.delete();
     open_sell.delete();
     book.delete();
-    claim_cycle.delete();
-    claim_place.delete();
-    ended_cycle.delete();
-    ended_place.delete();
     for (int way = 0; way < 2; way++) begin
       for (int b = 0; b < buckets; b++) begin
         for (int slot = 0; slot < 2; slot++) begin
           slot_live[way][b][slot] = 0;
-          slot_busy_until[way][b][slot] = -100;
-          slot_claim_until[way][b][slot] = -100;
-          slot_claim_free[way][b][slot] = 0;
         end
       end
     end
     for (int e = 0; e < 8; e++) begin
       stash_live[e] = 0;
-      stash_busy_until[e] = -100;
-      stash_claim_until[e] = -100;
-      stash_claim_free[e] = 0;
     end
     for (int c = 0; c < COUNTERS; c++) counters[c] = 0;
     refusal_ends = 0;
@@ -189,8 +161,8 @@ class pipe_model;
     return (total > 128'(cap)) ? cap : longint'(total);
   endfunction
 
-  // Where an insert would go, given the slots still taken at this cycle
-  function bit find_place(order_key_t key, longint cyc, output bit in_stash, output int way,
+  // Where an insert goes, after every op issued before it
+  function bit find_place(order_key_t key, output bit in_stash, output int way,
                           output int bucket, output int slot, output int stash_index);
     in_stash = 0;
     way = 0;
@@ -201,7 +173,7 @@ class pipe_model;
       int b;
       b = h3_hash(HT_ORDER, 1'(w), KEY_W'(key)) % buckets;
       for (int s = 0; s < 2; s++) begin
-        if (!slot_live[w][b][s] && slot_busy_until[w][b][s] < cyc) begin
+        if (!slot_live[w][b][s]) begin
           way = w;
           bucket = b;
           slot = s;
@@ -210,61 +182,23 @@ class pipe_model;
       end
     end
     for (int e = 0; e < 8; e++) begin
-      if (!stash_live[e] && stash_busy_until[e] < cyc) begin
+      if (!stash_live[e]) begin
         in_stash = 1;
         stash_index = e;
         return 1;
       end
     end
-    // No free place: the first place that a claim in flight holds is shared,
-    // and it is ours when that claim leaves it free
-    for (int w = 0; w < 2; w++) begin
-      int b;
-      b = h3_hash(HT_ORDER, 1'(w), KEY_W'(key)) % buckets;
-      for (int s = 0; s < 2; s++) begin
-        if (slot_claim_until[w][b][s] >= cyc) begin
-          way = w;
-          bucket = b;
-          slot = s;
-          return slot_claim_free[w][b][s];
-        end
-      end
-    end
-    for (int e = 0; e < 8; e++) begin
-      if (stash_claim_until[e] >= cyc) begin
-        in_stash = 1;
-        stash_index = e;
-        return stash_claim_free[e];
-      end
-    end
     return 0;
   endfunction
 
-  function void mark_claim(bit in_stash, int way, int bucket, int slot, int stash_index,
-                           longint held_until, bit left_free);
-    if (in_stash) begin
-      stash_claim_until[stash_index] = held_until;
-      stash_claim_free[stash_index]  = left_free;
-    end else begin
-      slot_claim_until[way][bucket][slot] = held_until;
-      slot_claim_free[way][bucket][slot]  = left_free;
-    end
-  endfunction
-
-  function void hold_place(bit in_stash, int way, int bucket, int slot, int stash_index, bit live,
-                           longint free_after);
-    if (in_stash) begin
-      stash_live[stash_index] = live;
-      if (!live) stash_busy_until[stash_index] = free_after;
-    end else begin
-      slot_live[way][bucket][slot] = live;
-      if (!live) slot_busy_until[way][bucket][slot] = free_after;
-    end
+  function void hold_place(bit in_stash, int way, int bucket, int slot, int stash_index, bit live);
+    if (in_stash) stash_live[stash_index] = live;
+    else slot_live[way][bucket][slot] = live;
   endfunction
 
   function void add_order(order_key_t key, model_order_t order);
     book[key] = order;
-    hold_place(order.in_stash, order.way, order.bucket, order.slot, order.stash_index, 1, 0);
+    hold_place(order.in_stash, order.way, order.bucket, order.slot, order.stash_index, 1);
     if (order.in_stash) counters[CNT_STASH_INSERTS]++;
   endfunction
 
@@ -282,15 +216,11 @@ class pipe_model;
     if (!order.buy && sign < 0) open_sell[order.instrument] -= longint'(order.qty);
   endfunction
 
-  function void end_order(order_key_t key, longint cyc);
+  function void end_order(order_key_t key);
     model_order_t order;
     order = book[key];
     reserve(order, -1);
-    hold_place(order.in_stash, order.way, order.bucket, order.slot, order.stash_index, 0,
-               cyc + in_flight);
-    ended_cycle[key] = cyc;
-    ended_place[key] = '{int'(order.in_stash), order.way, order.bucket, order.slot,
-                         order.stash_index};
+    hold_place(order.in_stash, order.way, order.bucket, order.slot, order.stash_index, 0);
     book.delete(key);
   endfunction
 
@@ -328,13 +258,13 @@ class pipe_model;
 
   // A refusal of a forwarded D or G ends the order that this very message
   // inserted, found by its key and the client 34 it carried
-  function void refusal_end(op_t op, ref_result_t rec, longint cyc);
+  function void refusal_end(op_t op, ref_result_t rec);
     order_key_t named;
     if (!op.ref_wait || !rec.found_order) return;
     named = {op.session, rec.cl_ord_id};
     if (book.exists(named) && book[named].origin_valid &&
         longint'(book[named].origin_seq) == longint'(bcd_value(rec.seq_text))) begin
-      end_order(named, cyc);
+      end_order(named);
       refusal_ends++;
     end else begin
       refusal_misses++;
@@ -422,9 +352,9 @@ class pipe_model;
         if (op.msg_type inside {MT_SESSION_REJ, MT_BUSINESS_REJ}) begin
           action = ACT_FORWARD_ADMIN;
           cause  = ADM_EXCH_REJECT;
-          refusal_end(op, rec, cyc);
+          refusal_end(op, rec);
         end else if (op.msg_type inside {MT_EXEC_REPORT, MT_CANCEL_REJ}) begin
-          report(op, num, key, orig_key, cyc);
+          report(op, num, key, orig_key);
         end
       end else if (op.msg_type inside {MT_NEW_ORDER, MT_REPLACE}) begin
         reason = check_order(op, num, key, orig_key, cyc, session_kill, account_kill);
@@ -483,7 +413,6 @@ class pipe_model;
     bit buy;
     bit malformed;
     bit dup;
-    bit joined;
     model_instr_t entry;
     bit [127:0] n;
     bit signed [131:0] position;
@@ -519,11 +448,7 @@ class pipe_model;
     malformed = op.malformed || !num.status[NUM_ORDER_QTY].present ||
         num.status[NUM_ORDER_QTY].bad ||
         (op.ord_type == "2" && (!num.status[NUM_PRICE].present || num.status[NUM_PRICE].bad));
-    // A key claimed by an op still in flight is a duplicate only if that op
-    // was accepted (it is in the book then); otherwise this op takes over the
-    // place the claim holds
     dup = book.exists(key);
-    joined = claim_cycle.exists(key) && cyc - claim_cycle[key] <= in_flight;
     n = notional(num.price, num.order_qty, entry.mult);
     magnitude = num.price < 0 ? -num.price : num.price;
     if (buy) begin
@@ -535,24 +460,7 @@ class pipe_model;
     gross_sum = open_notional[account] + filled_notional[account] + 132'(n);
     stamp = cyc + refill_offset;
     bucket_tokens = refilled(s, stamp);
-    place_ok = 0;
-    if (!dup && joined) begin
-      place_ok = 1;
-      in_stash = 1'(claim_place[key][0]);
-      way = claim_place[key][1];
-      bucket = claim_place[key][2];
-      slot = claim_place[key][3];
-      stash_index = claim_place[key][4];
-    end else if (!dup && ended_cycle.exists(key) && cyc - ended_cycle[key] < in_flight) begin
-      place_ok = 1;
-      in_stash = 1'(ended_place[key][0]);
-      way = ended_place[key][1];
-      bucket = ended_place[key][2];
-      slot = ended_place[key][3];
-      stash_index = ended_place[key][4];
-    end else if (!dup) begin
-      place_ok = find_place(key, cyc, in_stash, way, bucket, slot, stash_index);
-    end
+    place_ok = !dup && find_place(key, in_stash, way, bucket, slot, stash_index);
 
     reason = RSN_NONE;
     if (stopped[s]) reason = RSN_SESSION_STOPPED;
@@ -577,17 +485,7 @@ class pipe_model;
     else if (!place_ok || book.size() >= orders) reason = RSN_TABLE_FULL;
     else if (depth[s] != 0 && bucket_tokens < 65536) reason = RSN_THROTTLE;
 
-    // A claim holds its place while the op is in flight, accepted or not
-    if (!dup && place_ok) begin
-      claim_cycle[key] = cyc;
-      claim_place[key] = '{int'(in_stash), way, bucket, slot, stash_index};
-      mark_claim(in_stash, way, bucket, slot, stash_index, cyc + in_flight, reason != RSN_NONE);
-    end
-    if (reason != RSN_NONE) begin
-      if (!dup && place_ok)
-        hold_place(in_stash, way, bucket, slot, stash_index, 0, cyc + in_flight);
-      return reason;
-    end
+    if (reason != RSN_NONE) return reason;
 
     if (depth[s] != 0) begin
       tokens[s] = bucket_tokens - 65536;
@@ -609,7 +507,6 @@ class pipe_model;
     order.slot = slot;
     order.stash_index = stash_index;
     add_order(key, order);
-    claim_cycle.delete(key);
     reserve(order, 1);
     return RSN_NONE;
   endfunction
@@ -644,8 +541,7 @@ class pipe_model;
   int key_index[int];
   name_t key_name[int];
 
-  function void report(op_t op, num_record_t num, order_key_t key, order_key_t orig_key,
-                       longint cyc);
+  function void report(op_t op, num_record_t num, order_key_t key, order_key_t orig_key);
     bit report8;
     bit fill;
     bit well_formed;
@@ -674,7 +570,7 @@ class pipe_model;
       return;
     end
     if (!report8) begin
-      if (found_ord && op.cxl_rej_to == "2" && book[key].pending) end_order(key, cyc);
+      if (found_ord && op.cxl_rej_to == "2" && book[key].pending) end_order(key);
       return;
     end
     if (op.exec_type == "E" && !found_orig) return;
@@ -689,7 +585,7 @@ class pipe_model;
     end
     ends = (op.exec_type inside {"4", "8", "C", "3"}) || (num.leaves_qty == 0);
     if (ends) begin
-      end_order(acting_key, cyc);
+      end_order(acting_key);
     end else begin
       reserve(acting, -1);
       acting.qty = num.leaves_qty;
@@ -699,7 +595,7 @@ class pipe_model;
       reserve(acting, 1);
     end
     if (op.exec_type == "5" && found_ord && found_orig && key != orig_key) begin
-      end_order(orig_key, cyc);
+      end_order(orig_key);
     end
   endfunction
 
@@ -814,7 +710,7 @@ class pipe_model;
         end else if (book.exists(key)) begin
           rsp.status = CST_EXISTS;
         end else if (!find_place(
-                key, cyc, in_stash, way, bucket, slot, stash_index
+                key, in_stash, way, bucket, slot, stash_index
             ) || book.size() >= orders) begin
           rsp.status = CST_REFUSED;
           counters[CNT_TABLE_FULL]++;
@@ -836,7 +732,6 @@ class pipe_model;
           order.stash_index = stash_index;
           add_order(key, order);
           reserve(order, 1);
-          mark_claim(in_stash, way, bucket, slot, stash_index, cyc + in_flight, 0);
         end
       end
       CMD_ORDER_READ: begin
@@ -859,7 +754,7 @@ class pipe_model;
       CMD_ORDER_END: begin
         if (index >= sessions) rsp.status = CST_REFUSED;
         else if (!book.exists(key)) rsp.status = CST_NOT_FOUND;
-        else end_order(key, cyc);
+        else end_order(key);
       end
       CMD_SESSION_WRITE: begin
         if (index >= sessions) begin

@@ -258,9 +258,9 @@ endtask
 // goes to the stash and no stash key can move. Each case fills the groups so
 // that the stash stands one or two entries from full, then sends three or
 // four ops back to back. Counting every op issued before the last D, a place
-// is free for it in every case, so it must not be refused as table full.
-// The pipeline model follows the design's own place rule, so the cases check
-// the table-full counter directly.
+// is free for it in every case, so it must not be refused as table full. The
+// model counts exactly those ops, and the cases also check the design's
+// table-full counter directly.
 localparam int RACE_GROUPS = 8;
 
 task automatic fill_groups(int session, string keys[RACE_GROUPS][$], int counts[RACE_GROUPS],

@@ -62,6 +62,10 @@ module tb_pipe
   logic issue_valid;
   issue_t issue;
   risk_feedback_t feedback;
+  logic place_query;
+  logic [PIPE_TAG_W-1:0] place_tag;
+  logic place_found;
+  order_loc_t place;
   logic init_done;
   logic [COUNTERS-1:0] cnt_lookup;
   logic [COUNTERS-1:0] cnt_risk;
@@ -99,6 +103,10 @@ module tb_pipe
       .o_issue_valid      (issue_valid),
       .o_issue            (issue),
       .i_feedback         (feedback),
+      .i_place_query      (place_query),
+      .i_place_tag        (place_tag),
+      .o_place_found      (place_found),
+      .o_place            (place),
       .o_init_done        (init_done),
       .o_cnt_inc          (cnt_lookup)
   );
@@ -114,6 +122,10 @@ module tb_pipe
       .i_issue_valid    (issue_valid),
       .i_issue          (issue),
       .o_feedback       (feedback),
+      .o_place_query    (place_query),
+      .o_place_tag      (place_tag),
+      .i_place_found    (place_found),
+      .i_place          (place),
       .i_num_valid      (num_valid),
       .i_num            (num),
       .i_msg_flag_valid (flag_valid),
