@@ -318,33 +318,38 @@ An accepted insert takes its order index from the free list at W, and an
 ended entry returns its index at W. No index is taken or held in flight, so
 the lack of a free index is decided from committed entries only.
 
-An insert claims a free slot of its buckets, or else a free stash entry. When
-every such place is claimed by an op still in flight, it shares the first of
-them and names that place's newest claim by tag (``place_wait``,
-``place_tag``). The claim is picked in the cycle after the probe from
-registered per-place claims, so that the probe stage keeps its length. The
-risk unit keeps one bit per tag, written at W, that says whether the op left
-its place free: it did not commit and did not lose the place itself. At L2 a waiting insert reads the bit of the claim it named, or
-takes it from the op at W, and is refused as table full only when the place
-was not left free. For example, with one stash entry left, a D rejected for
-open notional claims it, and the valid D right behind it waits on that claim
-and takes the entry at its own W. A waiting insert watches one place only, so
-it is refused when its place is taken although another held place was left
-free, and a slot or stash entry that an op in flight will end counts as
-taken. Both are listed among the known issues, and the pipeline unit test
-``test_table_full_races`` shows them with the stash one and two entries from
-full.
+Every insert (D, G or ORDER_INSERT) claims its key at the probe, but its
+place is chosen only at L2, when every older op has decided. At the probe the
+index stores, by tag, which of the insert's four slots and eight stash entries
+are free in the table, ignoring the claims of other ops in flight. Every later
+delete and commit of an older op updates those bits, so at L2, with the op at
+W counted in the same cycle, they show the table exactly as the specification
+counts it. The insert takes the first free slot (way 0 before way 1, slot 0
+before slot 1), else the first free stash entry, and is refused as table full
+when none is left. The place goes back to the index by tag, where the commit
+at W writes it.
+
+For example, with one stash entry left, a D rejected for open notional and a
+valid D right behind it both see the entry free. The first is rejected at W
+in the cycle in which the second is at L2, so the second takes the entry.
+Likewise, when a cancel one cycle ahead ends an entry in a slot of a full
+group, its delete at W frees that slot for the D behind it.
+
+The mover does not touch the buckets of an insert whose place is still open,
+and a stash entry that it empties during that time is not offered to the
+insert. The answer for an insert therefore depends only on ops, and the
+model, which sees no op in flight, gives the same one.
 
 A probe of a key finds its committed slot and index (RAM words after the
 decided window entries, and the stash), and the newest claim on the key by
-an insert still in flight (its tag). An insert claims a free slot, or the
-key's own slot when the key is present, because it can then only commit
-after an older op has ended the entry, and that delete lands first.
+an insert still in flight (its tag). A key inserted by an op in flight has no
+place at the probe, so an op that ends it takes the place from the
+inserter's record at L2, as below.
 
-Every claimer records at W, by tag, whether the key is present after it and
-at which index (``alb_order_forward``). Every decided op also leaves an event
-for each index that it inserts, updates or ends, and the last twelve cycles of
-events are kept. A probe result is resolved by starting from the claim
+Every claimer records at W, by tag, whether the key is present after it, at
+which index and in which place (``alb_order_forward``). Every decided op also
+leaves an event for each index that it inserts, updates or ends, and the last
+twelve cycles of events are kept. A probe result is resolved by starting from the claim
 owner's record (when a claim was found) or the committed index, and applying
 the events newer than the probe. This is done at R2 for the entry prices, at
 R6 for the entries a report changes, and at L2 for the duplicate check of a D

@@ -1037,4 +1037,19 @@ release. Each changed the design, so each was fixed and covered the same way.
        holds part of a message and client out never waits for a copy that
        is off.
      - host unit test, ``test_copy_enable``; ``copy_enable``
+   * - An insert finds every free place of its key held by claims in flight,
+       and the claim it waits on commits while an older held place is left
+       free. Or a cancel one cycle ahead ends an entry in a slot of the
+       insert's full group. Either way the insert is refused as table full
+       with a place free once every older op is counted.
+     - medium
+     - An insert's place is chosen at L2. The index keeps, by tag, the free
+       state of its four slots and eight stash entries from the probe,
+       updated by every older delete and commit, and the risk unit takes the
+       first free one with the op at W counted. Deletes of a key inserted in
+       flight take its place as resolved at L2, and the mover keeps out of
+       the buckets of inserts still open.
+     - pipeline unit test with ``-GSTASH_TESTS=1``,
+       ``test_table_full_races``; ``table_full_race`` (1,024 and 8,192
+       orders); ``rejected_claim``, ``order_occupancy``
 
