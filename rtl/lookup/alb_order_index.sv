@@ -36,9 +36,10 @@ module alb_order_index
     // Decisions from the risk unit
     input risk_feedback_t i_feedback,
 
-    // Place of an insert at its decision, after every older op
-    input  logic                        i_place_query,
-    input  logic       [PIPE_TAG_W-1:0] i_place_tag,
+    // Place of an insert at its decision, after every older op; the insert
+    // is named a cycle ahead, at L1
+    input  logic                        i_place_next_valid,
+    input  logic       [PIPE_TAG_W-1:0] i_place_next_tag,
     output logic                        o_place_found,
     output order_loc_t                  o_place,
 
@@ -91,6 +92,8 @@ module alb_order_index
   logic [TAGS-1:0] claim_valid_r;
   logic [TAGS-1:0] claim_head_r;
   logic [TAGS-1:0] claim_placed_r;
+  logic query_valid_r;  // insert at L2, named a cycle ahead
+  logic [PIPE_TAG_W-1:0] query_tag_r;
   logic [ORDER_KEY_W-1:0] claim_key_r[TAGS];
   order_loc_t claim_loc_r[TAGS];
   order_attr_t claim_attr_r[TAGS];
@@ -350,7 +353,7 @@ module alb_order_index
       if (claim_join) begin
         claim_head_r <= claim_head_r & ~(claim_valid_r & claim_hit_a);
       end
-      if (i_place_query && o_place_found) claim_placed_r[i_place_tag] <= 1'b1;
+      if (query_valid_r && o_place_found) claim_placed_r[query_tag_r] <= 1'b1;
       if (claim_now) begin
         claim_valid_r[s1_tag]  <= 1'b1;
         claim_head_r[s1_tag]   <= 1'b1;
@@ -371,7 +374,7 @@ module alb_order_index
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_place_query) claim_loc_r[i_place_tag] <= o_place;
+    if (query_valid_r) claim_loc_r[query_tag_r] <= o_place;
     if (claim_now) begin
       claim_key_r[s1_tag]  <= s1_key_a;
       claim_attr_r[s1_tag] <= claim_attr;
@@ -513,14 +516,58 @@ module alb_order_index
     end
   end
 
-  // The decision stage asks in the cycle when the op ahead of it is at W, so
-  // that op's commit or delete is taken into the answer
+  // The insert at L1 is read out a cycle early. At L2 only the deletes and
+  // the commit of the op at W are applied, from registers, to keep the
+  // lookup of the tag off the decision path. The op at W was asked in the
+  // last cycle, so its place is the last answer.
+  logic [1:0][1:0] query_slot_r;
+  logic [STASH_ENTRIES-1:0] query_stash_r;
+  logic [1:0][BUCKET_W-1:0] query_home_r;
+  order_loc_t last_place_r;
+  logic commit_now;
+  logic [2:0] query_push_valid;
+  window_entry_t [2:0] query_push;
+  logic [STASH_ENTRIES-1:0] commit_stash;
+  logic [1:0][1:0] query_slot_now;
+  logic [STASH_ENTRIES-1:0] query_stash_now;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      query_valid_r <= 1'b0;
+    end else begin
+      query_valid_r <= i_place_next_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    query_tag_r   <= i_place_next_tag;
+    query_slot_r  <= cand_slot_now[i_place_next_tag];
+    query_stash_r <= cand_stash_now[i_place_next_tag];
+    query_home_r  <= claim_home_r[i_place_next_tag];
+    last_place_r  <= o_place;
+  end
+
+  assign commit_now = i_feedback.valid && i_feedback.commit;
+
+  always_comb begin
+    query_push_valid = push_valid[2:0];
+    query_push = push_entry[2:0];
+    query_push_valid[2] = commit_now && !last_place_r.in_stash;
+    query_push[2].way = last_place_r.way;
+    query_push[2].bucket = BUCKET_W'(last_place_r.bucket);
+    query_push[2].slot = last_place_r.slot;
+    commit_stash = '0;
+    if (commit_now && last_place_r.in_stash) commit_stash[last_place_r.stash_index] = 1'b1;
+    query_slot_now  = slots_after(query_slot_r, query_home_r, query_push_valid, query_push);
+    query_stash_now = (query_stash_r & ~commit_stash) | stash_freed;
+  end
+
   alb_order_place #(
       .ORDERS(ORDERS)
   ) u_place (
-      .i_slot_free (cand_slot_now[i_place_tag]),
-      .i_buckets   (claim_home_r[i_place_tag]),
-      .i_stash_free(cand_stash_now[i_place_tag]),
+      .i_slot_free (query_slot_now),
+      .i_buckets   (query_home_r),
+      .i_stash_free(query_stash_now),
       .o_found     (o_place_found),
       .o_place     (o_place)
   );
@@ -678,8 +725,17 @@ module alb_order_index
   else $error("alb_order_index: tag already holds a claim");
   a_place_query_claimed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_place_query |-> claim_valid_r[i_place_tag])
+    query_valid_r |-> claim_valid_r[query_tag_r])
   else $error("alb_order_index: place asked for an op without a claim");
+  a_commit_last_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fb_commit |-> (last_place_r == fb_claim_loc))
+  else $error("alb_order_index: commit at W of another place than its answer");
+  a_query_matches_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    query_valid_r |-> (query_slot_now == cand_slot_now[query_tag_r] &&
+                       query_stash_now == cand_stash_now[query_tag_r]))
+  else $error("alb_order_index: early read of an insert's places disagrees with its tag");
   a_commit_placed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fb_commit |-> claim_placed_r[i_feedback.tag])

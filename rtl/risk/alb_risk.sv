@@ -19,8 +19,8 @@ module alb_risk
     output risk_feedback_t o_feedback,
 
     // Place of an insert, chosen by the index at L2
-    output logic                        o_place_query,
-    output logic       [PIPE_TAG_W-1:0] o_place_tag,
+    output logic                        o_place_next_valid,
+    output logic       [PIPE_TAG_W-1:0] o_place_next_tag,
     input  logic                        i_place_found,
     input  order_loc_t                  i_place,
 
@@ -772,8 +772,8 @@ module alb_risk
   // deletes go to the places as resolved here, because a key inserted by an
   // op in flight had no place at the probe.
   assign w = stage_r[STAGE_W-1];
-  assign o_place_query = l2.valid && l2.claim;
-  assign o_place_tag = l2.tag;
+  assign o_place_next_valid = stage_r[STAGE_L1-1].valid && stage_r[STAGE_L1-1].claim;
+  assign o_place_next_tag = stage_r[STAGE_L1-1].tag;
 
   risk_op_t l2_placed;
   order_loc_t [1:0] l2_loc;

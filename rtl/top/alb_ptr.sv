@@ -132,8 +132,8 @@ module alb_ptr
   logic issue_valid;
   issue_t issue;
   risk_feedback_t risk_feedback;
-  logic place_query;
-  logic [PIPE_TAG_W-1:0] place_tag;
+  logic place_next_valid;
+  logic [PIPE_TAG_W-1:0] place_next_tag;
   logic place_found;
   order_loc_t place;
 
@@ -301,8 +301,8 @@ module alb_ptr
       .o_issue_valid      (issue_valid),
       .o_issue            (issue),
       .i_feedback         (risk_feedback),
-      .i_place_query      (place_query),
-      .i_place_tag        (place_tag),
+      .i_place_next_valid (place_next_valid),
+      .i_place_next_tag   (place_next_tag),
       .o_place_found      (place_found),
       .o_place            (place),
       .o_init_done        (init_done),
@@ -315,33 +315,33 @@ module alb_ptr
       .INSTRUMENTS(INSTRUMENTS),
       .PRICE_SCALE(PRICE_SCALE)
   ) u_risk (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_issue_valid    (issue_valid),
-      .i_issue          (issue),
-      .o_feedback       (risk_feedback),
-      .o_place_query    (place_query),
-      .o_place_tag      (place_tag),
-      .i_place_found    (place_found),
-      .i_place          (place),
-      .i_num_valid      (num_rec_valid),
-      .i_num            (num_rec),
-      .i_msg_flag_valid (msg_flag_valid),
-      .i_msg_overflow   (msg_overflow),
-      .i_session_kill   (session_kill),
-      .i_account_kill   (account_kill),
-      .i_release_valid  (release_valid),
-      .i_release_session(release_session),
-      .o_session_stopped(session_stopped),
-      .i_cmd_valid      (cmd_valid),
-      .i_cmd            (cmd),
-      .o_rsp_valid      (rsp_valid_risk),
-      .o_rsp            (rsp_risk),
-      .o_dec_valid      (dec_valid),
-      .o_dec            (dec),
-      .o_rej_valid      (rej_valid),
-      .o_rej            (rej),
-      .o_cnt_inc        (cnt_risk)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_issue_valid     (issue_valid),
+      .i_issue           (issue),
+      .o_feedback        (risk_feedback),
+      .o_place_next_valid(place_next_valid),
+      .o_place_next_tag  (place_next_tag),
+      .i_place_found     (place_found),
+      .i_place           (place),
+      .i_num_valid       (num_rec_valid),
+      .i_num             (num_rec),
+      .i_msg_flag_valid  (msg_flag_valid),
+      .i_msg_overflow    (msg_overflow),
+      .i_session_kill    (session_kill),
+      .i_account_kill    (account_kill),
+      .i_release_valid   (release_valid),
+      .i_release_session (release_session),
+      .o_session_stopped (session_stopped),
+      .i_cmd_valid       (cmd_valid),
+      .i_cmd             (cmd),
+      .o_rsp_valid       (rsp_valid_risk),
+      .o_rsp             (rsp_risk),
+      .o_dec_valid       (dec_valid),
+      .o_dec             (dec),
+      .o_rej_valid       (rej_valid),
+      .o_rej             (rej),
+      .o_cnt_inc         (cnt_risk)
   );
 
   // Hold buffers, egress and editors

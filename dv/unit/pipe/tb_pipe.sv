@@ -62,8 +62,8 @@ module tb_pipe
   logic issue_valid;
   issue_t issue;
   risk_feedback_t feedback;
-  logic place_query;
-  logic [PIPE_TAG_W-1:0] place_tag;
+  logic place_next_valid;
+  logic [PIPE_TAG_W-1:0] place_next_tag;
   logic place_found;
   order_loc_t place;
   logic init_done;
@@ -103,8 +103,8 @@ module tb_pipe
       .o_issue_valid      (issue_valid),
       .o_issue            (issue),
       .i_feedback         (feedback),
-      .i_place_query      (place_query),
-      .i_place_tag        (place_tag),
+      .i_place_next_valid      (place_next_valid),
+      .i_place_next_tag        (place_next_tag),
       .o_place_found      (place_found),
       .o_place            (place),
       .o_init_done        (init_done),
@@ -122,8 +122,8 @@ module tb_pipe
       .i_issue_valid    (issue_valid),
       .i_issue          (issue),
       .o_feedback       (feedback),
-      .o_place_query    (place_query),
-      .o_place_tag      (place_tag),
+      .o_place_next_valid    (place_next_valid),
+      .o_place_next_tag      (place_next_tag),
       .i_place_found    (place_found),
       .i_place          (place),
       .i_num_valid      (num_valid),
