@@ -327,7 +327,10 @@ W counted in the same cycle, they show the table exactly as the specification
 counts it. The insert takes the first free slot (way 0 before way 1, slot 0
 before slot 1), else the first free stash entry, and is refused as table full
 when none is left. The place goes back to the index by tag, where the commit
-at W writes it.
+at W writes it. To keep the lookup by tag off the decision path, the risk
+unit names the insert at L1 and the index registers its bits a cycle ahead.
+At L2 only the deletes and the commit of the op at W are applied, and that
+op's place is the index's previous answer.
 
 For example, with one stash entry left, a D rejected for open notional and a
 valid D right behind it both see the entry free. The first is rejected at W
