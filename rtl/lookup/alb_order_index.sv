@@ -1,8 +1,10 @@
 // ClOrdID index: a two-way cuckoo table of two-slot buckets with an
 // eight-entry stash, probed for two keys per op. Inserts are decided late, so
 // undecided inserts are kept as claims and decided writes in a window that
-// overrides the RAM until they land. A mover takes stash entries back into
-// the table, moving occupants to their other way when it has to.
+// overrides the RAM until they land. An insert's place is chosen at its
+// decision, from the free places that it has followed since its probe. A
+// mover takes stash entries back into the table, moving occupants to their
+// other way when it has to.
 module alb_order_index
   import alb_ptr_pkg::*;
 #(
