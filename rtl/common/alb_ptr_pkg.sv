@@ -687,7 +687,6 @@ package alb_ptr_pkg;
     logic entry_write;
     logic [ORDER_INDEX_W-1:0] entry_index;
     logic [1:0] del_valid;
-    order_loc_t [1:0] del_loc;
     logic [1:0][ORDER_INDEX_W-1:0] free_index;
     logic report_unknown;
     logic report_malformed;

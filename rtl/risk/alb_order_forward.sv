@@ -46,10 +46,11 @@ module alb_order_forward
     input  order_probe_t [1:0]                    i_l2_probe,
     output logic         [1:0]                    o_l2_present,
     output logic         [1:0][ORDER_INDEX_W-1:0] o_l2_index,
-    output order_loc_t   [1:0]                    o_l2_loc,
 
-    // Place that the index gave the insert at L2
-    input order_loc_t i_l2_place
+    // Place that the index gave the insert at L2, and the places of the keys
+    // of the op at W as resolved at its L2
+    input  order_loc_t       i_l2_place,
+    output order_loc_t [1:0] o_w_loc
 );
 
   // Events reach back to the probe, two cycles after issue: R2 is four
@@ -106,11 +107,11 @@ module alb_order_forward
   logic [ORDER_INDEX_W-1:0] w_chain_index;
   order_loc_t w_chain_loc;
   order_loc_t w_place_r;
-  order_loc_t w_loc_before_r;
+  order_loc_t [1:0] w_loc_r;
 
   assign w_chain_present = i_w_insert || i_w_present_before;
   assign w_chain_index   = i_w_insert ? ORDER_INDEX_W'(i_w_insert_index) : i_w_index_before;
-  assign w_chain_loc     = i_w_insert ? w_place_r : w_loc_before_r;
+  assign w_chain_loc     = i_w_insert ? w_place_r : w_loc_r[0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -226,15 +227,18 @@ module alb_order_forward
       o_r6_index[key] = r6_resolved[key].index;
       o_l2_present[key] = l2_resolved[key].present;
       o_l2_index[key] = l2_resolved[key].index;
-      o_l2_loc[key] = l2_resolved[key].loc;
     end
   end
 
   // The op at L2 is at W in the next cycle
   always_ff @(posedge i_clk) begin
-    w_place_r      <= i_l2_place;
-    w_loc_before_r <= l2_resolved[0].loc;
+    w_place_r <= i_l2_place;
+    for (int key = 0; key < 2; key++) begin
+      w_loc_r[key] <= l2_resolved[key].loc;
+    end
   end
+
+  assign o_w_loc = w_loc_r;
 
   // Probe fields that only the update and the index need
   logic unused_fields;

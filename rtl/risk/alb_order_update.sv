@@ -30,7 +30,6 @@ module alb_order_update
     logic use_orig;
     logic end_orig;
     order_entry_t acting;
-    order_loc_t acting_loc;
     logic [ORDER_INDEX_W-1:0] acting_index;
     logic signed [RISK_SUM_W-1:0] d_open;
     logic signed [RISK_QSUM_W-1:0] d_qty;
@@ -48,7 +47,6 @@ module alb_order_update
     op.entry_write = 1'b0;
     op.entry_index = '0;
     op.del_valid = '0;
-    op.del_loc = '0;
     op.free_index = '0;
     op.report_unknown = 1'b0;
     op.report_malformed = 1'b0;
@@ -87,8 +85,7 @@ module alb_order_update
       op.d_open = -RISK_SUM_W'(op.entry_ord.reservation);
       if (op.buy) op.d_open_buy = -RISK_QSUM_W'(op.entry_ord.open_qty);
       else op.d_open_sell = -RISK_QSUM_W'(op.entry_ord.open_qty);
-      op.del_valid[0] = 1'b1;
-      op.del_loc[0] = op.ord.loc;
+      op.del_valid[0]  = 1'b1;
       op.free_index[0] = op.ord.attr.order_index;
     end
 
@@ -122,7 +119,6 @@ module alb_order_update
       origin_ok = op.entry_ord.origin_valid && op.entry_ord.origin_seq == op.ref_seq;
     end
     acting = use_orig ? op.entry_orig : op.entry_ord;
-    acting_loc = use_orig ? op.orig.loc : op.ord.loc;
     acting_index = use_orig ? op.orig.attr.order_index : op.ord.attr.order_index;
     if (report8) op.acting_orig = use_orig;
 
@@ -145,7 +141,6 @@ module alb_order_update
         d_open = -RISK_SUM_W'(acting.reservation);
         d_qty = -RISK_QSUM_W'(acting.open_qty);
         op.del_valid[0] = 1'b1;
-        op.del_loc[0] = acting_loc;
         op.free_index[0] = acting_index;
       end else begin
         d_open = RISK_SUM_W'(i_leaves_notional) - RISK_SUM_W'(acting.reservation);
@@ -162,8 +157,7 @@ module alb_order_update
       end_orig = (op.exec_type == "5") && op.ord.found && op.orig.found &&
           (op.orig.attr.order_index != op.ord.attr.order_index);
       if (end_orig) begin
-        op.del_valid[1] = 1'b1;
-        op.del_loc[1] = op.orig.loc;
+        op.del_valid[1]  = 1'b1;
         op.free_index[1] = op.orig.attr.order_index;
       end
       op.d_open = d_open;
@@ -177,8 +171,7 @@ module alb_order_update
       op.d_open = -RISK_SUM_W'(op.entry_ord.reservation);
       if (op.buy) op.d_open_buy = -RISK_QSUM_W'(op.entry_ord.open_qty);
       else op.d_open_sell = -RISK_QSUM_W'(op.entry_ord.open_qty);
-      op.del_valid[0] = 1'b1;
-      op.del_loc[0] = op.ord.loc;
+      op.del_valid[0]  = 1'b1;
       op.free_index[0] = op.ord.attr.order_index;
     end
     o_op = op;

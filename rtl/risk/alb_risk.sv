@@ -610,7 +610,6 @@ module alb_risk
         l2.entry_write = stage_r[STAGE_L1-1].entry_write;
         l2.entry_new = stage_r[STAGE_L1-1].entry_new;
         l2.del_valid = stage_r[STAGE_L1-1].del_valid;
-        l2.del_loc = stage_r[STAGE_L1-1].del_loc;
         l2.acting_orig = stage_r[STAGE_L1-1].acting_orig;
         l2.report_unknown = stage_r[STAGE_L1-1].report_unknown;
         l2.report_malformed = stage_r[STAGE_L1-1].report_malformed;
@@ -768,21 +767,19 @@ module alb_risk
   );
 
 
-  // An insert takes its place here, once every older op has decided. Its
-  // deletes go to the places as resolved here, because a key inserted by an
+  // An insert takes its place here, once every older op has decided. Deletes
+  // go out at W to the places resolved at L2, because a key inserted by an
   // op in flight had no place at the probe.
   assign w = stage_r[STAGE_W-1];
   assign o_place_next_valid = stage_r[STAGE_L1-1].valid && stage_r[STAGE_L1-1].claim;
   assign o_place_next_tag = stage_r[STAGE_L1-1].tag;
 
   risk_op_t l2_placed;
-  order_loc_t [1:0] l2_loc;
+  order_loc_t [1:0] w_loc;
 
   always_comb begin
     l2_placed = l2;
     l2_placed.no_slot = !(l2.claim && i_place_found);
-    l2_placed.del_loc[0] = l2_loc[l2.acting_orig];
-    l2_placed.del_loc[1] = l2_loc[1];
   end
 
   alb_risk_decide #(
@@ -873,10 +870,9 @@ module alb_risk
     o_feedback.commit = out_r.commit_insert;
     o_feedback.order_index = ORDER_INDEX_W'(free_head);
     o_feedback.credit_return = out_r.credit_return;
-    for (int del = 0; del < 2; del++) begin
-      o_feedback.del_valid[del] = free_push[del];
-      o_feedback.del_loc[del]   = w.del_loc[del];
-    end
+    o_feedback.del_valid = free_push;
+    o_feedback.del_loc[0] = w_loc[w.acting_orig];
+    o_feedback.del_loc[1] = w_loc[1];
   end
 
   always_comb begin
@@ -920,8 +916,8 @@ module alb_risk
       .i_l2_probe        ({stage_r[STAGE_L2-1].orig, stage_r[STAGE_L2-1].ord}),
       .o_l2_present      (l2_present),
       .o_l2_index        (l2_index),
-      .o_l2_loc          (l2_loc),
-      .i_l2_place        (i_place)
+      .i_l2_place        (i_place),
+      .o_w_loc           (w_loc)
   );
 
   assign o_rej_valid = out_r.valid && out_r.reject;
