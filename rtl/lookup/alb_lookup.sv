@@ -34,6 +34,12 @@ module alb_lookup
     output issue_t         o_issue,
     input  risk_feedback_t i_feedback,
 
+    // Place of an insert at its decision
+    input  logic                        i_place_next_valid,
+    input  logic       [PIPE_TAG_W-1:0] i_place_next_tag,
+    output logic                        o_place_found,
+    output order_loc_t                  o_place,
+
     output logic                o_init_done,
     output logic [COUNTERS-1:0] o_cnt_inc
 );
@@ -340,9 +346,6 @@ module alb_lookup
   order_probe_t probe_ord;
   order_probe_t probe_orig;
   logic claim;
-  logic no_slot;
-  logic place_wait;
-  logic [PIPE_TAG_W-1:0] place_tag;
   order_attr_t claim_attr;
   logic claim_req;
   logic stash_insert;
@@ -354,32 +357,33 @@ module alb_lookup
       .ORDERS(ORDERS),
       .WINDOW(WINDOW)
   ) u_order_index (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_probe_valid (p0_valid),
-      .i_probe_track (p0_risk),
-      .i_key_a       ({p0_op.session, p0_op.cl_ord_id}),
-      .i_hash_a      (p0_op.cl_ord_id_hash),
-      .i_key_b       ({p0_op.session, p0_op.orig_cl_ord_id}),
-      .i_hash_b      (p0_op.orig_cl_ord_id_hash),
-      .i_tag         (p0_tag),
-      .i_claim_req   (claim_req),
-      .i_claim_from_b(!p0_host && p0_op.msg_type == MT_REPLACE),
-      .i_claim_attr  (claim_attr),
-      .o_probe_a     (probe_ord),
-      .o_probe_b     (probe_orig),
-      .o_claim       (claim),
-      .o_no_slot     (no_slot),
-      .o_place_wait  (place_wait),
-      .o_place_tag   (place_tag),
-      .i_feedback    (i_feedback),
-      .i_sweep_valid (sweep_valid && sweep_count_r < SWEEP_W'(ORDER_BUCKETS)),
-      .i_sweep_bucket(sweep_count_r[ORDER_BUCKET_BITS-1:0]),
-      .o_mover_want  (mover_want),
-      .i_mover_go    (mover_go),
-      .o_relocation  (relocation),
-      .o_window_count(window_count),
-      .o_stash_insert(stash_insert)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_probe_valid     (p0_valid),
+      .i_probe_track     (p0_risk),
+      .i_key_a           ({p0_op.session, p0_op.cl_ord_id}),
+      .i_hash_a          (p0_op.cl_ord_id_hash),
+      .i_key_b           ({p0_op.session, p0_op.orig_cl_ord_id}),
+      .i_hash_b          (p0_op.orig_cl_ord_id_hash),
+      .i_tag             (p0_tag),
+      .i_claim_req       (claim_req),
+      .i_claim_from_b    (!p0_host && p0_op.msg_type == MT_REPLACE),
+      .i_claim_attr      (claim_attr),
+      .o_probe_a         (probe_ord),
+      .o_probe_b         (probe_orig),
+      .o_claim           (claim),
+      .i_feedback        (i_feedback),
+      .i_place_next_valid(i_place_next_valid),
+      .i_place_next_tag  (i_place_next_tag),
+      .o_place_found     (o_place_found),
+      .o_place           (o_place),
+      .i_sweep_valid     (sweep_valid && sweep_count_r < SWEEP_W'(ORDER_BUCKETS)),
+      .i_sweep_bucket    (sweep_count_r[ORDER_BUCKET_BITS-1:0]),
+      .o_mover_want      (mover_want),
+      .i_mover_go        (mover_go),
+      .o_relocation      (relocation),
+      .o_window_count    (window_count),
+      .o_stash_insert    (stash_insert)
   );
 
   // A refusal takes the key as committed, without the claims of inserts in
@@ -507,7 +511,6 @@ module alb_lookup
         s2_issue.ord <= report_ord;
         s2_issue.orig <= probe_orig;
         s2_issue.claim <= claim;
-        s2_issue.no_slot <= no_slot;
         s2_issue.variant_slot <= s1_variant_slot;
       end
     end
@@ -584,8 +587,6 @@ module alb_lookup
       s3_risk  <= s2_risk;
       if (s2_valid) begin
         s3_issue <= s2_issue;
-        s3_issue.place_wait <= place_wait;
-        s3_issue.place_tag <= place_tag;
       end
     end
   end

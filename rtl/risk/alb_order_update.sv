@@ -31,7 +31,6 @@ module alb_order_update
     logic use_orig;
     logic end_orig;
     order_entry_t acting;
-    order_loc_t acting_loc;
     logic [ORDER_INDEX_W-1:0] acting_index;
     logic signed [RISK_SUM_W-1:0] d_open;
     logic signed [RISK_QSUM_W-1:0] d_qty;
@@ -49,7 +48,6 @@ module alb_order_update
     op.entry_write = 1'b0;
     op.entry_index = '0;
     op.del_valid = '0;
-    op.del_loc = '0;
     op.free_index = '0;
     op.report_unknown = 1'b0;
     op.report_malformed = 1'b0;
@@ -88,8 +86,7 @@ module alb_order_update
       op.d_open = -RISK_SUM_W'(op.entry_ord.reservation);
       if (op.buy) op.d_open_buy = -RISK_QSUM_W'(op.entry_ord.open_qty);
       else op.d_open_sell = -RISK_QSUM_W'(op.entry_ord.open_qty);
-      op.del_valid[0] = 1'b1;
-      op.del_loc[0] = op.ord.loc;
+      op.del_valid[0]  = 1'b1;
       op.free_index[0] = op.ord.attr.order_index;
     end
 
@@ -124,7 +121,6 @@ module alb_order_update
           op.entry_ord.origin_epoch == op.ref_epoch;
     end
     acting = use_orig ? op.entry_orig : op.entry_ord;
-    acting_loc = use_orig ? op.orig.loc : op.ord.loc;
     acting_index = use_orig ? op.orig.attr.order_index : op.ord.attr.order_index;
     if (report8) op.acting_orig = use_orig;
 
@@ -147,7 +143,6 @@ module alb_order_update
         d_open = -RISK_SUM_W'(acting.reservation);
         d_qty = -RISK_QSUM_W'(acting.open_qty);
         op.del_valid[0] = 1'b1;
-        op.del_loc[0] = acting_loc;
         op.free_index[0] = acting_index;
       end else begin
         d_open = RISK_SUM_W'(i_leaves_notional) - RISK_SUM_W'(acting.reservation);
@@ -164,8 +159,7 @@ module alb_order_update
       end_orig = (op.exec_type == "5") && op.ord.found && op.orig.found &&
           (op.orig.attr.order_index != op.ord.attr.order_index);
       if (end_orig) begin
-        op.del_valid[1] = 1'b1;
-        op.del_loc[1] = op.orig.loc;
+        op.del_valid[1]  = 1'b1;
         op.free_index[1] = op.orig.attr.order_index;
       end
       op.d_open = d_open;
@@ -179,8 +173,7 @@ module alb_order_update
       op.d_open = -RISK_SUM_W'(op.entry_ord.reservation);
       if (op.buy) op.d_open_buy = -RISK_QSUM_W'(op.entry_ord.open_qty);
       else op.d_open_sell = -RISK_QSUM_W'(op.entry_ord.open_qty);
-      op.del_valid[0] = 1'b1;
-      op.del_loc[0] = op.ord.loc;
+      op.del_valid[0]  = 1'b1;
       op.free_index[0] = op.ord.attr.order_index;
     end
     o_op = op;

@@ -18,6 +18,12 @@ module alb_risk
     input  issue_t         i_issue,
     output risk_feedback_t o_feedback,
 
+    // Place of an insert, chosen by the index at L2
+    output logic                        o_place_next_valid,
+    output logic       [PIPE_TAG_W-1:0] o_place_next_tag,
+    input  logic                        i_place_found,
+    input  order_loc_t                  i_place,
+
     input logic        [1:0] i_num_valid,
     input num_record_t [1:0] i_num,
     input logic        [1:0] i_msg_flag_valid,
@@ -179,9 +185,6 @@ module alb_risk
     r0.ord = i_issue.ord;
     r0.orig = i_issue.orig;
     r0.claim = i_issue.claim;
-    r0.no_slot = i_issue.no_slot;
-    r0.place_wait = i_issue.place_wait;
-    r0.place_tag = i_issue.place_tag;
     r0.variant_slot = i_issue.variant_slot;
     r0.ref_end = i_issue.ref_end;
     r0.ref_seq = i_issue.ref_seq;
@@ -556,6 +559,13 @@ module alb_risk
       .i_push_index (free_push_index)
   );
 
+  // An insert takes its place at L2, once every older op has decided. Deletes
+  // go out at W to the places resolved at L2, because a key inserted by an
+  // op in flight had no place at the probe.
+  assign o_place_next_valid = stage_r[STAGE_L1-1].valid && stage_r[STAGE_L1-1].claim;
+  assign o_place_next_tag = stage_r[STAGE_L1-1].tag;
+  order_loc_t [1:0] w_loc;
+
   // L0..L2: exposure, sessions and the decision
   risk_op_t [STAGE_W-1:STAGE_L0-2] l0_l2_stages;
   risk_op_t l1;
@@ -585,6 +595,7 @@ module alb_risk
       .i_tick_multiple  (tick_multiple),
       .i_lot_multiple   (lot_multiple),
       .i_present        (l2_present),
+      .i_place_found    (i_place_found),
       .i_index          (l2_index),
       .i_cmd            (cmd_r),
       .i_free_avail_next(free_avail_next),
@@ -653,10 +664,9 @@ module alb_risk
     o_feedback.commit = out_r.commit_insert;
     o_feedback.order_index = ORDER_INDEX_W'(free_head);
     o_feedback.credit_return = out_r.credit_return;
-    for (int del = 0; del < 2; del++) begin
-      o_feedback.del_valid[del] = free_push[del];
-      o_feedback.del_loc[del]   = w.del_loc[del];
-    end
+    o_feedback.del_valid = free_push;
+    o_feedback.del_loc[0] = w_loc[w.acting_orig];
+    o_feedback.del_loc[1] = w_loc[1];
   end
 
   always_comb begin
@@ -700,7 +710,9 @@ module alb_risk
       .o_r6_index        (r6_index),
       .i_l2_probe        ({stage_r[STAGE_L2-1].orig, stage_r[STAGE_L2-1].ord}),
       .o_l2_present      (l2_present),
-      .o_l2_index        (l2_index)
+      .o_l2_index        (l2_index),
+      .i_l2_place        (i_place),
+      .o_w_loc           (w_loc)
   );
 
   assign o_rej_valid = out_r.valid && out_r.reject;

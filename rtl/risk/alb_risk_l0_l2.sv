@@ -25,6 +25,7 @@ module alb_risk_l0_l2
     input logic                               i_tick_multiple,
     input logic                               i_lot_multiple,
     input logic      [1:0]                    i_present,
+    input logic                               i_place_found,
     input logic      [1:0][ORDER_INDEX_W-1:0] i_index,
     input host_cmd_t                          i_cmd,
     input logic                               i_free_avail_next,
@@ -71,7 +72,6 @@ module alb_risk_l0_l2
         l2.entry_write = i_stage[STAGE_L1-1].entry_write;
         l2.entry_new = i_stage[STAGE_L1-1].entry_new;
         l2.del_valid = i_stage[STAGE_L1-1].del_valid;
-        l2.del_loc = i_stage[STAGE_L1-1].del_loc;
         l2.acting_orig = i_stage[STAGE_L1-1].acting_orig;
         l2.report_unknown = i_stage[STAGE_L1-1].report_unknown;
         l2.report_malformed = i_stage[STAGE_L1-1].report_malformed;
@@ -207,33 +207,13 @@ module alb_risk_l0_l2
       .o_stopped_all         (o_session_stopped)
   );
 
-  // A claim that shares its place with an older claim has the place when
-  // that claim neither committed nor lost its own place. The older op is at W
-  // or has left it, so its outcome is known by tag.
-
-  logic [TAGS-1:0] place_free_r;
-  logic w_place_free;
-  logic place_lost;
+  // An insert has its place when the index found one after every older op
   risk_op_t l2_placed;
 
-  assign w_place_free = !i_out.commit_insert && !w.no_slot;
-
   always_comb begin
-    logic before_free;
-    before_free = (i_out.valid && w.claim && w.tag == l2.place_tag) ? w_place_free :
-        place_free_r[l2.place_tag];
-    place_lost = l2.place_wait && !before_free;
     l2_placed = l2;
-    l2_placed.no_slot = l2.no_slot || place_lost;
+    l2_placed.no_slot = !(l2.claim && i_place_found);
     if (!l2.host && l2.dir == DIR_CLIENT) l2_placed.entry_new.origin_epoch = epoch_client;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      place_free_r <= '0;
-    end else if (i_out.valid && w.claim) begin
-      place_free_r[w.tag] <= w_place_free;
-    end
   end
 
   alb_risk_decide #(
