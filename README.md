@@ -359,7 +359,7 @@ that it does not fail CI while any other failure does.
     and spacing rules on M5 with two shorts, where its only change is 280 ps of input delay on
     `i_wr_slot` and `i_wr_way` from the issue stage. Each was laid out once
     with its port delays. The order index, laid out again with port delays
-    on `o_mover_want` and `i_mover_go` only, routes with no violation but
-    misses setup at the slow corner by 158.4 ps on its probe outputs
-    (`o_probe_a`, whose delay stays 200 ps), where it missed by 43 ps
-    before (known issue 7).
+    on `o_mover_want` and `i_mover_go` only, routes with no violation and is
+    proven equal, but misses setup at the slow corner by 158.4 ps on its
+    probe outputs (`o_probe_a`, whose delay stays 200 ps), where it missed
+    by 43 ps before (known issue 7).
