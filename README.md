@@ -346,20 +346,21 @@ that it does not fail CI while any other failure does.
     client op that passes an earlier exchange op. An exchange op that passes an
     earlier client op is not flagged, because a client op waiting for a reject
     credit is allowed to be passed.
-16. Port delays by unit (`syn/pnr/ports`) break three layouts that met
-    every target with 200 ps on every port, and a fourth misses by more. The decision misses setup by
-    144.7 ps at the slow corner on a path that crosses it through logic
-    alone, from the exposure unit's `o_gross_ok` (1,620 ps of input delay)
-    to `o_take_token` into the session state (1,010 ps of output delay).
-    That path runs through three units, so sharing the period pair by pair
-    leaves the decision too little, and a register at `o_take_token` or
-    `o_gross_ok` would settle it. The exposure unit misses by 16.3 ps on its
-    own path from `i_d_open_sell` into its first stage, whose port delay did
-    not change. The key table ends with 25 router violations, mostly end-of-line
-    and spacing rules on M5 with two shorts, where its only change is 280 ps of input delay on
-    `i_wr_slot` and `i_wr_way` from the issue stage. Each was laid out once
-    with its port delays. The order index, laid out again with port delays
-    on `o_mover_want` and `i_mover_go` only, routes with no violation and is
+16. Port delays by unit (`syn/pnr/ports`) break three layouts that met every
+    target with 200 ps on every port, and a fourth misses by more. The
+    decision misses setup by 144.7 ps at the slow corner on a path that
+    crosses it through logic alone, from the exposure unit's `o_gross_ok`
+    (1,620 ps of input delay) to `o_take_token` into the session state
+    (1,010 ps of output delay). That path runs through three units, so
+    sharing the period pair by pair leaves the decision too little, and a
+    register at `o_take_token` or `o_gross_ok` would settle it. The exposure
+    unit misses by 16.3 ps on its own path from `i_d_open_sell` into its
+    first stage, whose port delay did not change. The key table ends with 25
+    router violations, mostly end-of-line and spacing rules on M5 with two
+    shorts, where its only change is 280 ps of input delay on `i_wr_slot`
+    and `i_wr_way` from the issue stage. Each was laid out once with its
+    port delays. The order index, laid out again with port delays on
+    `o_mover_want` and `i_mover_go` only, routes with no violation and is
     proven equal, but misses setup at the slow corner by 158.4 ps on its
     probe outputs (`o_probe_a`, whose delay stays 200 ps), where it missed
     by 43 ps before (known issue 7).
