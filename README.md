@@ -72,20 +72,27 @@ client's numbering (`doc/architecture.rst`, RefSeqNum map).
   handling by 11 and 41, including replaces, pending replaces and cancel
   rejects.
 - Exchange out served by deadline, with single-beat cut-ins where a new
-  order would otherwise miss its first-byte budget.
+  order would otherwise miss its first-byte budget, and the beats that the
+  editor adds to 9, 34 and 10 counted exactly from the outbound counters.
 - Exactly one outcome for a message that the hold buffer abandons: an
   overflow reject for a client application message, or an admin record.
 - Renumbering of 34 with 9 and 10 recomputed on both outputs, reject reports
   (35=8, 35=9, 35=j), admin queue, host transmit queue, a lossless copy of
-  client out for the host, 64 counters.
+  client out for the host that the host can switch off between whole
+  messages (CONTROL[1]), 64 counters.
 - RefSeqNum translation: each session maps its last 16 outbound numbers on
   exchange out back to the client's own 34, an exchange 35=3 or 35=j
   reaches the client with its 45 rewritten, and a refusal of a forwarded D or
-  G ends the order entry that it inserted and releases its exposure.
+  G ends the order entry that it inserted and releases its exposure. A
+  per-session epoch, moved on whenever the client's expected 34 goes down,
+  keeps a later order that repeats the ClOrdID and 34 apart from the refused
+  one.
 - A ClOrdID mover that tries every stash entry in turn and reaches a third
-  level of relocation, and table full decided from the outcomes of earlier
-  ops, so the claim of a rejected order does not refuse the order right
-  behind it (known issue 6 gives the cases that are left).
+  level of relocation. An insert takes its place at its decision, after
+  every older op, so table full gives the answer of a model that sees no op
+  in flight.
+- Ops of both directions issue in completion order. Only a client op that
+  waits for a reject credit can be passed.
 
 ## Building and testing
 
