@@ -204,21 +204,22 @@ requirements' figures.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | input tready under the target load (64 sessions, 256-byte segments, link pacing, both directions) | never drops | never dropped | `make test TEST=throughput` |
-| decision latency, maximum under the target load, 3,008 orders per direction on two seeds | 24 cycles | 21 client in, 21 exchange in (also at 8 sessions); 20 with exchange traffic only; 21 with host polling | `make test TEST=throughput`, `TEST=throughput_xonly`, `TEST=throughput_host` |
-| decision latency with ClOrdID matches in flight, and under host table writes | 24 cycles | 24 client, 22 exchange (`hash_match_flight`); 21 and 21 (`register_order`) | `make test TEST=hash_match_flight`, `TEST=register_order` |
+| decision latency, maximum under the target load, 3,008 orders per direction on two seeds | 24 cycles | 20 client in, 21 exchange in (also at 8 sessions); 20 with exchange traffic only; 20 and 21 with host polling | `make test TEST=throughput`, `TEST=throughput_xonly`, `TEST=throughput_host` |
+| decision latency with ClOrdID matches in flight, and under host table writes | 24 cycles | 24 client, 22 exchange (`hash_match_flight`); 20 and 23 (`register_order`) | `make test TEST=hash_match_flight`, `TEST=register_order` |
 | decision latency under the target load with 782 exchange refusals that end their orders | 24 cycles | 21 client, 21 exchange, 21 for every refusal | `make test TEST=refusal_load` |
-| first forwarded byte, maximum under the target load | 28 cycles | 28 with equal 100-byte orders (3,072 orders, two seeds); 35 with mixed lengths (33 at seed 3, 36 at 8 sessions), missed, known issue 2 | `make test TEST=throughput_same`, `TEST=throughput` |
-| first forwarded byte with all sessions completing in phase | 28 cycles or the follower bound | 130 cycles at seed 1 and 78 at seed 2; 503 and 181 orders past their bound (worst 91 and 38 cycles past), missed, known issue 1 | `make test TEST=in_phase` |
-| input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 41 cycles at the burst's end, where the output still owes 1,528 beats (known issue 3) | `make test TEST=line_rate_burst` |
+| first forwarded byte, maximum under the target load | 28 cycles | 28 with equal 100-byte orders (3,072 orders, two seeds); 34 with mixed lengths (33 at seed 3, 35 at 8 sessions, 37 with host polling at seed 2), missed, known issue 2 | `make test TEST=throughput_same`, `TEST=throughput` |
+| first forwarded byte with all sessions completing in phase | 28 cycles or the follower bound | 130 cycles at seed 1 and 97 at seed 2; 504 and 127 orders past their bound, missed, known issue 1 | `make test TEST=in_phase` |
+| first forwarded byte against the ideal schedule of the specification plus its allowance of 24 cycles, at least 3,000 orders per direction on two seeds | the specification's bound | none in `throughput`, `throughput_host`, `throughput_same`; in `in_phase` none at seed 1 and one by one cycle at seed 2 (known issue 1) | `make test TEST=in_phase`, `TEST=throughput`, `TEST=throughput_host`, `TEST=throughput_same` |
+| input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 42 cycles at the burst's end, where the output still owes 1,476 beats (known issue 3) | `make test TEST=line_rate_burst` |
 | order table filled with random ClOrdIDs | no table full below 90% of ORDERS | none at 1,024 and 8,192 orders; only the test's two forced stash overflows are refused | `make test TEST=order_occupancy` |
-| synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -606 ps (the client scheduler's session register into its segment growth and quantum registers); with the layout buffering that synthesis estimates, met with 4 ps to spare (known issue 8) | `make synth` |
-| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -420 ps (the risk engine's stage record into its B slot); estimate met with 4 ps to spare (known issue 8) | `make synth` |
-| cells, default build | | 1,025,783 cells (2,127 macros), 186,513 registers, 750,701 um2 | `make synth` |
+| synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -430 ps (the exchange-direction editor's packer); with the layout buffering that synthesis estimates, met with 9 ps to spare (known issue 8) | `make synth` |
+| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -506 ps (the lookup's second copy of the multipliers, in flip-flops at this size); estimate met with 7 ps to spare (known issue 8) | `make synth` |
+| cells, default build | | 1,094,455 cells (2,161 macros), 197,902 registers, 769,876 um2 | `make synth` |
 | registers of one hold buffer, default build, synthesized alone | | client direction 31,145 (41,161 before the descriptor queue moved to the RAM wrapper), exchange direction 30,376 (42,602 before the ClOrdID left its marks and the queue moved) | `make synth-hold` |
-| cells, smallest build | | 888,119 cells (318 macros), 177,272 registers, 234,885 um2 | `make synth` |
-| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | 29 of 30 units meet every target. On this build the field decoder, exposure unit, scheduler, egress, issue stage, editor (client out), order mover, order update, decision, host reject generator, hold writer, order forwarding and host transmit units were laid out again and the RefSeqNum map for the first time; the five units with register-file macros route clean with their macros set on the M5 track grid. The order index, laid out at 256 orders, routes with no violation but misses setup at the slow corner by 43 ps (known issue 7). After the descriptor queue moved into RAM and the port delays came by unit, the units with port delays of their own were laid out again. The issue stage, hold writer (22,257 cells with six register-file macros), egress, scheduler, decimal converter, field decoder, session state, RefSeqNum map, editor, host transmit, order forwarding, host admin, host registers and free list meet every target and are proven equal. The decision misses setup by 144.7 ps slow and 108.3 ps fast, the exposure unit by 16.3 ps slow and the order index by 158.4 ps slow, and the key table ends with 25 router violations (known issue 16) | `make pnr`, `make pnr-UNIT` |
+| cells, smallest build | | 937,066 cells (320 macros), 187,551 registers, 242,962 um2 | `make synth` |
+| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | Measured on the tree before the last changes to the decision pipeline and the scheduler, whose changed units were not laid out again (known issue 7). 29 of 30 units meet every target. On this build the field decoder, exposure unit, scheduler, egress, issue stage, editor (client out), order mover, order update, decision, host reject generator, hold writer, order forwarding and host transmit units were laid out again and the RefSeqNum map for the first time; the five units with register-file macros route clean with their macros set on the M5 track grid. The order index, laid out at 256 orders, routes with no violation but misses setup at the slow corner by 43 ps (known issue 7). After the descriptor queue moved into RAM and the port delays came by unit, the units with port delays of their own were laid out again. The issue stage, hold writer (22,257 cells with six register-file macros), egress, scheduler, decimal converter, field decoder, session state, RefSeqNum map, editor, host transmit, order forwarding, host admin, host registers and free list meet every target and are proven equal. The decision misses setup by 144.7 ps slow and 108.3 ps fast, the exposure unit by 16.3 ps slow and the order index by 158.4 ps slow, and the key table ends with 25 router violations (known issue 16) | `make pnr`, `make pnr-UNIT` |
 | equivalence of each routed netlist with its RTL | proven | proven for every clean unit and for the order index. The issue stage, laid out again with its registers kept by name and its port delays from its neighbours, routes clean (setup slack 397.7 ps slow and 719.7 ps fast, hold 64.2 and 26.3 ps) and is proven equal in 63 s, with the x values of its RTL taken as don't care (known issue 7); the whole run took 5.5 minutes on 3 cores | `make pnr`, `make pnr-issue` |
-| gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes on the netlist (104 checks); every control output known in the 2,747 cycles after reset | `make gates` |
+| gate-level test of the smallest build, from X | passes, control outputs known after reset | not run on this build; on the previous build `example_order` passed on the netlist (104 checks); every control output known in the 2,747 cycles after reset | `make gates` |
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
 | mutants | all killed or proved equal, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
 | line and branch coverage of the RTL | 90% | 96.9% lines, 94.5% branches; every unit at least 95.0% lines and 92.5% branches; 59 of 59 cover points of the test plan | `make coverage` |
@@ -228,15 +229,22 @@ Cells and registers by unit, from `make synth`:
 
 | Unit | Cells, default | Registers, default | Macros, default | Cells, smallest | Registers, smallest | Macros, smallest |
 |---|---|---|---|---|---|---|
-| lookup | 286,547 | 41,589 | 1,452 | 243,924 | 40,888 | 166 |
-| risk | 270,025 | 58,286 | 542 | 218,633 | 48,078 | 86 |
-| hold, client direction | 156,419 | 31,147 | 18 | 120,658 | 26,304 | 10 |
-| hold, exchange direction | 149,397 | 30,377 | 19 | 118,859 | 26,242 | 10 |
-| host | 54,899 | 11,046 | 16 | 63,375 | 13,239 | 12 |
-| decimal (each) | 23,462 | 2,946 | 9 | 32,158 | 7,292 | 0 |
-| field decoder (each) | 25,780 | 3,558 | 15 | 25,947 | 3,499 | 15 |
-| framer (each) | 1,306 | 260 | 0 | 833 | 204 | 0 |
-| RefSeqNum map | 693 | 693 | 32 | 687 | 687 | 4 |
+| lookup | 300,471 | 42,128 | 1,484 | 265,230 | 45,225 | 166 |
+| risk | 292,427 | 62,039 | 542 | 235,978 | 51,159 | 86 |
+| hold, client direction | 185,750 | 36,663 | 19 | 131,733 | 28,079 | 11 |
+| hold, exchange direction | 156,800 | 31,919 | 20 | 121,405 | 27,290 | 11 |
+| host | 54,704 | 11,059 | 16 | 62,289 | 13,252 | 12 |
+| decimal (each) | 22,919 to 23,167 | 2,946 | 9 | 31,833 | 7,291 | 0 |
+| field decoder (each) | 23,891 to 25,614 | 3,403 to 3,558 | 15 | 23,709 to 26,065 | 3,344 to 3,499 | 15 |
+| framer (each) | 1,291 | 260 | 0 | 826 | 204 | 0 |
+| RefSeqNum map | 717 | 717 | 32 | 711 | 711 | 4 |
+
+The risk engine gained about 3,800 registers at the default build with the
+fourth notional multiplier of the fallback fill and the per-tag place record
+of inserts, and the lookup a second copy of the instrument multipliers (32
+register-file macros at the default build, 4,096 flip-flops at the
+smallest). The client-direction hold buffer carries the scheduler's exact
+count of added beats (about 3,900 flip-flops of per-session edit fields).
 
 ## Known issues
 
@@ -246,114 +254,117 @@ that it does not fail CI while any other failure does.
 
 1. The first forwarded byte misses its bound when sessions complete in
    phase (`in_phase`). With sessions alternating 400 and 100-byte orders the
-   follower bound T_A + 28 + N_A + C_A + 4 cannot always be met (the
-   specification shows a layout of two segments that is at least 8 cycles
-   late under any schedule), and the scheduler leaves 503 orders past it at
-   seed 1 (worst 91 cycles past, first byte 130 cycles after the last input
-   beat) and 181 at seed 2 (38 past, first byte 78). The best figures were
-   those of the scheduler before this build counted the beats that the
-   editor adds: 124 cycles and 505 orders at seed 1, 78 cycles and 182
-   orders (31 past) at seed 2. The cause is that a
-   message that cuts into a run waits for the whole run. Two scheduler
-   designs were tried (deadline keys, then due cycles with runs and
-   take-over), and neither reached the bound.
-2. Under the mixed target load the first byte reaches 35 cycles (36 at 8
-   sessions) against a flat 28 (`throughput`, `throughput_host`). Every
-   order past 28 follows an earlier order of its own session. For about four
-   in five of them that order's last input beat plus 25 plus its beats is
-   already past 28, so session order alone forces the miss. The rest lose 1
-   to 7 cycles in the scheduler, which lets the earlier message wait for a
-   quantum boundary or the follower wait behind another session's quantum.
-   With equal 100-byte orders (`throughput_same`) the 28 is met.
+   testbench's follower bound T_A + 28 + N_A + C_A + 4 cannot always be met,
+   and the scheduler leaves 504 orders past it at seed 1 (worst 91 cycles
+   past, first byte up to 130, 637 orders past 28, of which the ideal
+   schedule of the specification also leaves 629 past 28) and 127 at seed 2
+   (first byte up to 97, 274 past 28, 255 of them also in the ideal). Against
+   the ideal schedule plus its allowance of 24 cycles, no order is late at
+   seed 1 and one is late by one cycle at seed 2. The cause is that a
+   message that cuts into a run waits for the whole run. Three designs were
+   tried. The third, earliest effective deadline at every line without
+   runs, was built twice and measured slower (`in_phase` 299 and 290 cycles
+   at seed 1, `throughput_same` 33 against 28), so the scheduler keeps its
+   runs, and the specification's section on the third design records the
+   trial.
+2. Under the mixed target load the first byte reaches 34 cycles at seed 1,
+   33 at seed 3 and 35 at 8 sessions (`throughput`), and 34 and 37 with host
+   polling (`throughput_host`), against a flat 28. Of the 110 orders past 28
+   at seed 1 the ideal schedule also leaves 78 past 28, so session order and
+   the other sessions force about two in three of them, and no order is
+   later than its ideal first byte plus 24. With equal 100-byte orders
+   (`throughput_same`) the 28 is met.
 3. Exchange in drops tready for 42 cycles at the end of a line-rate burst of
-   64 sessions x 8 segments (`line_rate_burst`). This is the output's own
-   bound, stated in the specification under Capacity and rates: at the
-   input's last beat even an ideal output still owes about 1,500 beats, at
-   least 29 messages against the 24 at which the input must hold.
-4. The decision pipeline still holds a report at issue in rare cases: up to
+   64 sessions x 8 segments (`line_rate_burst`), where client out still owes
+   1,476 beats. This is the output's own bound, stated in the specification
+   under Capacity and rates: at the input's last beat even an ideal output
+   still owes about 1,500 beats, at least 29 messages against the 24 at
+   which the input must hold.
+4. When every session ends its long orders in the same round at the target
+   load, exchange out falls about 1,400 beats behind even under the ideal
+   schedule, and client in drops tready once more than 24 messages wait.
+   The specification states this under Latency. A model of that layout
+   showed it, and no test runs it at the target load.
+5. The decision pipeline still holds a report at issue in rare cases: up to
    2 cycles behind an insert of its key until the insert's duplicate check
    is known, 9 cycles behind an insert that races an end of its key or a
    second insert of it, behind two undecided ops on its entries or an op
    that itself carried two variants, and a 150=5 behind any undecided op on
    its entries. A G whose 41 is claimed by two D in flight waits for them. A
    replaced report and a report with two variants each take one more issue
-   cycle. Under the target load the decision maximum stays at 21 to 22; with
-   ClOrdID matches in flight it reaches 24 (`hash_match_flight`). A refusal
-   that ends an order issues as a report on that order's 11, so it is held
-   the same way, and a client op that completes after it can then pass it.
-   Only the one cycle in which a refusal waits for its map record keeps
-   completion order toward the client side.
-5. A fill whose 11 names an order refused in flight falls back to its 41,
-   and when the 41's order is on another instrument its leaves and fill
-   notional take the multiplier of the 11's instrument (pipeline unit test
-   run with `FALLBACK_MULTIPLIER=1`). Only an exchange that pairs unrelated
-   orders reaches this. The arithmetic unit needs a second multiplier input.
-6. Table full is exact for every case in the tests, with two exceptions
-   that no test shows yet: an insert that finds every free place held by
-   ops in flight watches only the newest claim on one place, so it can be
-   refused while an older held place is freed, and a slot that an op in
-   flight will delete counts as taken. Both need a stash within one or two
-   entries of full, which random keys do not reach (`order_occupancy`).
-7. Layout: the order index is laid out at 256 orders (157,000 cells, 32
-   macros), below the smallest build, because its claim, window and stash
-   logic does not shrink with ORDERS. It routes with no violation and is
-   proven equal to its RTL, but its probe outputs miss setup at the slow
-   corner by 43 ps: the path from its bucket register through the window and
-   claim compares takes 1,829 ps after 574 ps of clock tree at the launching
-   register, against an output delay of 200 ps. Two earlier packings missed
-   by 109 ps (40%) and 68 ps with 18 violations (55%). The issue stage's
+   cycle. Ops now issue in completion order across both directions, so a
+   report held at issue also holds the ops of the other direction that
+   completed after it. Under the target load the decision maximum is 20
+   client and 21 exchange; with ClOrdID matches in flight it reaches 24
+   (`hash_match_flight`), and 23 on exchange in under host table writes
+   (`register_order`).
+6. The ideal schedule that bounds the first byte is loose where a started
+   message has no follower, because its key is its due cycle plus its
+   length: the ideal's own maximum is 106 cycles in `throughput` (the
+   design's is 34) and 55 in `throughput_same`. The check of ideal plus 24
+   is therefore weaker than the flat 28 there. The ideal takes each order's
+   decision cycle from a probe inside the design, so it runs in RTL
+   simulation only, and its host-message path is exercised by the
+   testbench's self-test alone.
+7. Layout: the figures in the table are those of the tree before the last
+   changes to the decision pipeline and the scheduler were merged. The units
+   that these changed or created (issue stage, order index with its place
+   choice, order forwarding and update, the risk engine's new R6 and L0 to
+   L2 modules, the issue stage's host slot, the scheduler and its open
+   module, egress and its follow module) were not laid out again on this
+   tree, and `make pnr` was not run on it. The order index is laid out at
+   256 orders, below the smallest build, because its claim, window and
+   stash logic does not shrink with ORDERS, and its probe outputs miss
+   setup at the slow corner. Moving its bucket compares a cycle earlier did
+   not help (slack 21 to 25 ps against 45 in the synthesis estimate), and
+   registering the outputs would add a decision cycle. The issue stage's
    equivalence check decides only where the x values of its RTL may take any
-   value: its seven-entry record queue can be read past its end (an x in the
-   reference, never reached because the count holds the read back). With
-   that x free, the check found no relation between the registers around the
-   record queue head: undecided after 17 minutes as synthesized before, after
-   15 minutes with the registers kept by name (on the synthesized netlist),
-   and without a result in 25 minutes with the reset named. The lookup and risk glue cannot be laid out
-   apart from their submodules, and the editor is laid out for client out
-   only. Equivalence runs per unit, with registers matched freely rather
-   than one to one, and not on the whole gate.
-8. Synthesis of the netlist as written misses 2,560 ps by 606 ps at the
-   default build and 420 ps at the smallest (`make synth`). At the default
-   build the worst paths are unbuffered fan-out in the client scheduler, from
-   its pending session register into its segment growth, run session and
-   quantum registers; at the smallest they are in the risk engine, from its
-   stage record into its B slot. With the buffering that layout adds, the
-   estimate meets the clock at both builds with 4 ps to spare. Several paths
-   sit within about 10 ps of the clock in the estimate, so small changes
-   elsewhere move the worst one: before the hold buffers' descriptors moved
-   into RAM, the default build missed by 6 ps on the final adder of a leaf
-   product of the notional multiplier (which laid out alone meets the
-   clock), and the smallest met it with 49 ps to spare.
+   value: its seven-entry record queue can be read past its end (never
+   reached, because the count holds the read back). The lookup and risk
+   glue is laid out only inside its parents' submodules, and the editor is
+   laid out for client out only. Equivalence runs per unit, with registers
+   matched freely rather than one to one, and not on the whole gate.
+8. Synthesis of the netlist as written misses 2,560 ps by 430 ps at the
+   default build and 506 ps at the smallest (`make synth`). At the default
+   build the worst path is unbuffered fan-out in the exchange-direction
+   editor's packer, from one beat register bit to another; at the smallest
+   it is the lookup's second copy of the instrument multipliers, held in
+   flip-flops at that size, whose write data fans out from the init sweep's
+   done register. With the buffering that layout adds, the estimate meets
+   the clock at both builds, with 9 ps and 7 ps to spare. Several paths sit
+   within about 10 ps of the clock in the estimate, so small changes move
+   the worst one. The notional multiplier was not pipelined further.
 9. The editors' 34 counters are still held in registers (2,560 bits per
    editor), because the session of a message's first beat on client out is
    not known a cycle ahead. The other per-session state of the editors is in
    register files.
-10. The scheduler counts the beats that the editor adds where 9 or 34 gain
-    digits (two for a first line whose 34 can gain nine digits, one for any
-    other) and keeps counting them after the segment ends until the editor has
-    added them. It cannot see the outbound counter, so it counts them for every
-    first line, which makes some cut-ins earlier than needed, and a 34 placed
-    after the first 32 stored bytes grows a later line that is not counted. No
-    test reaches that case.
-11. A kill-bit write that waits behind a busy command, and an INSTR_WRITE
-    waiting for its reciprocals, have no test yet.
-12. The copy port has no enable bit. A host that does not read `m_copy` while
-    it writes `s_host` stalls client out.
-13. With loop unrolling fully off, Verilator fails the host unit test on a
-    header length and the pipeline unit test with a time-out in
-    `test_replace_races`, where the simulator passes both. Coverage builds
-    unroll up to 8 passes, with which both pass. The cause is not known.
-14. A refusal names the entry to end by session, ClOrdID and the client's 34
-    of the inserting D or G. After the client's expected 34 was lowered (a
-    SequenceReset or `SESSION_WRITE`) or wrapped, a later order that repeats
-    all three is ended in place of the refused one, as the specification
-    states. An exact name would need a serial carried with the decision to the
-    RefSeqNum map.
-15. The top-level testbench checks decision order across directions only for a
-    client op that passes an earlier exchange op. An exchange op that passes an
-    earlier client op is not flagged, because a client op waiting for a reject
-    credit is allowed to be passed.
-16. Port delays by unit (`syn/pnr/ports`) break three layouts that met every
+10. The scheduler counts the editor's added beats exactly from the outbound
+    counters' digits, but a host write of a session's outbound counter in
+    the four cycles between a message's start and the editor's read of the
+    counter makes that message's count wrong by the change in digits. No
+    test writes a counter under traffic.
+11. Coverage builds unroll loops of up to 8 passes, because Verilator 5.052
+    loses non-blocking writes to vector elements made in a loop that it
+    keeps rolled, which fails the host unit test (an `initial` driver with a
+    `forever` loop). The simulator keeps every write, as the language
+    requires, and the host unit test passes on the synthesized host unit (run
+    once from a copy of the testbench whose internal probes were moved, not
+    kept). The pipeline unit test's time-out had a second cause in the
+    testbench, a strobe written by two processes, which now has one writer.
+    `tools/sim_cases` keeps a small case of the simulator's fault, and
+    `tools/README.rst` gives the setting its reason.
+12. A refusal names the entry to end by session, ClOrdID, the client's 34 of
+    the inserting D or G and the session's epoch, which counts the lowerings
+    of the expected 34 modulo 4,096. A later order that repeats the ClOrdID
+    and 34 after exactly a multiple of 4,096 lowerings, while the refused
+    order's number is still among the last 16 of its session on exchange
+    out, would be ended in its place. The specification states this.
+13. The specification gives no reject-credit count, so the scoreboard's
+    check of decision order across directions excuses an exchange op that
+    passes a client op whenever that op needs a credit and client out owed a
+    reject report since the exchange op completed. The pipeline unit test
+    checks every issue against the design's own credit count.
+14. Port delays by unit (`syn/pnr/ports`) break three layouts that met every
     target with 200 ps on every port, and a fourth misses by more. The
     decision misses setup by 144.7 ps at the slow corner on a path that
     crosses it through logic alone, from the exposure unit's `o_gross_ok`
@@ -370,4 +381,8 @@ that it does not fail CI while any other failure does.
     `o_mover_want` and `i_mover_go` only, routes with no violation and is
     proven equal, but misses setup at the slow corner by 158.4 ps on its
     probe outputs (`o_probe_a`, whose delay stays 200 ps), where it missed
-    by 43 ps before (known issue 7).
+    by 43 ps with 200 ps on every port.
+15. After an insert commits, the mover may relocate its entry while a
+    younger op that found the key only as a claim is still in flight, and
+    that op would then delete at the old place. This was found by reading
+    the RTL, and no test reaches it.
