@@ -775,11 +775,12 @@ Review of the end of a refused entry
      - Each session keeps an epoch that goes up whenever its expected
        client 34 goes down, a wrap included. The entry, the decision, the
        edit marks, the map entry and the record carry it, and the refusal
-       compares it with the 34. The specification no longer has the
-       exception.
+       compares it with the 34. The specification keeps only the alias of
+       an epoch 4,096 lowerings on, while the refused order's number is
+       still in the map.
      - pipeline unit test ``-GREFUSAL_TESTS=1``,
        ``test_refusal_after_lowering`` (SequenceReset, SESSION_WRITE and
-       wrap); ``refusal_end``
+       wrap); ``refusal_end``; ``refusal_epoch``
    * - An insert of the refused ClOrdID that is still undecided at the
        refusal's R6 has no epoch in its stage record yet, because the epoch
        is read in L2. Variant A of the refusal would compare against it.
@@ -891,7 +892,7 @@ requirements and the specification.
        41's instrument at I+3. The 41's leaves notional takes it, a fourth
        multiplier works out the fill at it, and R6 picks the fill notional
        of the entry the report acts on.
-     - pipe unit test, ``test_fallback_multiplier``
+     - pipe unit test, ``test_fallback_multiplier``; ``fill_fallback``
    * - A G and a report on its 11 complete together. The report waits five
        cycles for the G to decide, and nine behind a D that resends a live
        ClOrdID, so decisions reach 25 to 30 cycles.
