@@ -580,6 +580,28 @@ task automatic test_table_full();
   check(model.counters[CNT_TABLE_FULL] >= 2, "table full was not reached");
   check(moves_in_traffic > 0, "the mover never moved a key while ops were in flight");
   $display("relocations while ops were in flight: %0d", moves_in_traffic);
+  // Full table: a cancel frees one entry and its ClOrdID comes back 0 to 11
+  // cycles behind. A D that issues after the cancel must take the freed entry.
+  gap[DIR_EXCHANGE] = 1;
+  for (int delay = 0; delay < 12; delay++) begin
+    int n;
+    n = live + delay;
+    fork
+      send(report(n % SESSIONS, $sformatf("FULL%0d", n), "", "4", 0, 0, 0));
+      begin
+        repeat (delay) @(negedge clk);
+        send(order(n % SESSIONS, $sformatf("FULL%0d", n), "ACC4", "FREE", 1, LOT, PRICE_ONE));
+      end
+    join
+    wait_idle();
+    // A D that issued ahead of its cancel was a duplicate; fill the table again
+    if (model.book.size() < ORDERS) begin
+      send(order(n % SESSIONS, $sformatf("FULL%0d", n), "ACC4", "FREE", 1, LOT, PRICE_ONE));
+      wait_idle();
+    end
+    check(model.book.size() == ORDERS, $sformatf("order table not full after delay %0d", delay));
+  end
+  gap[DIR_EXCHANGE] = OP_GAP;
   // Cancel them all through the exchange
   for (int n = live; n < ORDERS + 3; n++) begin
     send(report(n % SESSIONS, $sformatf("FULL%0d", n), "", "4", 0, 0, 0));
