@@ -867,6 +867,7 @@ task automatic test_forwarding();
   string id;
   string other;
   string target;
+  string padding[$];
   // Fills of one order queued back to back
   gap[DIR_EXCHANGE] = 1;
   for (int round = 0; round < 3; round++) begin
@@ -889,7 +890,8 @@ task automatic test_forwarding();
     other = key_in_bucket(4, 0, bucket_of(4, 0, id), $sformatf("RV%0d_", offset));
     send(order(4, id, "ACC2", "FREE", 1, LOT, PRICE_ONE));
     for (int extra = 0; extra < offset % 4; extra++) begin
-      send(order(5, next_id("RP"), "ACC2", "FREE", 1, LOT, PRICE_ONE));
+      padding.push_back(next_id("RP"));
+      send(order(5, padding[$], "ACC2", "FREE", 1, LOT, PRICE_ONE));
     end
     wait_idle();
     fork
@@ -906,9 +908,16 @@ task automatic test_forwarding();
     wait_idle();
     send(report(4, id, "", "4", 0, 0, 0));
     send(report(4, other, "", "4", 0, 0, 0));
+    // End the padding a window's worth at a time. Left live, it filled the
+    // order table in the rounds past 48 and the padding was refused.
+    if (padding.size() >= u_lookup.WINDOW) begin
+      repeat (u_lookup.WINDOW) send(report(5, padding.pop_front(), "", "4", 0, 0, 0));
+    end
     wait_idle();
     read_checks(2, 2);
   end
+  while (padding.size() != 0) send(report(5, padding.pop_front(), "", "4", 0, 0, 0));
+  wait_idle();
   // A replace right behind the fill that ends its target
   for (int offset = 0; offset < 3; offset++) begin
     target = next_id("RT");
