@@ -1190,4 +1190,16 @@ release. Each changed the design, so each was fixed and covered the same way.
      - pipeline unit test with ``-GSTASH_TESTS=1``,
        ``test_table_full_races``; ``table_full_race`` (1,024 and 8,192
        orders); ``rejected_claim``, ``order_occupancy``
+   * - Every order entry is in use, a 150=4 ends one, and a D issued one to
+       four cycles behind it is refused as table full. The freed index went
+       through the return queue and the RAM before the free list counted
+       it, about four cycles.
+     - high
+     - Returned indices, and then the head of the return queue, fill the
+       two-entry prefetch buffer ahead of the RAM, and the next-take count
+       includes them. An assertion checks that no queued or pending index
+       is held back from the next take.
+     - pipeline unit test, ``test_table_full`` (a D right behind the cancel
+       that frees an entry of the full table) and ``test_forwarding`` at
+       seed 3
 

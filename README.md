@@ -386,3 +386,10 @@ that it does not fail CI while any other failure does.
     younger op that found the key only as a claim is still in flight, and
     that op would then delete at the old place. This was found by reading
     the RTL, and no test reaches it.
+16. The pipeline unit test's default run fails at seed 13, which CI does not
+    run: at the end of its directed tests the design counts one more stash
+    insert than the unit model (counter 24 is 34 against 33). It passed
+    before the forwarding test began ending its padding orders, which
+    changed the stimulus. Whether the design or the model is wrong is not
+    known. Seeds 1 to 12 and 14 pass, and so do seeds 1 to 8 of the stash and
+    refusal runs.
