@@ -319,7 +319,9 @@ Key presence and order indices
 
 An accepted insert takes its order index from the free list at W, and an
 ended entry returns its index at W. No index is taken or held in flight, so
-the lack of a free index is decided from committed entries only.
+the lack of a free index is decided from committed entries only. A returned
+index goes straight into the free list's two-entry prefetch buffer when it
+has room, ahead of the RAM, so the op right behind the end can take it.
 
 Every insert (D, G or ORDER_INSERT) claims its key at the probe, but its
 place is chosen only at L2, when every older op has decided. At the probe the
