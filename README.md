@@ -217,9 +217,9 @@ requirements' figures.
 | cells, default build | | 1,094,455 cells (2,161 macros), 197,902 registers, 769,876 um2 | `make synth` |
 | registers of one hold buffer, default build, synthesized alone | | client direction 31,145 (41,161 before the descriptor queue moved to the RAM wrapper), exchange direction 30,376 (42,602 before the ClOrdID left its marks and the queue moved) | `make synth-hold` |
 | cells, smallest build | | 937,066 cells (320 macros), 187,551 registers, 242,962 um2 | `make synth` |
-| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | Measured on the tree before the last changes to the decision pipeline and the scheduler, whose changed units were not laid out again (known issue 7). 29 of 30 units meet every target. On this build the field decoder, exposure unit, scheduler, egress, issue stage, editor (client out), order mover, order update, decision, host reject generator, hold writer, order forwarding and host transmit units were laid out again and the RefSeqNum map for the first time; the five units with register-file macros route clean with their macros set on the M5 track grid. The order index, laid out at 256 orders, routes with no violation but misses setup at the slow corner by 43 ps (known issue 7). After the descriptor queue moved into RAM and the port delays came by unit, the units with port delays of their own were laid out again. The issue stage, hold writer (22,257 cells with six register-file macros), egress, scheduler, decimal converter, field decoder, session state, RefSeqNum map, editor, host transmit, order forwarding, host admin, host registers and free list meet every target and are proven equal. The decision misses setup by 144.7 ps slow and 108.3 ps fast, the exposure unit by 16.3 ps slow and the order index by 158.4 ps slow, and the key table ends with 25 router violations (known issue 16) | `make pnr`, `make pnr-UNIT` |
+| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | Measured on the tree before the last changes to the decision pipeline and the scheduler, whose changed units were not laid out again (known issue 7). 29 of 30 units meet every target. On this build the field decoder, exposure unit, scheduler, egress, issue stage, editor (client out), order mover, order update, decision, host reject generator, hold writer, order forwarding and host transmit units were laid out again and the RefSeqNum map for the first time; the five units with register-file macros route clean with their macros set on the M5 track grid. The order index, laid out at 256 orders, routes with no violation but misses setup at the slow corner by 43 ps (known issue 7). After the descriptor queue moved into RAM and the port delays came by unit, the units with port delays of their own were laid out again. The issue stage, hold writer (22,257 cells with six register-file macros), egress, scheduler, decimal converter, field decoder, session state, RefSeqNum map, editor, host transmit, order forwarding, host admin, host registers and free list meet every target and are proven equal. The decision misses setup by 144.7 ps slow and 108.3 ps fast, the exposure unit by 16.3 ps slow and the order index by 158.4 ps slow, and the key table ends with 25 router violations (known issue 14) | `make pnr`, `make pnr-UNIT` |
 | equivalence of each routed netlist with its RTL | proven | proven for every clean unit and for the order index. The issue stage, laid out again with its registers kept by name and its port delays from its neighbours, routes clean (setup slack 397.7 ps slow and 719.7 ps fast, hold 64.2 and 26.3 ps) and is proven equal in 63 s, with the x values of its RTL taken as don't care (known issue 7); the whole run took 5.5 minutes on 3 cores | `make pnr`, `make pnr-issue` |
-| gate-level test of the smallest build, from X | passes, control outputs known after reset | not run on this build; on the previous build `example_order` passed on the netlist (104 checks); every control output known in the 2,747 cycles after reset | `make gates` |
+| gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes on the netlist (105 checks); every control output known in the 2,746 cycles after reset | `make gates` |
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
 | mutants | all killed or proved equal, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
 | line and branch coverage of the RTL | 90% | 96.9% lines, 94.5% branches; every unit at least 95.0% lines and 92.5% branches; 59 of 59 cover points of the test plan | `make coverage` |
