@@ -182,7 +182,7 @@ egress, scheduler, field decoder and decimal converter were laid out with
 the shared period and meet it. Pairs are timed one at a time, so a path
 that crosses a unit through logic alone is shared twice: the exposure
 unit's `o_gross_ok` through the decision's `o_take_token` into the session
-state leaves the decision too little (known issue 16), and a register at
+state leaves the decision too little (known issue 14), and a register at
 either port would settle it.
 An output that leaves a register keeps 200 ps even where the path behind it
 in the neighbour is long (the framer's beats into the decoder, 2,598 ps as
