@@ -212,11 +212,11 @@ requirements' figures.
 | first forwarded byte against the ideal schedule of the specification plus its allowance of 24 cycles, at least 3,000 orders per direction on two seeds | the specification's bound | none in `throughput`, `throughput_host`, `throughput_same`; in `in_phase` none at seed 1 and one by one cycle at seed 2 (known issue 1) | `make test TEST=in_phase`, `TEST=throughput`, `TEST=throughput_host`, `TEST=throughput_same` |
 | input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 42 cycles at the burst's end, where the output still owes 1,476 beats (known issue 3) | `make test TEST=line_rate_burst` |
 | order table filled with random ClOrdIDs | no table full below 90% of ORDERS | none at 1,024 and 8,192 orders; only the test's two forced stash overflows are refused | `make test TEST=order_occupancy` |
-| synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -430 ps (the exchange-direction editor's packer); with the layout buffering that synthesis estimates, met with 9 ps to spare (known issue 8) | `make synth` |
-| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -506 ps (the lookup's second copy of the multipliers, in flip-flops at this size); estimate met with 7 ps to spare (known issue 8) | `make synth` |
-| cells, default build | | 1,094,455 cells (2,161 macros), 197,902 registers, 769,876 um2 | `make synth` |
+| synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -492 ps (the scheduler's pending session register into its added-beat registers); with the layout buffering that synthesis estimates, met with 21 ps to spare (known issue 8) | `make synth` |
+| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -405 ps (a leaf product of the notional multiplier); estimate missed by 34 ps on the notional multiplier's final add, missed (known issue 8) | `make synth` |
+| cells, default build | | 1,095,523 cells (2,161 macros), 197,902 registers, 769,903 um2 | `make synth` |
 | registers of one hold buffer, default build, synthesized alone | | client direction 31,145 (41,161 before the descriptor queue moved to the RAM wrapper), exchange direction 30,376 (42,602 before the ClOrdID left its marks and the queue moved) | `make synth-hold` |
-| cells, smallest build | | 937,066 cells (320 macros), 187,551 registers, 242,962 um2 | `make synth` |
+| cells, smallest build | | 935,386 cells (320 macros), 187,551 registers, 242,566 um2 | `make synth` |
 | layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | Measured on the tree before the last changes to the decision pipeline and the scheduler, whose changed units were not laid out again (known issue 7). 29 of 30 units meet every target. On this build the field decoder, exposure unit, scheduler, egress, issue stage, editor (client out), order mover, order update, decision, host reject generator, hold writer, order forwarding and host transmit units were laid out again and the RefSeqNum map for the first time; the five units with register-file macros route clean with their macros set on the M5 track grid. The order index, laid out at 256 orders, routes with no violation but misses setup at the slow corner by 43 ps (known issue 7). After the descriptor queue moved into RAM and the port delays came by unit, the units with port delays of their own were laid out again. The issue stage, hold writer (22,257 cells with six register-file macros), egress, scheduler, decimal converter, field decoder, session state, RefSeqNum map, editor, host transmit, order forwarding, host admin, host registers and free list meet every target and are proven equal. The decision misses setup by 144.7 ps slow and 108.3 ps fast, the exposure unit by 16.3 ps slow and the order index by 158.4 ps slow, and the key table ends with 25 router violations (known issue 14) | `make pnr`, `make pnr-UNIT` |
 | equivalence of each routed netlist with its RTL | proven | proven for every clean unit and for the order index. The issue stage, laid out again with its registers kept by name and its port delays from its neighbours, routes clean (setup slack 397.7 ps slow and 719.7 ps fast, hold 64.2 and 26.3 ps) and is proven equal in 63 s, with the x values of its RTL taken as don't care (known issue 7); the whole run took 5.5 minutes on 3 cores | `make pnr`, `make pnr-issue` |
 | gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes on the netlist (105 checks); every control output known in the 2,746 cycles after reset | `make gates` |
@@ -229,14 +229,14 @@ Cells and registers by unit, from `make synth`:
 
 | Unit | Cells, default | Registers, default | Macros, default | Cells, smallest | Registers, smallest | Macros, smallest |
 |---|---|---|---|---|---|---|
-| lookup | 300,471 | 42,128 | 1,484 | 265,230 | 45,225 | 166 |
-| risk | 292,427 | 62,039 | 542 | 235,978 | 51,159 | 86 |
-| hold, client direction | 185,750 | 36,663 | 19 | 131,733 | 28,079 | 11 |
-| hold, exchange direction | 156,800 | 31,919 | 20 | 121,405 | 27,290 | 11 |
-| host | 54,704 | 11,059 | 16 | 62,289 | 13,252 | 12 |
-| decimal (each) | 22,919 to 23,167 | 2,946 | 9 | 31,833 | 7,291 | 0 |
-| field decoder (each) | 23,891 to 25,614 | 3,403 to 3,558 | 15 | 23,709 to 26,065 | 3,344 to 3,499 | 15 |
-| framer (each) | 1,291 | 260 | 0 | 826 | 204 | 0 |
+| lookup | 301,439 | 42,128 | 1,484 | 260,610 | 45,225 | 166 |
+| risk | 293,410 | 62,039 | 542 | 236,493 | 51,159 | 86 |
+| hold, client direction | 185,018 | 36,663 | 19 | 133,250 | 28,079 | 11 |
+| hold, exchange direction | 156,859 | 31,919 | 20 | 121,783 | 27,290 | 11 |
+| host | 54,276 | 11,059 | 16 | 63,039 | 13,252 | 12 |
+| decimal (each) | 22,855 to 23,372 | 2,946 | 9 | 31,761 to 31,945 | 7,289 to 7,291 | 0 |
+| field decoder (each) | 23,960 to 25,657 | 3,403 to 3,558 | 15 | 23,565 to 25,925 | 3,344 to 3,499 | 15 |
+| framer (each) | 1,266 to 1,276 | 260 | 0 | 824 to 831 | 204 | 0 |
 | RefSeqNum map | 717 | 717 | 32 | 711 | 711 | 4 |
 
 The risk engine gained about 3,800 registers at the default build with the
@@ -324,16 +324,17 @@ that it does not fail CI while any other failure does.
    glue is laid out only inside its parents' submodules, and the editor is
    laid out for client out only. Equivalence runs per unit, with registers
    matched freely rather than one to one, and not on the whole gate.
-8. Synthesis of the netlist as written misses 2,560 ps by 430 ps at the
-   default build and 506 ps at the smallest (`make synth`). At the default
-   build the worst path is unbuffered fan-out in the exchange-direction
-   editor's packer, from one beat register bit to another; at the smallest
-   it is the lookup's second copy of the instrument multipliers, held in
-   flip-flops at that size, whose write data fans out from the init sweep's
-   done register. With the buffering that layout adds, the estimate meets
-   the clock at both builds, with 9 ps and 7 ps to spare. Several paths sit
-   within about 10 ps of the clock in the estimate, so small changes move
-   the worst one. The notional multiplier was not pipelined further.
+8. Synthesis of the netlist as written misses 2,560 ps by 492 ps at the
+   default build and 405 ps at the smallest (`make synth`). At the default
+   build the worst path is unbuffered fan-out in the scheduler, from its
+   pending session register into its added-beat registers; at the smallest
+   it is a leaf product of the notional multiplier. With the buffering that
+   layout adds, the estimate meets the clock at the default build with 21 ps
+   to spare and misses it at the smallest by 34 ps (1.3%), on the final add
+   of the order notional multiplier, whose RTL did not change. The run
+   before the last free-list change met both builds (9 and 7 ps), so several
+   paths sit within tens of picoseconds of the clock and move with small
+   changes elsewhere. The notional multiplier was not pipelined further.
 9. The editors' 34 counters are still held in registers (2,560 bits per
    editor), because the session of a message's first beat on client out is
    not known a cycle ahead. The other per-session state of the editors is in
