@@ -114,8 +114,8 @@ make exposure-long  # exposure at every drained point of 2 million messages
 
 `bash .ci/run` runs what CI runs: lint, test, elab, coverage with the proofs
 beside it, and mutants, and prints each step's time. On 8 cores, shared with
-layout runs, a clean run of this build took 1,672 s: lint 61 s, test 273 s,
-elab 1 s, coverage 1,234 s with the proofs beside it, mutants 103 s. Known issues live in `dv/known_issues.list`,
+synthesis runs, a clean run of this build took 1,649 s: lint 79 s, test 261 s,
+elab 2 s, coverage 1,148 s with the proofs beside it, mutants 159 s. Known issues live in `dv/known_issues.list`,
 one line per expected failure line (`name | ERE | reason`). The commands of the simulator, synthesis, the router and the
 equivalence checker are defined in `tools/`, whose README says which tool runs
 each step. The top-level testbench is described in `dv/tb/README.rst`, with
@@ -222,7 +222,7 @@ requirements' figures.
 | gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes on the netlist (105 checks); every control output known in the 2,746 cycles after reset | `make gates` |
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
 | mutants | all killed or proved equal, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
-| line and branch coverage of the RTL | 90% | 96.9% lines, 94.5% branches; every unit at least 95.0% lines and 92.5% branches; 59 of 59 cover points of the test plan | `make coverage` |
+| line and branch coverage of the RTL | 90% | 97.1% lines, 94.3% branches; every unit at least 95.1% lines and 90.9% branches (hold buffer and editors); 59 of 59 cover points of the test plan | `make coverage` |
 | exposure against the model over 2 million messages | equal at every drained point | equal at all 200 drained points of 2,000,000 messages (8 seeds, 101 to 108) | `make exposure-long EXPOSURE_SEEDS=8 SEED=101` |
 
 Cells and registers by unit, from `make synth`:
@@ -279,7 +279,8 @@ that it does not fail CI while any other failure does.
    1,476 beats. This is the output's own bound, stated in the specification
    under Capacity and rates: at the input's last beat even an ideal output
    still owes about 1,500 beats, at least 29 messages against the 24 at
-   which the input must hold.
+   which the input must hold. The same test passes in the coverage build,
+   whose random start state and scheduling differ.
 4. When every session ends its long orders in the same round at the target
    load, exchange out falls about 1,400 beats behind even under the ideal
    schedule, and client in drops tready once more than 24 messages wait.
