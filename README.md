@@ -279,8 +279,8 @@ that it does not fail CI while any other failure does.
    1,476 beats. This is the output's own bound, stated in the specification
    under Capacity and rates: at the input's last beat even an ideal output
    still owes about 1,500 beats, at least 29 messages against the 24 at
-   which the input must hold. The same test passes in the coverage build,
-   whose random start state and scheduling differ.
+   which the input must hold. The same test passes in the coverage build;
+   the difference was not looked into.
 4. When every session ends its long orders in the same round at the target
    load, exchange out falls about 1,400 beats behind even under the ideal
    schedule, and client in drops tready once more than 24 messages wait.
