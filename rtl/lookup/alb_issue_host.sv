@@ -91,10 +91,7 @@ module alb_issue_host
   end
 
   // Host op as a pipeline op
-  logic [ORDER_KEY_W-1:0] cmd_key;
   op_t host_op;
-
-  assign cmd_key = {cmd_r.index[SESSION_W-1:0], cmd_r.data[CLORDID_CHARS*8-1:0]};
 
   always_comb begin
     host_op = '0;
@@ -102,7 +99,8 @@ module alb_issue_host
     host_op.session = cmd_r.index[SESSION_W-1:0];
     host_op.cl_ord_id = cmd_r.data[CLORDID_CHARS*8-1:0];
     for (int way = 0; way < 2; way++) begin
-      host_op.cl_ord_id_hash[way] = h3_hash(HT_ORDER, 1'(way), KEY_W'(cmd_key));
+      host_op.cl_ord_id_hash[way] = h3_hash(HT_ORDER, 1'(way),
+                                            order_key_of(host_op.session, host_op.cl_ord_id));
       host_op.orig_cl_ord_id_hash[way] = host_op.cl_ord_id_hash[way];
     end
     host_op.orig_cl_ord_id = host_op.cl_ord_id;
