@@ -477,6 +477,11 @@ package alb_ptr_pkg;
     return KEY_W'({session, cl_ord_id});
   endfunction
 
+  // Side (54): Buy (1) and Buy minus (3) are buys, every other value a sell
+  function automatic logic side_is_buy(input logic [7:0] side);
+    return (side == "1") || (side == "3");
+  endfunction
+
   // Default OrdRejReason (103) of each reason after reset
   function automatic logic [7:0] default_rej_code(input reason_e reason);
     case (reason)
