@@ -7,7 +7,9 @@ SIM_SEED_OPT  = --seed
 SIM_TOP_OPT   = --top
 # Lines that the simulator prints for $error, $fatal and a failed assertion
 SIM_FAIL_LINE = ^(ERROR|FATAL):
-SIM_RANDOM_STATE_OPT = --two-state=random:$(SEED) --two-state-module alb_ptr
+# Random start state of the top's registers, drawn from each run's seed (put in for @SEED@)
+SIM_RANDOM_STATE_OPT = --two-state=random:@SEED@ --two-state-module alb_ptr
+export SIM_RANDOM_STATE_OPT
 
 # Elaboration check: no latch, no combinational loop, no undriven or multiply driven net
 SYNTH        ?= gatesyn
