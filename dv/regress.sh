@@ -14,6 +14,7 @@ rm -f "$build"/*.result
 
 : "${SIM_RUN:?SIM_RUN is not set; run through make}"
 : "${SIM_FAIL_LINE:?SIM_FAIL_LINE is not set; run through make}"
+: "${SIM_RANDOM_STATE_OPT:?SIM_RANDOM_STATE_OPT is not set; run through make}"
 known_list=dv/known_issues.list
 bash dv/triage.sh --check "$known_list" || exit 1
 jobs=${JOBS:-$(nproc)}
@@ -24,10 +25,14 @@ TEST_LIST=${TEST_LIST:-}
 run_one() {
   local index=$1 name=$2 list=$3 top=$4 run_seed=$5
   shift 5
-  local tag log rc status
+  local tag log rc status start_state=
   tag=$(printf '%03d' "$index")
   log="$build/$tag.$name.s$run_seed.log"
-  timeout "${TEST_TIMEOUT:-1200}" $SIM_RUN -f "$list" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$run_seed" "$@" > "$log" 2>&1
+  # The top's registers start from a random state drawn from the run's seed
+  [ "$top" = tb ] && start_state=${SIM_RANDOM_STATE_OPT//@SEED@/$run_seed}
+  # shellcheck disable=SC2086
+  timeout "${TEST_TIMEOUT:-1200}" $SIM_RUN -f "$list" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$run_seed" \
+    $start_state "$@" > "$log" 2>&1
   rc=$?
   # A pass needs exit 0, the testbench's closing line with no failure and no
   # failure line of the simulator
@@ -39,7 +44,7 @@ run_one() {
   echo "$status $name $run_seed $rc $log $*" > "$build/$tag.result"
 }
 export -f run_one
-export build SIM_RUN SIM_TOP_OPT SIM_SEED_OPT SIM_FAIL_LINE TEST_TIMEOUT
+export build SIM_RUN SIM_TOP_OPT SIM_SEED_OPT SIM_FAIL_LINE SIM_RANDOM_STATE_OPT TEST_TIMEOUT
 
 # Job list; a job that a seed override makes identical to an earlier one runs once
 index=0
