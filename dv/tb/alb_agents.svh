@@ -21,6 +21,8 @@ class alb_stream_driver;
   longint accepted;
   longint stalled;
   bit count_stalls;
+  // While set, the driver leaves the port to the environment
+  bit paused;
 
   function new(string name, virtual alb_stream_if vif);
     this.name = name;
@@ -78,6 +80,7 @@ class alb_stream_driver;
         stalled++;
       end
       @(negedge vif.clk);
+      if (paused) continue;
       if (current == null && beats.size() > 0) begin
         current = beats.pop_front();
         wait_cycles = current.idle_before;

@@ -135,6 +135,7 @@ class alb_env;
       client_out.run();
       admin.run();
       input_monitor();
+      reset_monitor();
       watchdog();
     join_none
     if (copy != null)
@@ -234,27 +235,84 @@ class alb_env;
     end
   endtask
 
-  // Synchronous reset of the whole design. Streams stop and every expectation is dropped.
-  task reset_dut(int cycles);
+  // Every cycle with i_rst_n low, checked at the edge that would take a beat. The first edge
+  // is skipped, because no register has seen the reset before it.
+  task reset_monitor();
+    int cycle = 1;
+    @(posedge ctrl_vif.clk);
+    forever begin
+      @(posedge ctrl_vif.clk);
+      if (ctrl_vif.rst_n !== 1'b0) cycle = 0;
+      else check_reset_cycle(cycle++);
+    end
+  endtask
+
+  function void check_reset_cycle(int cycle);
+    string high = "";
+    string taken = "";
+    if (client_in_vif.tready !== 1'b0) high = {high, " s_client_tready"};
+    if (exchange_in_vif.tready !== 1'b0) high = {high, " s_exchange_tready"};
+    if (host_vif.tready !== 1'b0) high = {high, " s_host_tready"};
+    if (exchange_out_vif.tvalid !== 1'b0) high = {high, " m_exchange_tvalid"};
+    if (client_out_vif.tvalid !== 1'b0) high = {high, " m_client_tvalid"};
+    if (copy_vif != null && copy_vif.tvalid !== 1'b0) high = {high, " m_copy_tvalid"};
+    if (admin_vif.tvalid !== 1'b0) high = {high, " m_admin_tvalid"};
+    if (axil_vif.bvalid !== 1'b0) high = {high, " s_axil_bvalid"};
+    if (axil_vif.rvalid !== 1'b0) high = {high, " s_axil_rvalid"};
+    if (client_in_vif.tvalid && client_in_vif.tready) taken = {taken, " client in"};
+    if (exchange_in_vif.tvalid && exchange_in_vif.tready) taken = {taken, " exchange in"};
+    if (host_vif.tvalid && host_vif.tready) taken = {taken, " host in"};
+    alb_log::check(high == "", $sformatf("reset cycle %0d, not idle:%s%s", cycle, high,
+                                         taken == "" ? "" : {", beat taken on", taken}));
+  endfunction
+
+  // Synchronous reset of the whole design. Streams stop and every expectation is dropped. With
+  // offer, both inputs show a beat in every reset cycle, which the design must not take.
+  task reset_dut(int cycles, bit offer = 0);
+    reset_assert(offer);
+    reset_hold(cycles);
+    reset_release();
+  endtask
+
+  task reset_assert(bit offer = 0);
+    driver[0].paused = 1;
+    driver[1].paused = 1;
+    host_driver.paused = 1;
     @(negedge ctrl_vif.clk);
     in_reset = 1;
     ctrl_vif.rst_n = 0;
     driver[0].clear();
     driver[1].clear();
     host_driver.clear();
+    host_vif.tvalid = 0;
+    offer_beat(client_in_vif, offer);
+    offer_beat(exchange_in_vif, offer);
+  endtask
+
+  // The first beat of a message on session 0
+  function void offer_beat(virtual alb_stream_if vif, bit offer);
+    string text = "8=FIX.4.";
+    vif.tvalid = offer;
+    for (int b = 0; b < 8; b++) vif.tdata[8*b+:8] = text[b];
+    vif.tkeep = 8'hff;
+    vif.tlast = 0;
+    vif.tuser = 0;
+  endfunction
+
+  // Holds reset for the given cycles in all. It returns one cycle before the release with the
+  // inputs idle, the drivers running again and every expectation dropped.
+  task reset_hold(int cycles);
+    repeat (cycles - 1) @(posedge ctrl_vif.clk);
+    @(negedge ctrl_vif.clk);
     client_in_vif.tvalid = 0;
     exchange_in_vif.tvalid = 0;
-    host_vif.tvalid = 0;
-    for (int k = 0; k < cycles; k++) begin
-      @(posedge ctrl_vif.clk);
-      if (k > 0)
-        alb_log::check(
-            !exchange_out_vif.tvalid && !client_out_vif.tvalid && !admin_vif.tvalid &&
-                       (copy_vif == null || !copy_vif.tvalid) &&
-                       !client_in_vif.tready && !exchange_in_vif.tready && !host_vif.tready,
-            "a stream port is valid or ready during reset");
-    end
     reset_state();
+    driver[0].paused = 0;
+    driver[1].paused = 0;
+    host_driver.paused = 0;
+  endtask
+
+  task reset_release();
     @(negedge ctrl_vif.clk);
     ctrl_vif.rst_n = 1;
     in_reset = 0;

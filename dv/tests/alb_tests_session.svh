@@ -278,7 +278,8 @@ class alb_test_reject_flood extends alb_test;
   endtask
 endclass
 
-// Reset in mid-traffic, with an access on every port in the first cycle after it
+// Reset in mid-traffic with beats offered on both inputs, and an access on every port in the
+// first cycle after it
 class alb_test_reset_traffic extends alb_test_random_base;
   function new(alb_env env);
     super.new(env);
@@ -292,14 +293,8 @@ class alb_test_reset_traffic extends alb_test_random_base;
     alb_fix_msg m;
     alb_fix_msg x;
     env.host.lock.get();
-    @(negedge env.ctrl_vif.clk);
-    env.in_reset = 1;
-    env.ctrl_vif.rst_n = 0;
-    env.driver[0].clear();
-    env.driver[1].clear();
-    env.host_driver.clear();
-    repeat (6) @(negedge env.ctrl_vif.clk);
-    env.reset_state();
+    env.reset_assert(1);
+    env.reset_hold(6);
     m = header(DIR_CLIENT, 0, "D");
     x = header(DIR_EXCHANGE, 0, "0");
     m.add("11", "Z1");
@@ -313,9 +308,8 @@ class alb_test_reset_traffic extends alb_test_random_base;
     env.driver[0].push_segment(0, m.build(), 0);
     env.driver[1].push_segment(0, x.build(), 0);
     env.send_host(0, 0, 1, x.build());
-    repeat (2) @(negedge env.ctrl_vif.clk);
-    env.ctrl_vif.rst_n = 1;
-    env.in_reset = 0;
+    @(negedge env.ctrl_vif.clk);
+    env.reset_release();
     env.axil_vif.araddr = REG_ID;
     env.axil_vif.arvalid = 1;
     env.axil_vif.rready = 1;
