@@ -122,6 +122,9 @@ class alb_output_monitor;
   bit check_quanta;
   longint beats;
   bit interleave_allowed;
+  // Session of a segment that ended inside a message, until the next beat shows where it goes
+  int split_session = -1;
+  int segment_splits;
 
   function new(string name, int out, virtual alb_stream_if vif, alb_scoreboard sb, int sessions);
     this.name = name;
@@ -139,6 +142,7 @@ class alb_output_monitor;
     open_segment  = 0;
     segment_beats = 0;
     deferred_session = -1;
+    split_session = -1;
   endfunction
 
   task run();
@@ -164,6 +168,9 @@ class alb_output_monitor;
       alb_log::check(0, $sformatf("%s: session %0d out of range", name, s));
       return;
     end
+    // A segment may end inside a message only where the port switches session
+    if (split_session == s) segment_splits++;
+    split_session = -1;
     if (open_segment && s != last_session)
       alb_log::check(0, $sformatf(
                      "%s: session %0d starts inside a segment of session %0d", name, s, last_session
@@ -195,8 +202,15 @@ class alb_output_monitor;
 
     if (vif.tlast) begin
       if (check_quanta) check_segment(s, buffer[s].len() > 0);
+      if (buffer[s].len() > 0) split_session = s;
       segment_beats = 0;
     end
+  endfunction
+
+  function void final_check();
+    alb_log::check(segment_splits == 0, $sformatf(
+                   "%s: %0d segments end inside a message that goes on in the next beat",
+                   name, segment_splits));
   endfunction
 
   // Exchange-out segments. A segment that ends inside a message ends at a quantum boundary,

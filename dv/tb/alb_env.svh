@@ -848,6 +848,8 @@ class alb_env;
                    decision_pending[1].size()
                    ));
     if (copy != null) copy.final_check();
+    exchange_out.final_check();
+    client_out.final_check();
     if (counters) check_counters();
     finish_report();
   endtask
