@@ -815,6 +815,14 @@ class alb_env;
     end
   endfunction
 
+  // Both inputs stay ready under the target load
+  function void check_stalls();
+    $display("input stall cycles: client %0d, exchange %0d", driver[0].stalled, driver[1].stalled);
+    alb_log::check(driver[0].stalled == 0 && driver[1].stalled == 0, $sformatf(
+                   "an input dropped tready under the target load: client in for %0d cycles, exchange in for %0d cycles",
+                   driver[0].stalled, driver[1].stalled));
+  endfunction
+
   // End of test
 
   function void finish_report();

@@ -324,7 +324,8 @@ class alb_scoreboard;
       if (first_byte_late == 1 || first_cycle - bound > first_byte_worst_excess) begin
         first_byte_worst_excess = first_cycle - bound;
         first_byte_worst = $sformatf(
-            "session %0d, %0d bytes, last input beat at cycle %0d, first byte at %0d, bound %0d",
+            "by %0d cycles, session %0d, %0d bytes, last input beat at cycle %0d, first byte at %0d, bound %0d",
+            first_cycle - bound,
             session,
             item.text.len(),
             item.in_cycle,

@@ -567,8 +567,7 @@ class alb_test_in_phase extends alb_test_hold_base;
              env.driver[1].stalled);
     $display("first-byte latency: maximum %0d, %0d orders bounded by their predecessor, up to %0d",
              env.sb.first_byte_max, env.sb.followers, env.sb.follower_max);
-    alb_log::check(env.driver[0].stalled == 0 && env.driver[1].stalled == 0,
-                   "an input dropped tready under the target load");
+    env.check_stalls();
     alb_log::check(
         env.decision_max[0] <= 24 && env.decision_max[1] <= 24, $sformatf(
         "decision latency %0d / %0d cycles exceeds 24", env.decision_max[0], env.decision_max[1]));

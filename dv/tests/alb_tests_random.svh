@@ -591,10 +591,7 @@ class alb_test_throughput extends alb_test;
     env.emit(DIR_CLIENT);
     env.emit(DIR_EXCHANGE);
     env.drain();
-    $display("input stall cycles: client %0d, exchange %0d", env.driver[0].stalled,
-             env.driver[1].stalled);
-    alb_log::check(env.driver[0].stalled == 0 && env.driver[1].stalled == 0,
-                   "an input dropped tready under the target load");
+    env.check_stalls();
     if (check_latency) begin
       alb_log::check(
           env.decision_max[0] <= 24 && env.decision_max[1] <= 24, $sformatf(
@@ -793,10 +790,7 @@ class alb_test_throughput_same extends alb_test;
     env.emit(DIR_CLIENT);
     env.emit(DIR_EXCHANGE);
     env.drain();
-    $display("input stall cycles: client %0d, exchange %0d", env.driver[0].stalled,
-             env.driver[1].stalled);
-    alb_log::check(env.driver[0].stalled == 0 && env.driver[1].stalled == 0,
-                   "an input dropped tready under the target load");
+    env.check_stalls();
     alb_log::check(
         env.decision_max[0] <= 24 && env.decision_max[1] <= 24, $sformatf(
         "decision latency %0d / %0d cycles exceeds 24", env.decision_max[0], env.decision_max[1]));
@@ -862,10 +856,7 @@ class alb_test_throughput_xonly extends alb_test;
     env.emit(DIR_CLIENT);
     env.emit(DIR_EXCHANGE);
     env.drain();
-    $display("input stall cycles: client %0d, exchange %0d", env.driver[0].stalled,
-             env.driver[1].stalled);
-    alb_log::check(env.driver[0].stalled == 0 && env.driver[1].stalled == 0,
-                   "an input dropped tready under the target load");
+    env.check_stalls();
     alb_log::check(
         env.decision_max[0] <= 24 && env.decision_max[1] <= 24, $sformatf(
         "decision latency %0d / %0d cycles exceeds 24", env.decision_max[0], env.decision_max[1]));
@@ -946,10 +937,7 @@ class alb_test_throughput_host extends alb_test;
       $display("position reads during load: %0d, slowest %0d cycles", n, worst);
     end
     env.drain();
-    $display("input stall cycles: client %0d, exchange %0d", env.driver[0].stalled,
-             env.driver[1].stalled);
-    alb_log::check(env.driver[0].stalled == 0 && env.driver[1].stalled == 0,
-                   "an input dropped tready under the target load");
+    env.check_stalls();
     alb_log::check(
         env.decision_max[0] <= 24 && env.decision_max[1] <= 24, $sformatf(
         "decision latency %0d / %0d cycles exceeds 24", env.decision_max[0], env.decision_max[1]));
