@@ -49,6 +49,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_table_full_race table_full_race;
   alb_test_instr_recip instr_recip;
   alb_test_kill_busy kill_busy;
+  alb_test_target_start target_start;
   case (name)
     "copy_stream": begin
       copy_stream = new(env);
@@ -237,6 +238,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "refusal_load": begin
       refusal_load = new(env);
       return refusal_load;
+    end
+    "target_start": begin
+      target_start = new(env);
+      return target_start;
     end
     "exchange_quanta": begin
       exchange_quanta = new(env);

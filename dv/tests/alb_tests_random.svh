@@ -742,9 +742,13 @@ class alb_test_throughput_same extends alb_test;
     super.new(env);
   endfunction
 
+  // Bytes of the nth order of a session, and of its report
+  virtual function int order_length(int session, int n);
+    return 100;
+  endfunction
+
   virtual task run();
     int per_session = 12;
-    int length[64];
     void'($value$plusargs("MESSAGES=%d", per_session));
     env.wait_init();
     env.instrument_write(9, price("0.01"), quantity("1"), 1, 0, price("50"), quantity("1000000"),
@@ -759,17 +763,13 @@ class alb_test_throughput_same extends alb_test;
       env.paced[d] = 1;
     end
     env.exchange_out.check_quanta = 1;
-    foreach (length[s]) length[s] = 100;
     for (int n = 0; n < per_session; n++) begin
       for (int s = 0; s < sessions; s++) begin
         alb_fix_msg order = new_order(
             s, $sformatf("L%0d_%0d", s, n), "LOADACC", "LOAD", "1", "1", "50.25"
         );
         alb_fix_msg report = header(DIR_EXCHANGE, s, "8");
-        int target;
-        if (length[s] < 100) length[s] = 100;
-        if (length[s] > 400) length[s] = 400;
-        target = length[s];
+        int target = order_length(s, n);
         order.add("58", "x");
         order.set("58", pad_to(order, target));
         env.send(DIR_CLIENT, s, order.build());
