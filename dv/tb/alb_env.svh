@@ -135,7 +135,6 @@ class alb_env;
       client_out.run();
       admin.run();
       input_monitor();
-      reset_monitor();
       watchdog();
     join_none
     if (copy != null)
@@ -237,15 +236,14 @@ class alb_env;
 
   // Every cycle with i_rst_n low, checked at the edge that would take a beat. The first edge
   // is skipped, because no register has seen the reset before it.
-  task reset_monitor();
-    int cycle = 1;
-    @(posedge ctrl_vif.clk);
-    forever begin
-      @(posedge ctrl_vif.clk);
-      if (ctrl_vif.rst_n !== 1'b0) cycle = 0;
-      else check_reset_cycle(cycle++);
-    end
-  endtask
+  int reset_edges;
+  int reset_cycle = 1;
+
+  function void reset_edge();
+    if (reset_edges++ == 0) return;
+    if (ctrl_vif.rst_n !== 1'b0) reset_cycle = 0;
+    else check_reset_cycle(reset_cycle++);
+  endfunction
 
   function void check_reset_cycle(int cycle);
     string high = "";

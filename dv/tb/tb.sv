@@ -104,6 +104,11 @@ module tb;
     end
   end
 
+  // Reset check; a block of the module, so that the classes' random streams are not moved
+  always @(posedge clk) begin
+    if (env != null) env.reset_edge();
+  end
+
   // Output handshakes hold until accepted
   property held_until_ready(valid, ready, payload);
     @(posedge clk) disable iff (!ctrl.rst_n) valid && !ready |=> valid && $stable(
