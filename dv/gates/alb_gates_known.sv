@@ -6,6 +6,7 @@ module alb_gates_known (
     input logic m_exchange_tvalid,
     input logic s_exchange_tready,
     input logic m_client_tvalid,
+    input logic m_copy_tvalid,
     input logic m_admin_tvalid,
     input logic s_host_tready,
     input logic s_axil_awready,
@@ -16,6 +17,7 @@ module alb_gates_known (
     input logic o_irq,
     input logic m_exchange_tlast,
     input logic m_client_tlast,
+    input logic m_copy_tlast,
     input logic m_admin_tlast
 );
 
@@ -23,9 +25,9 @@ module alb_gates_known (
   logic reset_seen_r;
   longint unsigned checked;
   longint unsigned unknown_before_reset;
-  logic [11:0] controls;
-  logic [2:0] valids;
-  logic [2:0] tlast_unknown;
+  logic [12:0] controls;
+  logic [3:0] valids;
+  logic [3:0] tlast_unknown;
 
   initial begin
     checked = 0;
@@ -41,6 +43,7 @@ module alb_gates_known (
     m_exchange_tvalid,
     s_exchange_tready,
     m_client_tvalid,
+    m_copy_tvalid,
     m_admin_tvalid,
     s_host_tready,
     s_axil_awready,
@@ -51,9 +54,10 @@ module alb_gates_known (
     o_irq
   };
 
-  assign valids = {m_exchange_tvalid, m_client_tvalid, m_admin_tvalid};
-  assign tlast_unknown[2] = $isunknown(m_exchange_tlast);
-  assign tlast_unknown[1] = $isunknown(m_client_tlast);
+  assign valids = {m_exchange_tvalid, m_client_tvalid, m_copy_tvalid, m_admin_tvalid};
+  assign tlast_unknown[3] = $isunknown(m_exchange_tlast);
+  assign tlast_unknown[2] = $isunknown(m_client_tlast);
+  assign tlast_unknown[1] = $isunknown(m_copy_tlast);
   assign tlast_unknown[0] = $isunknown(m_admin_tlast);
 
   always @(posedge i_clk) begin
