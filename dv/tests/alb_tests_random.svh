@@ -529,6 +529,19 @@ class alb_test_throughput extends alb_test;
     super.new(env);
   endfunction
 
+  // Bytes of a session's nth order and its report, after the previous one's
+  virtual function int next_length(int n, int previous);
+    // Neighbouring lengths stay within 48 bytes
+    int length = previous + $urandom_range(96) - 48;
+    if (length < 100) return 100;
+    return length > 400 ? 400 : length;
+  endfunction
+
+  // Bytes of the report sent beside an order that was padded to target
+  virtual function int report_length(int target, int order_bytes);
+    return target;
+  endfunction
+
   virtual task run();
     int length[64];
     void'($value$plusargs("MESSAGES=%d", per_session));
@@ -554,10 +567,7 @@ class alb_test_throughput extends alb_test;
         bit refused = refusal_percent > 0 && n >= 8 && $urandom_range(99) < refusal_percent;
         alb_fix_msg report = header(DIR_EXCHANGE, s, refused ? (n % 2 ? "3" : "j") : "8");
         int target;
-        // Neighbouring lengths stay within 48 bytes
-        length[s] += $urandom_range(96) - 48;
-        if (length[s] < 100) length[s] = 100;
-        if (length[s] > 400) length[s] = 400;
+        length[s] = next_length(n, length[s]);
         target = length[s];
         order.add("58", "x");
         order.set("58", pad_to(order, target));
@@ -581,7 +591,7 @@ class alb_test_throughput extends alb_test;
           report.add("151", n >= 8 ? "0" : "1");
         end
         report.add("58", "x");
-        report.set("58", pad_to(report, target));
+        report.set("58", pad_to(report, report_length(target, order.build().len())));
         env.send(DIR_EXCHANGE, s, report.build());
       end
     end
@@ -742,13 +752,9 @@ class alb_test_throughput_same extends alb_test;
     super.new(env);
   endfunction
 
-  // Bytes of the nth order of a session, and of its report
-  virtual function int order_length(int session, int n);
-    return 100;
-  endfunction
-
   virtual task run();
     int per_session = 12;
+    int length[64];
     void'($value$plusargs("MESSAGES=%d", per_session));
     env.wait_init();
     env.instrument_write(9, price("0.01"), quantity("1"), 1, 0, price("50"), quantity("1000000"),
@@ -763,13 +769,17 @@ class alb_test_throughput_same extends alb_test;
       env.paced[d] = 1;
     end
     env.exchange_out.check_quanta = 1;
+    foreach (length[s]) length[s] = 100;
     for (int n = 0; n < per_session; n++) begin
       for (int s = 0; s < sessions; s++) begin
         alb_fix_msg order = new_order(
             s, $sformatf("L%0d_%0d", s, n), "LOADACC", "LOAD", "1", "1", "50.25"
         );
         alb_fix_msg report = header(DIR_EXCHANGE, s, "8");
-        int target = order_length(s, n);
+        int target;
+        if (length[s] < 100) length[s] = 100;
+        if (length[s] > 400) length[s] = 400;
+        target = length[s];
         order.add("58", "x");
         order.set("58", pad_to(order, target));
         env.send(DIR_CLIENT, s, order.build());
