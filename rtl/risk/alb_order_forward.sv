@@ -32,6 +32,7 @@ module alb_order_forward
     // R2: entries of 11 and 41 for the leaves notional
     input  order_probe_t [1:0] i_r2_probe,
     input  order_entry_t [1:0] i_r2_table,
+    input  logic         [1:0] i_r2_owner_live,
     output order_entry_t [1:0] o_r2_entry,
 
     // R6: entries, presence and indices for the report update
@@ -199,7 +200,7 @@ module alb_order_forward
         i_r2_probe[key].loc,
         i_r2_table[key],
         VIEW_R2,
-        1'b0
+        i_r2_owner_live[key]
       );
       r6_resolved[key] = resolve(
         i_r6_probe[key].found,
@@ -219,6 +220,7 @@ module alb_order_forward
         i_l2_probe[key].loc,
         '0,
         HISTORY,
+        // At L2 every older op has decided or is at W
         1'b0
       );
       o_r2_entry[key] = r2_resolved[key].entry;

@@ -415,9 +415,11 @@ module alb_risk
     return match;
   endfunction
 
-  // An insert that has claimed a key and not yet decided is still in the
-  // stages; its price is the one its entry will carry. If it is refused the
-  // key is absent and the report never uses that leaves notional.
+  // An op that has claimed a key and not yet decided is still in the stages,
+  // and the record of its tag is still that of the op before it. An insert
+  // of a key with no entry lends its price, the one its entry will carry. If
+  // it is refused the key is absent and the report never uses that leaves
+  // notional.
   order_probe_t [1:0] r2_probe;
   logic [1:0] r2_owner_live;
   logic [1:0][PRICE_W-1:0] r2_owner_price;
@@ -434,14 +436,15 @@ module alb_risk
         stage_tag,
         stage_price,
         r2_owner_price[key]
-      ) != '0) && r2_probe[key].tentative && !r2_probe[key].found;
+      ) != '0) && r2_probe[key].tentative;
     end
   end
 
   always_comb begin
     r2 = stage_r[STAGE_ENTRY41-1];
     for (int key = 0; key < 2; key++) begin
-      r2_price[key] = r2_owner_live[key] ? r2_owner_price[key] : r2_entry[key].price;
+      r2_price[key] = (r2_owner_live[key] && !r2_probe[key].found) ? r2_owner_price[key] :
+          r2_entry[key].price;
       leaves_price_abs[key] = r2_price[key][PRICE_W-1] ?
           PRICE_W'(-r2_price[key]) : PRICE_W'(r2_price[key]);
     end
@@ -701,6 +704,7 @@ module alb_risk
       .i_w_del_index     (w.free_index),
       .i_r2_probe        ({stage_r[STAGE_ENTRY41-1].orig, stage_r[STAGE_ENTRY41-1].ord}),
       .i_r2_table        ({r2_table_orig, stage_r[STAGE_ENTRY41-1].entry_ord}),
+      .i_r2_owner_live   (r2_owner_live),
       .o_r2_entry        (r2_entry),
       .i_r6_probe        ({stage_r[STAGE_DELTA-1].orig, stage_r[STAGE_DELTA-1].ord}),
       .i_r6_table        ({stage_r[STAGE_DELTA-1].entry_orig, stage_r[STAGE_DELTA-1].entry_ord}),
