@@ -102,3 +102,90 @@ task automatic test_refusal_order();
   check(order_checks != 0, "no op was checked for completion order");
   check_counters("refusal order");
 endtask
+
+// Ops at R2 whose 11 is committed and claimed by an op still in flight, and
+// those of them whose owner's tag still holds the chain record of an older
+// claim at another index
+int unsigned owner_in_flight_r2;
+int unsigned stale_chain_r2;
+
+always @(posedge clk) begin
+  if (rst_n && u_risk.stage_r[1].valid && u_risk.stage_r[1].ord.found &&
+      u_risk.stage_r[1].ord.tentative) begin
+    bit live;
+    order_probe_t probe;
+    probe = u_risk.stage_r[1].ord;
+    live  = 0;
+    for (int stage = 2; stage < 10; stage++) begin
+      if (u_risk.stage_r[stage].valid && u_risk.stage_r[stage].claim &&
+          u_risk.stage_r[stage].tag == probe.owner_tag) begin
+        live = 1;
+      end
+    end
+    if (live) begin
+      owner_in_flight_r2++;
+      if (u_risk.u_forward.chain_present_r[probe.owner_tag] &&
+          u_risk.u_forward.chain_index_r[probe.owner_tag] != probe.attr.order_index) begin
+        stale_chain_r2++;
+      end
+    end
+  end
+end
+
+// A fill right behind a D that repeats the 11 of a live order. The D takes
+// the tag whose last claim inserted another order of the account, and a
+// partial fill of that order writes its entry a few cycles ahead of the fill,
+// so the fill must keep the entry of its own 11.
+task automatic test_reused_tag();
+  localparam int SESSION = 6;
+  localparam int ACCOUNT = 2;
+  localparam int INSTRUMENT = 2;
+  gap[DIR_CLIENT] = 1;
+  gap[DIR_EXCHANGE] = 1;
+  for (int behind = 2; behind <= 8; behind++) begin
+    for (int ahead = 9; ahead <= 13; ahead++) begin
+      string other;
+      string id;
+      logic [PIPE_TAG_W-1:0] other_tag;
+      int heartbeats;
+      other = next_id("TO");
+      id = next_id("TD");
+      wait_idle();
+      other_tag = u_lookup.u_issue.tag_r;
+      send(order(SESSION, other, "ACC2", "FREE", 1, 3 * LOT, 100 * PRICE_ONE));
+      send(order(SESSION, id, "ACC2", "FREE", 0, 8 * LOT, 100 * PRICE_ONE));
+      wait_idle();
+
+      // Heartbeats up to the tag ahead of the other order's, so the repeated
+      // D issues with that order's tag
+      heartbeats = int'(PIPE_TAG_W'(other_tag - 1'b1 - u_lookup.u_issue.tag_r));
+      repeat (heartbeats) send(message(DIR_EXCHANGE, SESSION, MT_HEARTBEAT));
+      wait_idle();
+      check(u_lookup.u_issue.tag_r == other_tag - 1'b1, "tags out of step before the race");
+
+      fork
+        begin
+          send(report(SESSION, other, "", "F", 2 * LOT, LOT, 100 * PRICE_ONE));
+          repeat (ahead) @(negedge clk);
+          send(report(SESSION, id, "", "F", 0, 2 * LOT, 100 * PRICE_ONE));
+        end
+        begin
+          repeat (ahead - behind) @(negedge clk);
+          send(order(SESSION, id, "ACC2", "FREE", 1, 7 * LOT, 100 * PRICE_ONE));
+        end
+      join
+      wait_idle();
+      check(!open_in_model(SESSION, id), $sformatf("%s still open", id));
+      read_checks(ACCOUNT, INSTRUMENT);
+      send(report(SESSION, other, "", "4", 0, 0, 0));
+      wait_idle();
+      read_checks(ACCOUNT, INSTRUMENT);
+    end
+  end
+  gap[DIR_CLIENT] = OP_GAP;
+  gap[DIR_EXCHANGE] = OP_GAP;
+  check(stale_chain_r2 != 0, "no fill met a stale chain record at R2");
+  $display("fills at R2 with the owner in flight: %0d, of them on a stale chain record: %0d",
+           owner_in_flight_r2, stale_chain_r2);
+  check_counters("reused tag");
+endtask

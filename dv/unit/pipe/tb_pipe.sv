@@ -786,6 +786,8 @@ module tb_pipe
       run_refusal_tests();
     end else begin
       run_tests();
+      $display("%0d: test_reused_tag", cycle);
+      test_reused_tag();
     end
 
     wait_idle();
