@@ -1203,3 +1203,16 @@ release. Each changed the design, so each was fixed and covered the same way.
        that frees an entry of the full table) and ``test_forwarding`` at
        seed 3
 
+   * - Orders A and D are live and an older op that claimed A held pipeline
+       tag 0. A 150=5 on A decides, then a client D repeating D's ClOrdID
+       takes tag 0 and is refused as a duplicate, then a 151=0 fill on D
+       reaches R2 while that D is in flight. R2 resolves the fill from tag
+       0's old record (A's index), so the fill ends D with A's side,
+       quantity and price, and open buy goes below zero.
+     - high
+     - R2 resolves a probe that is tentative on an owner still in flight from
+       the committed index, as R6 does, and takes an insert's price only for
+       a key with no entry. At L2 every older op has decided or is at W, so
+       its records are current.
+     - pipeline unit test, ``test_reused_tag`` (fails before the fix with
+       ``a_open_qty_not_negative``); ``dup_report_burst``
