@@ -143,16 +143,18 @@ parsed as if it had never arrived, which normally garbles the message.
 Outputs emit whole messages per session, in order. A segment on an output
 ends at the end of a message or where the output switches to another session.
 On exchange out, messages of different sessions interleave in quanta of 32
-stored bytes (four beats before editing). Renumbering can lengthen a quantum,
-so a segment that ends inside a message holds four or five beats, except
-around a cut-in. A new message whose first beat could not wait for the end of
-the current quantum within its first-byte target, and is not past that target
-already, cuts in: its first beat
-leaves as a segment of its own, in place of the next beat of the quantum in
-progress. That quantum is split into two segments, and the new message goes
-on later with the rest of its first 32 bytes, so a segment that ends inside a
-message next to a cut-in can hold any number of beats. On client out,
-messages are never interleaved.
+stored bytes (four beats before editing). Renumbering changes the length of
+a quantum, so a segment that ends inside a message holds whole quanta of four
+beats, plus one beat for every started 8 bytes that 9 and 34 gain in them or
+less one for every whole 8 bytes that they lose, except around a cut-in. A new
+message whose first beat could not wait for the end of the current quantum
+within its first-byte target, and is not past that target already, cuts in.
+Its first beat leaves as a segment of its own, in place of the next beat of
+the quantum in progress. That quantum is split into two segments, and the
+rest of the new message's first 32 bytes follows at once or after the rest of
+the interrupted quantum, so a segment that ends inside a message next to a
+cut-in can hold any number of beats. On client out, messages are never
+interleaved.
 
 Client-out copy
 ~~~~~~~~~~~~~~~
@@ -198,14 +200,13 @@ middle of a message starts the copy with the next message.
 Flow control
 ~~~~~~~~~~~~
 
-The inputs drop ``tready`` only while their hold buffer is nearly full, while
-the op queue of that direction is nearly full, or while client ops wait for
-reject credits (see `Capacity and rates`_). Note that a line-rate burst that
-starts on an idle link leaves its output behind by more than 24 messages near
-its end, so the input drops ``tready`` there (see `Capacity and rates`_). Outputs honour ``tready`` with the
-usual AXI4-Stream rules. The admin queue never pushes back into the data path.
-During reset and the init sweep every input is not ready and every output is
-idle.
+Outside reset and the init sweep (see `Reset and init sweep`_), the inputs
+drop ``tready`` only while their hold buffer is nearly full, while the op
+queue of that direction is nearly full, or while client ops wait for reject
+credits (see `Capacity and rates`_). Note that a line-rate burst that starts
+on an idle link leaves its output behind by more than 24 messages near its
+end, so the input drops ``tready`` there (see `Capacity and rates`_). Outputs
+honour ``tready`` with the usual AXI4-Stream rules. The admin queue never pushes back into the data path.
 
 Messages
 --------
@@ -1120,10 +1121,10 @@ There is one clock domain, and ``i_rst_n`` resets all of it. Reset clears
 every table's valid bits, every exposure value, every counter, the queues
 and the partial messages, sets every sequence counter to 1 and stops every
 session. After reset ends, an init sweep of about ORDERS cycles clears the
-tables. During reset and the sweep the stream inputs are not ready and the
-outputs idle. The AXI4-Lite port answers from the first cycle after reset,
-``STATUS[0]`` shows the end of the sweep, and a command written before it
-waits for it.
+tables. From the first cycle in which ``i_rst_n`` is low until the sweep
+ends, every stream input is not ready and every stream output is idle. The
+AXI4-Lite port answers from the first cycle after reset, ``STATUS[0]`` shows
+the end of the sweep, and a command written before it waits for it.
 
 Capacity and rates
 ------------------
