@@ -129,8 +129,8 @@ Field decoder
 A message starts at a field whose tag is 8 and whose value is ``FIX.4.4``,
 and ends at the SOH of the first field with tag 10. Bytes outside a message
 are discarded and counted (``o_discard_bytes``). A tag-8 field inside a
-message ends the current message as garbled at the byte before it and starts
-a new one.
+message ends the current message as garbled at the byte before it, and starts
+a new one when its value is ``FIX.4.4``.
 
 ``hold_beat_t.store`` marks the bytes of this beat that belong to a message.
 ``msg_start`` and ``start_byte`` give the first byte of a message in the beat,

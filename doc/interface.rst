@@ -231,7 +231,10 @@ A message is garbled when any of these holds:
   empty;
 - the message grows past 1,024 bytes (it ends, garbled, at that byte);
 - a tag-8 field appears inside it (the message ends, garbled, before that
-  field, and a new message starts there).
+  field, and a new message starts there when its value is ``FIX.4.4``).
+
+A tag with a leading zero is not valid FIX, and what the gate does with it is
+left open.
 
 The tag-8 rule comes first. When the ``8`` or the ``=`` of a tag-8 field is
 the 1,025th byte, the message ends, garbled, before the ``8``, and the new
@@ -316,7 +319,8 @@ more (so at most 18 significant digits), a scaled quantity of 2^48 or more,
 or an integer of 2^32 or more.
 
 Digits beyond the scale are never rounded. Zeros there are ignored. A nonzero
-digit there makes a price off-tick and a quantity off-lot.
+digit there makes a price off-tick and a quantity off-lot, and it makes an
+execution report malformed when it stands in 31, 32 or 151.
 
 .. list-table::
    :header-rows: 1
@@ -555,10 +559,12 @@ unsupported MsgType always as unsupported.
      - BUFFER OVERFLOW
 
 N is the order's notional, \|price\| x quantity x multiplier. A tick or lot of
-zero disables that check. The position check uses signed arithmetic wide
-enough never to wrap. Every check counts every earlier decision: an op sees
-the reservations and releases of every op issued before it, even those still
-in the pipeline.
+zero disables the multiple test, and a nonzero digit beyond the scale is still
+off-tick or off-lot. Side 1 (Buy) and 3 (Buy minus) are buys, and every other
+value of 54 counts as a sell, in the position check and in exposure. The
+position check uses signed arithmetic wide enough never to wrap. Every check
+counts every earlier decision: an op sees the reservations and releases of
+every op issued before it, even those still in the pipeline.
 
 The token bucket of a session holds up to ``depth`` tokens and refills by
 ``rate`` / 65,536 tokens per clock cycle, computed when an op uses it. An op
