@@ -363,10 +363,12 @@ A 34 that does not convert is neither equal nor lower, so its message is a
 sequence gap.
 
 A SequenceReset (35=4) in gap-fill mode (123=Y) is checked like any other
-message. With the expected 34 it consumes the number (expected + 1) and its
-36 is left to the host. A SequenceReset in reset mode (123 absent or N) is not
-checked, and when its 36 converts cleanly it sets the expected number to 36,
-even when that is not above the current one. Either kind that is not dropped
+message, so a lower 34 with 43=Y is dropped as PossDup. With the expected 34
+it sets the expected number to its 36 when that converts cleanly and is above
+the 34, and otherwise the expected number advances by one. A SequenceReset
+in reset mode (123 absent or N) is not checked, and when its 36 converts
+cleanly it sets the expected number to 36, even when that is not above the
+current one. Either kind that is not dropped
 or diverted as a gap is copied to the admin queue and stops the session.
 Orders behind it are then rejected as stopped instead of being diverted,
 until the host releases the session.
@@ -614,13 +616,14 @@ not found (a cancel's own ClOrdID is never in the table).
   LeavesQty of 0, end the entry: its reservation is released and its index
   entry removed.
 - 150=5 (replaced) makes the entry of 11 live with its LeavesQty and ends the
-  entry of 41 if it still exists.
+  entry of 41 if it still exists. When 11 is not found, a 150=5 acts on the
+  entry of 41 like any other report, so that entry takes LeavesQty and stays.
 - 150=E (pending replace) applies LeavesQty to the entry of 41 only. The
   pending entry of 11 keeps its full reservation, so an exchange that reports
   the old quantity while the replace is pending never lowers the gate's view
   of what may become open.
 - 35=9 with 434=2 ends the pending entry found by 11 and touches nothing
-  else. With 434=1 it changes nothing.
+  else. With any other value of 434 it changes nothing.
 
 An exchange refusal with 35=3 or 35=j names the refused message by
 RefSeqNum (45), the outbound number that the gate gave it on exchange out. The
