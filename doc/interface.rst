@@ -392,7 +392,11 @@ direction's decisions come out in completion order, and session order is
 kept. The one exception is a client op that waits for a reject credit (see
 `Capacity and rates`_): exchange ops that complete after it pass it, and
 their effect on exposure is seen by its checks. No op passes an earlier op of
-the other direction in any other case.
+the other direction in any other case. An op whose message completes in cycle
+T issues in cycle T + 5 when it waits for nothing, or T + 6 for an exchange
+refusal whose 45 is looked up (see `RefSeqNum translation`_). It issues later
+only while it waits for an earlier op, for a reject credit or for a hold of
+the decision pipeline.
 
 .. list-table::
    :header-rows: 1
@@ -702,7 +706,7 @@ renumbered from the output's per-session counter:
 - on client out, the first 45 of a refusal whose number was found becomes
   the client's original 34 (see `RefSeqNum translation`_);
 - 9 becomes the received BodyLength plus the change in the length of 34's
-  value and of a translated 45;
+  value and of a translated 45, written in decimal without leading zeros;
 - 10 is recomputed over the bytes emitted before it, three digits.
 
 Every other byte leaves as it came. Client out has one counter per session,
@@ -734,10 +738,12 @@ numbered by the editor:
 
 ``<s>`` and ``<t>`` are the session's CompIDs (``GATE`` and ``CLIENT`` after
 reset), ``<time>`` is the ``SENDING_TIME`` register, ``<n>`` counts 35=8
-rejects from 1 after reset, and ``<code>`` is ``REJECT_CODE`` of the reason in
-decimal without leading zeros. A string field that the rejected message did
-not carry is sent empty, and so is a character field (54) that did not hold
-exactly one character.
+rejects from 1 after reset, ``<code>`` is ``REJECT_CODE`` of the reason in
+decimal without leading zeros, and ``<RefSeqNum>`` is the rejected message's
+34 in decimal without leading zeros. A string field that the rejected message
+did not carry is sent empty, and so is a character field (54) that did not
+hold exactly one character. A string longer than its limit is echoed cut to
+the limit.
 
 Admin queue
 -----------
@@ -760,8 +766,13 @@ the message as received, with ``tlast`` on its last beat.
    * - 42:32
      - message length in bytes
 
-The queue holds 4 KiB. A message that does not fit is dropped whole and
-counted, and its session still stops when its type says so.
+A message bound for the queue is stored in its direction's hold buffer like
+any other (see `Capacity and rates`_) and waits there until the queue takes
+it. The queue takes one message at a time from either direction, at about two
+beats in three cycles. It holds 4 KiB, or 512 beats, where each message takes
+its header beat and whole beats, and up to three more beats wait at the
+output. A message that does not fit when the queue takes it is dropped whole
+and counted, and its session still stops when its type says so.
 
 Host transmit queue
 -------------------
@@ -790,9 +801,10 @@ exchange, answers the client's Logon and answers a ResendRequest.
 Registers
 ---------
 
-Registers are 32 bits wide at byte addresses. Unmapped reads return 0, and
-writes to read-only or unmapped addresses are ignored. Both answer OKAY. The
-port answers from the first cycle after reset.
+Registers are 32 bits wide at byte addresses. Only the bytes that ``WSTRB``
+enables are written. Unmapped reads return 0, and writes to read-only or
+unmapped addresses are ignored. Both answer OKAY. The port answers from the
+first cycle after reset.
 
 .. list-table::
    :header-rows: 1
@@ -843,11 +855,12 @@ port answers from the first cycle after reset.
    * - 0x0100, 0x0104
      - SESSION_KILL
      - RW
-     - one bit per session, 31:0 then 63:32
+     - one bit per session, 31:0 then 63:32, where the bits of sessions
+       ``SESSIONS`` and above read 0 and ignore writes
    * - 0x0108, 0x010C
      - SESSION_STOPPED
      - RO
-     - one bit per session
+     - one bit per session, as SESSION_KILL
    * - 0x0110
      - SESSION_RELEASE
      - WO
@@ -868,6 +881,7 @@ port answers from the first cycle after reset.
      - SENDING_TIME
      - RW
      - 21 characters, character i in byte i, k = 0 to 5
+       (``19700101-00:00:00.000`` after reset)
    * - 0x0400 + 8c
      - COUNTER[c]
      - RO
@@ -911,7 +925,7 @@ Counters are 48 bits and zero after reset.
    * - 8, 18
      - messages dropped because the hold buffer overflowed
    * - 9, 19
-     - messages copied to the admin queue
+     - messages bound for the admin queue, those it drops included
    * - 20
      - admin messages dropped for lack of space
    * - 21, 27
@@ -919,7 +933,7 @@ Counters are 48 bits and zero after reset.
    * - 22
      - reject reports sent
    * - 23
-     - orders refused as table full
+     - orders and ``ORDER_INSERT`` commands refused as table full
    * - 24, 25
      - ClOrdID inserts into the stash, stash entries relocated into the
        table (a move of another key that makes room is not counted)
@@ -938,10 +952,11 @@ Tables are read and written through a command mailbox. The host fills
 ``CMD_INDEX`` and ``CMD_DATA``, writes the command code to ``CMD``, polls
 ``CMD_RESULT`` until busy clears and reads the answer from ``CMD_RDATA``. The
 status is 0 OK, 1 not found, 2 exists or 3 refused. An index out of range is
-refused. Commands written before the init sweep ends wait for it. In the
-layouts below, ``wK`` is ``CMD_DATA[K]`` (or ``CMD_RDATA[K]`` for answers), a
-multi-word value starts with its low word, and a string is left-aligned with
-character i in byte i mod 4 of word i/4 and zero-padded.
+refused. Code 0 does nothing and answers 0, and every other code outside the
+table below is refused. Commands written before the init sweep ends wait for
+it. In the layouts below, ``wK`` is ``CMD_DATA[K]`` (or ``CMD_RDATA[K]`` for
+answers), a multi-word value starts with its low word, and a string is
+left-aligned with character i in byte i mod 4 of word i/4 and zero-padded.
 
 .. list-table::
    :header-rows: 1
@@ -1095,7 +1110,8 @@ Requests that meet
      - applies to ops issued after the write is answered
    * - flush, and a segment of that session
      - the partial message is dropped and the rest of that segment is
-       discarded up to the next tag-8 field
+       discarded up to the next tag-8 field. The dropped part is counted
+       nowhere, and the rest is counted as discarded bytes.
    * - fill and replace of one order
      - handled in completion order by the rules of `Exposure`_; each order
        of arrival has one defined result
@@ -1216,6 +1232,12 @@ The target load, whose idle cycles of link overhead leave the output about a
 fifth of its cycles spare, never backs up while the sessions' message ends
 are spread over the round. When every session ends its long orders in the
 same round, the output can fall far behind (see `Latency`_).
+
+Every client op except MsgType 0, 1, 2, 3, 4, 5 and A may need a reject
+report, so it takes one of 16 reject credits at issue and waits there while
+none is left. The credit comes back with the op's decision when the op is not
+rejected, and otherwise once the last beat of its report has passed to the
+client-out merger.
 
 A reject report is longer than the order that it answers (about 150 bytes
 against 100). When exchange in runs at the target load, client out can carry
