@@ -1,4 +1,4 @@
-// Simulation model of the ASAP7 fakeram7_2048x39 macro (one port, no mask)
+// Simulation model of the ASAP7 fakeram7_2048x39 macro (one port, no mask, write keeps rd_out)
 module fakeram7_2048x39 (
     output logic [38:0] rd_out,
     input  logic [10:0] addr_in,
