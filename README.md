@@ -207,7 +207,7 @@ requirements' figures.
 | decision latency, maximum under the target load, 3,008 orders per direction on two seeds | 24 cycles | 20 client in, 21 exchange in (also at 8 sessions); 20 with exchange traffic only; 20 and 21 with host polling | `make test TEST=throughput`, `TEST=throughput_xonly`, `TEST=throughput_host` |
 | decision latency with ClOrdID matches in flight, and under host table writes | 24 cycles | 24 client, 22 exchange (`hash_match_flight`); 20 and 23 (`register_order`) | `make test TEST=hash_match_flight`, `TEST=register_order` |
 | decision latency under the target load with 782 exchange refusals that end their orders | 24 cycles | 21 client, 21 exchange, 21 for every refusal | `make test TEST=refusal_load` |
-| first forwarded byte, maximum under the target load | 28 cycles | 28 with equal 100-byte orders (3,072 orders, two seeds); 34 with mixed lengths (33 at seed 3, 35 at 8 sessions, 37 with host polling at seed 2), missed, known issue 2 | `make test TEST=throughput_same`, `TEST=throughput` |
+| first forwarded byte, maximum under the target load | 28 cycles | 28 with equal 100-byte orders (3,072 orders, two seeds). With mixed lengths the maximum depends on where the sessions' messages end, and what holds for the load is the specification's bound of the ideal schedule plus 24. The worst of the runs named here is 37 (34 at seed 1, 33 at seed 3, 35 at 8 sessions, 37 with host polling at seed 2), missed, known issue 2 | `make test TEST=throughput_same`, `TEST=throughput`, `TEST=throughput_host` |
 | first forwarded byte with all sessions completing in phase | 28 cycles or the follower bound | 130 cycles at seed 1 and 97 at seed 2; 504 and 127 orders past their bound, missed, known issue 1 | `make test TEST=in_phase` |
 | first forwarded byte against the ideal schedule of the specification plus its allowance of 24 cycles, at least 3,000 orders per direction on two seeds | the specification's bound | none in `throughput`, `throughput_host`, `throughput_same`; in `in_phase` none at seed 1 and one by one cycle at seed 2 (known issue 1) | `make test TEST=in_phase`, `TEST=throughput`, `TEST=throughput_host`, `TEST=throughput_same` |
 | input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 42 cycles at the burst's end, where the output still owes 1,476 beats (known issue 3) | `make test TEST=line_rate_burst` |
@@ -267,12 +267,15 @@ that it does not fail CI while any other failure does.
    at seed 1, `throughput_same` 33 against 28), so the scheduler keeps its
    runs, and the specification's section on the third design records the
    trial.
-2. Under the mixed target load the first byte reaches 34 cycles at seed 1,
-   33 at seed 3 and 35 at 8 sessions (`throughput`), and 34 and 37 with host
-   polling (`throughput_host`), against a flat 28. Of the 110 orders past 28
-   at seed 1 the ideal schedule also leaves 78 past 28, so session order and
-   the other sessions force about two in three of them, and no order is
-   later than its ideal first byte plus 24. With equal 100-byte orders
+2. Under the mixed target load the first byte misses the flat 28 by an
+   amount that depends on where the sessions' messages end, so the maximum
+   of a run holds for that run only. The worst of the runs named here is 37
+   cycles: 34 at seed 1, 33 at seed 3 and 35 at 8 sessions (`throughput`),
+   and 34 and 37 with host polling (`throughput_host`). The bound that holds
+   for the load is the specification's, max(T + 28, F_ideal + 24), and no
+   order in these runs is later than it. Of the 110 orders past 28 at seed 1
+   the ideal schedule also leaves 78 past 28, so session order and the other
+   sessions force about two in three of them. With equal 100-byte orders
    (`throughput_same`) the 28 is met.
 3. Exchange in drops tready for 42 cycles at the end of a line-rate burst of
    64 sessions x 8 segments (`line_rate_burst`), where client out still owes
