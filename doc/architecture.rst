@@ -119,9 +119,10 @@ session held in registers. ``seg_first`` marks the first beat after a
 
 A beat is dropped and counted when its session is ``SESSIONS`` or more, its
 ``tkeep`` is zero or not contiguous from byte 0, or it is partial without
-``tlast``. The input's ``tready`` is ``i_enable`` (the init sweep has ended)
-and ``i_space_ok`` (the hold writer has room and the issue queue of that
-direction is not nearly full).
+``tlast``. The input's ``tready`` is low while ``i_rst_n`` is low, and
+otherwise it is ``i_enable`` (the init sweep has ended) and ``i_space_ok``
+(the hold writer has room and the issue queue of that direction is not
+nearly full).
 
 Field decoder
 -------------
