@@ -590,17 +590,17 @@ Exposure
      - Changed by
    * - open notional
      - account
-     - + N at accept; set from LeavesQty on every report; - when the entry
+     - \+ N at accept; set from LeavesQty on every report; - when the entry
        ends
    * - filled notional
      - account
-     - + \|LastPx\| x LastQty x multiplier on every fill; cleared by the host
+     - \+ \|LastPx\| x LastQty x multiplier on every fill; cleared by the host
    * - gross notional
      - account
      - open notional + filled notional
    * - net position
      - instrument
-     - + LastQty on a buy fill, - LastQty on a sell fill
+     - \+ LastQty on a buy fill, - LastQty on a sell fill
    * - open buy, open sell
      - instrument
      - like open notional, in quantity
