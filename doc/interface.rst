@@ -206,7 +206,8 @@ queue of that direction is nearly full, or while client ops wait for reject
 credits (see `Capacity and rates`_). Note that a line-rate burst that starts
 on an idle link leaves its output behind by more than 24 messages near its
 end, so the input drops ``tready`` there (see `Capacity and rates`_). Outputs
-honour ``tready`` with the usual AXI4-Stream rules. The admin queue never pushes back into the data path.
+honour ``tready`` with the usual AXI4-Stream rules. The admin queue never
+pushes back into the data path.
 
 Messages
 --------
@@ -368,10 +369,9 @@ it sets the expected number to its 36 when that converts cleanly and is above
 the 34, and otherwise the expected number advances by one. A SequenceReset
 in reset mode (123 absent or N) is not checked, and when its 36 converts
 cleanly it sets the expected number to 36, even when that is not above the
-current one. Either kind that is not dropped
-or diverted as a gap is copied to the admin queue and stops the session.
-Orders behind it are then rejected as stopped instead of being diverted,
-until the host releases the session.
+current one. Either kind that is not dropped or diverted as a gap is copied
+to the admin queue and stops the session. Orders behind it are then rejected
+as stopped instead of being diverted, until the host releases the session.
 
 Every session has one stop bit for both directions. All sessions are stopped
 after reset. A session stops on Logon (A), ResendRequest (2), SequenceReset
@@ -860,7 +860,7 @@ first cycle after reset.
    * - 0x0108, 0x010C
      - SESSION_STOPPED
      - RO
-     - one bit per session, as SESSION_KILL
+     - one bit per session, laid out as SESSION_KILL
    * - 0x0110
      - SESSION_RELEASE
      - WO
