@@ -119,9 +119,10 @@ session held in registers. ``seg_first`` marks the first beat after a
 
 A beat is dropped and counted when its session is ``SESSIONS`` or more, its
 ``tkeep`` is zero or not contiguous from byte 0, or it is partial without
-``tlast``. The input's ``tready`` is ``i_enable`` (the init sweep has ended)
-and ``i_space_ok`` (the hold writer has room and the issue queue of that
-direction is not nearly full).
+``tlast``. The input's ``tready`` is low while ``i_rst_n`` is low, and
+otherwise it is ``i_enable`` (the init sweep has ended) and ``i_space_ok``
+(the hold writer has room and the issue queue of that direction is not
+nearly full).
 
 Field decoder
 -------------
@@ -129,8 +130,8 @@ Field decoder
 A message starts at a field whose tag is 8 and whose value is ``FIX.4.4``,
 and ends at the SOH of the first field with tag 10. Bytes outside a message
 are discarded and counted (``o_discard_bytes``). A tag-8 field inside a
-message ends the current message as garbled at the byte before it and starts
-a new one.
+message ends the current message as garbled at the byte before it, and starts
+a new one when its value is ``FIX.4.4``.
 
 ``hold_beat_t.store`` marks the bytes of this beat that belong to a message.
 ``msg_start`` and ``start_byte`` give the first byte of a message in the beat,
