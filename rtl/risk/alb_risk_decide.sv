@@ -110,6 +110,13 @@ module alb_risk_decide
         seq_pass = 1'b1;
         o_seq_write = 1'b1;
         o_seq_value = i_expected + 1'b1;
+        // A gap fill moves on to its 36 only when 36 is above its own 34, as
+        // FIX requires. Otherwise it consumes one number, and the host sees
+        // it on the admin queue with the session stopped.
+        if (i_op.msg_type == MT_SEQ_RESET && i_op.num.new_seq_ok &&
+            i_op.num.new_seq > i_op.num.seq) begin
+          o_seq_value = i_op.num.new_seq;
+        end
       end else if (i_op.num.seq_ok && i_op.num.seq < i_expected && i_op.poss_dup) begin
         action = ACT_DISCARD;
         o_out.cnt |= counter_bit((i_op.dir == DIR_CLIENT) ? CNT_C_POSS_DUP : CNT_X_POSS_DUP);

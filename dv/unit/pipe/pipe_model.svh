@@ -333,7 +333,12 @@ class pipe_model;
     end else if (seq_ok && num.seq == expected[d][s]) begin
       pass = 1;
       if (!overflow || (d == DIR_CLIENT && !session_level(op.msg_type))) begin
-        set_expected(d, s, expected[d][s] + 1);
+        // A gap fill goes on at its 36 when that is above its 34
+        if (op.msg_type == MT_SEQ_RESET && new_seq_ok && num.new_seq > num.seq) begin
+          set_expected(d, s, num.new_seq);
+        end else begin
+          set_expected(d, s, expected[d][s] + 1);
+        end
       end
     end else if (seq_ok && num.seq < expected[d][s] && op.poss_dup) begin
       action = ACT_DISCARD;

@@ -816,13 +816,35 @@ endtask
 // SequenceReset in gap-fill mode is sequence-checked
 task automatic test_gap_fill();
   message_t m;
-  // Expected 34: the number is consumed and 36 is left to the host
+  // Expected 34 and a higher 36: the expected number becomes 36, so the
+  // orders right behind it are rejected as stopped, not taken for gaps
+  gap[DIR_CLIENT] = 1;
+  gap[DIR_EXCHANGE] = 1;
   m = message(DIR_CLIENT, 5, MT_SEQ_RESET);
   m.op.gap_fill = 1'b1;
-  m.num.new_seq = 90;
+  m.num.new_seq = m.num.seq + 4;
+  m.num.status[NUM_NEW_SEQ] = good();
+  send(m);
+  next_seq[DIR_CLIENT][5] = m.num.new_seq;
+  send(order(5, next_id("GF"), "ACC1", "FREE", 1, LOT, PRICE_ONE));
+  send(order(5, next_id("GF"), "ACC1", "FREE", 1, LOT, PRICE_ONE));
+  m = message(DIR_EXCHANGE, 5, MT_SEQ_RESET);
+  m.op.gap_fill = 1'b1;
+  m.num.new_seq = m.num.seq + 9;
+  m.num.status[NUM_NEW_SEQ] = good();
+  send(m);
+  next_seq[DIR_EXCHANGE][5] = m.num.new_seq;
+  send(report(5, "NONE", "", "0", LOT, 0, 0));
+  // Expected 34 and a 36 that is not higher: one number is consumed
+  m = message(DIR_CLIENT, 5, MT_SEQ_RESET);
+  m.op.gap_fill = 1'b1;
+  m.num.new_seq = m.num.seq;
   m.num.status[NUM_NEW_SEQ] = good();
   send(m);
   send(message(DIR_CLIENT, 5, MT_HEARTBEAT));
+  wait_idle();
+  gap[DIR_CLIENT] = OP_GAP;
+  gap[DIR_EXCHANGE] = OP_GAP;
   // A higher 34 is a gap and leaves the expected number
   m = message(DIR_EXCHANGE, 5, MT_SEQ_RESET);
   m.op.gap_fill = 1'b1;
@@ -859,6 +881,7 @@ task automatic test_gap_fill();
   command(CMD_SESSION_READ, 5, '0, rsp);
   write_session(5, 3, next_seq[DIR_CLIENT][5], next_seq[DIR_EXCHANGE][5], 0, 0);
   release_all();
+  send(order(5, next_id("GF"), "ACC1", "FREE", 1, LOT, PRICE_ONE));
   wait_idle();
 endtask
 
