@@ -423,7 +423,7 @@ module alb_lookup
     s1_instrument = INSTR_INDEX_W'(symbol_index);
     s1_account_found = account_found;
     s1_account = account_index;
-    s1_buy = (s1_op.side == "1");
+    s1_buy = side_is_buy(s1_op.side);
     if (s1_host) begin
       s1_instr_found = 1'b0;
       s1_instrument = cmd_r.index[INSTR_INDEX_W-1:0];
@@ -435,7 +435,7 @@ module alb_lookup
           s1_instr_found = (cmd_r.data[6*32+:32] < 32'(INSTRUMENTS));
           s1_account = cmd_r.data[5*32+:ACCOUNT_W];
           s1_account_found = (cmd_r.data[5*32+8+:24] == '0);
-          s1_buy = (cmd_r.data[7*32+:8] == "1");
+          s1_buy = side_is_buy(cmd_r.data[7*32+:8]);
         end
         CMD_ORDER_READ, CMD_ORDER_END: begin
           s1_instrument = probe_ord.attr.instrument;

@@ -129,7 +129,7 @@ module alb_order_update
     if ((report8 || report9) && known) begin
       op.account = acting.account;
       op.instrument = acting.instrument;
-      op.buy = (acting.side == "1");
+      op.buy = side_is_buy(acting.side);
     end
 
     if (report8 && well_formed && known && origin_ok && !(op.exec_type == "E" && !op.orig.found)) begin

@@ -185,7 +185,7 @@ module alb_risk_r6
     orig_end_op.touch = 1'b1;
     orig_end_op.account = i_stage[6].entry_orig.account;
     orig_end_op.instrument = i_stage[6].entry_orig.instrument;
-    orig_end_op.buy = (i_stage[6].entry_orig.side == "1");
+    orig_end_op.buy = side_is_buy(i_stage[6].entry_orig.side);
     orig_end_op.d_open = -RISK_SUM_W'(i_stage[6].entry_orig.reservation);
     if (orig_end_op.buy) orig_end_op.d_open_buy = -RISK_QSUM_W'(i_stage[6].entry_orig.open_qty);
     else orig_end_op.d_open_sell = -RISK_QSUM_W'(i_stage[6].entry_orig.open_qty);

@@ -468,7 +468,7 @@ class pipe_model;
     end else begin
       instr_known = find_key(HT_SYMBOL, name_t'(op.symbol), instrument);
       account_known = find_key(HT_ACCOUNT, name_t'(op.account), account);
-      buy = (op.side == "1");
+      buy = op.side inside {"1", "3"};
     end
     entry = get_instr(instrument);
     malformed = op.malformed || !num.status[NUM_ORDER_QTY].present ||
@@ -746,7 +746,7 @@ class pipe_model;
           order.price = cmd.data[256+:64];
           order.qty = cmd.data[320+:48];
           order.side = cmd.data[224+:8];
-          order.buy = (order.side == "1");
+          order.buy = order.side inside {"1", "3"};
           order.account = cmd.data[160+:8];
           order.instrument = cmd.data[192+:32];
           order.reservation = notional(order.price, order.qty, get_instr(order.instrument).mult);

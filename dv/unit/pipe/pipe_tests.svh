@@ -394,6 +394,8 @@ endtask
 // Fills up to the position limit and one lot more, each side
 task automatic test_position();
   string id;
+  message_t m;
+  bit [CMD_DATA_W-1:0] data;
   // Buy 100 lots and fill them: net +100, nothing open
   id = next_id("P");
   send(order(3, id, "ACC1", "ESZ6", 1, 60 * LOT, ES_PRICE));
@@ -410,6 +412,35 @@ task automatic test_position();
   send(order(3, next_id("P"), "ACC1", "ESZ6", 0, LOT, ES_PRICE));
   wait_idle();
   read_checks(1, 0);
+
+  // Buy minus (54=3) is a buy and sell short (54=5) a sell, against a limit
+  // of 10 lots: the second buy does not fit, and a fill raises the position
+  write_instrument(6, 0, 0, 1, 0, 0, 1000 * LOT, 10 * LOT);
+  place_key(HT_SYMBOL, "SIDE", 6);
+  m = order(3, next_id("P"), "ACC1", "SIDE", 0, 8 * LOT, PRICE_ONE);
+  m.op.side = "5";
+  send(m);
+  id = next_id("P");
+  m = order(3, id, "ACC1", "SIDE", 1, 6 * LOT, PRICE_ONE);
+  m.op.side = "3";
+  send(m);
+  send(order(3, next_id("P"), "ACC1", "SIDE", 1, 5 * LOT, PRICE_ONE));
+  wait_idle();
+  read_checks(1, 6);
+  send(report(3, id, "", "F", 2 * LOT, 4 * LOT, PRICE_ONE));
+  wait_idle();
+  read_checks(1, 6);
+
+  // A host insert with side 3 reserves as a buy
+  data = '0;
+  data[0+:160] = text20("HOSTSIDE");
+  data[160+:32] = 1;
+  data[192+:32] = 6;
+  data[224+:8] = "3";
+  data[256+:64] = PRICE_ONE;
+  data[320+:48] = LOT;
+  command(CMD_ORDER_INSERT, 3, data, rsp);
+  read_checks(1, 6);
 endtask
 
 // Token bucket: depth 2 and no refill, then a fast refill
