@@ -46,7 +46,7 @@ module alb_framer
   logic                 beat_bad;
   logic                 keep_contiguous;
 
-  assign s_tready = i_enable && i_space_ok;
+  assign s_tready = i_rst_n && i_enable && i_space_ok;
   assign accept = s_tvalid && s_tready;
 
   // A legal tkeep is 2^n - 1 with n from 1 to 8
@@ -157,6 +157,10 @@ module alb_framer
   a_tready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s_tready == (i_enable && i_space_ok))
   else $error("alb_framer: tready is not enable and space");
+
+  a_idle_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !s_tready)
+  else $error("alb_framer: tready in reset");
 
   a_keep_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -341,7 +341,7 @@ module alb_editor_packer
     end
   end
 
-  assign m_tvalid = out_valid_r;
+  assign m_tvalid = i_rst_n && out_valid_r;
   assign m_tdata  = out_data_r;
   assign m_tkeep  = out_keep_r;
   assign m_tlast  = out_last_r;
@@ -349,6 +349,10 @@ module alb_editor_packer
 
 `ifndef SYNTHESIS
   // AXI4-Stream output
+  a_idle_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !m_tvalid)
+  else $error("alb_editor_packer: tvalid in reset");
+
   a_hold_until_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       m_tvalid && !m_tready |=> m_tvalid && $stable(

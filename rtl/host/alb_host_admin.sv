@@ -241,7 +241,7 @@ module alb_host_admin
   );
 
   assign out_pop   = m_tvalid && m_tready;
-  assign m_tvalid  = !out_empty;
+  assign m_tvalid  = i_rst_n && !out_empty;
   assign m_tdata   = out_entry.data;
   assign m_tkeep   = out_entry.keep;
   assign m_tlast   = out_entry.last;
@@ -298,6 +298,9 @@ module alb_host_admin
       m_tlast
   )))
   else $error("alb_host_admin: output beat changed while stalled");
+  a_idle_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !m_tvalid)
+  else $error("alb_host_admin: tvalid in reset");
 `endif
 
 endmodule

@@ -133,6 +133,10 @@ module alb_host_copy
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (client_open_r && !copy_open_r && !client_done_r && !copy_done_r) |-> !m_copy_tvalid)
   else $error("alb_host_copy: copy started inside a message");
+
+  a_idle_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !(m_client_tvalid || m_copy_tvalid))
+  else $error("alb_host_copy: tvalid in reset");
 `endif
 
 endmodule

@@ -160,7 +160,7 @@ module alb_host_regs
   // Write channel
   assign s_axil_awready = i_rst_n && !aw_full_r;
   assign s_axil_wready = i_rst_n && !w_full_r;
-  assign s_axil_bvalid = b_valid_r;
+  assign s_axil_bvalid = i_rst_n && b_valid_r;
   assign s_axil_bresp = b_resp_r;
 
   assign awaddr_wide = 16'(s_axil_awaddr);
@@ -449,7 +449,7 @@ module alb_host_regs
   end
 
   assign s_axil_arready = i_rst_n && !r_valid_r;
-  assign s_axil_rvalid  = r_valid_r;
+  assign s_axil_rvalid  = i_rst_n && r_valid_r;
   assign s_axil_rdata   = r_data_r;
   assign s_axil_rresp   = RESP_OKAY;
 
@@ -494,7 +494,7 @@ module alb_host_regs
   assign o_flush_session = flush_session_r;
   assign o_reject_code = reject_code_r;
   assign o_sending_time = sending_time_r;
-  assign o_irq = irq_r;
+  assign o_irq = i_rst_n && irq_r;
   assign o_copy_enable = control_copy_enable_r;
 
 `ifndef SYNTHESIS
@@ -536,6 +536,11 @@ module alb_host_regs
       s_axil_rdata
   )))
   else $error("alb_host_regs: read data dropped before it was taken");
+  a_idle_in_reset :
+  assert property (@(posedge i_clk)
+    !i_rst_n |-> !(s_axil_awready || s_axil_wready || s_axil_bvalid || s_axil_arready ||
+                   s_axil_rvalid || o_irq))
+  else $error("alb_host_regs: port active in reset");
 `endif
 
 endmodule

@@ -1209,6 +1209,9 @@ module tb_editor #(
     join
     rst_n <= 1'b0;
     in_valid <= 1'b0;
+    @(negedge clk);
+    if (in_ready) fail("input ready in the first cycle of reset");
+    if (out_valid) fail("output valid in the first cycle of reset");
     @(posedge clk);
     repeat (3) begin
       @(posedge clk);

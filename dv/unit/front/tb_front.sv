@@ -698,9 +698,13 @@ module tb_front #(
       run_both();
       begin
         repeat (150 + $urandom % 100) @(posedge clk);
-        rst_n  <= 1'b0;
+        // The enable is a register and falls a cycle after the reset
+        rst_n <= 1'b0;
+        @(negedge clk);
+        check(tready == '0, "tready high in the first cycle of reset");
+        @(posedge clk);
         enable <= 1'b0;
-        repeat (3) @(posedge clk);
+        repeat (2) @(posedge clk);
         check(tready == '0, "tready high in reset");
         // No beat is accepted at this edge, because tready was low before it
         rst_n  <= 1'b1;

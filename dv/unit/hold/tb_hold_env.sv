@@ -1143,6 +1143,11 @@ module tb_hold_env
     flush_request = -1;
   endtask
 
+  // Nothing is offered from the first cycle of a reset
+  function automatic void check_reset_idle();
+    check(!m_tvalid, "tvalid in the first cycle of reset");
+  endfunction
+
   // The first cycle after reset carries a message start and a flush
   task automatic first_cycle_access();
     int s;

@@ -1872,8 +1872,41 @@ module tb_host;
         egress_beats.size() + host_beats.size() + admin_beats[0].size() + admin_beats[1].size() != 0
           || merged_valid || m_admin_tvalid,
         "reset test: no traffic in flight");
+
+    // A write of CONTROL[0] and a read left unanswered, so that both
+    // responses and the interrupt are on offer when the reset comes
+    s_axil_awvalid <= 1'b1;
+    s_axil_awaddr  <= A_CONTROL;
+    s_axil_wvalid  <= 1'b1;
+    s_axil_wdata   <= 32'd1;
+    s_axil_wstrb   <= 4'hF;
+    s_axil_arvalid <= 1'b1;
+    s_axil_araddr  <= A_ID;
+    fork
+      begin
+        do @(posedge clk); while (!s_axil_awready);
+        s_axil_awvalid <= 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!s_axil_wready);
+        s_axil_wvalid <= 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!s_axil_arready);
+        s_axil_arvalid <= 1'b0;
+      end
+    join
+    do @(posedge clk); while (!(s_axil_bvalid && s_axil_rvalid && irq));
+    check(m_admin_tvalid, "reset test: admin queue idle before the reset");
+
+    // First cycle of the reset: nothing offered and nothing taken
     rst_n <= 1'b0;
     idle_inputs();
+    @(negedge clk);
+    check(!m_admin_tvalid && !s_axil_bvalid && !s_axil_rvalid && !irq,
+          "output valid in the first cycle of reset");
+    check(!s_host_tready && admin_ready == 2'b00 && !s_axil_awready && !s_axil_wready &&
+            !s_axil_arready, "input ready in the first cycle of reset");
     @(posedge clk);
     @(posedge clk);
     check(!merged_valid && !host_x_valid && !m_admin_tvalid, "outputs valid during reset");
