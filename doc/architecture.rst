@@ -365,6 +365,11 @@ R6 for the entries a report changes, and at L2 for the duplicate check of a D
 and the target of a G. So a D that follows a fill with 151=0 on its ClOrdID
 by one cycle passes the duplicate check and inserts into the same slot.
 
+While the claim's owner is still in flight, its tag still holds the record
+of the op that had the tag before it. R2 and R6 therefore start from the
+committed index in that case. At L2 every older op has decided or is at W,
+so the records are current there.
+
 Report spacing
 ~~~~~~~~~~~~~~
 

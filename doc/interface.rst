@@ -1008,7 +1008,9 @@ left-aligned with character i in byte i mod 4 of word i/4 and zero-padded.
    * - 12
      - ORDER_READ
      - session
-     - w0-4 ClOrdID; answer w5-11 as above, w7[8] pending, w12 order index
+     - w0-4 ClOrdID; answer w5-11 as above, w7[8] pending, w12 order index;
+       an entry inserted by a G reads side 1 when its target was a buy and
+       2 when it was a sell
    * - 13
      - ORDER_END
      - session
@@ -1147,8 +1149,9 @@ every table's valid bits, every exposure value, every counter, the queues
 and the partial messages, sets every sequence counter to 1 and stops every
 session. After reset ends, an init sweep of about ORDERS cycles clears the
 tables. From the first cycle in which ``i_rst_n`` is low until the sweep
-ends, every stream input is not ready and every stream output is idle. The
-AXI4-Lite port answers from the first cycle after reset, ``STATUS[0]`` shows
+ends, every stream input is not ready and every stream output is idle.
+While ``i_rst_n`` is low, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``o_irq``
+are low too. The AXI4-Lite port answers from the first cycle after reset, ``STATUS[0]`` shows
 the end of the sweep, and a command written before it waits for it.
 
 Capacity and rates
