@@ -1216,3 +1216,33 @@ release. Each changed the design, so each was fixed and covered the same way.
        its records are current.
      - pipeline unit test, ``test_reused_tag`` (fails before the fix with
        ``a_open_qty_not_negative``); ``dup_report_burst``
+   * - A client session expecting 34=1 sends ``35=4|34=1|123=Y|36=5`` and
+       then D with 34=5 and 34=6 in one segment. The gap fill moved the
+       expected number to 2 only, so both D went to the admin queue as
+       gaps and the client got no outcome for them.
+     - high
+     - A gap fill with the expected 34 and a clean 36 above it sets the
+       expected number to its 36 through the same session-state write as a
+       reset-mode SequenceReset, so the ops right behind it see it. They
+       are rejected as stopped.
+     - pipeline unit test, ``test_gap_fill``; ``gap_fill_new_seq``,
+       ``gap_fill``
+   * - A position limit of 10 lots, a 54=5 for 8 lots is open, and a 54=3
+       (Buy minus) for 6 lots is refused as over the position limit,
+       because only 54=1 counted as a buy.
+     - high
+     - One package function decides buy (1 and 3) or sell (every other
+       side) at the lookup, the report update and the end of a replaced
+       order.
+     - pipeline unit test, ``test_position``; ``buy_minus``
+   * - ``i_rst_n`` falls just after a clock edge with traffic on both inputs.
+       Until the next edge the registered tready of each input is still
+       high, so a beat is taken and lost, and the registered output valids
+       and AXI4-Lite responses can still complete a transfer.
+     - high
+     - Every stream input's tready, every stream output's tvalid,
+       ``s_axil_bvalid``, ``s_axil_rvalid`` and ``o_irq`` are gated with
+       ``i_rst_n``, with an assertion in each module.
+     - front, host, editor and hold unit tests (first cycle of a reset
+       under traffic); ``reset_traffic`` with the reset check on every
+       cycle of reset
