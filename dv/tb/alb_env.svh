@@ -257,6 +257,7 @@ class alb_env;
     if (admin_vif.tvalid !== 1'b0) high = {high, " m_admin_tvalid"};
     if (axil_vif.bvalid !== 1'b0) high = {high, " s_axil_bvalid"};
     if (axil_vif.rvalid !== 1'b0) high = {high, " s_axil_rvalid"};
+    if (ctrl_vif.irq !== 1'b0) high = {high, " o_irq"};
     if (client_in_vif.tvalid && client_in_vif.tready) taken = {taken, " client in"};
     if (exchange_in_vif.tvalid && exchange_in_vif.tready) taken = {taken, " exchange in"};
     if (host_vif.tvalid && host_vif.tready) taken = {taken, " host in"};
