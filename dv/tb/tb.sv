@@ -104,11 +104,6 @@ module tb;
     end
   end
 
-  // Reset check; a block of the module, so that the classes' random streams are not moved
-  always @(posedge clk) begin
-    if (env != null) env.reset_edge();
-  end
-
   // Output handshakes hold until accepted
   property held_until_ready(valid, ready, payload);
     @(posedge clk) disable iff (!ctrl.rst_n) valid && !ready |=> valid && $stable(
@@ -185,5 +180,11 @@ module tb;
     env.reset_dut(20);
     test.run();
     env.finish();
+  end
+
+  // Reset check. It stands after the initial block, whose random stream a process declared
+  // ahead of it would move.
+  always @(posedge clk) begin
+    if (env != null) env.reset_edge();
   end
 endmodule
