@@ -345,8 +345,8 @@ class alb_model;
       if (bad_number(m, 38, NUM_QTY)) return 1;
       if (m.value(40) == "2" && bad_number(m, 44, NUM_PRICE)) return 1;
     end else if (m.dir == DIR_EXCHANGE && msg_type == "8") begin
-      if (bad_number(m, 151, NUM_QTY)) return 1;
-      if (m.value(150) == "F" && (bad_number(m, 31, NUM_PRICE) || bad_number(m, 32, NUM_QTY)))
+      if (bad_number(m, 151, NUM_QTY, 1)) return 1;
+      if (m.value(150) == "F" && (bad_number(m, 31, NUM_PRICE, 1) || bad_number(m, 32, NUM_QTY, 1)))
         return 1;
     end
 
@@ -373,11 +373,12 @@ class alb_model;
     return 0;
   endfunction
 
-  function bit bad_number(alb_rx_msg m, int tag, num_kind_e kind);
+  // A report's numbers must also have no nonzero digit beyond the scale
+  function bit bad_number(alb_rx_msg m, int tag, num_kind_e kind, bit whole = 0);
     num_t n;
     if (!m.has(tag)) return 0;
     n = convert_number(m.value(tag), kind, price_scale);
-    return n.bad;
+    return n.bad || whole && n.off_scale;
   endfunction
 
   function num_t number(alb_rx_msg m, int tag, num_kind_e kind);
@@ -770,9 +771,10 @@ class alb_model;
     entry = instrument(instrument_index);
     price = number(m, 44, NUM_PRICE);
     quantity = number(m, 38, NUM_QTY);
-    if (entry.tick != 0 && (price.off_scale || abs_value(price.value) % entry.tick != 0))
+    // A zero tick or lot turns off the multiple test alone
+    if (price.off_scale || entry.tick != 0 && abs_value(price.value) % entry.tick != 0)
       return RSN_OFF_TICK;
-    if (entry.lot != 0 && (quantity.off_scale || quantity.value % entry.lot != 0))
+    if (quantity.off_scale || entry.lot != 0 && quantity.value % entry.lot != 0)
       return RSN_OFF_LOT;
     if (quantity.value > entry.max_quantity) return RSN_MAX_QTY;
     if (entry.band != 0 && s192_t'(abs_value(
