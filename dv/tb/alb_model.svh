@@ -407,11 +407,16 @@ class alb_model;
     return 8 + 8 * ((length + 7) / 8);
   endfunction
 
+  // The 512 beats exclude up to three beats that wait at the output
+  function bit admin_fits(int length);
+    return admin_used + admin_size(length) <= 4096 + (admin_used < 24 ? admin_used : 24);
+  endfunction
+
   // Counters 9 and 19 count every message bound for the admin queue, dropped or not
   function void admin_copy(alb_rx_msg m, int cause);
     hit($sformatf("admin cause %0d", cause));
     counters[dir_counter(CNT_ADMIN_COPIES, m.dir)]++;
-    if (admin_used + admin_size(m.text.len()) > 4096) begin
+    if (!admin_fits(m.text.len())) begin
       hit("admin message dropped");
       counters[CNT_ADMIN_DROPPED]++;
       return;
@@ -430,7 +435,7 @@ class alb_model;
     if (seq_number.present && !seq_number.bad) record[31:0] = 32'(seq_number.value);
     if (msg_type.len() > 0) record[39:32] = msg_type[0];
     if (msg_type.len() > 1) record[47:40] = msg_type[1];
-    if (admin_used + admin_size(8) > 4096) begin
+    if (!admin_fits(8)) begin
       hit("admin message dropped");
       counters[CNT_ADMIN_DROPPED]++;
       return;
@@ -563,6 +568,11 @@ class alb_model;
     return frame_message(replace_field(m.text, "45", $sformatf("%0d", client_seq.value)));
   endfunction
 
+  // Strings longer than their limit are echoed cut
+  function string limit_text(string text, int limit);
+    return text.len() > limit ? text.substr(0, limit - 1) : text;
+  endfunction
+
   function void reject(alb_rx_msg m, string msg_type, int reason);
     alb_fix_msg report = new();
     string report_type = msg_type == "D" ? "8" : ((msg_type == "G" || msg_type == "F") ? "9" : "j");
@@ -577,11 +587,11 @@ class alb_model;
     if (report_type == "8") begin
       exec_id++;
       report.add("37", "NONE");
-      report.add("11", m.value(11));
+      report.add("11", limit_text(m.value(11), 20));
       report.add("17", $sformatf("%0d", exec_id));
       report.add("150", "8");
       report.add("39", "8");
-      report.add("55", m.value(55));
+      report.add("55", limit_text(m.value(55), 16));
       // A Side that is not exactly one character is sent empty
       report.add("54", m.value(54).len() == 1 ? m.value(54) : "");
       report.add("151", "0");
@@ -590,8 +600,8 @@ class alb_model;
       report.add("103", $sformatf("%0d", reject_code[reason]));
     end else if (report_type == "9") begin
       report.add("37", "NONE");
-      report.add("11", m.value(11));
-      report.add("41", m.value(41));
+      report.add("11", limit_text(m.value(11), 20));
+      report.add("41", limit_text(m.value(41), 20));
       report.add("39", "8");
       report.add("434", msg_type == "G" ? "2" : "1");
       report.add("102", $sformatf("%0d", reject_code[reason]));
