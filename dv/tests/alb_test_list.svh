@@ -49,6 +49,8 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_table_full_race table_full_race;
   alb_test_instr_recip instr_recip;
   alb_test_kill_busy kill_busy;
+  alb_test_scale_rules scale_rules;
+  alb_test_spec_rules spec_rules;
   case (name)
     "copy_stream": begin
       copy_stream = new(env);
@@ -241,6 +243,14 @@ function automatic alb_test create_test(string name, alb_env env);
     "exchange_quanta": begin
       exchange_quanta = new(env);
       return exchange_quanta;
+    end
+    "scale_rules": begin
+      scale_rules = new(env);
+      return scale_rules;
+    end
+    "spec_rules": begin
+      spec_rules = new(env);
+      return spec_rules;
     end
     default: return null;
   endcase
