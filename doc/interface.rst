@@ -321,7 +321,8 @@ or an integer of 2^32 or more.
 
 Digits beyond the scale are never rounded. Zeros there are ignored. A nonzero
 digit there makes a price off-tick and a quantity off-lot, and it makes an
-execution report malformed when it stands in 31, 32 or 151.
+execution report malformed when it stands in 151, or in 31 or 32 of a
+fill (150=F).
 
 .. list-table::
    :header-rows: 1
@@ -771,7 +772,7 @@ any other (see `Capacity and rates`_) and waits there until the queue takes
 it. The queue takes one message at a time from either direction, at about two
 beats in three cycles. It holds 4 KiB, or 512 beats, where each message takes
 its header beat and whole beats, and up to three more beats wait at the
-output. A message that does not fit when the queue takes it is dropped whole
+output, so a host that reads nothing finds 515 beats held. A message that does not fit when the queue takes it is dropped whole
 and counted, and its session still stops when its type says so.
 
 Host transmit queue
@@ -952,7 +953,8 @@ Tables are read and written through a command mailbox. The host fills
 ``CMD_INDEX`` and ``CMD_DATA``, writes the command code to ``CMD``, polls
 ``CMD_RESULT`` until busy clears and reads the answer from ``CMD_RDATA``. The
 status is 0 OK, 1 not found, 2 exists or 3 refused. An index out of range is
-refused. Code 0 does nothing and answers 0, and every other code outside the
+refused. Code 0 does nothing and completes with status 0, and every other
+code outside the
 table below is refused. Commands written before the init sweep ends wait for
 it. In the layouts below, ``wK`` is ``CMD_DATA[K]`` (or ``CMD_RDATA[K]`` for
 answers), a multi-word value starts with its low word, and a string is
