@@ -377,6 +377,134 @@ task automatic test_table_full_races();
   case_name = "";
 endtask
 
+// A cancel whose probe found its key only as the claim of a D in flight takes
+// the key's place from that D's record at its decision. Way-0 bucket A and
+// way-1 bucket B hold O1 to O4. In the first case S waits in the stash, a
+// cancel ends O1 a cycle ahead of D K (buckets A and C), so K takes O1's
+// slot, and a cancel of K follows while K is still a claim. The mover could
+// then move K to C and S into K's old slot. In the second case K goes to the
+// stash, the cancel of O1 comes a cycle after it, and the mover could move K
+// into O1's slot. Either way the cancel of K must end K where it is and
+// leave every other key alone, which the reads and the cancels of every open
+// order check against the model.
+string moved_key;
+longint moved_insert_issue;
+longint moved_cancel_issue;
+int moved_mover_goes;
+
+// Issue of the D and the cancel of the moved key, and the mover's reads
+// between the D's decision and the cancel's. Sampled at the falling edge,
+// when the issue choice of the next rising edge is settled.
+always @(negedge clk) begin
+  if (rst_n && moved_key != "") begin
+    for (int dir = 0; dir < 2; dir++) begin
+      if (u_lookup.u_issue.queue_pop[dir] && sent[dir].size() != 0 &&
+          sent[dir][0].op.cl_ord_id == text20(moved_key)) begin
+        if (dir == DIR_CLIENT) moved_insert_issue = cycle;
+        else moved_cancel_issue = cycle;
+      end
+    end
+    if (u_lookup.u_order_index.i_mover_go && cycle > moved_insert_issue + 14 &&
+        cycle < moved_cancel_issue + 14) begin
+      moved_mover_goes++;
+    end
+  end
+end
+
+// The cancel must find the key only as a claim, and the mover must get a
+// read before the cancel decides, for the case to mean anything
+task automatic check_claim_window();
+  check(moved_cancel_issue > moved_insert_issue + 4 && moved_cancel_issue < moved_insert_issue + 14,
+        $sformatf("cancel issued %0d cycles after the D, outside the claim window",
+                  moved_cancel_issue - moved_insert_issue));
+  check(moved_mover_goes > 0, "the mover got no read while the cancel was in flight");
+endtask
+
+task automatic test_move_behind_delete();
+  localparam int SESSION = 4;
+  localparam int BUCKET_A = 300;
+  localparam int BUCKET_B = 310;
+  localparam int BUCKET_C = 320;
+  localparam int CANCEL_AFTER = 9;
+  string group[$];
+  string stash_key;
+  gap[DIR_CLIENT] = 1;
+  gap[DIR_EXCHANGE] = 1;
+  for (int k = 1; k <= 5; k++) begin
+    group.push_back(key_at(SESSION, $sformatf("O%0d", k), BUCKET_A, BUCKET_B));
+  end
+  stash_key = group.pop_back();
+
+  // Level 2 behind the cancel of a key inserted in flight
+  case_name = "move behind a delete, level 2: ";
+  foreach (group[k]) begin
+    send(order(SESSION, group[k], "ACC4", "FREE", 1, LOT, PRICE_ONE));
+    wait_idle();
+  end
+  send(order(SESSION, stash_key, "ACC4", "FREE", 1, LOT, PRICE_ONE));
+  wait_idle();
+  repeat (200) @(negedge clk);
+  check(open_in_model(SESSION, stash_key) && model.book[order_key(SESSION, stash_key)].in_stash,
+        "the stash key left the stash with no room");
+  moved_key = key_at(SESSION, "K", BUCKET_A, BUCKET_C);
+  moved_insert_issue = 0;
+  moved_cancel_issue = 0;
+  moved_mover_goes = 0;
+  fork
+    send(report(SESSION, group[0], "", "4", 0, 0, 0));
+    begin
+      repeat (2) @(negedge clk);
+      send(order(SESSION, moved_key, "ACC4", "FREE", 1, LOT, PRICE_ONE));
+      repeat (CANCEL_AFTER) @(negedge clk);
+      send(report(SESSION, moved_key, "", "4", 0, 0, 0));
+    end
+  join
+  wait_idle();
+  repeat (100) @(negedge clk);
+  check_claim_window();
+  read_order(SESSION, stash_key);
+  read_order(SESSION, moved_key);
+  cancel_all();
+  repeat (100) @(negedge clk);
+  check(model.book.size() == 0, "orders left open");
+  check_counters("level 2");
+
+  // Level 1 out of the stash behind the cancel of a key inserted in flight
+  case_name = "move behind a delete, level 1: ";
+  foreach (group[k]) begin
+    send(order(SESSION, group[k], "ACC4", "FREE", 1, LOT, PRICE_ONE));
+    wait_idle();
+  end
+  repeat (100) @(negedge clk);
+  moved_key = stash_key;
+  moved_insert_issue = 0;
+  moved_cancel_issue = 0;
+  moved_mover_goes = 0;
+  fork
+    send(order(SESSION, moved_key, "ACC4", "FREE", 1, LOT, PRICE_ONE));
+    begin
+      @(negedge clk);
+      send(report(SESSION, group[0], "", "4", 0, 0, 0));
+      repeat (CANCEL_AFTER - 1) @(negedge clk);
+      send(report(SESSION, moved_key, "", "4", 0, 0, 0));
+    end
+  join
+  wait_idle();
+  repeat (100) @(negedge clk);
+  check_claim_window();
+  read_order(SESSION, moved_key);
+  send(order(SESSION, moved_key, "ACC4", "FREE", 1, LOT, PRICE_ONE));
+  wait_idle();
+  cancel_all();
+  repeat (100) @(negedge clk);
+  check(model.book.size() == 0, "orders left open");
+  check_counters("level 1");
+  moved_key = "";
+  case_name = "";
+  gap[DIR_CLIENT] = OP_GAP;
+  gap[DIR_EXCHANGE] = OP_GAP;
+endtask
+
 task automatic run_stash_tests();
   $display("%0d: test_init", cycle);
   test_init();
@@ -390,4 +518,7 @@ task automatic run_stash_tests();
   test_refusal_order();
   $display("%0d: test_table_full_races", cycle);
   test_table_full_races();
+  $display("%0d: test_move_behind_delete", cycle);
+  test_move_behind_delete();
 endtask
+
