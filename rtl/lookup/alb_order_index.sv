@@ -90,6 +90,12 @@ module alb_order_index
   logic [TAGS-1:0][1:0] match_valid_r;
   order_loc_t [TAGS-1:0][1:0] match_loc_r;
 
+  // Claimer that each probe found on its key, by tag. An op that found a
+  // claim deletes where that claimer's record puts the key, so when the
+  // claimer decides, its place becomes the op's matched place.
+  logic [TAGS-1:0][1:0] follow_valid_r;
+  logic [TAGS-1:0][1:0][PIPE_TAG_W-1:0] follow_owner_r;
+
   // Claims of ops in flight, by tag
   logic [TAGS-1:0] claim_valid_r;
   logic [TAGS-1:0] claim_head_r;
@@ -276,19 +282,6 @@ module alb_order_index
                       claim_hit_b);
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      match_valid_r <= '0;
-      match_loc_r   <= '0;
-    end else begin
-      if (i_feedback.valid) match_valid_r[i_feedback.tag] <= '0;
-      if (s1_track) begin
-        match_valid_r[s1_tag] <= {o_probe_b.found, o_probe_a.found};
-        match_loc_r[s1_tag]   <= {o_probe_b.loc, o_probe_a.loc};
-      end
-    end
-  end
-
   // An insert whose key is still claimed by an undecided op joins that claim
   // as the head that later probes see. At most one op of the chain commits,
   // since the risk unit rejects every later one as a duplicate once an
@@ -316,6 +309,54 @@ module alb_order_index
   assign fb_claim = i_feedback.valid && claim_valid_r[i_feedback.tag];
   assign fb_commit = fb_claim && i_feedback.commit;
   assign fb_claim_loc = claim_loc_r[i_feedback.tag];
+
+  // Place that a deciding claimer leaves its key in: its own place when it
+  // commits, else the place that it matched or followed itself
+  logic handoff_valid;
+  order_loc_t handoff_loc;
+  order_probe_t [1:0] s1_probe;
+
+  assign s1_probe = {o_probe_b, o_probe_a};
+  assign handoff_valid = fb_commit || match_valid_r[i_feedback.tag][0];
+  assign handoff_loc = fb_commit ? fb_claim_loc : match_loc_r[i_feedback.tag][0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      match_valid_r  <= '0;
+      match_loc_r    <= '0;
+      follow_valid_r <= '0;
+      follow_owner_r <= '0;
+    end else begin
+      for (int tag = 0; tag < TAGS; tag++) begin
+        for (int key = 0; key < 2; key++) begin
+          if (fb_claim && follow_valid_r[tag][key] &&
+              follow_owner_r[tag][key] == i_feedback.tag) begin
+            follow_valid_r[tag][key] <= 1'b0;
+            match_valid_r[tag][key]  <= handoff_valid;
+            match_loc_r[tag][key]    <= handoff_loc;
+          end
+        end
+      end
+      if (i_feedback.valid) begin
+        match_valid_r[i_feedback.tag]  <= '0;
+        follow_valid_r[i_feedback.tag] <= '0;
+      end
+      if (s1_track) begin
+        for (int key = 0; key < 2; key++) begin
+          follow_owner_r[s1_tag][key] <= s1_probe[key].owner_tag;
+          if (s1_probe[key].tentative && fb_claim && s1_probe[key].owner_tag == i_feedback.tag) begin
+            follow_valid_r[s1_tag][key] <= 1'b0;
+            match_valid_r[s1_tag][key]  <= handoff_valid;
+            match_loc_r[s1_tag][key]    <= handoff_loc;
+          end else begin
+            follow_valid_r[s1_tag][key] <= s1_probe[key].tentative;
+            match_valid_r[s1_tag][key]  <= s1_probe[key].found;
+            match_loc_r[s1_tag][key]    <= s1_probe[key].loc;
+          end
+        end
+      end
+    end
+  end
 
   always_comb begin
     push_valid = '0;
@@ -746,6 +787,23 @@ module alb_order_index
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (fb_commit && fb_claim_loc.in_stash) |-> !stash_valid_r[fb_claim_loc.stash_index])
   else $error("alb_order_index: stash entry committed twice");
+  // A probe follows only a claimer that is still in flight
+  logic follow_orphan;
+
+  always_comb begin
+    follow_orphan = 1'b0;
+    for (int tag = 0; tag < TAGS; tag++) begin
+      for (int key = 0; key < 2; key++) begin
+        if (follow_valid_r[tag][key] && !claim_valid_r[follow_owner_r[tag][key]]) begin
+          follow_orphan = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_follow_claimed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !follow_orphan)
+  else $error("alb_order_index: probe follows a claimer that has decided");
   a_mover_reads_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mover_read |-> !i_probe_valid)
   else $error("alb_order_index: mover read in a cycle with a probe");
