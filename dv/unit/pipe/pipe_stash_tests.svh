@@ -394,9 +394,15 @@ int moved_mover_goes;
 
 // Issue of the D and the cancel of the moved key, and the mover's reads
 // between the D's decision and the cancel's. Sampled at the falling edge,
-// when the issue choice of the next rising edge is settled.
-always @(negedge clk) begin
-  if (rst_n && moved_key != "") begin
+// when the issue choice of the next rising edge is settled. It runs only
+// during the case, as a process of its own, so that the other runs keep
+// their processes and random streams.
+task automatic watch_moved_key();
+  moved_insert_issue = 0;
+  moved_cancel_issue = 0;
+  moved_mover_goes = 0;
+  while (moved_key != "") begin
+    @(negedge clk);
     for (int dir = 0; dir < 2; dir++) begin
       if (u_lookup.u_issue.queue_pop[dir] && sent[dir].size() != 0 &&
           sent[dir][0].op.cl_ord_id == text20(moved_key)) begin
@@ -409,7 +415,7 @@ always @(negedge clk) begin
       moved_mover_goes++;
     end
   end
-end
+endtask
 
 // The cancel must find the key only as a claim, and the mover must get a
 // read before the cancel decides, for the case to mean anything
@@ -447,9 +453,9 @@ task automatic test_move_behind_delete();
   check(open_in_model(SESSION, stash_key) && model.book[order_key(SESSION, stash_key)].in_stash,
         "the stash key left the stash with no room");
   moved_key = key_at(SESSION, "K", BUCKET_A, BUCKET_C);
-  moved_insert_issue = 0;
-  moved_cancel_issue = 0;
-  moved_mover_goes = 0;
+  fork
+    watch_moved_key();
+  join_none
   fork
     send(report(SESSION, group[0], "", "4", 0, 0, 0));
     begin
@@ -464,6 +470,7 @@ task automatic test_move_behind_delete();
   check_claim_window();
   read_order(SESSION, stash_key);
   read_order(SESSION, moved_key);
+  moved_key = "";
   cancel_all();
   repeat (100) @(negedge clk);
   check(model.book.size() == 0, "orders left open");
@@ -477,9 +484,9 @@ task automatic test_move_behind_delete();
   end
   repeat (100) @(negedge clk);
   moved_key = stash_key;
-  moved_insert_issue = 0;
-  moved_cancel_issue = 0;
-  moved_mover_goes = 0;
+  fork
+    watch_moved_key();
+  join_none
   fork
     send(order(SESSION, moved_key, "ACC4", "FREE", 1, LOT, PRICE_ONE));
     begin
@@ -494,12 +501,12 @@ task automatic test_move_behind_delete();
   check_claim_window();
   read_order(SESSION, moved_key);
   send(order(SESSION, moved_key, "ACC4", "FREE", 1, LOT, PRICE_ONE));
+  moved_key = "";
   wait_idle();
   cancel_all();
   repeat (100) @(negedge clk);
   check(model.book.size() == 0, "orders left open");
   check_counters("level 1");
-  moved_key = "";
   case_name = "";
   gap[DIR_CLIENT] = OP_GAP;
   gap[DIR_EXCHANGE] = OP_GAP;
