@@ -315,8 +315,15 @@ module alb_order_index
   logic handoff_valid;
   order_loc_t handoff_loc;
   order_probe_t [1:0] s1_probe;
+  logic [1:0] probe_owner_decides;
 
+  // A probe of this cycle found the claim of the op now at W; taken from the
+  // hit bits rather than the owner tag, to keep it off the probe's own path
   assign s1_probe = {o_probe_b, o_probe_a};
+  assign probe_owner_decides[0] = fb_claim && claim_head_r[i_feedback.tag] &&
+      claim_hit_a[i_feedback.tag];
+  assign probe_owner_decides[1] = fb_claim && claim_head_r[i_feedback.tag] &&
+      claim_hit_b[i_feedback.tag];
   assign handoff_valid = fb_commit || match_valid_r[i_feedback.tag][0];
   assign handoff_loc = fb_commit ? fb_claim_loc : match_loc_r[i_feedback.tag][0];
 
@@ -344,7 +351,7 @@ module alb_order_index
       if (s1_track) begin
         for (int key = 0; key < 2; key++) begin
           follow_owner_r[s1_tag][key] <= s1_probe[key].owner_tag;
-          if (s1_probe[key].tentative && fb_claim && s1_probe[key].owner_tag == i_feedback.tag) begin
+          if (probe_owner_decides[key]) begin
             follow_valid_r[s1_tag][key] <= 1'b0;
             match_valid_r[s1_tag][key]  <= handoff_valid;
             match_loc_r[s1_tag][key]    <= handoff_loc;
@@ -801,6 +808,13 @@ module alb_order_index
     end
   end
 
+  a_owner_decides :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_track |-> ((probe_owner_decides[0] == (o_probe_a.tentative && fb_claim &&
+                                             o_probe_a.owner_tag == i_feedback.tag)) &&
+                  (probe_owner_decides[1] == (o_probe_b.tentative && fb_claim &&
+                                             o_probe_b.owner_tag == i_feedback.tag))))
+  else $error("alb_order_index: claimer at W differs from the claim that a probe found");
   a_follow_claimed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !follow_orphan)
   else $error("alb_order_index: probe follows a claimer that has decided");
