@@ -314,18 +314,21 @@ module alb_order_index
   // commits, else the place that it matched or followed itself
   logic handoff_valid;
   order_loc_t handoff_loc;
+
+  assign handoff_valid = fb_commit || match_valid_r[i_feedback.tag][0];
+  assign handoff_loc   = fb_commit ? fb_claim_loc : match_loc_r[i_feedback.tag][0];
+
+  // A probe of this cycle that found the claim of the op now at W takes the
+  // handoff at once. The claimer is picked from the hit bits rather than the
+  // owner tag, to keep it off the probe's own path.
   order_probe_t [1:0] s1_probe;
   logic [1:0] probe_owner_decides;
 
-  // A probe of this cycle found the claim of the op now at W; taken from the
-  // hit bits rather than the owner tag, to keep it off the probe's own path
   assign s1_probe = {o_probe_b, o_probe_a};
   assign probe_owner_decides[0] = fb_claim && claim_head_r[i_feedback.tag] &&
       claim_hit_a[i_feedback.tag];
   assign probe_owner_decides[1] = fb_claim && claim_head_r[i_feedback.tag] &&
       claim_hit_b[i_feedback.tag];
-  assign handoff_valid = fb_commit || match_valid_r[i_feedback.tag][0];
-  assign handoff_loc = fb_commit ? fb_claim_loc : match_loc_r[i_feedback.tag][0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -794,7 +797,8 @@ module alb_order_index
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (fb_commit && fb_claim_loc.in_stash) |-> !stash_valid_r[fb_claim_loc.stash_index])
   else $error("alb_order_index: stash entry committed twice");
-  // A probe follows only a claimer that is still in flight
+
+  // Claim follows
   logic follow_orphan;
 
   always_comb begin
