@@ -505,7 +505,12 @@ read of the occupants' other buckets, an occupant that can move there (level
 2). Its window entries are pushed when it decides, so every later probe sees
 the keys in their new places. Every probe records, by tag, the slots that it
 matched, and a move never takes a key or fills a slot that an op in flight
-has matched or claimed, because that op writes back to the place it found. A
+has matched or claimed, because that op writes back to the place it found.
+A probe that finds its key only as the claim of an insert in flight also
+records that insert's tag. When the insert decides, the place it leaves the
+key in becomes the probe's matched place, because the op takes its place
+from the insert's record at L2 and would otherwise delete at a place the
+mover has since emptied or refilled. A
 level-2 move is also dropped when an entry of the stash key's buckets
 changed between its two reads. A move that meets such a slot is tried again
 16 cycles later.

@@ -1246,3 +1246,18 @@ release. Each changed the design, so each was fixed and covered the same way.
      - front, host, editor and hold unit tests (first cycle of a reset
        under traffic); ``reset_traffic`` with the reset check on every
        cycle of reset
+   * - A cancel issued a few cycles after the D of its key finds the key only
+       as the D's claim and takes its place from the D's record at L2. Once
+       the D commits, the mover moves the key (out of the stash, or at level
+       2 with a stash key taking its slot), and the cancel deletes at the old
+       place: the stash key's entry is lost, or the cancelled key stays with
+       a freed index.
+     - high
+     - A probe records the insert whose claim it found on each key. When
+       that insert decides, the place it leaves the key in becomes the
+       probe's matched place, which the mover keeps off until the op
+       decides.
+     - pipeline unit test with ``-GSTASH_TESTS=1``,
+       ``test_move_behind_delete`` (levels 1 and 2), and the default run
+       at seed 13, which failed by one stash insert; assertions
+       ``a_follow_claimed`` and ``a_owner_decides``
