@@ -1261,3 +1261,17 @@ release. Each changed the design, so each was fixed and covered the same way.
        ``test_move_behind_delete`` (levels 1 and 2), and the default run
        at seed 13, which failed by one stash insert; assertions
        ``a_follow_claimed`` and ``a_owner_decides``
+   * - An abandoned SequenceReset with 123=Y, the expected 34 and a 36 above
+       it would move the expected number to its 36 if the new gap-fill rule
+       applied before the overflow rule.
+     - medium
+     - None needed in the design: the overflow rule runs after the sequence
+       check and clears the sequence write of every abandoned session-level
+       message, so the number stays and the session stops with an admin
+       record.
+     - pipeline unit test, abandoned gap fill case
+   * - ORDER_INSERT with w7 = 3 or 0x33: the specification did not say which
+       encoding of the side a command carries, now that 3 is a buy.
+     - low
+     - The specification gives w7 as the FIX character, 0x31 and 0x33 buys.
+     - ``buy_minus`` (host insert with side 3)

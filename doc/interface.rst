@@ -1005,8 +1005,9 @@ left-aligned with character i in byte i mod 4 of word i/4 and zero-padded.
    * - 11
      - ORDER_INSERT
      - session
-     - w0-4 ClOrdID, w5[7:0] account, w6 instrument, w7[7:0] side, w8-9
-       price, w10-11 open quantity; status 2 for a duplicate, 3 when full
+     - w0-4 ClOrdID, w5[7:0] account, w6 instrument, w7[7:0] side as its
+       FIX character (0x31 or 0x33 a buy, any other a sell), w8-9 price,
+       w10-11 open quantity; status 2 for a duplicate, 3 when full
    * - 12
      - ORDER_READ
      - session
