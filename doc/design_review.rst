@@ -1274,4 +1274,4 @@ release. Each changed the design, so each was fixed and covered the same way.
        encoding of the side a command carries, now that 3 is a buy.
      - low
      - The specification gives w7 as the FIX character, 0x31 and 0x33 buys.
-     - ``buy_minus`` (host insert with side 3)
+     - pipeline unit test, ``test_position`` (host insert with side 3)
