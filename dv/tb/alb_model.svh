@@ -255,10 +255,15 @@ class alb_model;
 
   // Exposure bookkeeping
 
+  // Buy and Buy minus; every other side is a sell
+  function bit is_buy(byte side);
+    return side == "1" || side == "3";
+  endfunction
+
   function void add_open(alb_order order, s192_t sign);
     if (!open_buy.exists(order.instrument)) open_buy[order.instrument] = 0;
     if (!open_sell.exists(order.instrument)) open_sell[order.instrument] = 0;
-    if (order.side == "1") open_buy[order.instrument] += sign * order.quantity;
+    if (is_buy(order.side)) open_buy[order.instrument] += sign * order.quantity;
     else open_sell[order.instrument] += sign * order.quantity;
     open_notional[order.account] += sign * order.reservation;
   endfunction
@@ -781,7 +786,7 @@ class alb_model;
             entry.reference_price
         )) * entry.band)
       return RSN_COLLAR;
-    if (side == "1") begin
+    if (is_buy(side)) begin
       if (net(
               instrument_index
           ) + buy_open(
@@ -880,7 +885,7 @@ class alb_model;
       s192_t last_price = number(m, 31, NUM_PRICE).value;
       int index = order.instrument;
       if (!net_position.exists(index)) net_position[index] = 0;
-      net_position[index] += order.side == "1" ? last_quantity : -last_quantity;
+      net_position[index] += is_buy(order.side) ? last_quantity : -last_quantity;
       filled_notional[order.account] += notional(
           last_price, last_quantity, instrument(index).multiplier
       );

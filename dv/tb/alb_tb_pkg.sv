@@ -14,5 +14,6 @@ package alb_tb_pkg;
   `include "alb_tests_hold.svh"
   `include "alb_tests_pipe.svh"
   `include "alb_tests_refusal.svh"
+  `include "alb_tests_release.svh"
   `include "alb_test_list.svh"
 endpackage

@@ -49,6 +49,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_table_full_race table_full_race;
   alb_test_instr_recip instr_recip;
   alb_test_kill_busy kill_busy;
+  alb_test_buy_minus buy_minus;
   case (name)
     "copy_stream": begin
       copy_stream = new(env);
@@ -241,6 +242,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "exchange_quanta": begin
       exchange_quanta = new(env);
       return exchange_quanta;
+    end
+    "buy_minus": begin
+      buy_minus = new(env);
+      return buy_minus;
     end
     default: return null;
   endcase
