@@ -648,6 +648,7 @@ class alb_model;
 
     if (!seq_number.bad && seq_number.value == expected_in[d][s]) begin
       expected_in[d][s]++;
+      if (msg_type == "4") gap_fill(m, seq_number);
     end else if (!seq_number.bad && seq_number.value < expected_in[d][s] && m.value(
             43
         ) == "Y") begin
@@ -669,6 +670,17 @@ class alb_model;
 
     if (d == DIR_CLIENT) process_client(m, msg_type, issue_cycle);
     else process_exchange(m, msg_type);
+  endfunction
+
+  // A gap fill with the expected 34 moves the number to its NewSeqNo. A 36 that is missing,
+  // repeated, bad or not above the 34 leaves the number one past the 34.
+  function void gap_fill(alb_rx_msg m, num_t seq_number);
+    num_t new_seq = number(m, 36, NUM_INT);
+    if (new_seq.present && !new_seq.bad && m.count(36) == 1 && new_seq.value > seq_number.value)
+    begin
+      hit("gap fill to its 36");
+      expected_in[m.dir][m.session] = new_seq.value;
+    end else hit("gap fill without a usable 36");
   endfunction
 
   // A message that the hold buffer gave up storing has one outcome, from its fields alone

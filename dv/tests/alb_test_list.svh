@@ -50,6 +50,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_instr_recip instr_recip;
   alb_test_kill_busy kill_busy;
   alb_test_buy_minus buy_minus;
+  alb_test_gap_fill_new_seq gap_fill_new_seq;
   case (name)
     "copy_stream": begin
       copy_stream = new(env);
@@ -246,6 +247,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "buy_minus": begin
       buy_minus = new(env);
       return buy_minus;
+    end
+    "gap_fill_new_seq": begin
+      gap_fill_new_seq = new(env);
+      return gap_fill_new_seq;
     end
     default: return null;
   endcase

@@ -749,8 +749,8 @@ class alb_test_gap_fill extends alb_test_pipe_base;
       step(dir, s, sequence_reset(dir, s, 1, "10", "Y"), {tag, "1"}, 2);
       // Lower with PossDupFlag: dropped
       step(dir, s, sequence_reset(dir, s, 1, "10", "Y", 1), {tag, "2"}, 3);
-      // Equal: consumed, its 36 left to the host, copied to the admin queue, session stopped
-      step(dir, s, sequence_reset(dir, s, 4, "20", "Y"), {tag, "3"}, 5);
+      // Equal: consumed, copied to the admin queue, session stopped; 36 names the next number
+      step(dir, s, sequence_reset(dir, s, 4, "5", "Y"), {tag, "3"}, 5);
       step(dir, s, sequence_reset(dir, s, 6, "2x", "Y"), {tag, "4"}, 7);
       // Higher: a gap, the number stays
       step(dir, s, sequence_reset(dir, s, 30, "35", "Y"), {tag, "5"}, 8);

@@ -82,3 +82,93 @@ class alb_test_buy_minus extends alb_test;
     order_read(s, "H3");
   endtask
 endclass
+
+// A gap fill with the expected 34 sets the next number to its 36 and stops the session, so the
+// orders behind it in the same segment are rejected as stopped, not diverted as gaps
+class alb_test_gap_fill_new_seq extends alb_test_gap_fill;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  function alb_fix_msg numbered(alb_fix_msg m, longint number, bit poss_dup = 0);
+    m.set("34", $sformatf("%0d", number));
+    if (poss_dup) m.add("43", "Y");
+    return m;
+  endfunction
+
+  // A message of the direction with the given 34: a D on client in, a report on exchange in
+  function string message(int dir, int session, longint number, string id, bit poss_dup = 0);
+    alb_fix_msg m;
+    if (dir == DIR_CLIENT) m = new_order(session, id, "ACC3", "ESZ6", "1", "1", "6010");
+    else m = env.execution(session, id, "", "0", "0", "ESZ6", "1", 1);
+    return numbered(m, number, poss_dup).build();
+  endfunction
+
+  function void expect_count(int counter, longint want, string what);
+    alb_log::check(env.model.counters[counter] == want, $sformatf(
+                   "model: %s counted %0d, the test %0d", what, env.model.counters[counter], want));
+  endfunction
+
+  virtual task run();
+    int s = 3;
+    env.wait_init();
+    setup_example(s, 1);
+    for (int dir = 0; dir < 2; dir++) begin
+      string tag = dir == DIR_CLIENT ? "C" : "X";
+      longint stopped_before = env.model.counters[CNT_REASON_BASE+RSN_STOPPED];
+      longint forwarded_before = env.model.counters[dir_counter(CNT_FORWARDED, dir)];
+      longint gaps_before = env.model.counters[dir_counter(CNT_SEQ_GAP, dir)];
+      longint poss_dup_before = env.model.counters[dir_counter(CNT_POSS_DUP, dir)];
+
+      // The client's orders give the exchange's reports an open entry to act on
+      if (dir == DIR_EXCHANGE)
+        for (int k = 0; k < 2; k++) begin
+          env.next_seq[DIR_CLIENT][s] = env.model.expected_in[DIR_CLIENT][s];
+          env.send(DIR_CLIENT, s, message(DIR_CLIENT, s, env.next_seq[DIR_CLIENT][s]++, $sformatf(
+                   "X%0d", 5 + k)));
+          env.emit(DIR_CLIENT);
+          settle();
+        end
+
+      // One segment: 35=4 with 34=1, 123=Y and 36=5, then messages with 34=5 and 34=6
+      env.driver[dir].push_segment(s, {
+                                   sequence_reset(dir, s, 1, "5", "Y").build(),
+                                   message(dir, s, 5, {tag, "5"}),
+                                   message(dir, s, 6, {tag, "6"})
+                                   }, 10);
+      settle();
+      alb_log::check(env.model.expected_in[dir][s] == 7 && env.model.stopped[s], $sformatf(
+                     "direction %0d: model expects 34=%0d, stopped %0d; the test 34=7, stopped",
+                     dir, env.model.expected_in[dir][s], env.model.stopped[s]));
+      check_stopped();
+      expect_count(dir_counter(CNT_SEQ_GAP, dir), gaps_before, "sequence gaps");
+      if (dir == DIR_CLIENT) begin
+        expect_count(CNT_REASON_BASE + RSN_STOPPED, stopped_before + 2, "orders rejected as stopped");
+        expect_count(dir_counter(CNT_FORWARDED, dir), forwarded_before, "orders forwarded");
+      end else begin
+        expect_count(dir_counter(CNT_FORWARDED, dir), forwarded_before + 2, "reports forwarded");
+      end
+
+      // A resent message below the number is still dropped as PossDup
+      env.send(dir, s, message(dir, s, 3, {tag, "3"}, 1));
+      env.emit(dir);
+      settle();
+      expect_count(dir_counter(CNT_POSS_DUP, dir), poss_dup_before + 1, "PossDup drops");
+
+      // After the release the next message, 34=7, passes
+      env.release_session(s);
+      env.send(dir, s, message(dir, s, 7, {tag, "7"}));
+      env.emit(dir);
+      settle();
+      expect_count(dir_counter(CNT_FORWARDED, dir), forwarded_before + (dir == DIR_CLIENT ? 1 : 3),
+                   "messages forwarded");
+      alb_log::check(env.model.expected_in[dir][s] == 8, $sformatf(
+                     "direction %0d: model expects 34=%0d, the test 34=8", dir,
+                     env.model.expected_in[dir][s]));
+      check_stopped();
+    end
+    env.drain();
+    env.check_account(3);
+    env.check_position(17);
+  endtask
+endclass
