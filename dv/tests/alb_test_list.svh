@@ -51,6 +51,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_kill_busy kill_busy;
   alb_test_buy_minus buy_minus;
   alb_test_gap_fill_new_seq gap_fill_new_seq;
+  alb_test_dup_report_burst dup_report_burst;
   case (name)
     "copy_stream": begin
       copy_stream = new(env);
@@ -251,6 +252,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "gap_fill_new_seq": begin
       gap_fill_new_seq = new(env);
       return gap_fill_new_seq;
+    end
+    "dup_report_burst": begin
+      dup_report_burst = new(env);
+      return dup_report_burst;
     end
     default: return null;
   endcase

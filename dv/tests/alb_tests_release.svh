@@ -172,3 +172,141 @@ class alb_test_gap_fill_new_seq extends alb_test_gap_fill;
     env.check_position(17);
   endtask
 endclass
+
+// Bursts of short client and exchange messages on a small pool of ClOrdIDs per session, sent
+// together on both inputs so that they meet in the decision pipeline: D (many of them
+// duplicates of live ClOrdIDs), G and F against 150=0, 5, F and 4 reports. About half the
+// bursts hold a replace report on one entry, then a fill ending another entry with a duplicate
+// D of that entry between them. Exposure and the burst session's entries are read back after
+// every burst (+MESSAGES bursts).
+class alb_test_dup_report_burst extends alb_test_pipe_base;
+  string pool[] = '{"A", "B", "C", "D", "E"};
+  string symbols[] = '{"ESZ6", "NQZ6"};
+  int session_count;
+  int cancel_id;
+
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  function string pick(string names[]);
+    return names[$urandom_range(names.size() - 1)];
+  endfunction
+
+  function string random_price(string symbol);
+    return symbol == "ESZ6" ? $sformatf("%0d.%0d", $urandom_range(6020, 6000), 25 * $urandom_range(
+                                        3)) : $sformatf("%0d", $urandom_range(21010, 20990));
+  endfunction
+
+  function alb_fix_msg burst_order(int s, string id);
+    string symbol = pick(symbols);
+    string sides[] = '{"1", "2"};
+    alb_fix_msg m = short_header(DIR_CLIENT, s, "D");
+    m.add("11", id);
+    m.add("1", "ACC3");
+    m.add("55", symbol);
+    m.add("54", pick(sides));
+    m.add("38", $sformatf("%0d", $urandom_range(20, 1)));
+    m.add("40", "2");
+    m.add("44", random_price(symbol));
+    return m;
+  endfunction
+
+  function alb_fix_msg fill(int s, string id, int leaves);
+    alb_fix_msg m = short_report(s, id, "", "F", $sformatf("%0d", leaves));
+    m.add("31", random_price(pick(symbols)));
+    m.add("32", $sformatf("%0d", $urandom_range(10, 1)));
+    return m;
+  endfunction
+
+  function alb_fix_msg random_client(int s);
+    string id = pick(pool);
+    case ($urandom_range(9))
+      0, 1, 2, 3, 4, 5: return burst_order(s, id);
+      6, 7: return short_replace(s, id, pick(pool), $sformatf("%0d", $urandom_range(20, 1)),
+                                 "6010");
+      default: return short_cancel(s, $sformatf("K%0d", cancel_id++), id);
+    endcase
+  endfunction
+
+  function alb_fix_msg random_report(int s);
+    string id = pick(pool);
+    int leaves = $urandom_range(3) == 0 ? 0 : $urandom_range(15, 1);
+    case ($urandom_range(7))
+      0, 1: return short_report(s, id, "", "0", $sformatf("%0d", leaves));
+      2, 3: return short_report(s, id, pick(pool), "5", $sformatf("%0d", leaves));
+      4, 5: return fill(s, id, leaves);
+      default: return short_report(s, $sformatf("K%0d", cancel_id++), id, "4", "0");
+    endcase
+  endfunction
+
+  // Live ClOrdIDs of the session, as the model holds them at a drained point
+  function void live_ids(int s, ref string live[$]);
+    live.delete();
+    foreach (pool[k]) if (env.model.find_order(s, pool[k]) != null) live.push_back(pool[k]);
+  endfunction
+
+  task burst(int s);
+    alb_fix_msg client[$];
+    alb_fix_msg exchange[$];
+    string live[$];
+    string client_text = "";
+    string exchange_text = "";
+    live_ids(s, live);
+    for (int k = $urandom_range(4, 1); k > 0; k--) client.push_back(random_client(s));
+    for (int k = $urandom_range(4, 1); k > 0; k--) exchange.push_back(random_report(s));
+
+    // 150=5 with 11=A and 41=E, then a fill with 151=0 on a live X, and a duplicate D of X
+    if (live.size() >= 2 && $urandom_range(1)) begin
+      string target = live[$urandom_range(live.size() - 1)];
+      string other;
+      int at = $urandom_range(exchange.size());
+      do other = live[$urandom_range(live.size() - 1)]; while (other == target);
+      env.model.hit("burst: replace report, duplicate D and fill");
+      exchange.insert(at, fill(s, target, 0));
+      exchange.insert(at, short_report(s, other, pick(pool), "5", $sformatf("%0d", $urandom_range(
+                                       15, 1))));
+      client.insert($urandom_range(client.size()), burst_order(s, target));
+    end
+
+    // The 34 follow the order in the segment, not the order of building
+    foreach (client[k]) begin
+      client[k].set("34", $sformatf("%0d", env.next_seq[DIR_CLIENT][s] - client.size() + k));
+      client_text = {client_text, client[k].build()};
+    end
+    foreach (exchange[k]) begin
+      exchange[k].set("34", $sformatf("%0d", env.next_seq[DIR_EXCHANGE][s] - exchange.size() + k));
+      exchange_text = {exchange_text, exchange[k].build()};
+    end
+    env.driver[DIR_CLIENT].push_segment(s, client_text, $urandom_range(24));
+    env.driver[DIR_EXCHANGE].push_segment(s, exchange_text, $urandom_range(24));
+  endtask
+
+  task check_state(int s);
+    env.drain(50);
+    env.check_account(3);
+    env.check_position(17);
+    env.check_position(18);
+    foreach (pool[k]) order_read(s, pool[k]);
+  endtask
+
+  virtual task run();
+    int bursts = 200;
+    void'($value$plusargs("MESSAGES=%d", bursts));
+    session_count = sessions < 4 ? sessions : 4;
+    env.wait_init();
+    setup_example(0, 1);
+    env.instrument_write(18, price("0.25"), quantity("1"), 20, 0, price("21000"), quantity("1000"),
+                         quantity("1000000"));
+    env.key_add(HT_SYMBOL, "NQZ6", 18);
+    for (int s = 1; s < session_count; s++) begin
+      env.session_write(s, 3, 1, 1);
+      env.release_session(s);
+    end
+    for (int n = 0; n < bursts; n++) begin
+      int s = $urandom_range(session_count - 1);
+      burst(s);
+      check_state(s);
+    end
+  endtask
+endclass
