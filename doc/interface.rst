@@ -143,16 +143,18 @@ parsed as if it had never arrived, which normally garbles the message.
 Outputs emit whole messages per session, in order. A segment on an output
 ends at the end of a message or where the output switches to another session.
 On exchange out, messages of different sessions interleave in quanta of 32
-stored bytes (four beats before editing). Renumbering can lengthen a quantum,
-so a segment that ends inside a message holds four or five beats, except
-around a cut-in. A new message whose first beat could not wait for the end of
-the current quantum within its first-byte target, and is not past that target
-already, cuts in: its first beat
-leaves as a segment of its own, in place of the next beat of the quantum in
-progress. That quantum is split into two segments, and the new message goes
-on later with the rest of its first 32 bytes, so a segment that ends inside a
-message next to a cut-in can hold any number of beats. On client out,
-messages are never interleaved.
+stored bytes (four beats before editing). Renumbering changes the length of
+a quantum, so a segment that ends inside a message holds whole quanta of four
+beats, plus one beat for every started 8 bytes that 9 and 34 gain in them or
+less one for every whole 8 bytes that they lose, except around a cut-in. A new
+message whose first beat could not wait for the end of the current quantum
+within its first-byte target, and is not past that target already, cuts in.
+Its first beat leaves as a segment of its own, in place of the next beat of
+the quantum in progress. That quantum is split into two segments, and the
+rest of the new message's first 32 bytes follows at once or after the rest of
+the interrupted quantum, so a segment that ends inside a message next to a
+cut-in can hold any number of beats. On client out, messages are never
+interleaved.
 
 Client-out copy
 ~~~~~~~~~~~~~~~
@@ -198,14 +200,14 @@ middle of a message starts the copy with the next message.
 Flow control
 ~~~~~~~~~~~~
 
-The inputs drop ``tready`` only while their hold buffer is nearly full, while
-the op queue of that direction is nearly full, or while client ops wait for
-reject credits (see `Capacity and rates`_). Note that a line-rate burst that
-starts on an idle link leaves its output behind by more than 24 messages near
-its end, so the input drops ``tready`` there (see `Capacity and rates`_). Outputs honour ``tready`` with the
-usual AXI4-Stream rules. The admin queue never pushes back into the data path.
-During reset and the init sweep every input is not ready and every output is
-idle.
+Outside reset and the init sweep (see `Reset and init sweep`_), the inputs
+drop ``tready`` only while their hold buffer is nearly full, while the op
+queue of that direction is nearly full, or while client ops wait for reject
+credits (see `Capacity and rates`_). Note that a line-rate burst that starts
+on an idle link leaves its output behind by more than 24 messages near its
+end, so the input drops ``tready`` there (see `Capacity and rates`_). Outputs
+honour ``tready`` with the usual AXI4-Stream rules. The admin queue never
+pushes back into the data path.
 
 Messages
 --------
@@ -230,7 +232,10 @@ A message is garbled when any of these holds:
   empty;
 - the message grows past 1,024 bytes (it ends, garbled, at that byte);
 - a tag-8 field appears inside it (the message ends, garbled, before that
-  field, and a new message starts there).
+  field, and a new message starts there when its value is ``FIX.4.4``).
+
+A tag with a leading zero is not valid FIX, and what the gate does with it is
+left open.
 
 The tag-8 rule comes first. When the ``8`` or the ``=`` of a tag-8 field is
 the 1,025th byte, the message ends, garbled, before the ``8``, and the new
@@ -315,7 +320,8 @@ more (so at most 18 significant digits), a scaled quantity of 2^48 or more,
 or an integer of 2^32 or more.
 
 Digits beyond the scale are never rounded. Zeros there are ignored. A nonzero
-digit there makes a price off-tick and a quantity off-lot.
+digit there makes a price off-tick and a quantity off-lot, and it makes an
+execution report malformed when it stands in 31, 32 or 151.
 
 .. list-table::
    :header-rows: 1
@@ -358,13 +364,14 @@ A 34 that does not convert is neither equal nor lower, so its message is a
 sequence gap.
 
 A SequenceReset (35=4) in gap-fill mode (123=Y) is checked like any other
-message. With the expected 34 it consumes the number (expected + 1) and its
-36 is left to the host. A SequenceReset in reset mode (123 absent or N) is not
-checked, and when its 36 converts cleanly it sets the expected number to 36,
-even when that is not above the current one. Either kind that is not dropped
-or diverted as a gap is copied to the admin queue and stops the session.
-Orders behind it are then rejected as stopped instead of being diverted,
-until the host releases the session.
+message, so a lower 34 with 43=Y is dropped as PossDup. With the expected 34
+it sets the expected number to its 36 when that converts cleanly and is above
+the 34, and otherwise the expected number advances by one. A SequenceReset
+in reset mode (123 absent or N) is not checked, and when its 36 converts
+cleanly it sets the expected number to 36, even when that is not above the
+current one. Either kind that is not dropped or diverted as a gap is copied
+to the admin queue and stops the session. Orders behind it are then rejected
+as stopped instead of being diverted, until the host releases the session.
 
 Every session has one stop bit for both directions. All sessions are stopped
 after reset. A session stops on Logon (A), ResendRequest (2), SequenceReset
@@ -385,7 +392,11 @@ direction's decisions come out in completion order, and session order is
 kept. The one exception is a client op that waits for a reject credit (see
 `Capacity and rates`_): exchange ops that complete after it pass it, and
 their effect on exposure is seen by its checks. No op passes an earlier op of
-the other direction in any other case.
+the other direction in any other case. An op whose message completes in cycle
+T issues in cycle T + 5 when it waits for nothing, or T + 6 for an exchange
+refusal whose 45 is looked up (see `RefSeqNum translation`_). It issues later
+only while it waits for an earlier op, for a reject credit or for a hold of
+the decision pipeline.
 
 .. list-table::
    :header-rows: 1
@@ -554,10 +565,12 @@ unsupported MsgType always as unsupported.
      - BUFFER OVERFLOW
 
 N is the order's notional, \|price\| x quantity x multiplier. A tick or lot of
-zero disables that check. The position check uses signed arithmetic wide
-enough never to wrap. Every check counts every earlier decision: an op sees
-the reservations and releases of every op issued before it, even those still
-in the pipeline.
+zero disables the multiple test, and a nonzero digit beyond the scale is still
+off-tick or off-lot. Side 1 (Buy) and 3 (Buy minus) are buys, and every other
+value of 54 counts as a sell, in the position check and in exposure. The
+position check uses signed arithmetic wide enough never to wrap. Every check
+counts every earlier decision: an op sees the reservations and releases of
+every op issued before it, even those still in the pipeline.
 
 The token bucket of a session holds up to ``depth`` tokens and refills by
 ``rate`` / 65,536 tokens per clock cycle, computed when an op uses it. An op
@@ -577,17 +590,17 @@ Exposure
      - Changed by
    * - open notional
      - account
-     - + N at accept; set from LeavesQty on every report; - when the entry
+     - \+ N at accept; set from LeavesQty on every report; - when the entry
        ends
    * - filled notional
      - account
-     - + \|LastPx\| x LastQty x multiplier on every fill; cleared by the host
+     - \+ \|LastPx\| x LastQty x multiplier on every fill; cleared by the host
    * - gross notional
      - account
      - open notional + filled notional
    * - net position
      - instrument
-     - + LastQty on a buy fill, - LastQty on a sell fill
+     - \+ LastQty on a buy fill, - LastQty on a sell fill
    * - open buy, open sell
      - instrument
      - like open notional, in quantity
@@ -607,13 +620,14 @@ not found (a cancel's own ClOrdID is never in the table).
   LeavesQty of 0, end the entry: its reservation is released and its index
   entry removed.
 - 150=5 (replaced) makes the entry of 11 live with its LeavesQty and ends the
-  entry of 41 if it still exists.
+  entry of 41 if it still exists. When 11 is not found, a 150=5 acts on the
+  entry of 41 like any other report, so that entry takes LeavesQty and stays.
 - 150=E (pending replace) applies LeavesQty to the entry of 41 only. The
   pending entry of 11 keeps its full reservation, so an exchange that reports
   the old quantity while the replace is pending never lowers the gate's view
   of what may become open.
 - 35=9 with 434=2 ends the pending entry found by 11 and touches nothing
-  else. With 434=1 it changes nothing.
+  else. With any other value of 434 it changes nothing.
 
 An exchange refusal with 35=3 or 35=j names the refused message by
 RefSeqNum (45), the outbound number that the gate gave it on exchange out. The
@@ -692,7 +706,7 @@ renumbered from the output's per-session counter:
 - on client out, the first 45 of a refusal whose number was found becomes
   the client's original 34 (see `RefSeqNum translation`_);
 - 9 becomes the received BodyLength plus the change in the length of 34's
-  value and of a translated 45;
+  value and of a translated 45, written in decimal without leading zeros;
 - 10 is recomputed over the bytes emitted before it, three digits.
 
 Every other byte leaves as it came. Client out has one counter per session,
@@ -724,10 +738,12 @@ numbered by the editor:
 
 ``<s>`` and ``<t>`` are the session's CompIDs (``GATE`` and ``CLIENT`` after
 reset), ``<time>`` is the ``SENDING_TIME`` register, ``<n>`` counts 35=8
-rejects from 1 after reset, and ``<code>`` is ``REJECT_CODE`` of the reason in
-decimal without leading zeros. A string field that the rejected message did
-not carry is sent empty, and so is a character field (54) that did not hold
-exactly one character.
+rejects from 1 after reset, ``<code>`` is ``REJECT_CODE`` of the reason in
+decimal without leading zeros, and ``<RefSeqNum>`` is the rejected message's
+34 in decimal without leading zeros. A string field that the rejected message
+did not carry is sent empty, and so is a character field (54) that did not
+hold exactly one character. A string longer than its limit is echoed cut to
+the limit.
 
 Admin queue
 -----------
@@ -750,8 +766,13 @@ the message as received, with ``tlast`` on its last beat.
    * - 42:32
      - message length in bytes
 
-The queue holds 4 KiB. A message that does not fit is dropped whole and
-counted, and its session still stops when its type says so.
+A message bound for the queue is stored in its direction's hold buffer like
+any other (see `Capacity and rates`_) and waits there until the queue takes
+it. The queue takes one message at a time from either direction, at about two
+beats in three cycles. It holds 4 KiB, or 512 beats, where each message takes
+its header beat and whole beats, and up to three more beats wait at the
+output. A message that does not fit when the queue takes it is dropped whole
+and counted, and its session still stops when its type says so.
 
 Host transmit queue
 -------------------
@@ -780,9 +801,10 @@ exchange, answers the client's Logon and answers a ResendRequest.
 Registers
 ---------
 
-Registers are 32 bits wide at byte addresses. Unmapped reads return 0, and
-writes to read-only or unmapped addresses are ignored. Both answer OKAY. The
-port answers from the first cycle after reset.
+Registers are 32 bits wide at byte addresses. Only the bytes that ``WSTRB``
+enables are written. Unmapped reads return 0, and writes to read-only or
+unmapped addresses are ignored. Both answer OKAY. The port answers from the
+first cycle after reset.
 
 .. list-table::
    :header-rows: 1
@@ -833,11 +855,12 @@ port answers from the first cycle after reset.
    * - 0x0100, 0x0104
      - SESSION_KILL
      - RW
-     - one bit per session, 31:0 then 63:32
+     - one bit per session, 31:0 then 63:32, where the bits of sessions
+       ``SESSIONS`` and above read 0 and ignore writes
    * - 0x0108, 0x010C
      - SESSION_STOPPED
      - RO
-     - one bit per session
+     - one bit per session, laid out as SESSION_KILL
    * - 0x0110
      - SESSION_RELEASE
      - WO
@@ -858,6 +881,7 @@ port answers from the first cycle after reset.
      - SENDING_TIME
      - RW
      - 21 characters, character i in byte i, k = 0 to 5
+       (``19700101-00:00:00.000`` after reset)
    * - 0x0400 + 8c
      - COUNTER[c]
      - RO
@@ -901,7 +925,7 @@ Counters are 48 bits and zero after reset.
    * - 8, 18
      - messages dropped because the hold buffer overflowed
    * - 9, 19
-     - messages copied to the admin queue
+     - messages bound for the admin queue, those it drops included
    * - 20
      - admin messages dropped for lack of space
    * - 21, 27
@@ -909,7 +933,7 @@ Counters are 48 bits and zero after reset.
    * - 22
      - reject reports sent
    * - 23
-     - orders refused as table full
+     - orders and ``ORDER_INSERT`` commands refused as table full
    * - 24, 25
      - ClOrdID inserts into the stash, stash entries relocated into the
        table (a move of another key that makes room is not counted)
@@ -928,10 +952,11 @@ Tables are read and written through a command mailbox. The host fills
 ``CMD_INDEX`` and ``CMD_DATA``, writes the command code to ``CMD``, polls
 ``CMD_RESULT`` until busy clears and reads the answer from ``CMD_RDATA``. The
 status is 0 OK, 1 not found, 2 exists or 3 refused. An index out of range is
-refused. Commands written before the init sweep ends wait for it. In the
-layouts below, ``wK`` is ``CMD_DATA[K]`` (or ``CMD_RDATA[K]`` for answers), a
-multi-word value starts with its low word, and a string is left-aligned with
-character i in byte i mod 4 of word i/4 and zero-padded.
+refused. Code 0 does nothing and answers 0, and every other code outside the
+table below is refused. Commands written before the init sweep ends wait for
+it. In the layouts below, ``wK`` is ``CMD_DATA[K]`` (or ``CMD_RDATA[K]`` for
+answers), a multi-word value starts with its low word, and a string is
+left-aligned with character i in byte i mod 4 of word i/4 and zero-padded.
 
 .. list-table::
    :header-rows: 1
@@ -1085,7 +1110,8 @@ Requests that meet
      - applies to ops issued after the write is answered
    * - flush, and a segment of that session
      - the partial message is dropped and the rest of that segment is
-       discarded up to the next tag-8 field
+       discarded up to the next tag-8 field. The dropped part is counted
+       nowhere, and the rest is counted as discarded bytes.
    * - fill and replace of one order
      - handled in completion order by the rules of `Exposure`_; each order
        of arrival has one defined result
@@ -1120,10 +1146,10 @@ There is one clock domain, and ``i_rst_n`` resets all of it. Reset clears
 every table's valid bits, every exposure value, every counter, the queues
 and the partial messages, sets every sequence counter to 1 and stops every
 session. After reset ends, an init sweep of about ORDERS cycles clears the
-tables. During reset and the sweep the stream inputs are not ready and the
-outputs idle. The AXI4-Lite port answers from the first cycle after reset,
-``STATUS[0]`` shows the end of the sweep, and a command written before it
-waits for it.
+tables. From the first cycle in which ``i_rst_n`` is low until the sweep
+ends, every stream input is not ready and every stream output is idle. The
+AXI4-Lite port answers from the first cycle after reset, ``STATUS[0]`` shows
+the end of the sweep, and a command written before it waits for it.
 
 Capacity and rates
 ------------------
@@ -1206,6 +1232,12 @@ The target load, whose idle cycles of link overhead leave the output about a
 fifth of its cycles spare, never backs up while the sessions' message ends
 are spread over the round. When every session ends its long orders in the
 same round, the output can fall far behind (see `Latency`_).
+
+Every client op except MsgType 0, 1, 2, 3, 4, 5 and A may need a reject
+report, so it takes one of 16 reject credits at issue and waits there while
+none is left. The credit comes back with the op's decision when the op is not
+rejected, and otherwise once the last beat of its report has passed to the
+client-out merger.
 
 A reject report is longer than the order that it answers (about 150 bytes
 against 100). When exchange in runs at the target load, client out can carry
