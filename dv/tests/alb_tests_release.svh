@@ -182,6 +182,7 @@ endclass
 class alb_test_dup_report_burst extends alb_test_pipe_base;
   string pool[] = '{"A", "B", "C", "D", "E"};
   string symbols[] = '{"ESZ6", "NQZ6"};
+  int instruments_used[] = '{17, 18};
   int session_count;
   int cancel_id;
 
@@ -282,12 +283,77 @@ class alb_test_dup_report_burst extends alb_test_pipe_base;
     env.driver[DIR_EXCHANGE].push_segment(s, exchange_text, $urandom_range(24));
   endtask
 
+  // Entries as the design reads them back, by session and ClOrdID
+  s192_t read_reservation[string];
+  s192_t read_quantity[string];
+  int read_instrument[string];
+  bit read_buy[string];
+
+  // The burst session's entries against the model, kept for the sums below
+  task read_entries(int s);
+    foreach (pool[k]) begin
+      string key = env.model.order_key(s, pool[k]);
+      int status;
+      bit [31:0] data[16];
+      bit [31:0] answer[16];
+      s192_t entry_price;
+      order_read(s, pool[k]);
+      string_words(pool[k], 5, data, 0);
+      env.command(CMD_ORDER_READ, s, data, 5, status, answer, 12);
+      read_reservation.delete(key);
+      read_quantity.delete(key);
+      read_instrument.delete(key);
+      read_buy.delete(key);
+      if (status != CST_OK) continue;
+      entry_price = s192_t'($signed({answer[9], answer[8]}));
+      read_instrument[key] = answer[6];
+      read_buy[key] = env.model.is_buy(answer[7][7:0]);
+      read_quantity[key] = {answer[11], answer[10]};
+      read_reservation[key] = env.model.notional(entry_price, read_quantity[key],
+                                                 env.model.instrument(answer[6]).multiplier);
+    end
+  endtask
+
+  // Open notional and open quantities against the sums over the entries that the design
+  // reads back, which holds whatever the model says
+  task check_sums();
+    int status;
+    bit [31:0] data[16];
+    bit [31:0] answer[16];
+    s192_t open_value = 0;
+    s192_t open_sum = 0;
+    foreach (read_reservation[key]) open_sum += read_reservation[key];
+    env.command(CMD_ACCOUNT_READ, 3, data, 0, status, answer, 12);
+    for (int k = 0; k < 4; k++) open_value[32*k+:32] = answer[8+k];
+    alb_log::check(open_value == open_sum, $sformatf(
+                   "account 3: open notional %0d, sum over the entries read back %0d", open_value,
+                   open_sum));
+    foreach (instruments_used[i]) begin
+      s192_t buy_sum = 0;
+      s192_t sell_sum = 0;
+      bit signed [63:0] buy_value;
+      bit signed [63:0] sell_value;
+      foreach (read_quantity[key])
+      if (read_instrument[key] == instruments_used[i]) begin
+        if (read_buy[key]) buy_sum += read_quantity[key];
+        else sell_sum += read_quantity[key];
+      end
+      env.command(CMD_POSITION_READ, instruments_used[i], data, 0, status, answer, 6);
+      buy_value  = {answer[3], answer[2]};
+      sell_value = {answer[5], answer[4]};
+      alb_log::check(buy_value == buy_sum && sell_value == sell_sum, $sformatf(
+                     "instrument %0d: open buy %0d sell %0d, sums over the entries read back %0d %0d",
+                     instruments_used[i], buy_value, sell_value, buy_sum, sell_sum));
+    end
+  endtask
+
   task check_state(int s);
     env.drain(50);
     env.check_account(3);
     env.check_position(17);
     env.check_position(18);
-    foreach (pool[k]) order_read(s, pool[k]);
+    read_entries(s);
+    check_sums();
   endtask
 
   virtual task run();
@@ -308,5 +374,6 @@ class alb_test_dup_report_burst extends alb_test_pipe_base;
       burst(s);
       check_state(s);
     end
+    $display("dup_report_burst: %0d bursts by cycle %0d", bursts, g_cycle);
   endtask
 endclass
