@@ -321,7 +321,8 @@ or an integer of 2^32 or more.
 
 Digits beyond the scale are never rounded. Zeros there are ignored. A nonzero
 digit there makes a price off-tick and a quantity off-lot, and it makes an
-execution report malformed when it stands in 31, 32 or 151.
+execution report malformed when it stands in 151, or in 31 or 32 of a
+fill (150=F).
 
 .. list-table::
    :header-rows: 1
@@ -771,7 +772,7 @@ any other (see `Capacity and rates`_) and waits there until the queue takes
 it. The queue takes one message at a time from either direction, at about two
 beats in three cycles. It holds 4 KiB, or 512 beats, where each message takes
 its header beat and whole beats, and up to three more beats wait at the
-output. A message that does not fit when the queue takes it is dropped whole
+output, so a host that reads nothing finds 515 beats held. A message that does not fit when the queue takes it is dropped whole
 and counted, and its session still stops when its type says so.
 
 Host transmit queue
@@ -952,7 +953,8 @@ Tables are read and written through a command mailbox. The host fills
 ``CMD_INDEX`` and ``CMD_DATA``, writes the command code to ``CMD``, polls
 ``CMD_RESULT`` until busy clears and reads the answer from ``CMD_RDATA``. The
 status is 0 OK, 1 not found, 2 exists or 3 refused. An index out of range is
-refused. Code 0 does nothing and answers 0, and every other code outside the
+refused. Code 0 does nothing and completes with status 0, and every other
+code outside the
 table below is refused. Commands written before the init sweep ends wait for
 it. In the layouts below, ``wK`` is ``CMD_DATA[K]`` (or ``CMD_RDATA[K]`` for
 answers), a multi-word value starts with its low word, and a string is
@@ -1008,7 +1010,9 @@ left-aligned with character i in byte i mod 4 of word i/4 and zero-padded.
    * - 12
      - ORDER_READ
      - session
-     - w0-4 ClOrdID; answer w5-11 as above, w7[8] pending, w12 order index
+     - w0-4 ClOrdID; answer w5-11 as above, w7[8] pending, w12 order index;
+       an entry inserted by a G reads side 1 when its target was a buy and
+       2 when it was a sell
    * - 13
      - ORDER_END
      - session
@@ -1147,8 +1151,9 @@ every table's valid bits, every exposure value, every counter, the queues
 and the partial messages, sets every sequence counter to 1 and stops every
 session. After reset ends, an init sweep of about ORDERS cycles clears the
 tables. From the first cycle in which ``i_rst_n`` is low until the sweep
-ends, every stream input is not ready and every stream output is idle. The
-AXI4-Lite port answers from the first cycle after reset, ``STATUS[0]`` shows
+ends, every stream input is not ready and every stream output is idle.
+While ``i_rst_n`` is low, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``o_irq``
+are low too. The AXI4-Lite port answers from the first cycle after reset, ``STATUS[0]`` shows
 the end of the sweep, and a command written before it waits for it.
 
 Capacity and rates

@@ -333,7 +333,12 @@ class pipe_model;
     end else if (seq_ok && num.seq == expected[d][s]) begin
       pass = 1;
       if (!overflow || (d == DIR_CLIENT && !session_level(op.msg_type))) begin
-        set_expected(d, s, expected[d][s] + 1);
+        // A gap fill goes on at its 36 when that is above its 34
+        if (op.msg_type == MT_SEQ_RESET && new_seq_ok && num.new_seq > num.seq) begin
+          set_expected(d, s, num.new_seq);
+        end else begin
+          set_expected(d, s, expected[d][s] + 1);
+        end
       end
     end else if (seq_ok && num.seq < expected[d][s] && op.poss_dup) begin
       action = ACT_DISCARD;
@@ -463,7 +468,7 @@ class pipe_model;
     end else begin
       instr_known = find_key(HT_SYMBOL, name_t'(op.symbol), instrument);
       account_known = find_key(HT_ACCOUNT, name_t'(op.account), account);
-      buy = (op.side == "1");
+      buy = op.side inside {"1", "3"};
     end
     entry = get_instr(instrument);
     malformed = op.malformed || !num.status[NUM_ORDER_QTY].present ||
@@ -741,7 +746,7 @@ class pipe_model;
           order.price = cmd.data[256+:64];
           order.qty = cmd.data[320+:48];
           order.side = cmd.data[224+:8];
-          order.buy = (order.side == "1");
+          order.buy = order.side inside {"1", "3"};
           order.account = cmd.data[160+:8];
           order.instrument = cmd.data[192+:32];
           order.reservation = notional(order.price, order.qty, get_instr(order.instrument).mult);
