@@ -778,7 +778,8 @@ class alb_model;
       if (m.has(41)) target = find_order(s, m.value(41));
       account = target != null ? target.account : -1;
       instrument_index = target != null ? target.instrument : -1;
-      side = target != null ? target.side : 0;
+      // The new entry reads side 1 or 2 by its target's side
+      side = target == null ? 0 : (is_buy(target.side) ? "1" : "2");
     end else begin
       account = find_slot(HT_ACCOUNT, m.value(1));
       instrument_index = find_slot(HT_SYMBOL, m.value(55));
