@@ -75,10 +75,18 @@ class alb_test_buy_minus extends alb_test;
     check_state(22);
     expect_position(22, "0", "3", "2");
 
+    // A G keeps its target's side, read back as 1 for Buy minus and 2 for Sell short
+    send_client(s, replace(s, "C3", "C2", "ACC3", "BMH7", "2", "4", "6010"));
+    send_client(s, replace(s, "C4", "C1", "ACC3", "BMH7", "1", "1", "6010"));
+    check_state(22);
+    expect_position(22, "0", "7", "3");
+    order_read(s, "C3");
+    order_read(s, "C4");
+
     // A host insert with side 3 is an open buy too
     env.order_insert(s, "H3", 3, 22, "3", price("6010"), quantity("4"));
     check_state(22);
-    expect_position(22, "0", "7", "2");
+    expect_position(22, "0", "11", "3");
     order_read(s, "H3");
   endtask
 endclass
@@ -201,7 +209,7 @@ class alb_test_dup_report_burst extends alb_test_pipe_base;
 
   function alb_fix_msg burst_order(int s, string id);
     string symbol = pick(symbols);
-    string sides[] = '{"1", "2"};
+    string sides[] = '{"1", "2", "3", "5"};
     alb_fix_msg m = short_header(DIR_CLIENT, s, "D");
     m.add("11", id);
     m.add("1", "ACC3");
