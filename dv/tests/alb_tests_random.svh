@@ -119,6 +119,15 @@ class alb_test_random_base extends alb_test;
     endcase
   endfunction
 
+  // Mostly 1 and 2, now and then 3 (Buy minus) and 5 (Sell short)
+  function string pick_side();
+    case ($urandom_range(7))
+      0: return "3";
+      1: return "5";
+      default: return $urandom_range(1) ? "1" : "2";
+    endcase
+  endfunction
+
   virtual function alb_fix_msg random_message(int s);
     int kind = $urandom_range(99);
     int pick = $urandom_range(instrument_count - 1);
@@ -129,7 +138,7 @@ class alb_test_random_base extends alb_test;
         account_count-1
     )];
     string symbol = $urandom_range(49) == 0 ? "NOSYM" : symbol_names[pick];
-    string side = $urandom_range(1) ? "1" : "2";
+    string side = pick_side();
     string id = $sformatf("R%0d", id_counter++);
     alb_fix_msg m;
     if ($urandom_range(99) < 3 && sent_ids[s].size() > 0)
@@ -313,6 +322,15 @@ class alb_test_refusal_random extends alb_test_random_orders;
     if (kind < 92) return $sformatf("%0d", next + 200 + $urandom_range(1000));
     if (kind < 96) return "";
     return "12X";
+  endfunction
+
+  // Mostly 1 and 2, now and then 3 (Buy minus) and 5 (Sell short)
+  function string pick_side();
+    case ($urandom_range(7))
+      0: return "3";
+      1: return "5";
+      default: return $urandom_range(1) ? "1" : "2";
+    endcase
   endfunction
 
   virtual function alb_fix_msg random_message(int s);
