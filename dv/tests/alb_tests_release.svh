@@ -185,8 +185,9 @@ endclass
 // together on both inputs so that they meet in the decision pipeline: D (many of them
 // duplicates of live ClOrdIDs), G and F against 150=0, 5, F and 4 reports. About half the
 // bursts hold a replace report on one entry, then a fill ending another entry with a duplicate
-// D of that entry between them. Exposure and the burst session's entries are read back after
-// every burst (+MESSAGES bursts).
+// D of that entry between them. After every burst (+MESSAGES bursts) exposure and the burst
+// session's entries are read back, and the account and position registers are also compared
+// with the sums over the entries read back.
 class alb_test_dup_report_burst extends alb_test_pipe_base;
   string pool[] = '{"A", "B", "C", "D", "E"};
   string symbols[] = '{"ESZ6", "NQZ6"};
