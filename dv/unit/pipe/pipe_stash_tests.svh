@@ -392,8 +392,8 @@ longint moved_insert_issue;
 longint moved_cancel_issue;
 int moved_mover_goes;
 
-// Issue of the D and the cancel of the moved key, and the mover's reads
-// between the D's decision and the cancel's. Sampled at the falling edge,
+// Issue of the first D and the end (cancel or host ORDER_END) of the moved
+// key, and the mover's reads between the D's decision and the end's. Sampled at the falling edge,
 // when the issue choice of the next rising edge is settled. It runs only
 // during the case, as a process of its own, so that the other runs keep
 // their processes and random streams.
@@ -406,10 +406,11 @@ task automatic watch_moved_key();
     for (int dir = 0; dir < 2; dir++) begin
       if (u_lookup.u_issue.queue_pop[dir] && sent[dir].size() != 0 &&
           sent[dir][0].op.cl_ord_id == text20(moved_key)) begin
-        if (dir == DIR_CLIENT) moved_insert_issue = cycle;
-        else moved_cancel_issue = cycle;
+        if (dir != DIR_CLIENT) moved_cancel_issue = cycle;
+        else if (moved_insert_issue == 0) moved_insert_issue = cycle;
       end
     end
+    if (u_lookup.u_issue.host_issue && cmd_sent.op == CMD_ORDER_END) moved_cancel_issue = cycle;
     if (u_lookup.u_order_index.i_mover_go && cycle > moved_insert_issue + 14 &&
         cycle < moved_cancel_issue + 14) begin
       moved_mover_goes++;
@@ -512,6 +513,119 @@ task automatic test_move_behind_delete();
   gap[DIR_EXCHANGE] = OP_GAP;
 endtask
 
+// The key of a D that a duplicate D follows a cycle later, ended by a
+// cancel or a host ORDER_END whose probe finds the key only as the
+// duplicate's claim. The first D commits and the duplicate is refused, so the
+// end takes the key's place from the duplicate's record, and the mover must
+// keep off that place until the end decides. Level 2 lays the keys out as in
+// test_move_behind_delete, with K in O1's old slot and S in the stash; level
+// 1 has the first D put S in the stash ahead of the cancel of O1.
+task automatic end_key(bit host_end, int session, string name);
+  if (host_end) begin
+    bit [CMD_DATA_W-1:0] data;
+    data = '0;
+    data[0+:160] = text20(name);
+    command(CMD_ORDER_END, session, data, rsp);
+  end else begin
+    send(report(session, name, "", "4", 0, 0, 0));
+  end
+endtask
+
+task automatic test_move_behind_duplicate();
+  localparam int SESSION = 4;
+  localparam int BUCKET_A = 300;
+  localparam int BUCKET_B = 310;
+  localparam int BUCKET_C = 320;
+  string group[$];
+  string stash_key;
+  gap[DIR_CLIENT] = 1;
+  gap[DIR_EXCHANGE] = 1;
+  for (int k = 1; k <= 5; k++) begin
+    group.push_back(key_at(SESSION, $sformatf("O%0d", k), BUCKET_A, BUCKET_B));
+  end
+  stash_key = group.pop_back();
+  for (int host_end = 0; host_end < 2; host_end++) begin
+    string end_name;
+    end_name = host_end ? "host end" : "cancel";
+
+    // Level 2: the mover could move K to C and S into K's slot
+    case_name = $sformatf("move behind a duplicate, level 2, %s: ", end_name);
+    foreach (group[k]) begin
+      send(order(SESSION, group[k], "ACC4", "FREE", 1, LOT, PRICE_ONE));
+      wait_idle();
+    end
+    send(order(SESSION, stash_key, "ACC4", "FREE", 1, LOT, PRICE_ONE));
+    wait_idle();
+    repeat (200) @(negedge clk);
+    check(open_in_model(SESSION, stash_key) && model.book[order_key(SESSION, stash_key)].in_stash,
+          "the stash key left the stash with no room");
+    moved_key = key_at(SESSION, "K", BUCKET_A, BUCKET_C);
+    fork
+      watch_moved_key();
+    join_none
+    fork
+      send(report(SESSION, group[0], "", "4", 0, 0, 0));
+      begin
+        repeat (2) @(negedge clk);
+        send(order(SESSION, moved_key, "ACC4", "FREE", 1, LOT, PRICE_ONE));
+        send(order(SESSION, moved_key, "ACC4", "FREE", 1, LOT, PRICE_ONE));
+        repeat (2) @(negedge clk);
+        end_key(host_end, SESSION, moved_key);
+      end
+    join
+    wait_idle();
+    repeat (100) @(negedge clk);
+    check_claim_window();
+    check(!open_in_model(SESSION, moved_key), "the end did not end K");
+    read_order(SESSION, stash_key);
+    read_order(SESSION, moved_key);
+    moved_key = "";
+    cancel_all();
+    repeat (100) @(negedge clk);
+    check(model.book.size() == 0, "orders left open");
+    check_counters("level 2");
+
+    // Level 1: the mover could move S out of the stash into O1's slot
+    case_name = $sformatf("move behind a duplicate, level 1, %s: ", end_name);
+    foreach (group[k]) begin
+      send(order(SESSION, group[k], "ACC4", "FREE", 1, LOT, PRICE_ONE));
+      wait_idle();
+    end
+    repeat (100) @(negedge clk);
+    moved_key = stash_key;
+    fork
+      watch_moved_key();
+    join_none
+    fork
+      begin
+        send(order(SESSION, moved_key, "ACC4", "FREE", 1, LOT, PRICE_ONE));
+        send(order(SESSION, moved_key, "ACC4", "FREE", 1, LOT, PRICE_ONE));
+      end
+      begin
+        repeat (2) @(negedge clk);
+        send(report(SESSION, group[0], "", "4", 0, 0, 0));
+        @(negedge clk);
+        end_key(host_end, SESSION, moved_key);
+      end
+    join
+    wait_idle();
+    repeat (100) @(negedge clk);
+    check_claim_window();
+    check(!open_in_model(SESSION, moved_key), "the end did not end S");
+    read_order(SESSION, moved_key);
+    send(order(SESSION, moved_key, "ACC4", "FREE", 1, LOT, PRICE_ONE));
+    moved_key = "";
+    wait_idle();
+    cancel_all();
+    repeat (100) @(negedge clk);
+    check(model.book.size() == 0, "orders left open");
+    check_counters("level 1");
+  end
+  case_name = "";
+  gap[DIR_CLIENT] = OP_GAP;
+  gap[DIR_EXCHANGE] = OP_GAP;
+endtask
+
 task automatic run_stash_tests();
   $display("%0d: test_init", cycle);
   test_init();
@@ -527,5 +641,6 @@ task automatic run_stash_tests();
   test_table_full_races();
   $display("%0d: test_move_behind_delete", cycle);
   test_move_behind_delete();
+  $display("%0d: test_move_behind_duplicate", cycle);
+  test_move_behind_duplicate();
 endtask
-
