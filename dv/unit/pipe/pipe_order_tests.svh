@@ -189,3 +189,66 @@ task automatic test_reused_tag();
            owner_in_flight_r2, stale_chain_r2);
   check_counters("reused tag");
 endtask
+
+// A G whose 41 names a live order K that a D in flight claims again, while
+// an op ahead of the D may end K. The ender is a fill of K with 151=0 or a
+// 150=4 whose own 11 is new and whose 41 is K, taken or dropped as a
+// PossDup resend. It issues a cycle ahead of the D and the G four cycles
+// behind it. K is a sell on ESZ6 for ACC1, the D a buy on AAPL for ACC2, so
+// the G targets the D's order when the ender ends K and K otherwise. One
+// price is on tick for AAPL only and the other on lot for ESZ6 only, so a G
+// checked against the other instrument is decided otherwise.
+task automatic test_replace_behind_claim();
+  localparam int SESSION = 6;
+  gap[DIR_CLIENT] = 1;
+  gap[DIR_EXCHANGE] = 1;
+  for (int by_orig = 0; by_orig < 2; by_orig++) begin
+    for (int dropped = 0; dropped < 2; dropped++) begin
+      for (int on_aapl = 0; on_aapl < 2; on_aapl++) begin
+        string old_id;
+        string new_id;
+        message_t ender;
+        old_id = next_id("CK");
+        new_id = next_id("CG");
+        case_name = $sformatf("G behind a claim (%s, %s, %s price): ",
+                              by_orig ? "150=4 on 41" : "fill", dropped ? "dropped" : "taken",
+                              on_aapl ? "AAPL" : "ESZ6");
+        send(order(SESSION, old_id, "ACC1", "ESZ6", 0, LOT, ES_PRICE));
+        wait_idle();
+        check(open_in_model(SESSION, old_id), "K was not accepted");
+        if (by_orig) ender = report(SESSION, next_id("CX"), old_id, "4", 0, 0, 0);
+        else ender = report(SESSION, old_id, "", "F", 0, LOT, ES_PRICE);
+        if (dropped) begin
+          ender.num.seq = 1;
+          ender.op.poss_dup = 1'b1;
+          next_seq[DIR_EXCHANGE][SESSION]--;
+        end
+        fork
+          begin
+            @(negedge clk);
+            send(ender);
+          end
+          begin
+            repeat (2) @(negedge clk);
+            send(order(SESSION, old_id, "ACC2", "AAPL", 1, 10 * LOT, 100 * PRICE_ONE));
+            repeat (4) @(negedge clk);
+            if (on_aapl) send(replace(SESSION, new_id, old_id, 1, 10 * LOT, ES_PRICE + 100));
+            else send(replace(SESSION, new_id, old_id, 1, LOT, ES_PRICE));
+          end
+        join
+        wait_idle();
+        check(open_in_model(SESSION, old_id) && model.book[order_key(SESSION, old_id)].buy == !dropped,
+              "the ender did not decide which order K is");
+        check(open_in_model(SESSION, new_id) == (on_aapl != dropped),
+              "the G was not decided on the instrument of its target");
+        read_checks(1, 0);
+        read_checks(2, 1);
+        cancel_all();
+      end
+    end
+  end
+  case_name = "";
+  gap[DIR_CLIENT] = OP_GAP;
+  gap[DIR_EXCHANGE] = OP_GAP;
+  check_counters("replace behind a claim");
+endtask

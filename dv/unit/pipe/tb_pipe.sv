@@ -788,6 +788,8 @@ module tb_pipe
       run_tests();
       $display("%0d: test_reused_tag", cycle);
       test_reused_tag();
+      $display("%0d: test_replace_behind_claim", cycle);
+      test_replace_behind_claim();
     end
 
     wait_idle();
