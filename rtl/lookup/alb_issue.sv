@@ -244,7 +244,7 @@ module alb_issue
   logic [TAGS-1:0] flight_valid_r;
   logic [SESSION_W-1:0] flight_session_r[TAGS];
   logic [TAGS-1:0] flight_order_r;
-  logic [TAGS-1:0] flight_join_r;
+  logic [TAGS-1:0] flight_unsure_r;
   logic [HASH_W-1:0] flight_hash_r[TAGS];
   logic [INFLIGHT_W-1:0] flight_order_count_r;
   // The order count takes an issue a cycle late, so the issue decision does
@@ -325,17 +325,24 @@ module alb_issue
     return hit;
   endfunction
 
-  // An op in flight that may end the key of an insert before the insert
-  // decides
-  function automatic logic end_ahead(input logic [SESSION_W-1:0] session,
-                                     input logic [HASH_W-1:0] hash);
-    logic hit;
-    hit = 1'b0;
+  // Ops in flight ahead of an insert on its key: one that may end the key
+  // before the insert decides, and another insert of it
+  typedef struct packed {
+    logic end_op;
+    logic claim;
+  } ahead_t;
+
+  function automatic ahead_t key_ahead(input logic [SESSION_W-1:0] session,
+                                       input logic [HASH_W-1:0] hash);
+    ahead_t hit;
+    hit = '0;
     for (int back = 0; back < RECENT; back++) begin
-      if (recent_r[back].report && recent_r[back].session == session &&
-          (recent_r[back].hash == hash ||
-           (recent_r[back].orig_valid && recent_r[back].orig_hash == hash))) begin
-        hit = 1'b1;
+      if (recent_r[back].session == session) begin
+        if (recent_r[back].report && (recent_r[back].hash == hash ||
+            (recent_r[back].orig_valid && recent_r[back].orig_hash == hash))) begin
+          hit.end_op = 1'b1;
+        end
+        if (recent_r[back].claim && recent_r[back].hash == hash) hit.claim = 1'b1;
       end
     end
     return hit;
@@ -386,17 +393,17 @@ module alb_issue
     return result;
   endfunction
 
-  // A client order whose own ClOrdID may already be claimed in flight can join
-  // that claim in the index. A replace waits while its OrigClOrdID may name
-  // such a chain, because the target's account, instrument and side are read
-  // before it is known which op of the chain inserts.
-  function automatic logic join_match(input logic [SESSION_W-1:0] session,
-                                      input logic [HASH_W-1:0] hash,
-                                      input logic [TAGS-1:0] against);
+  // An insert issued behind another insert of its key, or behind an op that
+  // may end the key, may commit or be refused as a duplicate, so the key can
+  // hold either of two entries until it decides. A replace waits while its
+  // OrigClOrdID may name such an insert, because the target's account,
+  // instrument and side are read at the probe.
+  function automatic logic unsure_match(input logic [SESSION_W-1:0] session,
+                                        input logic [HASH_W-1:0] hash);
     logic hit;
     hit = 1'b0;
     for (int tag = 0; tag < TAGS; tag++) begin
-      if (flight_valid_r[tag] && against[tag] && flight_session_r[tag] == session &&
+      if (flight_valid_r[tag] && flight_unsure_r[tag] && flight_session_r[tag] == session &&
           flight_hash_r[tag] == hash) begin
         hit = 1'b1;
       end
@@ -420,7 +427,6 @@ module alb_issue
   logic window_ok;
   op_t client_op;
   op_t exchange_op;
-  logic client_join;
   logic client_credit_wait;
   logic exchange_older;
 
@@ -467,12 +473,11 @@ module alb_issue
     logic blocked;
     client_order  = is_order_op(client_op.dir, client_op.msg_type);
     client_hazard = !window_ok;
-    if (client_op.msg_type == MT_REPLACE && join_match(
-            client_op.session, client_op.orig_cl_ord_id_hash[0], flight_join_r
+    if (client_op.msg_type == MT_REPLACE && unsure_match(
+            client_op.session, client_op.orig_cl_ord_id_hash[0]
         )) begin
       client_hazard = 1'b1;
     end
-    client_join = join_match(client_op.session, client_op.cl_ord_id_hash[0], flight_order_r);
     exchange_report = is_report_op(exchange_op.dir, exchange_op.msg_type);
     exchange_check = report_hazard(
       exchange_op.session,
@@ -561,6 +566,11 @@ module alb_issue
 
   // Keys of the ops issued in the last cycles, for the report spacing
   recent_t recent_nxt;
+  ahead_t issue_ahead;
+  logic issue_unsure;
+
+  assign issue_ahead  = key_ahead(issue_op.session, issue_op.cl_ord_id_hash[0]);
+  assign issue_unsure = recent_nxt.claim && (issue_ahead.end_op || issue_ahead.claim);
 
   always_comb begin
     recent_nxt = '0;
@@ -572,7 +582,7 @@ module alb_issue
     recent_nxt.orig_valid = (issue_op.orig_cl_ord_id != '0) && !host_issue;
     recent_nxt.orig_hash = issue_op.orig_cl_ord_id_hash[0];
     recent_nxt.variant = issue_variant;
-    recent_nxt.end_ahead = end_ahead(issue_op.session, issue_op.cl_ord_id_hash[0]);
+    recent_nxt.end_ahead = issue_ahead.end_op;
   end
 
   always_ff @(posedge i_clk) begin
@@ -585,7 +595,7 @@ module alb_issue
       tag_r <= '0;
       flight_valid_r <= '0;
       flight_order_r <= '0;
-      flight_join_r <= '0;
+      flight_unsure_r <= '0;
       flight_order_count_r <= '0;
       order_issued_r <= 1'b0;
       report_prev_r <= 1'b0;
@@ -617,9 +627,7 @@ module alb_issue
         tag_r <= tag_r + 1'b1;
         flight_valid_r[tag_r] <= 1'b1;
         flight_order_r[tag_r] <= issue_report || issue_order;
-        flight_join_r[tag_r] <= queue_pop[DIR_CLIENT] && client_join && is_order_op(
-            client_op.dir, client_op.msg_type
-        );
+        flight_unsure_r[tag_r] <= issue_unsure;
       end
       order_issued_r <= issue_order || issue_report;
       flight_order_count_r <= flight_order_count_r + INFLIGHT_W'(order_issued_r) -
