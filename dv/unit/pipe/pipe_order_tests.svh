@@ -252,3 +252,34 @@ task automatic test_replace_behind_claim();
   gap[DIR_EXCHANGE] = OP_GAP;
   check_counters("replace behind a claim");
 endtask
+
+// An abandoned gap fill with the expected 34 and a 36 above it has no effect
+// but an admin record: the expected number stays and the session stops, on
+// either direction. A message that repeats the gap fill's 34 is then in
+// sequence, so a D is rejected as stopped and a heartbeat is forwarded.
+task automatic test_abandoned_gap_fill();
+  localparam int SESSION = 5;
+  message_t m;
+  for (int dir = 0; dir < 2; dir++) begin
+    case_name = $sformatf("abandoned gap fill, direction %0d: ", dir);
+    m = message(dir_e'(dir), SESSION, MT_SEQ_RESET);
+    m.op.gap_fill = 1'b1;
+    m.num.new_seq = m.num.seq + 10;
+    m.num.status[NUM_NEW_SEQ] = good();
+    m.overflow = 1'b1;
+    send(m);
+    next_seq[dir][SESSION]--;
+    if (dir == DIR_CLIENT) send(order(SESSION, next_id("AG"), "ACC1", "FREE", 1, LOT, PRICE_ONE));
+    else send(message(DIR_EXCHANGE, SESSION, MT_HEARTBEAT));
+    wait_idle();
+    check(model.stopped[SESSION], "the session runs after the abandoned gap fill");
+    command(CMD_SESSION_READ, SESSION, '0, rsp);
+    write_session(SESSION, 3, next_seq[DIR_CLIENT][SESSION], next_seq[DIR_EXCHANGE][SESSION], 0,
+                  0);
+    release_all();
+  end
+  case_name = "";
+  send(order(SESSION, next_id("AG"), "ACC1", "FREE", 1, LOT, PRICE_ONE));
+  wait_idle();
+  check_counters("abandoned gap fill");
+endtask

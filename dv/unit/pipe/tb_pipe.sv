@@ -790,6 +790,8 @@ module tb_pipe
       test_reused_tag();
       $display("%0d: test_replace_behind_claim", cycle);
       test_replace_behind_claim();
+      $display("%0d: test_abandoned_gap_fill", cycle);
+      test_abandoned_gap_fill();
     end
 
     wait_idle();
