@@ -788,6 +788,10 @@ module tb_pipe
       run_tests();
       $display("%0d: test_reused_tag", cycle);
       test_reused_tag();
+      $display("%0d: test_replace_behind_claim", cycle);
+      test_replace_behind_claim();
+      $display("%0d: test_abandoned_gap_fill", cycle);
+      test_abandoned_gap_fill();
     end
 
     wait_idle();
