@@ -206,8 +206,9 @@ internal to the pipeline. An op that depends on an older op in flight takes
 the older op's result by forwarding at the stage where it needs it. Two
 exceptions remain: a report that names an order touched by two ops a few
 cycles ahead of it, or by an insert of a duplicate ClOrdID, is held at issue
-(see `Report spacing`_), and a G whose 41 names a ClOrdID that two D in flight both claim
-waits until they have decided.
+(see `Report spacing`_), and a G whose 41 names an insert in flight that
+follows another insert of the key, or an op that may end it, waits until
+that insert has decided.
 
 Stages
 ~~~~~~
@@ -443,11 +444,14 @@ A host read or end of an order entry keeps the five-cycle distance. Reports
 of one session arrive at least nine cycles apart, so in normal traffic these
 waits need a backlog at the exchange input.
 
-A G takes its target's account, instrument and side from the probe. When its
-41 names a key that a chain of two or more D with one ClOrdID claims in
-flight, it is not yet known which of them inserts, so the G waits at issue
-until the chain has decided. This needs a duplicate ClOrdID in flight and is
-listed among the known issues.
+A G takes its target's account, instrument and side from the probe. An
+insert issued within 14 cycles of another insert of its key, or of a report
+or host end that names the key by 11 or 41, may leave either of two entries,
+so the issue stage marks it, and a G whose 41 names a marked insert in flight
+waits at issue until that insert has decided. For example, with a 150=4 whose
+41 is K at t, a D that reuses K at t+1 and a G on K at t+5, the G targets the
+D's entry when the cancel ended K and the old entry otherwise. This needs a
+ClOrdID reused in flight and is listed among the known issues.
 
 Forwarding of exposure and tokens
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -510,7 +514,11 @@ A probe that finds its key only as the claim of an insert in flight also
 records that insert's tag. When the insert decides, the place it leaves the
 key in becomes the probe's matched place, because the op takes its place
 from the insert's record at L2 and would otherwise delete at a place the
-mover has since emptied or refilled. A
+mover has since emptied or refilled. A refused insert hands on its own
+matched place, which already holds the place left by the insert whose claim
+it found. With D1 and a duplicate D2 of K a cycle apart and a cancel of K
+that finds only D2's claim, D1's slot passes to D2 when D1 commits and to the
+cancel when D2 is refused a cycle later. A
 level-2 move is also dropped when an entry of the stash key's buckets
 changed between its two reads. A move that meets such a slot is tried again
 16 cycles later.

@@ -1275,3 +1275,24 @@ release. Each changed the design, so each was fixed and covered the same way.
      - low
      - The specification gives w7 as the FIX character, 0x31 and 0x33 buys.
      - pipeline unit test, ``test_position`` (host insert with side 3)
+   * - D1 and a duplicate D2 of an absent key K a cycle apart, and a 150=4 or
+       ORDER_END on K that finds only D2's claim. D1 commits and D2 is
+       refused, and the mover could move K before the end deletes at the
+       place that D2 hands on.
+     - high as reported
+     - None needed: D2's matched place is set from D1's place when D1
+       decides, a cycle before D2 hands it on, so the mover keeps off it.
+       A copy of the index without that hand-on fails the test at both
+       levels.
+     - pipeline unit test with ``-GSTASH_TESTS=1``,
+       ``test_move_behind_duplicate`` (levels 1 and 2, cancel and host end)
+   * - A 150=4 with 41=K at t, a D that reuses K on another account,
+       instrument and side at t+1, and a G on K at t+5. The G issued at
+       once and was checked and booked against the old entry after the
+       cancel had ended K and the D had inserted it.
+     - high
+     - The issue stage marks an insert issued within 14 cycles of another
+       insert of its key, or of a report or host end naming the key by 11
+       or 41, and a G waits while its 41 names a marked insert in flight.
+     - pipeline unit test, ``test_replace_behind_claim`` (fill and cancel
+       on 41 as enders, each taken or dropped as a PossDup)
