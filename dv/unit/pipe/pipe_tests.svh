@@ -938,8 +938,9 @@ task automatic test_forwarding();
   // An order ended and its ClOrdID used again at once, from either side of
   // the issue stage; a third key of the same bucket probes while the delete
   // and the insert of one slot are both in the window. The window is a ring,
-  // so the rounds shift where the pair sits until it straddles the wrap.
-  for (int offset = 0; offset < 48 || (wrapped_slot_cycles == 0 && offset < 240); offset++) begin
+  // so the rounds shift where the pair sits. From round 48 on, padding puts
+  // the delete in the ring's last place, so that the insert behind it wraps.
+  for (int offset = 0; offset < 51 || (wrapped_slot_cycles == 0 && offset < 63); offset++) begin
     id = next_id("RU");
     other = key_in_bucket(4, 0, bucket_of(4, 0, id), $sformatf("RV%0d_", offset));
     send(order(4, id, "ACC2", "FREE", 1, LOT, PRICE_ONE));
@@ -948,6 +949,19 @@ task automatic test_forwarding();
       send(order(5, padding[$], "ACC2", "FREE", 1, LOT, PRICE_ONE));
     end
     wait_idle();
+    // Each accepted padding order pushes one insert. A mover push or a
+    // padding order placed in the stash leaves the ring off its mark, so
+    // the padding is topped up a few times.
+    for (int attempt = 0; offset >= 48 && attempt < 4; attempt++) begin
+      int places;
+      places = (u_lookup.WINDOW - 1 - int'(u_lookup.u_order_index.tail_r)) % u_lookup.WINDOW;
+      if (places == 0) break;
+      repeat (places) begin
+        padding.push_back(next_id("RP"));
+        send(order(5, padding[$], "ACC2", "FREE", 1, LOT, PRICE_ONE));
+      end
+      wait_idle();
+    end
     fork
       send(report(4, id, "", "4", 0, 0, 0));
       begin
