@@ -383,7 +383,19 @@ module tb_pipe
     end
   end
 
-  // Issue monitor: the model takes ops and host commands in issue order
+  // Issue monitor: the model takes ops and host commands in issue order.
+  // It takes each cycle's issues one cycle late, after the moves pushed in
+  // that cycle. A move reads in an issue cycle left empty and pushes its
+  // window entries two cycles later, so the design orders it ahead of the
+  // ops issued in the cycle of its push and the cycle before.
+  typedef struct {
+    int dir;
+    message_t m;
+    longint issue_cycle;
+    logic [SESSIONS-1:0] session_kill;
+    logic [ACCOUNTS-1:0] account_kill;
+  } issued_op_t;
+
   int refusals_issued;
   longint ref_issue_max;
   expect_t expected_dec[2][$];
@@ -391,33 +403,14 @@ module tb_pipe
   bit [CMD_DATA_W-1:0] expected_care[$];
   host_cmd_t cmd_sent;
   int issued_count;
+  issued_op_t issued_ops[$];
+  bit issued_command;
+  host_cmd_t issued_command_data;
+  bit issued_release;
+  logic [SESSION_W-1:0] issued_release_session;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int dir = 0; dir < 2; dir++) begin
-        if (u_lookup.u_issue.queue_pop[dir]) begin
-          message_t m;
-          expect_t  result;
-          m = sent[dir].pop_front();
-          result = model.process(m.op, m.num, m.overflow, cycle, 64'(session_kill), account_kill,
-                                 m.ref_record);
-          expected_dec[dir].push_back(result);
-          issued_count++;
-          if (m.op.ref_wait) begin
-            refusals_issued++;
-            ref_issue_max = (cycle - m.sent_cycle > ref_issue_max) ? cycle - m.sent_cycle :
-                                                                     ref_issue_max;
-          end
-        end
-      end
-      if (u_lookup.u_issue.host_issue) begin
-        bit [CMD_DATA_W-1:0] care;
-        expected_rsp.push_back(model.command(cmd_sent, cycle, care));
-        expected_care.push_back(care);
-      end
-      if (release_valid) begin
-        model.stopped[release_session] = 1'b0;
-      end
       // Relocations are the mover's choice; the model follows them
       for (int push = 0; push < 2; push++) begin
         if (u_lookup.u_order_index.move_push_valid[push]) begin
@@ -427,6 +420,46 @@ module tb_pipe
                          u_lookup.u_order_index.move_push[push].slot);
         end
       end
+
+      // Last cycle's issues
+      while (issued_ops.size() != 0) begin
+        issued_op_t issued;
+        issued = issued_ops.pop_front();
+        expected_dec[issued.dir].push_back(model.process(
+            issued.m.op, issued.m.num, issued.m.overflow, issued.issue_cycle,
+            64'(issued.session_kill), issued.account_kill, issued.m.ref_record));
+      end
+      if (issued_command) begin
+        bit [CMD_DATA_W-1:0] care;
+        expected_rsp.push_back(model.command(issued_command_data, cycle - 1, care));
+        expected_care.push_back(care);
+      end
+      if (issued_release) begin
+        model.stopped[issued_release_session] = 1'b0;
+      end
+
+      // This cycle's issues
+      for (int dir = 0; dir < 2; dir++) begin
+        if (u_lookup.u_issue.queue_pop[dir]) begin
+          issued_op_t issued;
+          issued.dir = dir;
+          issued.m = sent[dir].pop_front();
+          issued.issue_cycle = cycle;
+          issued.session_kill = session_kill;
+          issued.account_kill = account_kill;
+          issued_ops.push_back(issued);
+          issued_count++;
+          if (issued.m.op.ref_wait) begin
+            refusals_issued++;
+            ref_issue_max = (cycle - issued.m.sent_cycle > ref_issue_max) ?
+                cycle - issued.m.sent_cycle : ref_issue_max;
+          end
+        end
+      end
+      issued_command = u_lookup.u_issue.host_issue;
+      issued_command_data = cmd_sent;
+      issued_release = release_valid;
+      issued_release_session = release_session;
     end
   end
 
@@ -609,6 +642,9 @@ module tb_pipe
       for (int s = 0; s < SESSIONS; s++) next_seq[dir][s] = 1;
     end
     credit_due.delete();
+    issued_ops.delete();
+    issued_command = 1'b0;
+    issued_release = 1'b0;
     expected_rsp.delete();
     expected_care.delete();
     for (int c = 0; c < COUNTERS; c++) dut_counters[c] = 0;
@@ -624,7 +660,8 @@ module tb_pipe
       @(negedge clk);
       if (send_queue[0].size() == 0 && send_queue[1].size() == 0 && sent[0].size() == 0 &&
           sent[1].size() == 0 && expected_dec[0].size() == 0 && expected_dec[1].size() == 0 &&
-          num_due[0].size() == 0 && num_due[1].size() == 0 && ref_due.size() == 0) begin
+          num_due[0].size() == 0 && num_due[1].size() == 0 && ref_due.size() == 0 &&
+          issued_ops.size() == 0) begin
         quiet++;
       end else begin
         quiet = 0;
@@ -766,6 +803,8 @@ module tb_pipe
     latency_count = 0;
     jitter_on = 1'b0;
     issued_count = 0;
+    issued_command = 1'b0;
+    issued_release = 1'b0;
     shared_slot_cycles = 0;
     wrapped_slot_cycles = 0;
     moves_in_traffic = 0;
