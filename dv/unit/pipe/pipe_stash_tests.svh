@@ -512,6 +512,85 @@ task automatic test_move_behind_delete();
   gap[DIR_EXCHANGE] = OP_GAP;
 endtask
 
+// An insert issued in the cycle of a move's window entries or in the cycle
+// before probes after the move. Way-0 bucket A and way-1 bucket B hold N1 to
+// N4, and S waits in the stash. A cancel of N1 lets the mover take S into
+// N1's slot, and the D of a key K of buckets A and B follows the cancel by a
+// delay that the rounds sweep. A K that issues before the move's read takes
+// N1's slot and keeps S in the stash. A K that issues right behind the read
+// finds the group full again and goes to the stash. The stash inserts and
+// the reads of S and K check the model's order of the two.
+longint late_issue;
+longint late_push;
+string late_key;
+
+task automatic watch_late_key();
+  late_issue = 0;
+  late_push  = 0;
+  while (late_key != "") begin
+    @(negedge clk);
+    if (u_lookup.u_issue.queue_pop[DIR_CLIENT] && sent[DIR_CLIENT].size() != 0 &&
+        sent[DIR_CLIENT][0].op.cl_ord_id == text20(late_key)) begin
+      late_issue = cycle;
+    end
+    if (u_lookup.u_order_index.move_push_valid != '0) late_push = cycle;
+  end
+endtask
+
+task automatic test_insert_behind_move();
+  localparam int SESSION = 4;
+  localparam int BUCKET_A = 400;
+  localparam int BUCKET_B = 410;
+  string group[$];
+  string stash_key;
+  int behind;
+  gap[DIR_CLIENT] = 1;
+  gap[DIR_EXCHANGE] = 1;
+  for (int k = 1; k <= 4; k++) begin
+    group.push_back(key_at(SESSION, $sformatf("N%0d", k), BUCKET_A, BUCKET_B));
+  end
+  stash_key = key_at(SESSION, "S", BUCKET_A, BUCKET_B);
+  behind = 0;
+  for (int delay = 0; delay < 24; delay++) begin
+    case_name = $sformatf("insert behind a move, delay %0d: ", delay);
+    foreach (group[k]) begin
+      send(order(SESSION, group[k], "ACC4", "FREE", 1, LOT, PRICE_ONE));
+      wait_idle();
+    end
+    send(order(SESSION, stash_key, "ACC4", "FREE", 1, LOT, PRICE_ONE));
+    wait_idle();
+    repeat (100) @(negedge clk);
+    check(open_in_model(SESSION, stash_key) && model.book[order_key(SESSION, stash_key)].in_stash,
+          "the stash key left the stash with no room");
+    late_key = key_at(SESSION, $sformatf("K%0d", delay), BUCKET_A, BUCKET_B);
+    fork
+      watch_late_key();
+    join_none
+    fork
+      send(report(SESSION, group[0], "", "4", 0, 0, 0));
+      begin
+        repeat (delay) @(negedge clk);
+        send(order(SESSION, late_key, "ACC4", "FREE", 1, LOT, PRICE_ONE));
+      end
+    join
+    wait_idle();
+    repeat (100) @(negedge clk);
+    if (late_issue != 0 && late_push - late_issue inside {0, 1}) behind++;
+    read_order(SESSION, stash_key);
+    read_order(SESSION, late_key);
+    late_key = "";
+    cancel_all();
+    repeat (100) @(negedge clk);
+    check(model.book.size() == 0, "orders left open");
+    check_counters("end of round");
+  end
+  case_name = "";
+  check(behind > 0, "insert behind a move: no D issued in the cycle of a move or the one before");
+  $display("inserts issued in the cycle of a move or the one before: %0d of 24 rounds", behind);
+  gap[DIR_CLIENT] = OP_GAP;
+  gap[DIR_EXCHANGE] = OP_GAP;
+endtask
+
 task automatic run_stash_tests();
   $display("%0d: test_init", cycle);
   test_init();
@@ -527,5 +606,7 @@ task automatic run_stash_tests();
   test_table_full_races();
   $display("%0d: test_move_behind_delete", cycle);
   test_move_behind_delete();
+  $display("%0d: test_insert_behind_move", cycle);
+  test_insert_behind_move();
 endtask
 
