@@ -424,10 +424,11 @@ module tb_pipe
       // Last cycle's issues
       while (issued_ops.size() != 0) begin
         issued_op_t issued;
+        expect_t result;
         issued = issued_ops.pop_front();
-        expected_dec[issued.dir].push_back(model.process(
-            issued.m.op, issued.m.num, issued.m.overflow, issued.issue_cycle,
-            64'(issued.session_kill), issued.account_kill, issued.m.ref_record));
+        result = model.process(issued.m.op, issued.m.num, issued.m.overflow, issued.issue_cycle,
+                               64'(issued.session_kill), issued.account_kill, issued.m.ref_record);
+        expected_dec[issued.dir].push_back(result);
       end
       if (issued_command) begin
         bit [CMD_DATA_W-1:0] care;
