@@ -255,10 +255,15 @@ class alb_model;
 
   // Exposure bookkeeping
 
+  // Buy and Buy minus; every other side is a sell
+  function bit is_buy(byte side);
+    return side == "1" || side == "3";
+  endfunction
+
   function void add_open(alb_order order, s192_t sign);
     if (!open_buy.exists(order.instrument)) open_buy[order.instrument] = 0;
     if (!open_sell.exists(order.instrument)) open_sell[order.instrument] = 0;
-    if (order.side == "1") open_buy[order.instrument] += sign * order.quantity;
+    if (is_buy(order.side)) open_buy[order.instrument] += sign * order.quantity;
     else open_sell[order.instrument] += sign * order.quantity;
     open_notional[order.account] += sign * order.reservation;
   endfunction
@@ -654,6 +659,7 @@ class alb_model;
 
     if (!seq_number.bad && seq_number.value == expected_in[d][s]) begin
       expected_in[d][s]++;
+      if (msg_type == "4") gap_fill(m, seq_number);
     end else if (!seq_number.bad && seq_number.value < expected_in[d][s] && m.value(
             43
         ) == "Y") begin
@@ -675,6 +681,17 @@ class alb_model;
 
     if (d == DIR_CLIENT) process_client(m, msg_type, issue_cycle);
     else process_exchange(m, msg_type);
+  endfunction
+
+  // A gap fill with the expected 34 moves the number to its NewSeqNo. A 36 that is missing,
+  // repeated, bad or not above the 34 leaves the number one past the 34.
+  function void gap_fill(alb_rx_msg m, num_t seq_number);
+    num_t new_seq = number(m, 36, NUM_INT);
+    if (new_seq.present && !new_seq.bad && m.count(36) == 1 && new_seq.value > seq_number.value)
+    begin
+      hit("gap fill to its 36");
+      expected_in[m.dir][m.session] = new_seq.value;
+    end else hit("gap fill without a usable 36");
   endfunction
 
   // A message that the hold buffer gave up storing has one outcome, from its fields alone
@@ -761,7 +778,8 @@ class alb_model;
       if (m.has(41)) target = find_order(s, m.value(41));
       account = target != null ? target.account : -1;
       instrument_index = target != null ? target.instrument : -1;
-      side = target != null ? target.side : 0;
+      // The new entry reads side 1 or 2 by its target's side
+      side = target == null ? 0 : (is_buy(target.side) ? "1" : "2");
     end else begin
       account = find_slot(HT_ACCOUNT, m.value(1));
       instrument_index = find_slot(HT_SYMBOL, m.value(55));
@@ -793,7 +811,7 @@ class alb_model;
             entry.reference_price
         )) * entry.band)
       return RSN_COLLAR;
-    if (side == "1") begin
+    if (is_buy(side)) begin
       if (net(
               instrument_index
           ) + buy_open(
@@ -892,7 +910,7 @@ class alb_model;
       s192_t last_price = number(m, 31, NUM_PRICE).value;
       int index = order.instrument;
       if (!net_position.exists(index)) net_position[index] = 0;
-      net_position[index] += order.side == "1" ? last_quantity : -last_quantity;
+      net_position[index] += is_buy(order.side) ? last_quantity : -last_quantity;
       filled_notional[order.account] += notional(
           last_price, last_quantity, instrument(index).multiplier
       );
