@@ -141,12 +141,15 @@ module alb_hold_sched_open
   logic [LINE_INDEX_W-1:0] buf_line_index_r;
   logic [MSG_LEN_W-1:0] buf_bytes;
   logic [MSG_LEN_W-1:0] buf_remaining;
+  logic [MSG_LEN_W-1:0] buf_remaining_r;
   logic [CTX_W-1:0] buf_session;
   logic [CTX_W-1:0] new_session;
   logic target_valid;
   logic [CTX_W-1:0] target;
   logic read_want;
+  logic read_early;
   logic read_go;
+  logic read_opening;
   logic cut_line_r;
   logic [$bits(edit_marks_t)+WMARK_W+TIME_W+1:0] unused_desc_bits;
 
@@ -396,16 +399,23 @@ module alb_hold_sched_open
   // buffered line is used, so the target stays open while its read waits.
   // A read of the session whose line was taken a cycle ago comes before
   // that line's context update, so it takes the next line's address from
-  // the update.
+  // the update. A message picked from an idle buffer reads its second line
+  // at once, from the offer, so that the line is there when its first
+  // quantum ends.
   assign read_want = target_valid && !rd_req_r && !i_cut_load
       && ((buf_state_r == BUF_EMPTY) || buf_taken || buf_drop);
+  assign read_early = i_open_new && !i_cut && !tree_urgent && !rd_req_r
+      && (buf_state_r == BUF_EMPTY);
   assign read_go = rd_req_r && i_rd_grant;
   assign o_rd_req = rd_req_r;
   assign link_forward = cons_valid_r && !cons_finish_r && (cons_session_r == target_r);
+  assign read_opening = pend_valid_r && !pend_cut_r && (pend_session_r == target_r);
 
   always_comb begin
     o_rd_line = {open_page_r[target_r], open_line_bit_r[target_r]};
-    if (link_forward) begin
+    if (read_opening) begin
+      o_rd_line = {pend_first_r, 1'b1};
+    end else if (link_forward) begin
       o_rd_line = {
         open_line_bit_r[target_r] ? i_link_next : open_page_r[target_r], !open_line_bit_r[target_r]
       };
@@ -418,7 +428,11 @@ module alb_hold_sched_open
       target_r      <= '0;
       last_served_r <= '0;
     end else begin
-      if (read_want) begin
+      if (read_early) begin
+        rd_req_r      <= 1'b1;
+        target_r      <= new_session;
+        last_served_r <= new_session;
+      end else if (read_want) begin
         rd_req_r      <= 1'b1;
         target_r      <= target;
         last_served_r <= target;
@@ -458,10 +472,11 @@ module alb_hold_sched_open
       case (buf_state_r)
         BUF_EMPTY: begin
           if (read_go) begin
-            buf_state_r   <= BUF_PENDING;
+            buf_state_r <= BUF_PENDING;
             buf_session_r <= target_r;
-            buf_beat_r    <= link_forward ? '0 : open_beat_r[target_r];
-            buf_line_index_r <= open_line_r[target_r] + LINE_INDEX_W'(link_forward);
+            buf_beat_r <= (link_forward || read_opening) ? '0 : open_beat_r[target_r];
+            buf_line_index_r <= read_opening ? LINE_INDEX_W'(1) :
+                open_line_r[target_r] + LINE_INDEX_W'(link_forward);
           end
         end
         BUF_PENDING: begin
@@ -478,11 +493,15 @@ module alb_hold_sched_open
     end
   end
 
+  // The bytes left are registered with the line, which keeps the context
+  // lookup off the pick
   always_ff @(posedge i_clk) begin
     if (i_cut_load) begin
-      buf_line_r <= i_new_line;
+      buf_line_r      <= i_new_line;
+      buf_remaining_r <= i_new_desc.length - MSG_LEN_W'(KEEP_W);
     end else if (buf_state_r == BUF_PENDING) begin
-      buf_line_r <= i_rd_data;
+      buf_line_r      <= i_rd_data;
+      buf_remaining_r <= buf_remaining;
     end
   end
 
@@ -538,7 +557,7 @@ module alb_hold_sched_open
   assign o_buf_session = buf_session_r;
   assign o_buf_line = buf_line_r;
   assign o_buf_beat = buf_beat_r;
-  assign o_buf_remaining = buf_remaining;
+  assign o_buf_remaining = buf_remaining_r;
   assign o_buf_last = buf_last_r;
   assign o_buf_urgent = buf_urgent_r;
   assign o_buf_grow = buf_grow_r;
@@ -551,7 +570,8 @@ module alb_hold_sched_open
 
 `ifndef SYNTHESIS
   a_read_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_req_r |-> open_r[target_r])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_req_r |-> (open_r[target_r] || read_opening))
   else $error("alb_hold_sched_open: line read for session %0d with nothing open", target_r);
   a_free_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -562,6 +582,10 @@ module alb_hold_sched_open
     (buf_state_r != BUF_EMPTY)
         |-> (open_r[buf_session_r] || (pend_valid_r && pend_session_r == buf_session_r)))
   else $error("alb_hold_sched_open: buffered line of session %0d with nothing open", buf_session_r);
+  a_buffer_remaining :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (buf_state_r == BUF_FULL) |-> (buf_remaining_r == buf_remaining))
+  else $error("alb_hold_sched_open: bytes left of the buffered line of session %0d", buf_session_r);
   a_buffer_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (buf_state_r == BUF_FULL) |-> (buf_last_r == (buf_remaining <= buf_bytes)))
