@@ -104,6 +104,7 @@ module alb_hold_sched
   logic out_valid_r;
   edit_beat_t out_r;
   logic stalled_r;
+  logic cut_owed_r;
 
   logic [SESSIONS-1:0] busy;
   logic can_load;
@@ -120,6 +121,8 @@ module alb_hold_sched
   logic cur_valid;
   logic emit;
   logic beat_last;
+  logic tail_hold;
+  logic tail_wait;
   logic quantum_end;
   edit_beat_t beat;
   edit_beat_t cut_beat;
@@ -169,6 +172,7 @@ module alb_hold_sched
   logic own_late;
   logic patch_needed;
   logic seg_patch;
+  logic cut_ask;
   logic cut_want;
   logic cut_now;
   logic cut_load;
@@ -290,8 +294,12 @@ module alb_hold_sched
   // one when a run waits for its next line. The first beat then goes in this
   // cycle, and the beat now in the output register ends its segment. A
   // stalled beat is never changed, so a cut that would have to change one
-  // waits a cycle. The last quantum of a message no longer counts as busy,
-  // so its session's next message must not cut into it.
+  // waits a cycle. A beat that has already left without tlast cannot be
+  // changed either, so while the rest of its quantum waits the cut waits
+  // too. A stalled beat that took tlast for a cut keeps the cut wanted, also
+  // when the new message has meanwhile passed its deadline. The last
+  // quantum of a message no longer counts as busy, so its session's next
+  // message must not cut into it.
   always_comb begin
     quantum_grow = seg_grow_r;
     if (q_active_r) begin
@@ -330,10 +338,12 @@ module alb_hold_sched
   assign new_late = new_slack[TIME_W-1] || ({1'b0, new_slack} < wait_cycles);
   assign own_late = !run_valid_r && !own_slack[TIME_W-1] && ({1'b0, own_slack} < wait_cycles);
   assign patch_needed = out_valid_r && !out_r.seg_end;
-  assign cut_want = INTERLEAVE && i_new_valid && (i_new_desc.length > MSG_LEN_W'(KEEP_W))
-      && (q_active_r || run_valid_r) && ((new_late && !new_slack[TIME_W-1]) || own_late)
+  assign cut_ask = INTERLEAVE && i_new_valid && (i_new_desc.length > MSG_LEN_W'(KEEP_W))
+      && (q_active_r || run_valid_r)
+      && ((new_late && !new_slack[TIME_W-1]) || own_late || cut_owed_r)
       && !(patch_needed && stalled_r)
       && !(q_active_r && CTX_W'(q_r.session) == new_session) && (new_grow[0] == '0);
+  assign cut_want = cut_ask && !(q_active_r && !out_valid_r && !out_r.seg_end);
   assign cut_now = cut_want && can_load;
   assign seg_patch = cut_want && patch_needed;
 
@@ -370,7 +380,15 @@ module alb_hold_sched
     end
   end
 
-  assign emit = can_load && !cut_now && cur_valid && (!cur.host || i_src_valid);
+  // The last beat of a quantum waits while nothing is picked after it, so
+  // that its segment ends only where the output switches sessions. The
+  // message's next line may not have been read yet, and the port would idle
+  // anyway. The test reads the quantum register alone, to keep it off the
+  // pick path.
+  assign tail_hold = INTERLEAVE && q_active_r && (q_r.index == BEAT_W'(BEATS_PER_LINE - 1))
+      && (q_r.host ? !i_src.last : (q_r.remaining > MSG_LEN_W'(KEEP_W))) && (pick == PICK_NONE);
+  assign tail_wait = tail_hold && !cut_ask;
+  assign emit = can_load && !cut_now && cur_valid && (!cur.host || i_src_valid) && !tail_wait;
   assign beat_last = beat.last;
   assign quantum_end = emit && (beat_last || (cur.index == BEAT_W'(BEATS_PER_LINE - 1)));
   assign seg_ends = emit && (beat_last || (INTERLEAVE && quantum_end
@@ -579,10 +597,12 @@ module alb_hold_sched
       out_valid_r <= 1'b0;
       out_r       <= '0;
       stalled_r   <= 1'b0;
+      cut_owed_r  <= 1'b0;
     end else begin
       stalled_r <= out_valid_r && !i_ready;
       if (can_load) begin
         out_valid_r <= emit || cut_now;
+        cut_owed_r  <= 1'b0;
         if (cut_now) begin
           out_r <= cut_beat;
         end else if (emit) begin
@@ -591,6 +611,7 @@ module alb_hold_sched
         end
       end else if (cut_want) begin
         out_r.seg_end <= 1'b1;
+        cut_owed_r    <= 1'b1;
       end
     end
   end
