@@ -541,6 +541,7 @@ module tb_hold_env
   int rx_index[SESSIONS];
   int rx_prev_session;
   bit rx_prev_boundary;
+  bit rx_prev_split;
   int rx_open;
   int rx_run;
   logic [DATA_W-1:0] expect_data;
@@ -550,6 +551,7 @@ module tb_hold_env
       for (int s = 0; s < SESSIONS; s++) rx_id[s] = -1;
       rx_prev_session = -1;
       rx_prev_boundary = 1'b1;
+      rx_prev_split = 1'b0;
       rx_open = 0;
       rx_run = 0;
     end else if (fwd_valid && fwd_ready) begin
@@ -563,6 +565,11 @@ module tb_hold_env
         check(CLIENT || rx_open == 0, "messages interleaved toward the merger");
         rx_run = 0;
       end
+
+      // A segment ends inside a message only where another session follows,
+      // or as the lone first beat of a cut-in
+      check(!rx_prev_split || s != rx_prev_session, $sformatf(
+            "segment of session %0d ends inside a message and the session goes on", s));
       rx_run++;
       if (fwd.first) begin
         check(rx_id[s] < 0, $sformatf("session %0d starts a message inside another", s));
@@ -630,6 +637,7 @@ module tb_hold_env
             "quantum longer than four beats");
       rx_prev_session  = s;
       rx_prev_boundary = fwd.seg_end || fwd.last;
+      rx_prev_split    = fwd.seg_end && !fwd.last && !(fwd.first && rx_run == 1);
     end
   end
 
