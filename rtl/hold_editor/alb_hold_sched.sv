@@ -96,6 +96,18 @@ module alb_hold_sched
   logic [CTX_W-1:0] run_session_r;
   logic run_start;
   logic run_end;
+  logic run_new;
+
+  // Session whose message just ended, with the deadline of its next one
+  logic handover_valid_r;
+  logic [CTX_W-1:0] handover_session_r;
+  logic [TIME_W-1:0] handover_due_r;
+  logic [TIME_W-1:0] handover_gap;
+  logic handover_first;
+  logic [TIME_W-1:0] handover_wait;
+  logic handover_late;
+  logic deferred_valid_r;
+  logic [CTX_W-1:0] deferred_session_r;
 
 
   // Quantum in progress and output register
@@ -236,15 +248,21 @@ module alb_hold_sched
   assign host_ok = INTERLEAVE && host_open_r && !host_ending;
   assign open_line_ok = buf_full && (free_slot_ok || !buf_last);
 
-  // While a run is on, only its own lines are picked, and a new message
-  // waits for its cut-in
+  // While a run is on, only its own lines are picked, after the rest of a
+  // quantum that its cut-in set aside, and a new message waits for its
+  // cut-in
   always_comb begin
     pick = PICK_NONE;
     if (INTERLEAVE) begin
       if (run_valid_r) begin
-        if (open_line_ok && buf_session == run_session_r) pick = PICK_OPEN_LINE;
+        if (cut_line && open_line_ok) pick = PICK_OPEN_LINE;
+        else if (held_valid_r) pick = PICK_HELD;
+        else if (open_line_ok && buf_session == run_session_r) pick = PICK_OPEN_LINE;
       end else if (cut_line && open_line_ok) pick = PICK_OPEN_LINE;
       else if (held_valid_r) pick = PICK_HELD;
+      else if (open_line_ok && deferred_valid_r && !handover_valid_r
+          && buf_session == deferred_session_r)
+        pick = PICK_OPEN_LINE;
       else if (new_ok) pick = PICK_NEW_LINE;
       else if (open_line_ok && buf_urgent) pick = PICK_OPEN_LINE;
       else if (host_new_ok) pick = PICK_NEW_HOST;
@@ -299,7 +317,8 @@ module alb_hold_sched
   // too. A stalled beat that took tlast for a cut keeps the cut wanted, also
   // when the new message has meanwhile passed its deadline. The last
   // quantum of a message no longer counts as busy, so its session's next
-  // message must not cut into it.
+  // message must not cut into it. Nor does a cut set aside a message whose
+  // first beat has not left yet, because that one was picked by deadline.
   always_comb begin
     quantum_grow = seg_grow_r;
     if (q_active_r) begin
@@ -342,7 +361,8 @@ module alb_hold_sched
       && (q_active_r || run_valid_r)
       && ((new_late && !new_slack[TIME_W-1]) || own_late || cut_owed_r)
       && !(patch_needed && stalled_r)
-      && !(q_active_r && CTX_W'(q_r.session) == new_session) && (new_grow[0] == '0);
+      && !(q_active_r && (CTX_W'(q_r.session) == new_session || q_r.first))
+      && (new_grow[0] == '0);
   assign cut_want = cut_ask && !(q_active_r && !out_valid_r && !out_r.seg_end);
   assign cut_now = cut_want && can_load;
   assign seg_patch = cut_want && patch_needed;
@@ -405,9 +425,10 @@ module alb_hold_sched
   // urgent buffered line, starts one when none is on, and it ends with the
   // message's last line
   assign run_start = INTERLEAVE && !run_valid_r
-      && ((cut_now && i_new_has_follower)
-      || (choosing && (pick == PICK_NEW_LINE) && new_continues && i_new_has_follower)
-      || (choosing && (pick == PICK_OPEN_LINE) && buf_urgent && !open_finishes));
+      && ((cut_now && run_new)
+      || (choosing && (pick == PICK_NEW_LINE) && new_continues && run_new)
+      || (choosing && (pick == PICK_OPEN_LINE) && buf_urgent && !open_finishes
+      && !handover_late));
   assign run_end = run_valid_r && ((choosing && (pick == PICK_OPEN_LINE) && open_finishes)
       || !busy[run_session_r]);
 
@@ -421,6 +442,48 @@ module alb_hold_sched
         run_valid_r   <= 1'b1;
         run_session_r <= (cut_now || pick == PICK_NEW_LINE) ? new_session : buf_session;
       end
+    end
+  end
+
+  // Hand-over. When a message ends, its session's next message is offered
+  // only some cycles later, once the session is free. A new message of
+  // another session picked meanwhile starts no run if that next message is
+  // due first, and an open message starts none once it is past due, so that
+  // it gets the next quantum rather than waiting for the whole run. The
+  // message denied its run goes first among open and new messages when the
+  // hand-over is done, and starts its run then.
+  assign handover_gap = handover_due_r - i_new_desc.deadline;
+  assign handover_first = handover_valid_r && handover_gap[TIME_W-1];
+  assign handover_wait = handover_due_r - i_now;
+  assign handover_late = handover_valid_r && handover_wait[TIME_W-1];
+  assign run_new = i_new_has_follower && !handover_first;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      handover_valid_r   <= 1'b0;
+      handover_session_r <= '0;
+      handover_due_r     <= '0;
+    end else if (choosing && open_finishes && i_follow_valid[buf_session]) begin
+      handover_valid_r   <= 1'b1;
+      handover_session_r <= buf_session;
+      handover_due_r     <= i_follow_deadline[buf_session];
+    end else if (!i_follow_valid[handover_session_r]
+        || (o_new_ready && new_session == handover_session_r)) begin
+      handover_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deferred_valid_r   <= 1'b0;
+      deferred_session_r <= '0;
+    end else if ((cut_now || (choosing && pick == PICK_NEW_LINE && new_continues))
+        && i_new_has_follower && handover_first) begin
+      deferred_valid_r   <= 1'b1;
+      deferred_session_r <= new_session;
+    end else if ((run_start && pick == PICK_OPEN_LINE && buf_session == deferred_session_r)
+        || !busy[deferred_session_r]) begin
+      deferred_valid_r <= 1'b0;
     end
   end
 
@@ -451,7 +514,7 @@ module alb_hold_sched
 
   // Open messages, keys and the line buffer. A cut-in leaves the rest of its
   // first line in the buffer unless a run of another session holds it.
-  assign cut_load = cut_now && (!run_valid_r || run_start);
+  assign cut_load = cut_now && !run_valid_r;
 
   alb_hold_sched_open #(
       .SESSIONS(SESSIONS)
@@ -500,13 +563,11 @@ module alb_hold_sched
   );
 
   // A cut-in puts the line quantum it cut aside, so the rest of its first
-  // line, or the run that it starts, follows its first beat at once. The
-  // quantum resumes after that line, or when the run ends, and its session
-  // counts as busy until then, because its last line may have closed the
-  // session's context already. A cut into a run's own quantum does not hold
-  // it.
-  assign cut_hold = cut_now && q_active_r && !q_r.host && !held_valid_r
-      && (!run_valid_r || run_start);
+  // line follows its first beat at once. The quantum resumes after that
+  // line, also when the cut started a run, and its session counts as busy
+  // until then, because its last line may have closed the session's context
+  // already. A cut into a run's own quantum does not hold it.
+  assign cut_hold = cut_now && !run_valid_r && q_active_r && !q_r.host && !held_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
