@@ -108,11 +108,6 @@ module alb_hold_sched
   logic handover_late;
   logic deferred_valid_r;
   logic [CTX_W-1:0] deferred_session_r;
-  logic deferred_hand_r;
-  logic [CTX_W-1:0] deferred_for_r;
-  logic defer;
-  logic deferred_waits;
-  logic deferred_other;
 
 
   // Quantum in progress and output register
@@ -265,7 +260,7 @@ module alb_hold_sched
         else if (open_line_ok && buf_session == run_session_r) pick = PICK_OPEN_LINE;
       end else if (cut_line && open_line_ok) pick = PICK_OPEN_LINE;
       else if (held_valid_r) pick = PICK_HELD;
-      else if (open_line_ok && deferred_valid_r && !deferred_waits
+      else if (open_line_ok && deferred_valid_r && !handover_valid_r
           && buf_session == deferred_session_r)
         pick = PICK_OPEN_LINE;
       else if (new_ok) pick = PICK_NEW_LINE;
@@ -433,7 +428,7 @@ module alb_hold_sched
       && ((cut_now && run_new)
       || (choosing && (pick == PICK_NEW_LINE) && new_continues && run_new)
       || (choosing && (pick == PICK_OPEN_LINE) && buf_urgent && !open_finishes
-      && !handover_late && !deferred_other));
+      && !handover_late));
   assign run_end = run_valid_r && ((choosing && (pick == PICK_OPEN_LINE) && open_finishes)
       || !busy[run_session_r]);
 
@@ -455,18 +450,13 @@ module alb_hold_sched
   // another session picked meanwhile starts no run if that next message is
   // due first, and an open message starts none once it is past due, so that
   // it gets the next quantum rather than waiting for the whole run. The
-  // message denied its run goes first among open and new messages when its
-  // hand-over is done, and starts its run then. So does a message that cut
-  // into a run, when that run ends. Until it does, no other message starts
-  // one.
+  // message denied its run goes first among open and new messages when the
+  // hand-over is done, and starts its run then.
   assign handover_gap = handover_due_r - i_new_desc.deadline;
   assign handover_first = handover_valid_r && handover_gap[TIME_W-1];
   assign handover_wait = handover_due_r - i_now;
   assign handover_late = handover_valid_r && handover_wait[TIME_W-1];
-  assign deferred_waits = deferred_hand_r && handover_valid_r
-      && handover_session_r == deferred_for_r;
-  assign deferred_other = deferred_valid_r && buf_session != deferred_session_r;
-  assign run_new = i_new_has_follower && !handover_first && !deferred_valid_r;
+  assign run_new = i_new_has_follower && !handover_first;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -483,21 +473,14 @@ module alb_hold_sched
     end
   end
 
-  assign defer = i_new_has_follower && !deferred_valid_r
-      && ((cut_now && (run_valid_r || handover_first))
-      || (choosing && pick == PICK_NEW_LINE && new_continues && handover_first));
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       deferred_valid_r   <= 1'b0;
       deferred_session_r <= '0;
-      deferred_hand_r    <= 1'b0;
-      deferred_for_r     <= '0;
-    end else if (defer) begin
+    end else if ((cut_now || (choosing && pick == PICK_NEW_LINE && new_continues))
+        && i_new_has_follower && handover_first) begin
       deferred_valid_r   <= 1'b1;
       deferred_session_r <= new_session;
-      deferred_hand_r    <= handover_first;
-      deferred_for_r     <= handover_session_r;
     end else if ((run_start && pick == PICK_OPEN_LINE && buf_session == deferred_session_r)
         || !busy[deferred_session_r]) begin
       deferred_valid_r <= 1'b0;
