@@ -2,9 +2,9 @@
 // decided op leaves an event (insert, update or end of an order index) that
 // we keep for the life of a younger op, and every op that claimed a key
 // leaves, by tag, whether the key is present after it, at which index and in
-// which place. A probe result is resolved at R2 (price), R6 (entry) and L2
-// (presence and place) by starting from the probe and the table read and
-// applying newer events.
+// which place. A probe result is resolved at R2 (price and multiplier), R6
+// (entry) and L2 (presence and place) by starting from the probe and the
+// table read and applying newer events.
 module alb_order_forward
   import alb_ptr_pkg::*;
 #(
@@ -26,14 +26,18 @@ module alb_order_forward
     input logic                                                i_w_write,
     input logic         [ORDER_INDEX_W-1:0]                    i_w_write_index,
     input order_entry_t                                        i_w_entry,
+    input logic         [       MULT_W-1:0]                    i_w_multiplier,
     input logic         [              1:0]                    i_w_del,
     input logic         [              1:0][ORDER_INDEX_W-1:0] i_w_del_index,
 
-    // R2: entries of 11 and 41 for the leaves notional
-    input  order_probe_t [1:0] i_r2_probe,
-    input  order_entry_t [1:0] i_r2_table,
-    input  logic         [1:0] i_r2_owner_live,
-    output order_entry_t [1:0] o_r2_entry,
+    // R2: entries of 11 and 41 and their multipliers for the notionals
+    input  order_probe_t [1:0]                    i_r2_probe,
+    input  order_entry_t [1:0]                    i_r2_table,
+    input  logic         [1:0]                    i_r2_owner_live,
+    input  logic         [1:0][INSTR_INDEX_W-1:0] i_r2_instrument,
+    input  logic         [1:0][       MULT_W-1:0] i_r2_multiplier,
+    output order_entry_t [1:0]                    o_r2_entry,
+    output logic         [1:0][       MULT_W-1:0] o_r2_multiplier,
 
     // R6: entries, presence and indices for the report update
     input  order_probe_t [1:0]                    i_r6_probe,
@@ -60,6 +64,7 @@ module alb_order_forward
   localparam int unsigned VIEW_R2 = 4;
   localparam int unsigned VIEW_R6 = 8;
   localparam int unsigned ENTRY_HISTORY = VIEW_R6;
+  localparam int unsigned MULTIPLIER_HISTORY = VIEW_R2;
 
   typedef struct packed {
     logic insert;
@@ -74,12 +79,15 @@ module alb_order_forward
     logic [ORDER_INDEX_W-1:0] index;
     order_loc_t loc;
     order_entry_t entry;
+    logic lent;
+    logic [MULT_W-1:0] multiplier;
   } resolved_t;
 
   // Event of the op at W, and the ones before it
   event_t now_event;
   event_t [HISTORY-1:0] event_r;
   order_entry_t [ENTRY_HISTORY-1:0] entry_r;
+  logic [MULTIPLIER_HISTORY-1:0][MULT_W-1:0] multiplier_r;
 
   always_comb begin
     now_event = '0;
@@ -94,9 +102,11 @@ module alb_order_forward
     if (!i_rst_n) begin
       event_r <= '0;
       entry_r <= '0;
+      multiplier_r <= '0;
     end else begin
       event_r <= {event_r[HISTORY-2:0], now_event};
       entry_r <= {entry_r[ENTRY_HISTORY-2:0], i_w_entry};
+      multiplier_r <= {multiplier_r[MULTIPLIER_HISTORY-2:0], i_w_multiplier};
     end
   end
 
@@ -166,6 +176,10 @@ module alb_order_forward
       if (back < int'(view) && result.present) begin
         if ((event_r[back].insert || event_r[back].write) && event_r[back].index == result.index) begin
           if (back < ENTRY_HISTORY) result.entry = entry_r[back];
+          if (event_r[back].insert && back < MULTIPLIER_HISTORY) begin
+            result.lent = 1'b1;
+            result.multiplier = multiplier_r[back];
+          end
         end
         for (int del = 0; del < 2; del++) begin
           if (event_r[back].del[del] && event_r[back].del_index[del] == result.index) begin
@@ -177,6 +191,10 @@ module alb_order_forward
     if (result.present) begin
       if ((now_event.insert || now_event.write) && now_event.index == result.index) begin
         result.entry = i_w_entry;
+        if (now_event.insert) begin
+          result.lent = 1'b1;
+          result.multiplier = i_w_multiplier;
+        end
       end
       for (int del = 0; del < 2; del++) begin
         if (now_event.del[del] && now_event.del_index[del] == result.index) result.present = 1'b0;
@@ -224,11 +242,19 @@ module alb_order_forward
         1'b0
       );
       o_r2_entry[key] = r2_resolved[key].entry;
+      // The multiplier read with the probe is the instrument's current one.
+      // An entry that an insert in flight put on another instrument takes the
+      // multiplier that the insert read, because the probe saw the old entry
+      // of the key or another claim on it.
+      o_r2_multiplier[key] = i_r2_multiplier[key];
+      if (r2_resolved[key].lent && r2_resolved[key].entry.instrument != i_r2_instrument[key]) begin
+        o_r2_multiplier[key] = r2_resolved[key].multiplier;
+      end
       o_r6_present[key] = r6_resolved[key].present;
-      o_r6_entry[key] = r6_resolved[key].entry;
-      o_r6_index[key] = r6_resolved[key].index;
+      o_r6_entry[key]   = r6_resolved[key].entry;
+      o_r6_index[key]   = r6_resolved[key].index;
       o_l2_present[key] = l2_resolved[key].present;
-      o_l2_index[key] = l2_resolved[key].index;
+      o_l2_index[key]   = l2_resolved[key].index;
     end
   end
 
@@ -249,7 +275,9 @@ module alb_order_forward
     unused_fields = ^{r2_resolved[0].present, r2_resolved[1].present, r2_resolved[0].index,
                       r2_resolved[1].index, r2_resolved[0].loc, r2_resolved[1].loc,
                       r6_resolved[0].loc, r6_resolved[1].loc, l2_resolved[0].entry,
-                      l2_resolved[1].entry};
+                      l2_resolved[1].entry, r6_resolved[0].lent, r6_resolved[1].lent,
+                      r6_resolved[0].multiplier, r6_resolved[1].multiplier, l2_resolved[0].lent,
+                      l2_resolved[1].lent, l2_resolved[0].multiplier, l2_resolved[1].multiplier};
     for (int key = 0; key < 2; key++) begin
       unused_fields ^= ^{i_r2_probe[key].attr.account,
                          i_r2_probe[key].attr.instrument, i_r2_probe[key].attr.buy,

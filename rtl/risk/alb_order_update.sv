@@ -4,11 +4,12 @@
 module alb_order_update
   import alb_ptr_pkg::*;
 (
-    input  risk_op_t                  i_op,
-    input  logic     [NOTIONAL_W-1:0] i_leaves_notional,
-    input  logic     [NOTIONAL_W-1:0] i_fill_notional_orig,
-    input  logic     [           7:0] i_host_side,
-    output risk_op_t                  o_op
+    input  risk_op_t                                  i_op,
+    input  logic     [NOTIONAL_W-1:0]                 i_leaves_notional,
+    // Fill notional at the multiplier of the entry of 11 and of 41
+    input  logic     [           1:0][NOTIONAL_W-1:0] i_fill_notional,
+    input  logic     [           7:0]                 i_host_side,
+    output risk_op_t                                  o_op
 );
 
   function automatic logic is_report(input logic host, input dir_e dir, input msg_type_e msg_type);
@@ -135,7 +136,7 @@ module alb_order_update
     if (report8 && well_formed && known && origin_ok && !(op.exec_type == "E" && !op.orig.found)) begin
       op.touch = 1'b1;
       if (fill && op.exec_type != "E") begin
-        op.d_filled = RISK_SUM_W'(use_orig ? i_fill_notional_orig : op.notional);
+        op.d_filled = RISK_SUM_W'(i_fill_notional[use_orig]);
         op.d_net = op.buy ? RISK_QSUM_W'(op.num.last_qty) : -RISK_QSUM_W'(op.num.last_qty);
       end
       ends = (op.exec_type inside {"4", "8", "C", "3"}) || (op.num.leaves == '0);

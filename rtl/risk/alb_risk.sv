@@ -339,38 +339,37 @@ module alb_risk
   logic [1:0] mul_leaves_valid;
   logic [1:0][NOTIONAL_W-1:0] leaves_product;
   logic [1:0][PRICE_W-1:0] leaves_price_abs;
-  logic fill_orig_valid;
-  logic [NOTIONAL_W-1:0] fill_orig_product;
+  logic fill_valid;
+  logic [1:0][NOTIONAL_W-1:0] fill_product;
   risk_op_t r2;
 
   alb_risk_arith u_arith (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_r1_valid          (r1.valid),
-      .i_r1_num            (r1.num),
-      .i_r1_fill           (is_report(r1.host, r1.dir, r1.msg_type)),
-      .i_r1_multiplier     (r1.multiplier),
-      .i_r1_entry          (r1_entry),
-      .i_tick_recip        (r1_tick_recip),
-      .i_lot_recip         (r1_lot_recip),
-      .i_r2_valid          (r2.valid),
-      .i_leaves_price      (leaves_price_abs),
-      .i_leaves            (r2.num.leaves),
-      .i_r2_multiplier     ({r2.orig_multiplier, r2.multiplier}),
-      .i_fill_price        (r2.num.last_px_abs),
-      .i_fill_qty          (r2.num.last_qty),
-      .o_tick_valid        (tick_valid),
-      .o_tick_multiple     (tick_multiple),
-      .o_lot_valid         (lot_valid),
-      .o_lot_multiple      (lot_multiple),
-      .o_collar_valid      (collar_valid),
-      .o_collar_within     (collar_within),
-      .o_notional_valid    (mul0_valid),
-      .o_notional          (mul0_product),
-      .o_leaves_valid      (mul_leaves_valid),
-      .o_leaves_notional   (leaves_product),
-      .o_fill_orig_valid   (fill_orig_valid),
-      .o_fill_orig_notional(fill_orig_product)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_r1_valid       (r1.valid),
+      .i_r1_num         (r1.num),
+      .i_r1_fill        (is_report(r1.host, r1.dir, r1.msg_type)),
+      .i_r1_multiplier  (r1.multiplier),
+      .i_r1_entry       (r1_entry),
+      .i_tick_recip     (r1_tick_recip),
+      .i_lot_recip      (r1_lot_recip),
+      .i_r2_valid       (r2.valid),
+      .i_leaves_price   (leaves_price_abs),
+      .i_leaves         (r2.num.leaves),
+      .i_r2_multiplier  ({r2.orig_multiplier, r2.multiplier}),
+      .i_r5_multiplier  ({stage_r[STAGE_MUL0-1].orig_multiplier, stage_r[STAGE_MUL0-1].multiplier}),
+      .o_tick_valid     (tick_valid),
+      .o_tick_multiple  (tick_multiple),
+      .o_lot_valid      (lot_valid),
+      .o_lot_multiple   (lot_multiple),
+      .o_collar_valid   (collar_valid),
+      .o_collar_within  (collar_within),
+      .o_notional_valid (mul0_valid),
+      .o_notional       (mul0_product),
+      .o_leaves_valid   (mul_leaves_valid),
+      .o_leaves_notional(leaves_product),
+      .o_fill_valid     (fill_valid),
+      .o_fill_notional  (fill_product)
   );
 
   // R2: entry of 41; the leaves notional of both entries starts, because
@@ -378,6 +377,9 @@ module alb_risk
   order_entry_t [1:0] r2_entry;
   order_entry_t r2_table_orig;
   logic [1:0][PRICE_W-1:0] r2_price;
+  logic [1:0][INSTR_INDEX_W-1:0] r2_probe_instrument;
+  logic [1:0][MULT_W-1:0] r2_probe_multiplier;
+  logic [1:0][MULT_W-1:0] r2_multiplier;
 
   assign r2_table_orig = is_report(
       stage_r[STAGE_ENTRY41-1].host, stage_r[STAGE_ENTRY41-1].dir, stage_r[STAGE_ENTRY41-1].msg_type
@@ -425,6 +427,12 @@ module alb_risk
   logic [1:0][PRICE_W-1:0] r2_owner_price;
 
   assign r2_probe = {stage_r[STAGE_ENTRY41-1].orig, stage_r[STAGE_ENTRY41-1].ord};
+  assign r2_probe_instrument = {
+    stage_r[STAGE_ENTRY41-1].orig.attr.instrument, stage_r[STAGE_ENTRY41-1].instrument
+  };
+  assign r2_probe_multiplier = {
+    stage_r[STAGE_ENTRY41-1].orig_multiplier, stage_r[STAGE_ENTRY41-1].multiplier
+  };
 
   always_comb begin
     for (int key = 0; key < 2; key++) begin
@@ -450,6 +458,11 @@ module alb_risk
     end
     r2.entry_ord  = r2_entry[0];
     r2.entry_orig = r2_entry[1];
+    // A report carries the multipliers of its entries to the fill at R5
+    if (is_report(r2.host, r2.dir, r2.msg_type)) begin
+      r2.multiplier = r2_multiplier[0];
+      r2.orig_multiplier = r2_multiplier[1];
+    end
   end
 
   // R5: order notional and collar
@@ -533,7 +546,7 @@ module alb_risk
       .i_entry(r6_entry),
       .i_index(r6_index),
       .i_leaves_notional(leaves_product),
-      .i_fill_notional_orig(fill_orig_product),
+      .i_fill_notional(fill_product),
       .i_host_side(cmd_r.data[224+:8]),
       .o_stage(r6_stage),
       .o_r7(r7)
@@ -700,12 +713,16 @@ module alb_risk
       .i_w_write         (out_r.apply && w.entry_write),
       .i_w_write_index   (w.entry_index),
       .i_w_entry         (table_wdata),
+      .i_w_multiplier    (w.multiplier),
       .i_w_del           (free_push),
       .i_w_del_index     (w.free_index),
       .i_r2_probe        ({stage_r[STAGE_ENTRY41-1].orig, stage_r[STAGE_ENTRY41-1].ord}),
       .i_r2_table        ({r2_table_orig, stage_r[STAGE_ENTRY41-1].entry_ord}),
       .i_r2_owner_live   (r2_owner_live),
+      .i_r2_instrument   (r2_probe_instrument),
+      .i_r2_multiplier   (r2_probe_multiplier),
       .o_r2_entry        (r2_entry),
+      .o_r2_multiplier   (r2_multiplier),
       .i_r6_probe        ({stage_r[STAGE_DELTA-1].orig, stage_r[STAGE_DELTA-1].ord}),
       .i_r6_table        ({stage_r[STAGE_DELTA-1].entry_orig, stage_r[STAGE_DELTA-1].entry_ord}),
       .i_r6_owner_live   (r6_owner_live),
@@ -798,7 +815,7 @@ module alb_risk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (tick_valid == l1.valid) && (lot_valid == l1.valid) && (mul0_valid == r5.valid) &&
     (collar_valid == r5.valid) && (mul_leaves_valid == {2{stage_r[STAGE_DELTA-1].valid}}) &&
-    (fill_orig_valid == stage_r[STAGE_DELTA-1].valid))
+    (fill_valid == stage_r[STAGE_DELTA-1].valid))
   else $error("alb_risk: arithmetic result out of step with its op");
   a_host_num_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,8 +1,7 @@
 // Arithmetic of the risk engine between R1 and R6: tick and lot checks,
-// collar, the notional of the order or fill, and the leaves notional of the
-// entries of 11 and 41. A fill also gets a notional at the multiplier of the
-// 41's instrument, in case it acts on the 41. Each unit keeps its own
-// latency, which the stage numbers of alb_risk follow.
+// collar, the notional of the order, and the leaves and fill notionals of the
+// entries of 11 and 41. Each unit keeps its own latency, which the stage
+// numbers of alb_risk follow.
 module alb_risk_arith
   import alb_ptr_pkg::*;
 (
@@ -19,12 +18,13 @@ module alb_risk_arith
     input logic         [RECIP_W-1:0] i_lot_recip,
 
     // R2
-    input logic                            i_r2_valid,
-    input logic [        1:0][PRICE_W-1:0] i_leaves_price,
-    input logic [  QTY_W-1:0]              i_leaves,
-    input logic [        1:0][ MULT_W-1:0] i_r2_multiplier,
-    input logic [PRICE_W-1:0]              i_fill_price,
-    input logic [  QTY_W-1:0]              i_fill_qty,
+    input logic                          i_r2_valid,
+    input logic [      1:0][PRICE_W-1:0] i_leaves_price,
+    input logic [QTY_W-1:0]              i_leaves,
+    input logic [      1:0][ MULT_W-1:0] i_r2_multiplier,
+
+    // R5: multipliers of the entries of 11 and 41 as resolved at R2
+    input logic [1:0][MULT_W-1:0] i_r5_multiplier,
 
     output logic                                  o_tick_valid,
     output logic                                  o_tick_multiple,
@@ -36,9 +36,12 @@ module alb_risk_arith
     output logic [NOTIONAL_W-1:0]                 o_notional,
     output logic [           1:0]                 o_leaves_valid,
     output logic [           1:0][NOTIONAL_W-1:0] o_leaves_notional,
-    output logic                                  o_fill_orig_valid,
-    output logic [NOTIONAL_W-1:0]                 o_fill_orig_notional
+    output logic                                  o_fill_valid,
+    output logic [           1:0][NOTIONAL_W-1:0] o_fill_notional
 );
+
+  localparam int unsigned LIMB_W = 16;
+  localparam int unsigned FILL_LIMBS = (PRICE_W + QTY_W) / LIMB_W;
 
   alb_mod_check u_tick (
       .i_clk     (i_clk),
@@ -79,7 +82,7 @@ module alb_risk_arith
       .i_valid    (i_r1_valid),
       .i_price_abs(i_r1_fill ? i_r1_num.last_px_abs : i_r1_num.price_abs),
       .i_qty      (i_r1_fill ? i_r1_num.last_qty : i_r1_num.qty),
-      .i_mult     (i_r1_multiplier),
+      .i_mult     (i_r1_fill ? MULT_W'(1) : i_r1_multiplier),
       .o_valid    (o_notional_valid),
       .o_product  (o_notional)
   );
@@ -97,21 +100,55 @@ module alb_risk_arith
     );
   end
 
-  alb_notional_mul u_mul_fill_orig (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_valid    (i_r2_valid),
-      .i_price_abs(i_fill_price),
-      .i_qty      (i_fill_qty),
-      .i_mult     (i_r2_multiplier[1]),
-      .o_valid    (o_fill_orig_valid),
-      .o_product  (o_fill_orig_notional)
-  );
+  // A report's fill passes the order multiplier with a multiplier of 1,
+  // because the multiplier of the entry it acts on is known only at R2. At R5
+  // we scale |LastPx| x LastQty by the multiplier of either entry. Partial
+  // products of limbs two apart do not overlap, so they form two rows.
+  function automatic logic [NOTIONAL_W-1:0] scaled(input logic [NOTIONAL_W-1:0] product,
+                                                   input logic [MULT_W-1:0] multiplier);
+    logic [1:0][NOTIONAL_W-1:0] row;
+    logic [2*LIMB_W-1:0] part;
+    row = '0;
+    for (int limb = 0; limb < FILL_LIMBS; limb++) begin
+      part = product[limb*LIMB_W+:LIMB_W] * multiplier;
+      row[limb%2] = row[limb%2] | (NOTIONAL_W'(part) << (LIMB_W * limb));
+    end
+    return row[0] + row[1];
+  endfunction
 
-  // Fields of the number record and the entry that the checks do not use
+  logic fill_valid_r;
+  logic [1:0][NOTIONAL_W-1:0] fill_notional_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_valid_r <= 1'b0;
+    end else begin
+      fill_valid_r <= o_notional_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int key = 0; key < 2; key++) begin
+      fill_notional_r[key] <= scaled(o_notional, i_r5_multiplier[key]);
+    end
+  end
+
+  assign o_fill_valid = fill_valid_r;
+  assign o_fill_notional = fill_notional_r;
+
+  // Fields of the number record and the entry that the checks do not use,
+  // and the product bits above a fill's
   logic unused_entry;
 
   assign unused_entry = ^{i_r1_num, i_r1_entry.multiplier, i_r1_entry.max_qty,
-                         i_r1_entry.position_limit};
+                         i_r1_entry.position_limit, o_notional[NOTIONAL_W-1:FILL_LIMBS*LIMB_W]};
+
+`ifndef SYNTHESIS
+  // A multiplier is one limb, and a fill's product whole limbs
+  initial begin
+    assert (MULT_W == LIMB_W && (PRICE_W + QTY_W) % LIMB_W == 0)
+    else $error("alb_risk_arith: a fill product must split into limbs of the multiplier's width");
+  end
+`endif
 
 endmodule

@@ -23,9 +23,9 @@ module alb_risk_r6
     input order_entry_t [1:0]                    i_entry,
     input logic         [1:0][ORDER_INDEX_W-1:0] i_index,
 
-    input logic [           1:0][NOTIONAL_W-1:0] i_leaves_notional,
-    input logic [NOTIONAL_W-1:0]                 i_fill_notional_orig,
-    input logic [           7:0]                 i_host_side,
+    input logic [1:0][NOTIONAL_W-1:0] i_leaves_notional,
+    input logic [1:0][NOTIONAL_W-1:0] i_fill_notional,
+    input logic [7:0]                 i_host_side,
 
     // Record that enters the stage after R6, and R7's
     output risk_op_t o_stage,
@@ -126,19 +126,19 @@ module alb_risk_r6
   risk_op_t r6_a;
 
   alb_order_update u_update (
-      .i_op                (r6_in),
-      .i_leaves_notional   (r6_leaves_notional),
-      .i_fill_notional_orig(i_fill_notional_orig),
-      .i_host_side         (i_host_side),
-      .o_op                (r6_a)
+      .i_op             (r6_in),
+      .i_leaves_notional(r6_leaves_notional),
+      .i_fill_notional  (i_fill_notional),
+      .i_host_side      (i_host_side),
+      .o_op             (r6_a)
   );
 
   alb_order_update u_update_b (
-      .i_op                (r6_in_b),
-      .i_leaves_notional   (r6_leaves_notional_b),
-      .i_fill_notional_orig(i_fill_notional_orig),
-      .i_host_side         (i_host_side),
-      .o_op                (r6_b)
+      .i_op             (r6_in_b),
+      .i_leaves_notional(r6_leaves_notional_b),
+      .i_fill_notional  (i_fill_notional),
+      .i_host_side      (i_host_side),
+      .o_op             (r6_b)
   );
 
   always_comb begin
