@@ -283,3 +283,83 @@ task automatic test_abandoned_gap_fill();
   wait_idle();
   check_counters("abandoned gap fill");
 endtask
+
+// Reports at R2 whose 11 or 41 the probe found both live and claimed by an
+// insert in flight
+int unsigned reports_live_and_claimed;
+
+always @(posedge clk) begin
+  if (rst_n && u_risk.stage_r[1].valid && u_risk.stage_r[1].dir == DIR_EXCHANGE &&
+      u_risk.stage_r[1].msg_type == MT_EXEC_REPORT &&
+      ((u_risk.stage_r[1].ord.found && u_risk.stage_r[1].ord.tentative) ||
+       (u_risk.stage_r[1].orig.found && u_risk.stage_r[1].orig.tentative))) begin
+    reports_live_and_claimed++;
+  end
+end
+
+// A D takes the 11 of a live order K again one to three cycles behind a fill
+// with 151=0 that ends K, and a partial fill names the key by 11, or by 41
+// behind an unknown 11, from its earliest issue behind the D onwards. K is on
+// ESZ6 (multiplier 50) and the D on FREE (multiplier 10), so a fill priced
+// at the ended entry's multiplier moves the account five times too far. In
+// every other round the D is sent a second time right behind the first, to
+// be refused. K alternates buy and sell so that the ESZ6 position stays
+// within its limit.
+task automatic test_reinsert_multiplier();
+  localparam int SESSION = 7;
+  localparam int ACCOUNT = 2;
+  localparam int INSTRUMENT = 2;
+  int unsigned seen_before;
+  int taken;
+  int round;
+  gap[DIR_CLIENT] = 1;
+  gap[DIR_EXCHANGE] = 1;
+  seen_before = reports_live_and_claimed;
+  taken = 0;
+  round = 0;
+  for (int by_orig = 0; by_orig < 2; by_orig++) begin
+    for (int ahead = 1; ahead <= 3; ahead++) begin
+      for (int behind = 6; behind <= 12; behind++) begin
+        string id;
+        id = next_id("RM");
+        case_name = $sformatf("reinsert %s, D %0d behind the end, fill sent %0d behind the D: ",
+                              by_orig ? "by 41" : "by 11", ahead, behind);
+        round++;
+        send(order(SESSION, id, "ACC2", "ESZ6", round % 2, 10 * LOT, ES_PRICE));
+        wait_idle();
+        check(open_in_model(SESSION, id), "K was not accepted");
+        fork
+          send(report(SESSION, id, "", "F", 0, 10 * LOT, ES_PRICE));
+          begin
+            repeat (ahead) @(negedge clk);
+            send(order(SESSION, id, "ACC2", "FREE", 0, 20 * LOT, 100 * PRICE_ONE));
+            if (behind % 2 == 1) send(order(SESSION, id, "ACC2", "FREE", 1, LOT, PRICE_ONE));
+          end
+          begin
+            repeat (ahead + behind) @(negedge clk);
+            if (by_orig) send(report(SESSION, next_id("RX"), id, "F", 15 * LOT, 5 * LOT,
+                                     101 * PRICE_ONE));
+            else send(report(SESSION, id, "", "F", 15 * LOT, 5 * LOT, 101 * PRICE_ONE));
+          end
+        join
+        wait_idle();
+        if (open_in_model(SESSION, id) && model.book[order_key(SESSION, id)].instrument == INSTRUMENT &&
+            !model.book[order_key(SESSION, id)].buy) begin
+          taken++;
+        end
+        read_checks(ACCOUNT, INSTRUMENT);
+        send(report(SESSION, id, "", "4", 0, 0, 0));
+        wait_idle();
+        read_checks(ACCOUNT, INSTRUMENT);
+      end
+    end
+  end
+  case_name = "";
+  gap[DIR_CLIENT] = OP_GAP;
+  gap[DIR_EXCHANGE] = OP_GAP;
+  check(taken != 0, "no D took K again in flight");
+  check(reports_live_and_claimed != seen_before, "no fill found K both live and claimed");
+  $display("reinserted in flight: %0d rounds of %0d, reports on a key live and claimed: %0d",
+           taken, round, reports_live_and_claimed - seen_before);
+  check_counters("reinsert multiplier");
+endtask
