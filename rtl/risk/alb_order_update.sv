@@ -81,9 +81,13 @@ module alb_order_update
       else op.d_open_sell = RISK_QSUM_W'(op.num.qty);
     end
 
-    // Host end of an entry
+    // Host end of an entry, on the entry's own account, instrument and side.
+    // The probe may have seen an older entry of the key that ended in flight.
     if (op.host && op.cmd == CMD_ORDER_END && op.ord.found) begin
-      op.touch  = 1'b1;
+      op.account = op.entry_ord.account;
+      op.instrument = op.entry_ord.instrument;
+      op.buy = side_is_buy(op.entry_ord.side);
+      op.touch = 1'b1;
       op.d_open = -RISK_SUM_W'(op.entry_ord.reservation);
       if (op.buy) op.d_open_buy = -RISK_QSUM_W'(op.entry_ord.open_qty);
       else op.d_open_sell = -RISK_QSUM_W'(op.entry_ord.open_qty);
