@@ -284,50 +284,65 @@ task automatic test_abandoned_gap_fill();
   check_counters("abandoned gap fill");
 endtask
 
-// Reports at R2 whose 11 or 41 the probe found both live and claimed by an
-// insert in flight
+// Reports and host ends at R2 whose 11 or 41 the probe found both live and
+// claimed by an insert in flight
 int unsigned reports_live_and_claimed;
+int unsigned host_ends_live_and_claimed;
 
 always @(posedge clk) begin
-  if (rst_n && u_risk.stage_r[1].valid && u_risk.stage_r[1].dir == DIR_EXCHANGE &&
-      u_risk.stage_r[1].msg_type == MT_EXEC_REPORT &&
+  if (rst_n && u_risk.stage_r[1].valid &&
       ((u_risk.stage_r[1].ord.found && u_risk.stage_r[1].ord.tentative) ||
        (u_risk.stage_r[1].orig.found && u_risk.stage_r[1].orig.tentative))) begin
-    reports_live_and_claimed++;
+    if (!u_risk.stage_r[1].host && u_risk.stage_r[1].dir == DIR_EXCHANGE &&
+        u_risk.stage_r[1].msg_type == MT_EXEC_REPORT) begin
+      reports_live_and_claimed++;
+    end
+    if (u_risk.stage_r[1].host && u_risk.stage_r[1].cmd == CMD_ORDER_END) begin
+      host_ends_live_and_claimed++;
+    end
   end
 end
 
 // A D takes the 11 of a live order K again one to three cycles behind a fill
-// with 151=0 that ends K, and a partial fill names the key by 11, or by 41
-// behind an unknown 11, from its earliest issue behind the D onwards. K is on
-// ESZ6 (multiplier 50) and the D on FREE (multiplier 10), so a fill priced
-// at the ended entry's multiplier moves the account five times too far. In
-// every other round the D is sent a second time right behind the first, to
-// be refused. K alternates buy and sell so that the ESZ6 position stays
-// within its limit.
-task automatic test_reinsert_multiplier();
+// with 151=0 that ends K. Behind the D, from its earliest issue onwards, a
+// partial fill names the key by 11, or by 41 behind an unknown 11, or the
+// host ends the key. K is on ESZ6 (multiplier 50) for ACC1 and the D on FREE
+// (multiplier 10) for ACC2, so a fill priced at the ended entry's multiplier
+// moves the account five times too far, and an end on the ended entry's
+// account moves the wrong one. In every other round the D is sent a second
+// time right behind the first, to be refused. K alternates buy and sell so
+// that the ESZ6 position stays within its limit.
+task automatic test_reinsert_in_flight();
   localparam int SESSION = 7;
+  localparam int OLD_ACCOUNT = 1;
+  localparam int OLD_INSTRUMENT = 0;
   localparam int ACCOUNT = 2;
   localparam int INSTRUMENT = 2;
-  int unsigned seen_before;
+  localparam string MODES[3] = '{"fill by 11", "fill by 41", "host end"};
+  int unsigned reports_before;
+  int unsigned host_ends_before;
   int taken;
   int round;
+  bit [CMD_DATA_W-1:0] data;
   gap[DIR_CLIENT] = 1;
   gap[DIR_EXCHANGE] = 1;
-  seen_before = reports_live_and_claimed;
+  reports_before = reports_live_and_claimed;
+  host_ends_before = host_ends_live_and_claimed;
   taken = 0;
   round = 0;
-  for (int by_orig = 0; by_orig < 2; by_orig++) begin
+  for (int mode = 0; mode < 3; mode++) begin
     for (int ahead = 1; ahead <= 3; ahead++) begin
       for (int behind = 6; behind <= 12; behind++) begin
         string id;
         id = next_id("RM");
-        case_name = $sformatf("reinsert %s, D %0d behind the end, fill sent %0d behind the D: ",
-                              by_orig ? "by 41" : "by 11", ahead, behind);
+        case_name = $sformatf("reinsert, %s, D %0d behind the end, next op %0d behind the D: ",
+                              MODES[mode], ahead, behind);
         round++;
-        send(order(SESSION, id, "ACC2", "ESZ6", round % 2, 10 * LOT, ES_PRICE));
+        send(order(SESSION, id, "ACC1", "ESZ6", round % 2, 10 * LOT, ES_PRICE));
         wait_idle();
         check(open_in_model(SESSION, id), "K was not accepted");
+        data = '0;
+        data[0+:160] = text20(id);
         fork
           send(report(SESSION, id, "", "F", 0, 10 * LOT, ES_PRICE));
           begin
@@ -337,19 +352,23 @@ task automatic test_reinsert_multiplier();
           end
           begin
             repeat (ahead + behind) @(negedge clk);
-            if (by_orig) send(report(SESSION, next_id("RX"), id, "F", 15 * LOT, 5 * LOT,
-                                     101 * PRICE_ONE));
-            else send(report(SESSION, id, "", "F", 15 * LOT, 5 * LOT, 101 * PRICE_ONE));
+            case (mode)
+              0: send(report(SESSION, id, "", "F", 15 * LOT, 5 * LOT, 101 * PRICE_ONE));
+              1: send(report(SESSION, next_id("RX"), id, "F", 15 * LOT, 5 * LOT, 101 * PRICE_ONE));
+              default: command(CMD_ORDER_END, SESSION, data, rsp);
+            endcase
           end
         join
         wait_idle();
-        if (open_in_model(SESSION, id) && model.book[order_key(SESSION, id)].instrument == INSTRUMENT &&
-            !model.book[order_key(SESSION, id)].buy) begin
+        if (mode == 2 ? rsp.status == CST_OK && !open_in_model(SESSION, id) :
+            open_in_model(SESSION, id) && model.book[order_key(SESSION, id)].instrument == INSTRUMENT) begin
           taken++;
         end
+        read_checks(OLD_ACCOUNT, OLD_INSTRUMENT);
         read_checks(ACCOUNT, INSTRUMENT);
         send(report(SESSION, id, "", "4", 0, 0, 0));
         wait_idle();
+        read_checks(OLD_ACCOUNT, OLD_INSTRUMENT);
         read_checks(ACCOUNT, INSTRUMENT);
       end
     end
@@ -358,8 +377,10 @@ task automatic test_reinsert_multiplier();
   gap[DIR_CLIENT] = OP_GAP;
   gap[DIR_EXCHANGE] = OP_GAP;
   check(taken != 0, "no D took K again in flight");
-  check(reports_live_and_claimed != seen_before, "no fill found K both live and claimed");
-  $display("reinserted in flight: %0d rounds of %0d, reports on a key live and claimed: %0d",
-           taken, round, reports_live_and_claimed - seen_before);
-  check_counters("reinsert multiplier");
+  check(reports_live_and_claimed != reports_before, "no fill found K both live and claimed");
+  check(host_ends_live_and_claimed != host_ends_before, "no host end found K both live and claimed");
+  $display("reinserted in flight: %0d rounds of %0d, key live and claimed at %0d reports and %0d host ends",
+           taken, round, reports_live_and_claimed - reports_before,
+           host_ends_live_and_claimed - host_ends_before);
+  check_counters("reinsert in flight");
 endtask

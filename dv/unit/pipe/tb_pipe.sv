@@ -832,8 +832,8 @@ module tb_pipe
       test_replace_behind_claim();
       $display("%0d: test_abandoned_gap_fill", cycle);
       test_abandoned_gap_fill();
-      $display("%0d: test_reinsert_multiplier", cycle);
-      test_reinsert_multiplier();
+      $display("%0d: test_reinsert_in_flight", cycle);
+      test_reinsert_in_flight();
     end
 
     wait_idle();
