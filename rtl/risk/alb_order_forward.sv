@@ -79,7 +79,6 @@ module alb_order_forward
     logic [ORDER_INDEX_W-1:0] index;
     order_loc_t loc;
     order_entry_t entry;
-    logic lent;
     logic [MULT_W-1:0] multiplier;
   } resolved_t;
 
@@ -139,17 +138,23 @@ module alb_order_forward
     end
   end
 
-  // Start from the probe, then apply the events newer than it, oldest first
+  // Start from the probe, then apply the events newer than it, oldest first.
+  // The multiplier read with the probe is the instrument's current one. An
+  // entry that an insert in flight put on another instrument takes the
+  // multiplier that the insert read instead, because the probe saw the old
+  // entry of the key or another claim on it.
   function automatic resolved_t resolve(
       input logic found, input logic tentative, input logic [PIPE_TAG_W-1:0] owner_tag,
       input logic [ORDER_INDEX_W-1:0] found_index, input order_loc_t found_loc,
-      input order_entry_t table_entry, input int unsigned view, input logic owner_live);
+      input order_entry_t table_entry, input logic [INSTR_INDEX_W-1:0] probe_instrument,
+      input logic [MULT_W-1:0] probe_multiplier, input int unsigned view, input logic owner_live);
     resolved_t result;
     logic owner_present;
     logic [ORDER_INDEX_W-1:0] owner_index;
     order_loc_t owner_loc;
     result = '0;
     result.entry = table_entry;
+    result.multiplier = probe_multiplier;
     if (i_w_valid && i_w_claim && i_w_tag == owner_tag) begin
       owner_present = w_chain_present;
       owner_index   = w_chain_index;
@@ -177,8 +182,8 @@ module alb_order_forward
         if ((event_r[back].insert || event_r[back].write) && event_r[back].index == result.index) begin
           if (back < ENTRY_HISTORY) result.entry = entry_r[back];
           if (event_r[back].insert && back < MULTIPLIER_HISTORY) begin
-            result.lent = 1'b1;
-            result.multiplier = multiplier_r[back];
+            result.multiplier = (entry_r[back].instrument != probe_instrument) ?
+                multiplier_r[back] : probe_multiplier;
           end
         end
         for (int del = 0; del < 2; del++) begin
@@ -192,8 +197,8 @@ module alb_order_forward
       if ((now_event.insert || now_event.write) && now_event.index == result.index) begin
         result.entry = i_w_entry;
         if (now_event.insert) begin
-          result.lent = 1'b1;
-          result.multiplier = i_w_multiplier;
+          result.multiplier = (i_w_entry.instrument != probe_instrument) ?
+              i_w_multiplier : probe_multiplier;
         end
       end
       for (int del = 0; del < 2; del++) begin
@@ -217,6 +222,8 @@ module alb_order_forward
         i_r2_probe[key].attr.order_index,
         i_r2_probe[key].loc,
         i_r2_table[key],
+        i_r2_instrument[key],
+        i_r2_multiplier[key],
         VIEW_R2,
         i_r2_owner_live[key]
       );
@@ -227,6 +234,8 @@ module alb_order_forward
         i_r6_probe[key].attr.order_index,
         i_r6_probe[key].loc,
         i_r6_table[key],
+        '0,
+        '0,
         VIEW_R6,
         i_r6_owner_live[key]
       );
@@ -237,24 +246,19 @@ module alb_order_forward
         i_l2_probe[key].attr.order_index,
         i_l2_probe[key].loc,
         '0,
+        '0,
+        '0,
         HISTORY,
         // At L2 every older op has decided or is at W
         1'b0
       );
       o_r2_entry[key] = r2_resolved[key].entry;
-      // The multiplier read with the probe is the instrument's current one.
-      // An entry that an insert in flight put on another instrument takes the
-      // multiplier that the insert read, because the probe saw the old entry
-      // of the key or another claim on it.
-      o_r2_multiplier[key] = i_r2_multiplier[key];
-      if (r2_resolved[key].lent && r2_resolved[key].entry.instrument != i_r2_instrument[key]) begin
-        o_r2_multiplier[key] = r2_resolved[key].multiplier;
-      end
+      o_r2_multiplier[key] = r2_resolved[key].multiplier;
       o_r6_present[key] = r6_resolved[key].present;
-      o_r6_entry[key]   = r6_resolved[key].entry;
-      o_r6_index[key]   = r6_resolved[key].index;
+      o_r6_entry[key] = r6_resolved[key].entry;
+      o_r6_index[key] = r6_resolved[key].index;
       o_l2_present[key] = l2_resolved[key].present;
-      o_l2_index[key]   = l2_resolved[key].index;
+      o_l2_index[key] = l2_resolved[key].index;
     end
   end
 
@@ -275,9 +279,8 @@ module alb_order_forward
     unused_fields = ^{r2_resolved[0].present, r2_resolved[1].present, r2_resolved[0].index,
                       r2_resolved[1].index, r2_resolved[0].loc, r2_resolved[1].loc,
                       r6_resolved[0].loc, r6_resolved[1].loc, l2_resolved[0].entry,
-                      l2_resolved[1].entry, r6_resolved[0].lent, r6_resolved[1].lent,
-                      r6_resolved[0].multiplier, r6_resolved[1].multiplier, l2_resolved[0].lent,
-                      l2_resolved[1].lent, l2_resolved[0].multiplier, l2_resolved[1].multiplier};
+                      l2_resolved[1].entry, r6_resolved[0].multiplier, r6_resolved[1].multiplier,
+                      l2_resolved[0].multiplier, l2_resolved[1].multiplier};
     for (int key = 0; key < 2; key++) begin
       unused_fields ^= ^{i_r2_probe[key].attr.account,
                          i_r2_probe[key].attr.instrument, i_r2_probe[key].attr.buy,
