@@ -417,9 +417,15 @@ entry, and it still falls back to its 41 when that entry is gone by R6. The
 41 may be on another instrument with another multiplier, so the lookup keeps
 a second copy of the multipliers, written with the instrument entries and
 read at I+3 with the instrument of the 41's probe. The leaves notional of the
-41 uses that multiplier, and a fourth notional multiplier works out the fill
-at it from R2. At R6 the report takes the fill notional that belongs to the
-entry it acts on. For example, a fill 11=K 41=J whose K was a refused D on a
+41 uses that multiplier. A report's probe may also find the old entry of a
+key whose ClOrdID a D takes again in flight, on another instrument, behind an
+op that ends it. The forwarding therefore keeps the multiplier that each
+insert read, and at R2 an entry inserted in flight on another instrument than
+the probe's takes that multiplier, while every other entry keeps the probe's.
+The order multiplier gives a report \|LastPx\| x LastQty at R1, and at R5 this
+is scaled by the multiplier of each entry, so at R6 the report takes the fill
+notional of the entry it acts on. A host end, like a report, moves the
+account, instrument and side of the entry it ends. For example, a fill 11=K 41=J whose K was a refused D on a
 multiplier-50 instrument moves J's account by \|LastPx\| x LastQty x 20 when J
 is on a multiplier-20 instrument.
 

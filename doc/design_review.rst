@@ -1296,3 +1296,17 @@ release. Each changed the design, so each was fixed and covered the same way.
        or 41, and a G waits while its 41 names a marked insert in flight.
      - pipeline unit test, ``test_replace_behind_claim`` (fill and cancel
        on 41 as enders, each taken or dropped as a PossDup)
+   * - A 151=0 fill ends K (on a multiplier-50 instrument), a D takes K
+       again on a multiplier-20 instrument two cycles later, and a partial
+       fill on K issues behind it. The fill's probe found the old entry, so
+       the lookup read the old multiplier, and the new entry's open and
+       filled notional moved at 50. A host ORDER_END in the same race
+       released the new entry's reservation on the old entry's account.
+     - high
+     - The forwarding keeps each insert's multiplier and lends it at R2 to
+       an entry inserted in flight on another instrument. A report's fill
+       is |LastPx| x LastQty at R1, scaled at R5 by the multiplier of each
+       entry (this replaces the fourth notional multiplier). A host end
+       takes account, instrument and side from the entry it ends.
+     - pipeline unit test, ``test_reinsert_in_flight``;
+       ``dup_report_burst`` (seeds 1 to 8 at both builds)
