@@ -1305,7 +1305,7 @@ release. Each changed the design, so each was fixed and covered the same way.
      - high
      - The forwarding keeps each insert's multiplier and lends it at R2 to
        an entry inserted in flight on another instrument. A report's fill
-       is |LastPx| x LastQty at R1, scaled at R5 by the multiplier of each
+       is \|LastPx\| x LastQty at R1, scaled at R5 by the multiplier of each
        entry (this replaces the fourth notional multiplier). A host end
        takes account, instrument and side from the entry it ends.
      - pipeline unit test, ``test_reinsert_in_flight``;
