@@ -54,6 +54,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_buy_minus buy_minus;
   alb_test_gap_fill_new_seq gap_fill_new_seq;
   alb_test_dup_report_burst dup_report_burst;
+  alb_test_target_start target_start;
   case (name)
     "copy_stream": begin
       copy_stream = new(env);
@@ -242,6 +243,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "refusal_load": begin
       refusal_load = new(env);
       return refusal_load;
+    end
+    "target_start": begin
+      target_start = new(env);
+      return target_start;
     end
     "exchange_quanta": begin
       exchange_quanta = new(env);
