@@ -132,6 +132,7 @@ module alb_hold_editor
   logic [SESSION_W-1:0] stream_session;
   logic new_valid;
   logic new_ready;
+  logic offer_keep;
   hold_desc_t new_desc;
   logic [LINE_BITS-1:0] new_line;
   logic new_has_follower;
@@ -289,6 +290,7 @@ module alb_hold_editor
       .o_follow_deadline (follow_deadline),
       .o_new_valid       (new_valid),
       .i_new_ready       (new_ready),
+      .i_offer_keep      (offer_keep),
       .o_new_desc        (new_desc),
       .o_new_line        (new_line),
       .o_new_has_follower(new_has_follower),
@@ -315,6 +317,7 @@ module alb_hold_editor
       .i_stream_session  (stream_session),
       .i_new_valid       (new_valid),
       .o_new_ready       (new_ready),
+      .o_offer_keep      (offer_keep),
       .i_new_desc        (new_desc),
       .i_new_line        (new_line),
       .i_new_has_follower(new_has_follower),

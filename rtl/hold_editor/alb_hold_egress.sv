@@ -45,6 +45,7 @@ module alb_hold_egress
     output logic [TIME_W-1:0] o_follow_deadline[SESSIONS],
     output logic o_new_valid,
     input logic i_new_ready,
+    input logic i_offer_keep,
     output hold_desc_t o_new_desc,
     output logic [LINE_BITS-1:0] o_new_line,
     output logic o_new_has_follower,
@@ -182,6 +183,7 @@ module alb_hold_egress
   logic pair_fill_pending;
   logic pair_offer;
   logic [SLOT_W-1:0] offer_slot;
+  logic [SLOT_W-1:0] offer_kept_r;
   logic [SLOTS-1:0] eligible;
   logic [SLOTS-1:0] offer_onehot;
   logic [SLOT_W-1:0] offer_index;
@@ -415,8 +417,16 @@ module alb_hold_egress
 
   assign pair_fill_pending = fill_pending_r && (fill_slot_r == pair_slot);
   assign pair_offer = pair_forward && !pair_blocked && (eligible == '0);
-  assign o_new_valid = (eligible != '0) || pair_offer;
-  assign offer_slot = (eligible != '0) ? offer_index : pair_slot;
+
+  // The scheduler may have ended a stalled beat's segment for the message on
+  // offer, so while it asks the offer stays on that slot
+  assign o_new_valid = i_offer_keep ? eligible[offer_kept_r] : ((eligible != '0) || pair_offer);
+  assign offer_slot = i_offer_keep ? offer_kept_r : ((eligible != '0) ? offer_index : pair_slot);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) offer_kept_r <= '0;
+    else offer_kept_r <= offer_slot;
+  end
 
   always_comb begin
     o_new_desc = slot_desc_r[offer_slot];
@@ -695,6 +705,9 @@ module alb_hold_egress
       end
     end
   end
+  a_offer_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_offer_keep |-> o_new_valid)
+  else $error("alb_hold_egress: kept offer withdrawn");
   a_offer_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_new_valid |-> !i_busy[CTX_W'(o_new_desc.session)])

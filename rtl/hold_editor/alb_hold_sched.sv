@@ -28,6 +28,7 @@ module alb_hold_sched
     input logic [SESSION_W-1:0] i_stream_session,
     input logic i_new_valid,
     output logic o_new_ready,
+    output logic o_offer_keep,
     input hold_desc_t i_new_desc,
     input logic [LINE_BITS-1:0] i_new_line,
     input logic i_new_has_follower,
@@ -315,7 +316,9 @@ module alb_hold_sched
   // waits a cycle. A beat that has already left without tlast cannot be
   // changed either, so while the rest of its quantum waits the cut waits
   // too. A stalled beat that took tlast for a cut keeps the cut wanted, also
-  // when the new message has meanwhile passed its deadline. The last
+  // when the new message has meanwhile passed its deadline, and the egress
+  // keeps offering that message until the beat leaves, so the cut always
+  // follows the segment end it caused. The last
   // quantum of a message no longer counts as busy, so its session's next
   // message must not cut into it. Nor does a cut set aside a message whose
   // first beat has not left yet, because that one was picked by deadline.
@@ -678,6 +681,7 @@ module alb_hold_sched
   end
 
   assign o_valid = out_valid_r;
+  assign o_offer_keep = cut_owed_r;
   assign o_next_session = cut_now ? i_new_desc.session : cur.session;
 
   always_comb begin
@@ -709,6 +713,9 @@ module alb_hold_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_new_valid |-> (i_new_desc.length != '0))
   else $error("alb_hold_sched: empty message");
+  a_cut_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cut_owed_r |-> cut_want)
+  else $error("alb_hold_sched: stalled beat ended its segment for a cut that did not follow");
   a_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cut_now && (emit || choosing)))
   else $error("alb_hold_sched: cut-in and quantum in one cycle");
