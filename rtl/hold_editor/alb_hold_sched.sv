@@ -188,6 +188,7 @@ module alb_hold_sched
   logic cut_ask;
   logic cut_want;
   logic cut_now;
+  logic cut_alone;
   logic cut_load;
   logic cut_hold;
   logic held_valid_r;
@@ -249,18 +250,19 @@ module alb_hold_sched
   assign host_ok = INTERLEAVE && host_open_r && !host_ending;
   assign open_line_ok = buf_full && (free_slot_ok || !buf_last);
 
-  // While a run is on, only its own lines are picked, after the rest of a
-  // quantum that its cut-in set aside, and a new message waits for its
-  // cut-in
+  // The rest of a cut-in's first line goes first, and nothing else is picked
+  // while it waits, because the cut beat may have left without tlast. While
+  // a run is on, only its own lines are picked, after the rest of a quantum
+  // that its cut-in set aside.
   always_comb begin
     pick = PICK_NONE;
     if (INTERLEAVE) begin
-      if (run_valid_r) begin
-        if (cut_line && open_line_ok) pick = PICK_OPEN_LINE;
-        else if (held_valid_r) pick = PICK_HELD;
+      if (cut_line) begin
+        if (open_line_ok) pick = PICK_OPEN_LINE;
+      end else if (run_valid_r) begin
+        if (held_valid_r) pick = PICK_HELD;
         else if (open_line_ok && buf_session == run_session_r) pick = PICK_OPEN_LINE;
-      end else if (cut_line && open_line_ok) pick = PICK_OPEN_LINE;
-      else if (held_valid_r) pick = PICK_HELD;
+      end else if (held_valid_r) pick = PICK_HELD;
       else if (open_line_ok && deferred_valid_r && !handover_valid_r
           && buf_session == deferred_session_r)
         pick = PICK_OPEN_LINE;
@@ -311,11 +313,12 @@ module alb_hold_sched
   // Cut-in. Waiting for the end of the current quantum costs the beats it
   // has left, the beats the editor may still add, and a whole quantum plus
   // one when a run waits for its next line. The first beat then goes in this
-  // cycle, and the beat now in the output register ends its segment. A
-  // stalled beat is never changed, so a cut that would have to change one
+  // cycle, and the beat now in the output register ends its segment. The cut
+  // beat itself ends a segment only when another session's beats follow it.
+  // A stalled beat is never changed, so a cut that would have to change one
   // waits a cycle. A beat that has already left without tlast cannot be
-  // changed either, so while the rest of its quantum waits the cut waits
-  // too. A stalled beat that took tlast for a cut keeps the cut wanted, also
+  // changed either, so while the rest of its quantum or of a cut's first
+  // line waits the cut waits too. A stalled beat that took tlast for a cut keeps the cut wanted, also
   // when the new message has meanwhile passed its deadline, and the egress
   // keeps offering that message until the beat leaves, so the cut always
   // follows the segment end it caused. The last
@@ -366,7 +369,8 @@ module alb_hold_sched
       && !(patch_needed && stalled_r)
       && !(q_active_r && (CTX_W'(q_r.session) == new_session || q_r.first))
       && (new_grow[0] == '0);
-  assign cut_want = cut_ask && !(q_active_r && !out_valid_r && !out_r.seg_end);
+  assign cut_want = cut_ask && !((q_active_r || cut_line) && !out_valid_r && !out_r.seg_end);
+  assign cut_alone = run_valid_r || (q_active_r && (q_r.host || held_valid_r));
   assign cut_now = cut_want && can_load;
   assign seg_patch = cut_want && patch_needed;
 
@@ -375,7 +379,7 @@ module alb_hold_sched
     cut_beat.data = i_new_line[DATA_W-1:0];
     cut_beat.keep = '1;
     cut_beat.first = 1'b1;
-    cut_beat.seg_end = 1'b1;
+    cut_beat.seg_end = cut_alone;
     cut_beat.desc.session = i_new_desc.session;
     cut_beat.desc.renumber = 1'b1;
     cut_beat.desc.marks = i_new_desc.marks;
@@ -655,7 +659,7 @@ module alb_hold_sched
   end
 
   // Output register; a segment ends where the next quantum is another
-  // session, and before and after a cut-in
+  // session, and before a cut-in
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;

@@ -443,8 +443,9 @@ module alb_hold_sched_open
   end
 
   // A buffered line of another session gives way to the run, and a line
-  // without a follower to an urgent one
-  assign buf_drop = (buf_state_r == BUF_FULL) && !buf_taken
+  // without a follower to an urgent one. The rest of a cut's first line
+  // stays, since its first beat may have left without tlast.
+  assign buf_drop = (buf_state_r == BUF_FULL) && !buf_taken && !cut_line_r
       && ((i_run_valid && buf_session != i_run_session) || (!i_run_valid && !buf_urgent_r
       && ((tree_urgent && tree_index != buf_session) || (!tree_urgent && current_open
       && current_r != buf_session))));

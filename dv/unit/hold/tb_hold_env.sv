@@ -566,8 +566,7 @@ module tb_hold_env
         rx_run = 0;
       end
 
-      // A segment ends inside a message only where another session follows,
-      // or as the lone first beat of a cut-in
+      // A segment ends inside a message only where another session follows
       check(!rx_prev_split || s != rx_prev_session, $sformatf(
             "segment of session %0d ends inside a message and the session goes on", s));
       rx_run++;
@@ -637,7 +636,7 @@ module tb_hold_env
             "quantum longer than four beats");
       rx_prev_session  = s;
       rx_prev_boundary = fwd.seg_end || fwd.last;
-      rx_prev_split    = fwd.seg_end && !fwd.last && !(fwd.first && rx_run == 1);
+      rx_prev_split    = fwd.seg_end && !fwd.last;
     end
   end
 
@@ -786,7 +785,7 @@ module tb_hold_env
   // Beats that the editor adds to each segment on exchange out, against the
   // scheduler's count. The scheduler counts a segment when its last beat
   // enters the output register, or when a cut-in ends it there, and a cut
-  // beat is a segment of its own that gains nothing.
+  // beat that ends a segment of its own gains nothing.
   int added_expected[$];
   int added_in[$];
   bit added_in_later[$];
@@ -807,7 +806,7 @@ module tb_hold_env
       end else begin
         if (u_dut.u_sched.seg_patch) added_expected.push_back(int'(u_dut.u_sched.ended_grow));
         if (u_dut.u_sched.cut_now) begin
-          added_expected.push_back(0);
+          if (u_dut.u_sched.cut_alone) added_expected.push_back(0);
         end else if (u_dut.u_sched.seg_ends) begin
           added_expected.push_back(int'(u_dut.u_sched.ended_grow));
         end
