@@ -141,20 +141,20 @@ An input beat is dropped and counted (bad beats) when its session is
 parsed as if it had never arrived, which normally garbles the message.
 
 Outputs emit whole messages per session, in order. A segment on an output
-ends at the end of a message or where the output switches to another session.
-On exchange out, messages of different sessions interleave in quanta of 32
-stored bytes (four beats before editing). Renumbering changes the length of
-a quantum, so a segment that ends inside a message holds whole quanta of four
-beats, plus one beat for every started 8 bytes that 9 and 34 gain in them or
-less one for every whole 8 bytes that they lose, except around a cut-in. A new
-message whose first beat could not wait for the end of the current quantum
-within its first-byte target, and is not past that target already, cuts in.
-Its first beat leaves as a segment of its own, in place of the next beat of
-the quantum in progress. That quantum is split into two segments, and the
-rest of the new message's first 32 bytes follows at once or after the rest of
-the interrupted quantum, so a segment that ends inside a message next to a
-cut-in can hold any number of beats. On client out, messages are never
-interleaved.
+ends at the end of a message or where the output switches to another session,
+and nowhere else. On exchange out, messages of different sessions interleave
+in quanta of 32 stored bytes (four beats before editing). Renumbering changes
+the length of a quantum, so a segment that ends inside a message holds whole
+quanta of four beats, plus one beat for every started 8 bytes that 9 and 34
+gain in them or less one for every whole 8 bytes that they lose, except next
+to a cut-in. A new message whose first beat could not wait for the end of the
+current quantum within its first-byte target, and is not past that target
+already, cuts in. Its first beat takes the place of the next beat of the
+quantum in progress, which ends its segment there. The rest of the new
+message's first 32 bytes follows at once in the same segment, or after beats
+of other sessions, and then the first beat is a segment of its own. So a
+segment that ends inside a message next to a cut-in can hold any number of
+beats. On client out, messages are never interleaved.
 
 Client-out copy
 ~~~~~~~~~~~~~~~
