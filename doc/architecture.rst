@@ -812,13 +812,17 @@ current run (below), else to the tree's choice when that is urgent, else to
 the message started last, else to the tree's choice, and when none of these
 is open, to a stand-in chosen a cycle earlier (a session with a message
 waiting, the one streaming in, or the next open one after the last served).
-The choice depends on registers only, so the pick merely enables the read. A buffered line of
-another session is dropped when a run starts or an urgent message appears,
-and a line's context advances only when the line is used, so a drop costs a
-read and nothing else. The read may go in the same cycle as the line before
-it is taken or dropped, and the buffer is full again three cycles later,
-while a full quantum takes four. A message whose last line has been taken no
-longer counts for the choice, so the read goes to another session.
+The choice depends on registers only, so the pick merely enables the read.
+The buffer also registers the line's bytes left, so the pick looks up no
+context. A buffered line of another session is dropped when a run starts or
+an urgent message appears, and a line's context advances only when the line
+is used, so a drop costs a read and nothing else. The read may go in the same
+cycle as the line before it is taken or dropped, and the buffer is full again
+three cycles later, while a full quantum takes four. A message whose last
+line has been taken no longer counts for the choice, so the read goes to
+another session. A new message picked while the buffer is idle reads its
+second line in the cycle of the pick, with the address from the offer, so
+that the line is in when its first quantum ends.
 
 A run is a message that goes on to its end. It starts when a new message
 with a follower is picked or cuts in, or when an urgent buffered line is
@@ -826,13 +830,42 @@ picked, and while it lasts only its own lines are picked, so its key is
 frozen in effect. At the end of every quantum the scheduler picks, in this
 order:
 
-#. during a run, the run's buffered line, or nothing until it arrives;
-#. the rest of the first line of a message that has just cut in;
+#. the rest of the first line of a message that has just cut in, or nothing
+   until it is buffered;
+#. during a run, a quantum put aside by a cut-in, then the run's buffered
+   line, or nothing until it arrives;
 #. a quantum put aside by a cut-in;
+#. the buffered line of a message that was denied its run, once the
+   hand-over is done;
 #. the first quantum of the offered new message;
 #. the buffered line, when it is urgent;
-#. the next quantum of a host message;
+#. the first quantum of a host message, then its next quanta;
 #. any other buffered line.
+
+The last beat of a quantum that does not end its message waits in the
+scheduler while nothing is picked, and it leaves with ``tlast`` only when the
+pick is of another session. At the end of a message's first quantum the next
+line is often not buffered yet, and without the wait the message would leave
+as several segments of its own session. The port would idle in those cycles
+anyway. A cut-in releases the waiting beat (below).
+
+When a message ends, its session's follower is offered only some cycles
+later, once the session is free, and it is often past due by then. A message
+of another session that started a run in those cycles would keep it waiting
+to the run's end. So when the last line of a message with a follower is
+picked, the scheduler keeps the session and the follower's deadline (the
+hand-over) until the follower is taken or leaves. Meanwhile a new message due
+after the follower starts no run, and neither does an urgent buffered line
+once the follower is past due, so the follower gets the next quantum. A new
+message that was denied its run in this way is noted, and once the hand-over
+is done its line goes ahead of other open and new messages and starts its
+run.
+
+For example, session 3's order ends at cycle 200 and its follower is due at
+198. Session 9's order, due at 230 and with a follower of its own, is picked
+at 201. It takes one quantum without a run, session 3's follower is offered
+at 203 and picked at the end of that quantum, and session 9's order starts
+its run at the boundary after that.
 
 Cut-in
 ~~~~~~
@@ -842,35 +875,48 @@ effective deadline is its own, or, when a later message of its session is
 waiting, that one's deadline less its own beats and one cycle, whichever is
 earlier. Waiting costs the beats left in the current quantum, the beats that
 the editor will still add (below), and a whole quantum plus one when a run
-waits for its next line. When waiting would miss the effective deadline, the new
-message's first beat leaves in the same cycle as the offer, in place of the
-current quantum's next beat, even when that was its last. A message already
-past its effective deadline does not cut in, because that would only split
-the quantum in progress, so it waits for the next quantum boundary. The
+waits for its next line. When waiting would miss the effective deadline, the
+new message's first beat leaves in the same cycle as the offer, in place of
+the current quantum's next beat, even when that was its last. A message
+already past its effective deadline does not cut in, because that would only
+split the quantum in progress, so it waits for the next quantum boundary. The
 exception is a message that would then miss its own deadline, which it can
-still meet, while no run is on. The beat in the output register then ends
-its segment. A stalled beat is never changed, so a
-cut that needs to end a stalled beat's segment waits a cycle. The rest of the
-new message's first line goes into the line buffer, in place of whatever was
-there.
+still meet, while no run is on. Nor does a message cut into a quantum of its
+own session, or into a message whose first beat has not left, because that
+one was picked by deadline. A message whose last quantum is in progress no
+longer counts as busy, so the next message of its session can be offered
+while that quantum runs.
 
-The line quantum that a cut-in interrupts is put aside, so the rest of the
-new message's first line follows its first beat without a gap. It resumes
-after that line, or after the whole message when the cut-in starts a run, and
-its session counts as busy until then, because its last line may already have
-closed the session's context. A cut into the quantum of a run in progress
-does not put it aside, so the run goes on after a single beat. A message
-whose last quantum is in progress no longer counts as busy, so the next
-message of that session never cuts into it.
+The beat in the output register ends its segment at the cut. A stalled beat
+is never changed, so a cut that needs to end a stalled beat's segment waits
+a cycle. A beat that stalls in the cycle it is marked owes the cut: the egress
+keeps offering the same message until the beat leaves, and the cut goes then,
+also when the message has passed its deadline meanwhile. A beat that has
+already left without ``tlast`` cannot be changed either, so the cut waits
+while the rest of that beat's quantum, or the rest of a cut's first line,
+is owed. For the same reason a waiting last beat (above) leaves first, with
+``tlast``, and the new message is picked after it.
 
-A second message can cut in while the first one's rest is still in the
-buffer. Its rest then takes the buffer, and the first message's rest is read
-again later from its context, which still points at beat 1 of its first line.
-A quantum already put aside stays put aside, and the quantum in progress goes
-on after the cut beat.
+The rest of the new message's first line goes into the line buffer, in place
+of whatever was there, unless a run of another session holds the buffer. The
+line quantum that the cut interrupts is put aside, and the rest of the first
+line follows the cut beat without a gap, in the same segment. Nothing else is
+picked before it, and the line is never dropped from the buffer. The quantum
+put aside resumes right after that line, also when the cut-in starts a run,
+and its session counts as busy until then, because its last line may already
+have closed the session's context.
 
-A segment ends at the end of a message, where the next quantum is of another
-session, and around a cut-in. The editor may add beats to a segment where 9,
+The cut beat is a segment of its own only where another session's beat comes
+next. That happens when the cut goes into a run of another session, which
+puts nothing aside and goes on after the single beat, and when the
+interrupted quantum is a host message's or a quantum is already put aside,
+because that quantum then goes on after the cut beat. A second message can cut
+in while the first one's rest is still in the buffer in the latter case. Its
+rest then takes the buffer, and the first message's rest is read again later
+from its context, which still points at beat 1 of its first line.
+
+A segment therefore ends only at the end of a message and where the output
+switches to another session. The editor may add beats to a segment where 9,
 34 or 10 change length.
 
 Added beats
@@ -899,10 +945,11 @@ When the segment ends the scheduler turns its bytes G into beats. A segment
 whose last beat holds b stored bytes takes ceil((b + G) / 8) - 1 added beats,
 so a segment that ends inside a message (b = 8) takes ceil(G / 8). A segment
 that shrinks takes none, and it costs no cycle either, because the editor
-takes one stored beat a cycle whatever it emits. A segment also ends when a cut-in marks the beat in
-the output register, even when the output stalls and the cut itself waits.
-A message whose first beat would gain bytes never cuts in, so the cut beat
-never has added beats. With FIX 4.4 the first digit of 9 is at byte 12, so
+takes one stored beat a cycle whatever it emits. A segment also ends when a
+cut-in marks the beat in the output register, even when the output stalls
+and the cut itself waits. A message whose first beat would gain bytes never
+cuts in, so a cut beat that ends a segment of its own never has added beats,
+and one that does not adds nothing to its segment. With FIX 4.4 the first digit of 9 is at byte 12, so
 this never happens.
 
 For example, an order with ``9=95`` and ``34=5`` against an outbound counter
