@@ -1296,3 +1296,34 @@ release. Each changed the design, so each was fixed and covered the same way.
        or 41, and a G waits while its 41 names a marked insert in flight.
      - pipeline unit test, ``test_replace_behind_claim`` (fill and cancel
        on 41 as enders, each taken or dropped as a PossDup)
+   * - Exchange out ended a segment after a message's first quantum, with
+       the same session following, because the quantum's last beat took
+       ``tlast`` whenever the message's next line was not buffered yet.
+     - medium
+     - The last beat of a quantum waits while nothing is picked and takes
+       ``tlast`` only when the pick is of another session. A cut-in's first
+       beat takes it only when another session's beat follows.
+     - hold unit test, segment-end check on the scheduler's output;
+       top-level segment-end check of the output monitors
+   * - At the target load an order already past its due cycle waited for
+       another session's whole run, far past the ideal schedule plus 24.
+     - medium
+     - A cut no longer sets aside a message whose first beat has not left,
+       a quantum set aside resumes right after the cut's first line, and the
+       hand-over keeps a new message that is due later from starting a run
+       while an ended session's follower waits. This meets the bound at the
+       smallest build. At 64 sessions 3 orders over 5 seeds still miss it,
+       the worst 36 cycles after its ideal first byte, and two further
+       changes to the runs did not clear them.
+     - ``throughput_same`` and ``throughput`` against the ideal schedule,
+       with the first-random target load at 8 and 64 sessions
+   * - A cut-in found the scheduler's output beat stalled and gave it
+       ``tlast`` at once. When the egress offered another message before
+       the stall ended, the cut did not follow, and the segment ended inside
+       a message whose session went on.
+     - medium
+     - The egress keeps its offer while the scheduler owes a cut, so the cut
+       follows the beat that it ended, and assertions check the offer and
+       the cut.
+     - hold unit test, segment-end check (``a_cut_kept``,
+       ``a_offer_kept``)
