@@ -136,6 +136,7 @@ module alb_hold_sched
   logic beat_last;
   logic tail_hold;
   logic tail_wait;
+  logic tail_cut;
   logic quantum_end;
   edit_beat_t beat;
   edit_beat_t cut_beat;
@@ -364,7 +365,7 @@ module alb_hold_sched
   assign own_late = !run_valid_r && !own_slack[TIME_W-1] && ({1'b0, own_slack} < wait_cycles);
   assign patch_needed = out_valid_r && !out_r.seg_end;
   assign cut_ask = INTERLEAVE && i_new_valid && (i_new_desc.length > MSG_LEN_W'(KEEP_W))
-      && (q_active_r || run_valid_r)
+      && (q_active_r || run_valid_r || cut_owed_r)
       && ((new_late && !new_slack[TIME_W-1]) || own_late || cut_owed_r)
       && !(patch_needed && stalled_r)
       && !(q_active_r && (CTX_W'(q_r.session) == new_session || q_r.first))
@@ -411,10 +412,12 @@ module alb_hold_sched
   // that its segment ends only where the output switches sessions. The
   // message's next line may not have been read yet, and the port would idle
   // anyway. The test reads the quantum register alone, to keep it off the
-  // pick path.
+  // pick path. A cut-in releases the beat with tlast and is then owed, so it
+  // follows in the next cycle even with no quantum in progress.
   assign tail_hold = INTERLEAVE && q_active_r && (q_r.index == BEAT_W'(BEATS_PER_LINE - 1))
       && (q_r.host ? !i_src.last : (q_r.remaining > MSG_LEN_W'(KEEP_W))) && (pick == PICK_NONE);
   assign tail_wait = tail_hold && !cut_ask;
+  assign tail_cut = tail_hold && cut_ask && emit;
   assign emit = can_load && !cut_now && cur_valid && (!cur.host || i_src_valid) && !tail_wait;
   assign beat_last = beat.last;
   assign quantum_end = emit && (beat_last || (cur.index == BEAT_W'(BEATS_PER_LINE - 1)));
@@ -670,7 +673,7 @@ module alb_hold_sched
       stalled_r <= out_valid_r && !i_ready;
       if (can_load) begin
         out_valid_r <= emit || cut_now;
-        cut_owed_r  <= 1'b0;
+        cut_owed_r  <= tail_cut;
         if (cut_now) begin
           out_r <= cut_beat;
         end else if (emit) begin
