@@ -895,7 +895,8 @@ also when the message has passed its deadline meanwhile. A beat that has
 already left without ``tlast`` cannot be changed either, so the cut waits
 while the rest of that beat's quantum, or the rest of a cut's first line,
 is owed. For the same reason a waiting last beat (above) leaves first, with
-``tlast``, and the new message is picked after it.
+``tlast``, and the cut is then owed in the same way and goes in the next
+cycle.
 
 The rest of the new message's first line goes into the line buffer, in place
 of whatever was there, unless a run of another session holds the buffer. The
