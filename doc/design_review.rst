@@ -1320,10 +1320,12 @@ release. Each changed the design, so each was fixed and covered the same way.
    * - A cut-in found the scheduler's output beat stalled and gave it
        ``tlast`` at once. When the egress offered another message before
        the stall ended, the cut did not follow, and the segment ended inside
-       a message whose session went on.
+       a message whose session went on. A waiting last beat released for a
+       cut-in did the same when the new message passed its deadline in the
+       next cycle.
      - medium
-     - The egress keeps its offer while the scheduler owes a cut, so the cut
-       follows the beat that it ended, and assertions check the offer and
-       the cut.
-     - hold unit test, segment-end check (``a_cut_kept``,
-       ``a_offer_kept``)
+     - The egress keeps its offer while the scheduler owes a cut, and both
+       cases owe it, so the cut follows the beat that it ended. Assertions
+       check the offer and the cut.
+     - hold unit test, segment-end check at seeds 1 and 5
+       (``a_cut_kept``, ``a_offer_kept``)
