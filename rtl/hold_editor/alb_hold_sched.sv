@@ -28,6 +28,7 @@ module alb_hold_sched
     input logic [SESSION_W-1:0] i_stream_session,
     input logic i_new_valid,
     output logic o_new_ready,
+    output logic o_offer_keep,
     input hold_desc_t i_new_desc,
     input logic [LINE_BITS-1:0] i_new_line,
     input logic i_new_has_follower,
@@ -135,6 +136,7 @@ module alb_hold_sched
   logic beat_last;
   logic tail_hold;
   logic tail_wait;
+  logic tail_cut;
   logic quantum_end;
   edit_beat_t beat;
   edit_beat_t cut_beat;
@@ -187,6 +189,7 @@ module alb_hold_sched
   logic cut_ask;
   logic cut_want;
   logic cut_now;
+  logic cut_alone;
   logic cut_load;
   logic cut_hold;
   logic held_valid_r;
@@ -248,18 +251,19 @@ module alb_hold_sched
   assign host_ok = INTERLEAVE && host_open_r && !host_ending;
   assign open_line_ok = buf_full && (free_slot_ok || !buf_last);
 
-  // While a run is on, only its own lines are picked, after the rest of a
-  // quantum that its cut-in set aside, and a new message waits for its
-  // cut-in
+  // The rest of a cut-in's first line goes first, and nothing else is picked
+  // while it waits, because the cut beat may have left without tlast. While
+  // a run is on, only its own lines are picked, after the rest of a quantum
+  // that its cut-in set aside.
   always_comb begin
     pick = PICK_NONE;
     if (INTERLEAVE) begin
-      if (run_valid_r) begin
-        if (cut_line && open_line_ok) pick = PICK_OPEN_LINE;
-        else if (held_valid_r) pick = PICK_HELD;
+      if (cut_line) begin
+        if (open_line_ok) pick = PICK_OPEN_LINE;
+      end else if (run_valid_r) begin
+        if (held_valid_r) pick = PICK_HELD;
         else if (open_line_ok && buf_session == run_session_r) pick = PICK_OPEN_LINE;
-      end else if (cut_line && open_line_ok) pick = PICK_OPEN_LINE;
-      else if (held_valid_r) pick = PICK_HELD;
+      end else if (held_valid_r) pick = PICK_HELD;
       else if (open_line_ok && deferred_valid_r && !handover_valid_r
           && buf_session == deferred_session_r)
         pick = PICK_OPEN_LINE;
@@ -310,12 +314,15 @@ module alb_hold_sched
   // Cut-in. Waiting for the end of the current quantum costs the beats it
   // has left, the beats the editor may still add, and a whole quantum plus
   // one when a run waits for its next line. The first beat then goes in this
-  // cycle, and the beat now in the output register ends its segment. A
-  // stalled beat is never changed, so a cut that would have to change one
+  // cycle, and the beat now in the output register ends its segment. The cut
+  // beat itself ends a segment only when another session's beats follow it.
+  // A stalled beat is never changed, so a cut that would have to change one
   // waits a cycle. A beat that has already left without tlast cannot be
-  // changed either, so while the rest of its quantum waits the cut waits
-  // too. A stalled beat that took tlast for a cut keeps the cut wanted, also
-  // when the new message has meanwhile passed its deadline. The last
+  // changed either, so while the rest of its quantum or of a cut's first
+  // line waits the cut waits too. A stalled beat that took tlast for a cut keeps the cut wanted, also
+  // when the new message has meanwhile passed its deadline, and the egress
+  // keeps offering that message until the beat leaves, so the cut always
+  // follows the segment end it caused. The last
   // quantum of a message no longer counts as busy, so its session's next
   // message must not cut into it. Nor does a cut set aside a message whose
   // first beat has not left yet, because that one was picked by deadline.
@@ -358,12 +365,13 @@ module alb_hold_sched
   assign own_late = !run_valid_r && !own_slack[TIME_W-1] && ({1'b0, own_slack} < wait_cycles);
   assign patch_needed = out_valid_r && !out_r.seg_end;
   assign cut_ask = INTERLEAVE && i_new_valid && (i_new_desc.length > MSG_LEN_W'(KEEP_W))
-      && (q_active_r || run_valid_r)
+      && (q_active_r || run_valid_r || cut_owed_r)
       && ((new_late && !new_slack[TIME_W-1]) || own_late || cut_owed_r)
       && !(patch_needed && stalled_r)
       && !(q_active_r && (CTX_W'(q_r.session) == new_session || q_r.first))
       && (new_grow[0] == '0);
-  assign cut_want = cut_ask && !(q_active_r && !out_valid_r && !out_r.seg_end);
+  assign cut_want = cut_ask && !((q_active_r || cut_line) && !out_valid_r && !out_r.seg_end);
+  assign cut_alone = run_valid_r || (q_active_r && (q_r.host || held_valid_r));
   assign cut_now = cut_want && can_load;
   assign seg_patch = cut_want && patch_needed;
 
@@ -372,7 +380,7 @@ module alb_hold_sched
     cut_beat.data = i_new_line[DATA_W-1:0];
     cut_beat.keep = '1;
     cut_beat.first = 1'b1;
-    cut_beat.seg_end = 1'b1;
+    cut_beat.seg_end = cut_alone;
     cut_beat.desc.session = i_new_desc.session;
     cut_beat.desc.renumber = 1'b1;
     cut_beat.desc.marks = i_new_desc.marks;
@@ -404,10 +412,12 @@ module alb_hold_sched
   // that its segment ends only where the output switches sessions. The
   // message's next line may not have been read yet, and the port would idle
   // anyway. The test reads the quantum register alone, to keep it off the
-  // pick path.
+  // pick path. A cut-in releases the beat with tlast and is then owed, so it
+  // follows in the next cycle even with no quantum in progress.
   assign tail_hold = INTERLEAVE && q_active_r && (q_r.index == BEAT_W'(BEATS_PER_LINE - 1))
       && (q_r.host ? !i_src.last : (q_r.remaining > MSG_LEN_W'(KEEP_W))) && (pick == PICK_NONE);
   assign tail_wait = tail_hold && !cut_ask;
+  assign tail_cut = tail_hold && cut_ask && emit;
   assign emit = can_load && !cut_now && cur_valid && (!cur.host || i_src_valid) && !tail_wait;
   assign beat_last = beat.last;
   assign quantum_end = emit && (beat_last || (cur.index == BEAT_W'(BEATS_PER_LINE - 1)));
@@ -652,7 +662,7 @@ module alb_hold_sched
   end
 
   // Output register; a segment ends where the next quantum is another
-  // session, and before and after a cut-in
+  // session, and before a cut-in
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
@@ -663,7 +673,7 @@ module alb_hold_sched
       stalled_r <= out_valid_r && !i_ready;
       if (can_load) begin
         out_valid_r <= emit || cut_now;
-        cut_owed_r  <= 1'b0;
+        cut_owed_r  <= tail_cut;
         if (cut_now) begin
           out_r <= cut_beat;
         end else if (emit) begin
@@ -678,6 +688,7 @@ module alb_hold_sched
   end
 
   assign o_valid = out_valid_r;
+  assign o_offer_keep = cut_owed_r;
   assign o_next_session = cut_now ? i_new_desc.session : cur.session;
 
   always_comb begin
@@ -709,6 +720,9 @@ module alb_hold_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_new_valid |-> (i_new_desc.length != '0))
   else $error("alb_hold_sched: empty message");
+  a_cut_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cut_owed_r |-> cut_want)
+  else $error("alb_hold_sched: stalled beat ended its segment for a cut that did not follow");
   a_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cut_now && (emit || choosing)))
   else $error("alb_hold_sched: cut-in and quantum in one cycle");
