@@ -182,7 +182,7 @@ class alb_output_monitor;
     last_session = s;
     if (segment_beats == 0) begin
       segment_started_message = buffer[s].len() == 0;
-      if (check_quanta) resolve_segment(segment_started_message && vif.tlast);
+      if (check_quanta) resolve_segment(segment_started_message);
     end
     open_segment = !vif.tlast;
     segment_beats++;
@@ -215,9 +215,8 @@ class alb_output_monitor;
 
   // Exchange-out segments. A segment that ends inside a message ends at a quantum boundary,
   // where the message has sent 4k beats, or 4k+1 when renumbering lengthened it. The
-  // exception is a new message's first beat cutting in as a segment of its own: the segment
-  // before it may end at any beat, and the new message's next quantum is counted from its
-  // first beat.
+  // exception is a new message's first beat cutting in: the segment before it may end at any
+  // beat, and the new message's next quantum is counted from its first beat.
   int deferred_session = -1;
   int deferred_beats;
 
