@@ -16,5 +16,6 @@ package alb_tb_pkg;
   `include "alb_tests_refusal.svh"
   `include "alb_tests_rules.svh"
   `include "alb_tests_release.svh"
+  `include "alb_tests_sched.svh"
   `include "alb_test_list.svh"
 endpackage

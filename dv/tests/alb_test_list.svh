@@ -54,6 +54,9 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_buy_minus buy_minus;
   alb_test_gap_fill_new_seq gap_fill_new_seq;
   alb_test_dup_report_burst dup_report_burst;
+  alb_test_sched_stall sched_stall;
+  alb_test_sched_runs sched_runs;
+  alb_test_sched_host sched_host;
   case (name)
     "copy_stream": begin
       copy_stream = new(env);
@@ -266,6 +269,18 @@ function automatic alb_test create_test(string name, alb_env env);
     "dup_report_burst": begin
       dup_report_burst = new(env);
       return dup_report_burst;
+    end
+    "sched_stall": begin
+      sched_stall = new(env);
+      return sched_stall;
+    end
+    "sched_runs": begin
+      sched_runs = new(env);
+      return sched_runs;
+    end
+    "sched_host": begin
+      sched_host = new(env);
+      return sched_host;
     end
     default: return null;
   endcase

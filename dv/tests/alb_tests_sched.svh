@@ -1,0 +1,362 @@
+// Exchange-out scheduler under stalls, runs and host messages
+
+class alb_test_sched_base extends alb_test_hold_base;
+  localparam int SHORT = 0;
+  localparam int PAIR = 1;
+
+  int kind[64];
+  int orders;
+  bit traffic_done;
+
+  // Segment monitor
+  string tail[64];
+  int open_bytes[64];
+  int held_session = -1;
+  int held_bytes;
+  int segment_beats;
+  bit segment_first;
+  bit stalled_before;
+  bit previous_stalled;
+  bit trace;
+  int cut_ins;
+  int stalled_cut_ins;
+  int stall_cycles;
+  int segments_going_on;
+
+  // Port cycle and session of every exchange-out beat, and the host messages among them, for
+  // the account of a late order
+  longint beat_cycle[$];
+  int beat_session[$];
+  string text[64];
+  longint start[64];
+  int host_session[$];
+  longint host_first[$];
+  longint host_last[$];
+
+  function new(alb_env env);
+    super.new(env);
+    trace = $test$plusargs("SCHED_TRACE");
+  endfunction
+
+  // A segment may end inside a message only where the output switches session, except for a
+  // new message's lone first beat, which the rest of its first quantum may follow at once
+  task watch_segments();
+    forever begin
+      @(posedge env.exchange_out_vif.clk);
+      if (env.in_reset) continue;
+      if (env.exchange_out_vif.tvalid && !env.exchange_out_vif.tready) begin
+        stall_cycles++;
+        stalled_before = 1;
+      end else if (env.exchange_out_vif.tvalid) begin
+        take_beat();
+        previous_stalled = stalled_before;
+        stalled_before = 0;
+      end
+    end
+  endtask
+
+  function void take_beat();
+    int s = env.exchange_out_vif.tuser;
+    int n = 0;
+    string end_mark;
+    while (n < 8 && env.exchange_out_vif.tkeep[n]) n++;
+    if (s >= 64) return;
+    beat_cycle.push_back(g_cycle);
+    beat_session.push_back(s);
+    if (trace)
+      $display("exchange out beat: cycle %0d session %0d bytes %0d last %0d after stall %0d",
+               g_cycle, s, n, env.exchange_out_vif.tlast, stalled_before);
+
+    if (held_session >= 0 && s == held_session) begin
+      segments_going_on++;
+      alb_log::check(0, $sformatf(
+                     "exchange out session %0d: segment ends inside a message after %0d bytes and the session goes on at cycle %0d",
+                     s, held_bytes, g_cycle));
+    end
+    held_session = -1;
+
+    if (segment_beats == 0) segment_first = open_bytes[s] == 0;
+    segment_beats++;
+    if (open_bytes[s] == 0) begin
+      start[s] = g_cycle;
+      text[s] = "";
+    end
+    for (int b = 0; b < n; b++) tail[s] = {tail[s], string'(env.exchange_out_vif.tdata[8*b+:8])};
+    if (tail[s].len() > 16) tail[s] = tail[s].substr(tail[s].len() - 16, tail[s].len() - 1);
+    if (text[s].len() < 32)
+      for (int b = 0; b < n; b++) text[s] = {text[s], string'(env.exchange_out_vif.tdata[8*b+:8])};
+    open_bytes[s] += n;
+    end_mark = tail[s].len() >= 8 ? tail[s].substr(tail[s].len() - 8, tail[s].len() - 5) : "";
+    if (end_mark == {string'(SOH), "10="} && tail[s][tail[s].len()-1] == SOH) begin
+      open_bytes[s] = 0;
+      if (find_text(text[s], {string'(SOH), "35=B", string'(SOH)}) > 0) begin
+        host_session.push_back(s);
+        host_first.push_back(start[s]);
+        host_last.push_back(g_cycle);
+      end
+    end
+
+    if (env.exchange_out_vif.tlast) begin
+      if (segment_beats == 1 && segment_first && open_bytes[s] > 0) begin
+        foreach (open_bytes[other])
+        if (other != s && open_bytes[other] > 0) begin
+          cut_ins++;
+          if (previous_stalled) stalled_cut_ins++;
+          break;
+        end
+      end else if (open_bytes[s] > 0) begin
+        held_session = s;
+        held_bytes = open_bytes[s];
+      end
+      segment_beats = 0;
+    end
+  endfunction
+
+  // Exchange out stalled for 1 to 8 cycles at a time, between runs of 1 to 12 ready cycles
+  task stall_exchange();
+    while (!traffic_done) begin
+      env.exchange_out.ready_percent = 100;
+      repeat ($urandom_range(12, 1)) @(posedge env.exchange_out_vif.clk);
+      env.exchange_out.ready_percent = 0;
+      repeat ($urandom_range(8, 1)) @(posedge env.exchange_out_vif.clk);
+    end
+    env.exchange_out.ready_percent = 100;
+  endtask
+
+  function string client_order(int s, int n, int length);
+    alb_fix_msg entry = new_order(s, $sformatf("%0d_%0d", s, n), "ACC3", "ESZ6", "1", "1", "6012");
+    // Short orders are padded in their ClOrdID, which leaves room for no 58
+    return sized(entry, length, length < 110 ? "11" : "58");
+  endfunction
+
+  function string exchange_report(int s, int n, int length);
+    alb_fix_msg report = header(DIR_EXCHANGE, s, "8");
+    report.add("37", "X");
+    report.add("11", $sformatf("U%0d_%0d", s, n));
+    report.add("17", "E");
+    report.add("150", "0");
+    report.add("39", "0");
+    report.add("151", "1");
+    return sized(report, length, "37");
+  endfunction
+
+  // Sessions of kind PAIR send a long order and a 100-byte follower in turn with short orders,
+  // the rest send short orders alone. Every stream starts at the same offset, so sessions of one
+  // kind end their messages in neighbouring slots of a round.
+  function void queue_load(int volume, int pair_percent);
+    for (int s = 0; s < sessions; s++) begin
+      int sent = 0;
+      int shorts = 0;
+      kind[s] = $urandom_range(99) < pair_percent ? PAIR : SHORT;
+      for (int n = 0; sent < volume; n++) begin
+        int length;
+        if (kind[s] == PAIR && shorts == 0) begin
+          length = n % 2 == 0 ? $urandom_range(408, 384) : 100;
+          if (n % 2 == 1) shorts = $urandom_range(2);
+        end else begin
+          length = $urandom_range(140, 100);
+          if (shorts > 0) shorts--;
+        end
+        env.send(DIR_CLIENT, s, client_order(s, n, length));
+        env.send(DIR_EXCHANGE, s, exchange_report(s, n, length));
+        sent += length;
+        orders++;
+      end
+    end
+  endfunction
+
+  task target_load();
+    for (int d = 0; d < 2; d++) begin
+      env.segment_min[d] = 256;
+      env.segment_max[d] = 256;
+      env.paced[d] = 1;
+    end
+    @(negedge env.ctrl_vif.clk);
+    env.driver[0].count_stalls = 1;
+    env.driver[1].count_stalls = 1;
+    env.emit(DIR_CLIENT);
+    env.emit(DIR_EXCHANGE);
+  endtask
+
+  // Every order past max(T + 28, F_ideal + 24) with the sessions that held exchange out from
+  // its ideal first byte at the port to its own first byte
+  function void explain_late(int limit);
+    int shown = 0;
+    alb_ideal ideal = env.sb.ideal;
+    foreach (env.sb.ideal_seen[i]) begin
+      longint bound;
+      longint from;
+      string held = "";
+      int cursor = 0;
+      int run_session = -1;
+      int run_beats = 0;
+      if (!ideal.forwarded[i] || env.sb.ideal_seen[i] < 0) continue;
+      bound = ideal.first[i] + ideal.allowance;
+      if (ideal.due(i) > bound) bound = ideal.due(i);
+      if (env.sb.ideal_seen[i] <= bound || shown >= limit) continue;
+      shown++;
+      from = ideal.first[i] + 4;
+      while (cursor < beat_cycle.size() && beat_cycle[cursor] < from) cursor++;
+      for (int k = cursor; k < beat_cycle.size() && beat_cycle[k] < env.sb.ideal_seen[i]; k++) begin
+        if (beat_session[k] != run_session && run_beats > 0) begin
+          held = {held, $sformatf(" s%0d:%0d", run_session, run_beats)};
+          run_beats = 0;
+        end
+        run_session = beat_session[k];
+        run_beats++;
+      end
+      if (run_beats > 0) held = {held, $sformatf(" s%0d:%0d", run_session, run_beats)};
+      foreach (host_session[h])
+      if (host_session[h] == ideal.session[i] && host_last[h] >= ideal.decided[i] - 200 &&
+          host_first[h] <= env.sb.ideal_seen[i])
+        held = {held, $sformatf(", host message of the session from %0d to %0d", host_first[h],
+                                host_last[h])};
+      for (int k = i - 1; k >= 0; k--)
+      if (ideal.session[k] == ideal.session[i]) begin
+        if (ideal.forwarded[k])
+          held = {held, $sformatf(", previous order T %0d, D %0d, %0d beats, first byte %0d, ideal %0d",
+                                  ideal.last_beat[k], ideal.decided[k], ideal.beats[k],
+                                  env.sb.ideal_seen[k], ideal.first[k])};
+        break;
+      end
+      $display(
+          "late order: session %0d, T %0d, D %0d, %0d beats, first byte %0d, ideal %0d, bound %0d, exchange out from %0d (session:beats):%s",
+          ideal.session[i], ideal.last_beat[i], ideal.decided[i], ideal.beats[i],
+          env.sb.ideal_seen[i], ideal.first[i], bound, from, held);
+    end
+  endfunction
+
+  function void report_load(string name);
+    int pairs = 0;
+    for (int s = 0; s < sessions; s++) if (kind[s] == PAIR) pairs++;
+    $display("%s: %0d orders, %0d sessions with long orders, input stall cycles %0d and %0d",
+             name, orders, pairs, env.driver[0].stalled, env.driver[1].stalled);
+    $display("%s: %0d cut-ins, %0d of them behind a stalled beat, %0d stall cycles, %0d segments going on",
+             name, cut_ins, stalled_cut_ins, stall_cycles, segments_going_on);
+  endfunction
+endclass
+
+// Short orders on every session and long ones on a few, offered in waves while exchange out
+// stalls often, so that messages end and cut in across stalls
+class alb_test_sched_stall extends alb_test_sched_base;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    int waves = 300;
+    int long_sessions = sessions < 16 ? 2 : sessions / 8;
+    int next_order[64];
+    void'($value$plusargs("WAVES=%d", waves));
+    env.wait_init();
+    setup_load(sessions);
+    env.segment_min[DIR_CLIENT] = 16;
+    env.segment_max[DIR_CLIENT] = 256;
+    env.exchange_out.check_quanta = 1;
+    for (int s = 0; s < long_sessions; s++) kind[s] = PAIR;
+    fork
+      watch_segments();
+      stall_exchange();
+    join_none
+
+    for (int w = 0; w < waves; w++) begin
+      int count = $urandom_range(sessions < 6 ? sessions : 6, 1);
+      for (int k = 0; k < count; k++) begin
+        int s = $urandom_range(sessions - 1);
+        int length = s < long_sessions && $urandom_range(1) ? $urandom_range(400, 300) :
+            $urandom_range(140, 100);
+        env.send(DIR_CLIENT, s, client_order(s, next_order[s]++, length));
+        orders++;
+      end
+      env.emit(DIR_CLIENT);
+      while (!env.driver[0].idle()) @(posedge env.ctrl_vif.clk);
+      repeat ($urandom_range(200, 10)) @(posedge env.ctrl_vif.clk);
+    end
+    env.drain();
+    traffic_done = 1;
+    report_load("sched stall");
+    alb_log::check(env.sb.first_byte_count == orders && cut_ins > 0 && stall_cycles > 0,
+                   $sformatf("cover: %0d of %0d orders forwarded, %0d cut-ins, %0d stall cycles",
+                             env.sb.first_byte_count, orders, cut_ins, stall_cycles));
+  endtask
+endclass
+
+// Target load where some sessions send a long order and its follower, so that followers fall
+// past due while another session's long order is sent
+class alb_test_sched_runs extends alb_test_sched_base;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    int volume = sessions < 16 ? 12000 : 4000;
+    void'($value$plusargs("VOLUME=%d", volume));
+    env.wait_init();
+    setup_load(sessions);
+    env.exchange_out.check_quanta = 1;
+    fork
+      watch_segments();
+    join_none
+    queue_load(volume, $urandom_range(50, 25));
+    target_load();
+    env.drain();
+    report_load("sched runs");
+    env.sb.check_ideal(orders);
+    explain_late(20);
+  endtask
+endclass
+
+// Target load with host messages of up to 1,024 bytes on exchange out, on sessions that carry
+// orders at the same time
+class alb_test_sched_host extends alb_test_sched_base;
+  int host_messages;
+
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  function alb_fix_msg host_news(int s);
+    alb_fix_msg m = new();
+    m.add("35", "B");
+    m.add("34", "1");
+    m.add("49", "GATE");
+    m.add("56", "XCHG");
+    m.add("148", "load");
+    m.add("33", "1");
+    return m;
+  endfunction
+
+  task send_host_messages();
+    while (!traffic_done) begin
+      int s = $urandom_range(sessions - 1);
+      int length = $urandom_range(3) == 0 ? $urandom_range(1024, 200) : 1024;
+      repeat ($urandom_range(1200, 300)) @(posedge env.ctrl_vif.clk);
+      if (traffic_done) break;
+      env.send_host(1, s, 1, sized(host_news(s), length));
+      host_messages++;
+    end
+  endtask
+
+  virtual task run();
+    int volume = sessions < 16 ? 12000 : 4000;
+    void'($value$plusargs("VOLUME=%d", volume));
+    env.wait_init();
+    setup_load(sessions);
+    // Renumbering a host message can add two beats in one quantum, which the quanta check of
+    // exchange out does not count yet; segment ends are still checked by the session switch
+    fork
+      watch_segments();
+      send_host_messages();
+    join_none
+    queue_load(volume, 40);
+    target_load();
+    env.wait_inputs_idle();
+    traffic_done = 1;
+    env.drain();
+    report_load("sched host");
+    $display("sched host: %0d host messages", host_messages);
+    env.sb.check_ideal(orders);
+    explain_late(20);
+    alb_log::check(host_messages > 0, "cover: no host message sent");
+  endtask
+endclass
