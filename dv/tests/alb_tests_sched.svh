@@ -259,7 +259,8 @@ class alb_test_sched_stall extends alb_test_sched_base;
       stall_exchange();
     join_none
 
-    for (int w = 0; w < waves; w++) begin
+    // Orders stay in the table, so the waves end before half of it is used
+    for (int w = 0; w < waves && orders < env.orders / 2; w++) begin
       int count = $urandom_range(sessions < 6 ? sessions : 6, 1);
       for (int k = 0; k < count; k++) begin
         int s = $urandom_range(sessions - 1);
