@@ -29,6 +29,9 @@ class alb_test_sched_base extends alb_test_hold_base;
   int beat_session[$];
   string text[64];
   longint start[64];
+  int message_beats[64];
+  longint order_end[64][$];
+  int long_started[$];
   int host_session[$];
   longint host_first[$];
   longint host_last[$];
@@ -80,7 +83,10 @@ class alb_test_sched_base extends alb_test_hold_base;
     if (open_bytes[s] == 0) begin
       start[s] = g_cycle;
       text[s] = "";
+      message_beats[s] = 0;
     end
+    message_beats[s]++;
+    if (message_beats[s] == 20 && kind[s] == PAIR) long_started.push_back(s);
     for (int b = 0; b < n; b++) tail[s] = {tail[s], string'(env.exchange_out_vif.tdata[8*b+:8])};
     if (tail[s].len() > 16) tail[s] = tail[s].substr(tail[s].len() - 16, tail[s].len() - 1);
     if (text[s].len() < 32)
@@ -89,10 +95,13 @@ class alb_test_sched_base extends alb_test_hold_base;
     end_mark = tail[s].len() >= 8 ? tail[s].substr(tail[s].len() - 8, tail[s].len() - 5) : "";
     if (end_mark == {string'(SOH), "10="} && tail[s][tail[s].len()-1] == SOH) begin
       open_bytes[s] = 0;
+      if (trace) $display("message end: session %0d from %0d to %0d: %s", s, start[s], g_cycle, show(text[s]));
       if (find_text(text[s], {string'(SOH), "35=B", string'(SOH)}) > 0) begin
         host_session.push_back(s);
         host_first.push_back(start[s]);
         host_last.push_back(g_cycle);
+      end else begin
+        order_end[s].push_back(g_cycle);
       end
     end
 
@@ -140,27 +149,36 @@ class alb_test_sched_base extends alb_test_hold_base;
     return sized(report, length, "37");
   endfunction
 
-  // Sessions of kind PAIR send a long order and a 100-byte follower in turn with short orders,
-  // the rest send short orders alone. Every stream starts at the same offset, so sessions of one
-  // kind end their messages in neighbouring slots of a round.
+  // In every block of four sessions that has pairs, the first two or three send the same lengths:
+  // a long order and its 100-byte follower, then up to two short orders. The other sessions send
+  // short orders. Every stream starts at the same offset, so the pair sessions of a block end
+  // their long orders one slot of the round apart.
   function void queue_load(int volume, int pair_percent);
-    for (int s = 0; s < sessions; s++) begin
+    for (int block = 0; block < sessions; block += 4) begin
+      int lengths[$];
       int sent = 0;
-      int shorts = 0;
-      kind[s] = $urandom_range(99) < pair_percent ? PAIR : SHORT;
-      for (int n = 0; sent < volume; n++) begin
-        int length;
-        if (kind[s] == PAIR && shorts == 0) begin
-          length = n % 2 == 0 ? $urandom_range(408, 384) : 100;
-          if (n % 2 == 1) shorts = $urandom_range(2);
-        end else begin
-          length = $urandom_range(140, 100);
-          if (shorts > 0) shorts--;
+      bit pairs = block == 0 || $urandom_range(99) < pair_percent;
+      int pair_sessions = $urandom_range(3, 2);
+      while (sent < volume) begin
+        int shorts = $urandom_range(2);
+        lengths.push_back($urandom_range(408, 384));
+        lengths.push_back(100);
+        sent += lengths[lengths.size()-2] + 100;
+        repeat (shorts) begin
+          lengths.push_back($urandom_range(140, 100));
+          sent += lengths[lengths.size()-1];
         end
-        env.send(DIR_CLIENT, s, client_order(s, n, length));
-        env.send(DIR_EXCHANGE, s, exchange_report(s, n, length));
-        sent += length;
-        orders++;
+      end
+      for (int s = block; s < block + 4 && s < sessions; s++) begin
+        kind[s] = pairs && s < block + pair_sessions ? PAIR : SHORT;
+        sent = 0;
+        for (int n = 0; sent < volume; n++) begin
+          int length = kind[s] == PAIR ? lengths[n % lengths.size()] : $urandom_range(140, 100);
+          env.send(DIR_CLIENT, s, client_order(s, n, length));
+          env.send(DIR_EXCHANGE, s, exchange_report(s, n, length));
+          sent += length;
+          orders++;
+        end
       end
     end
   endfunction
@@ -178,23 +196,66 @@ class alb_test_sched_base extends alb_test_hold_base;
     env.emit(DIR_EXCHANGE);
   endtask
 
-  // Every order past max(T + 28, F_ideal + 24) with the sessions that held exchange out from
-  // its ideal first byte at the port to its own first byte
+  // Every order past max(T + 28, F_ideal + 24), with the sessions that held exchange out from its
+  // ideal first byte at the port to its own first byte. An order that waited for a host message
+  // of its session is counted by whether the host message started before or after the order's
+  // decision reached the scheduler.
+  int late_host_before;
+  int late_host_after;
+  int late_other;
+
   function void explain_late(int limit);
     int shown = 0;
     alb_ideal ideal = env.sb.ideal;
+    int taken[64];
+    longint last_out[$];
+
+    // Last port beat of every forwarded order, by session order
     foreach (env.sb.ideal_seen[i]) begin
+      int s = ideal.session[i];
+      last_out.push_back(-1);
+      if (!ideal.forwarded[i] || env.sb.ideal_seen[i] < 0) continue;
+      if (taken[s] < order_end[s].size()) last_out[i] = order_end[s][taken[s]++];
+    end
+
+    foreach (env.sb.ideal_seen[i]) begin
+      int waiting = 0;
       longint bound;
       longint from;
       string held = "";
+      string host = "";
       int cursor = 0;
       int run_session = -1;
       int run_beats = 0;
+      int kind_of_wait = 0;
       if (!ideal.forwarded[i] || env.sb.ideal_seen[i] < 0) continue;
       bound = ideal.first[i] + ideal.allowance;
       if (ideal.due(i) > bound) bound = ideal.due(i);
-      if (env.sb.ideal_seen[i] <= bound || shown >= limit) continue;
+      if (env.sb.ideal_seen[i] <= bound) continue;
+
+      foreach (host_session[h])
+      if (host_session[h] == ideal.session[i] && host_last[h] >= ideal.decided[i] &&
+          host_first[h] <= env.sb.ideal_seen[i]) begin
+        bit after = host_first[h] >= ideal.decided[i] + 4;
+        kind_of_wait = after ? 2 : 1;
+        host = {host, $sformatf(", host message of the session at %0d to %0d, started %s the decision",
+                                host_first[h], host_last[h], after ? "after" : "before")};
+      end
+      case (kind_of_wait)
+        1: late_host_before++;
+        2: late_host_after++;
+        default: late_other++;
+      endcase
+      if (shown >= limit) continue;
       shown++;
+
+      // Forwarded orders decided by its decision whose last beat had not reached the port
+      foreach (last_out[k])
+      if (k != i && ideal.forwarded[k] && ideal.decided[k] <= ideal.decided[i] &&
+          last_out[k] > ideal.decided[i] + 4)
+        waiting++;
+      host = {host, $sformatf(", %0d other orders decided and not sent at its decision", waiting)};
+
       from = ideal.first[i] + 4;
       while (cursor < beat_cycle.size() && beat_cycle[cursor] < from) cursor++;
       for (int k = cursor; k < beat_cycle.size() && beat_cycle[k] < env.sb.ideal_seen[i]; k++) begin
@@ -206,11 +267,6 @@ class alb_test_sched_base extends alb_test_hold_base;
         run_beats++;
       end
       if (run_beats > 0) held = {held, $sformatf(" s%0d:%0d", run_session, run_beats)};
-      foreach (host_session[h])
-      if (host_session[h] == ideal.session[i] && host_last[h] >= ideal.decided[i] - 200 &&
-          host_first[h] <= env.sb.ideal_seen[i])
-        held = {held, $sformatf(", host message of the session from %0d to %0d", host_first[h],
-                                host_last[h])};
       for (int k = i - 1; k >= 0; k--)
       if (ideal.session[k] == ideal.session[i]) begin
         if (ideal.forwarded[k])
@@ -220,10 +276,12 @@ class alb_test_sched_base extends alb_test_hold_base;
         break;
       end
       $display(
-          "late order: session %0d, T %0d, D %0d, %0d beats, first byte %0d, ideal %0d, bound %0d, exchange out from %0d (session:beats):%s",
+          "late order: session %0d, T %0d, D %0d, %0d beats, first byte %0d, ideal %0d, bound %0d, exchange out from %0d (session:beats):%s%s",
           ideal.session[i], ideal.last_beat[i], ideal.decided[i], ideal.beats[i],
-          env.sb.ideal_seen[i], ideal.first[i], bound, from, held);
+          env.sb.ideal_seen[i], ideal.first[i], bound, from, held, host);
     end
+    $display("late orders: %0d behind a host message of their session started before their decision, %0d started after it, %0d others",
+             late_host_before, late_host_after, late_other);
   endfunction
 
   function void report_load(string name);
@@ -298,7 +356,7 @@ class alb_test_sched_runs extends alb_test_sched_base;
     fork
       watch_segments();
     join_none
-    queue_load(volume, $urandom_range(50, 25));
+    queue_load(volume, $urandom_range(75, 50));
     target_load();
     env.drain();
     report_load("sched runs");
@@ -327,16 +385,32 @@ class alb_test_sched_host extends alb_test_sched_base;
     return m;
   endfunction
 
+  // Host messages of 160 to 320 bytes on a session whose long order has sent 20 beats, so that
+  // they are stored before the order ends and its follower is due, and 1,024-byte ones on any
+  // session now and then
   task send_host_messages();
+    int host_percent = 50;
+    longint next_long = g_cycle + $urandom_range(5000, 2000);
+    void'($value$plusargs("HOST_PERCENT=%d", host_percent));
     while (!traffic_done) begin
-      int s = $urandom_range(sessions - 1);
-      int length = $urandom_range(3) == 0 ? $urandom_range(1024, 200) : 1024;
-      repeat ($urandom_range(1200, 300)) @(posedge env.ctrl_vif.clk);
-      if (traffic_done) break;
-      env.send_host(1, s, 1, sized(host_news(s), length));
-      host_messages++;
+      @(posedge env.ctrl_vif.clk);
+      while (long_started.size() > 0) begin
+        int s = long_started.pop_front();
+        if ($urandom_range(99) >= host_percent || host_due(s)) continue;
+        env.send_host(1, s, 1, sized(host_news(s), $urandom_range(320, 160)));
+        host_messages++;
+      end
+      if (g_cycle >= next_long) begin
+        env.send_host(1, $urandom_range(sessions - 1), 1, sized(host_news(0), 1024));
+        host_messages++;
+        next_long = g_cycle + $urandom_range(5000, 2000);
+      end
     end
   endtask
+
+  function bit host_due(int s);
+    return env.sb.pending[env.sb.slot(OUT_EXCHANGE, s, SRC_HOST)].size() > 0;
+  endfunction
 
   virtual task run();
     int volume = sessions < 16 ? 12000 : 4000;
@@ -349,7 +423,7 @@ class alb_test_sched_host extends alb_test_sched_base;
       watch_segments();
       send_host_messages();
     join_none
-    queue_load(volume, 40);
+    queue_load(volume, 50);
     target_load();
     env.wait_inputs_idle();
     traffic_done = 1;
@@ -358,6 +432,9 @@ class alb_test_sched_host extends alb_test_sched_base;
     $display("sched host: %0d host messages", host_messages);
     env.sb.check_ideal(orders);
     explain_late(20);
+    alb_log::check(late_host_after == 0, $sformatf(
+                   "%0d orders past their first-byte bound behind a host message of their session that started after their decision",
+                   late_host_after));
     alb_log::check(host_messages > 0, "cover: no host message sent");
   endtask
 endclass
