@@ -334,9 +334,9 @@ class alb_test_sched_stall extends alb_test_sched_base;
     env.drain();
     traffic_done = 1;
     report_load("sched stall");
-    alb_log::check(env.sb.first_byte_count == orders && cut_ins > 0 && stall_cycles > 0,
-                   $sformatf("cover: %0d of %0d orders forwarded, %0d cut-ins, %0d stall cycles",
-                             env.sb.first_byte_count, orders, cut_ins, stall_cycles));
+    alb_log::check(env.sb.first_byte_count == orders && stalled_cut_ins > 0 && stall_cycles > 0,
+                   $sformatf("cover: %0d of %0d orders forwarded, %0d cut-ins behind a stalled beat, %0d stall cycles",
+                             env.sb.first_byte_count, orders, stalled_cut_ins, stall_cycles));
   endtask
 endclass
 
