@@ -137,6 +137,8 @@ module alb_hold_sched
   logic tail_hold;
   logic tail_wait;
   logic tail_cut;
+  logic tail_read;
+  logic tail_open;
   logic quantum_end;
   edit_beat_t beat;
   edit_beat_t cut_beat;
@@ -145,6 +147,7 @@ module alb_hold_sched
   logic [CTX_W-1:0] new_session;
   logic [CTX_W-1:0] buf_session;
   logic buf_full;
+  logic buf_pending;
   logic [LINE_BITS-1:0] buf_line;
   logic [BEAT_W-1:0] buf_beat;
   logic [MSG_LEN_W-1:0] buf_remaining;
@@ -410,18 +413,28 @@ module alb_hold_sched
 
   // The last beat of a quantum waits while nothing is picked after it, so
   // that its segment ends only where the output switches sessions. The
-  // message's next line may not have been read yet, and the port would idle
-  // anyway. The test reads the quantum register alone, to keep it off the
-  // pick path. A cut-in releases the beat with tlast and is then owed, so it
-  // follows in the next cycle even with no quantum in progress.
+  // message's next line may not have been read yet. The test reads the
+  // quantum register alone, to keep it off the pick path. A cut-in releases
+  // the beat with tlast and is then owed, so it follows in the next cycle
+  // even with no quantum in progress.
+  //
+  // When the line being read is the message's own next line, the beat leaves
+  // without tlast and that line is picked first in the next cycle, as the
+  // rest of a cut's line is. Waiting for it instead would cost a cycle at
+  // every read that a write delays, which loses line rate.
+  assign tail_read = buf_pending && (buf_session == CTX_W'(q_r.session));
   assign tail_hold = INTERLEAVE && q_active_r && (q_r.index == BEAT_W'(BEATS_PER_LINE - 1))
-      && (q_r.host ? !i_src.last : (q_r.remaining > MSG_LEN_W'(KEEP_W))) && (pick == PICK_NONE);
+      && (q_r.host ? !i_src.last : ((q_r.remaining > MSG_LEN_W'(KEEP_W)) && !tail_read))
+      && (pick == PICK_NONE);
+  assign tail_open = INTERLEAVE && emit && q_active_r && !q_r.host && !choosing
+      && (q_r.index == BEAT_W'(BEATS_PER_LINE - 1)) && (q_r.remaining > MSG_LEN_W'(KEEP_W))
+      && tail_read;
   assign tail_wait = tail_hold && !cut_ask;
   assign tail_cut = tail_hold && cut_ask && emit;
   assign emit = can_load && !cut_now && cur_valid && (!cur.host || i_src_valid) && !tail_wait;
   assign beat_last = beat.last;
   assign quantum_end = emit && (beat_last || (cur.index == BEAT_W'(BEATS_PER_LINE - 1)));
-  assign seg_ends = emit && (beat_last || (INTERLEAVE && quantum_end
+  assign seg_ends = emit && (beat_last || (INTERLEAVE && quantum_end && !tail_open
       && !(q_active_r && choosing && picked.session == cur.session)));
   assign o_src_ready = emit && cur.host;
 
@@ -546,7 +559,9 @@ module alb_hold_sched
       .i_cut_load        (cut_load),
       .i_free_new        (choosing && (pick == PICK_NEW_LINE) && !new_continues),
       .i_line_taken      (choosing && (pick == PICK_OPEN_LINE)),
+      .i_tail_open       (tail_open),
       .o_buf_full        (buf_full),
+      .o_buf_pending     (buf_pending),
       .o_buf_session     (buf_session),
       .o_buf_line        (buf_line),
       .o_buf_beat        (buf_beat),

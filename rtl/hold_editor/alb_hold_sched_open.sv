@@ -31,7 +31,9 @@ module alb_hold_sched_open
 
     // Buffered line, and whether it was taken this cycle
     input logic i_line_taken,
+    input logic i_tail_open,
     output logic o_buf_full,
+    output logic o_buf_pending,
     output logic [$clog2(SESSIONS)-1:0] o_buf_session,
     output logic [LINE_BITS-1:0] o_buf_line,
     output logic [$clog2(BEATS_PER_LINE)-1:0] o_buf_beat,
@@ -506,11 +508,12 @@ module alb_hold_sched_open
     end
   end
 
-  // Rest of a cut-in's first line
+  // Rest of a cut-in's first line, or the next line of a message whose last
+  // beat of a quantum left while the line was read
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cut_line_r <= 1'b0;
-    end else if (i_cut_load) begin
+    end else if (i_cut_load || i_tail_open) begin
       cut_line_r <= 1'b1;
     end else if (buf_taken || buf_drop) begin
       cut_line_r <= 1'b0;
@@ -555,6 +558,7 @@ module alb_hold_sched_open
 
   // Buffered line and openings toward the scheduler
   assign o_buf_full = (buf_state_r == BUF_FULL);
+  assign o_buf_pending = (buf_state_r == BUF_PENDING);
   assign o_buf_session = buf_session_r;
   assign o_buf_line = buf_line_r;
   assign o_buf_beat = buf_beat_r;
