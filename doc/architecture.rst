@@ -852,8 +852,15 @@ The last beat of a quantum that does not end its message waits in the
 scheduler while nothing is picked, and it leaves with ``tlast`` only when the
 pick is of another session. At the end of a message's first quantum the next
 line is often not buffered yet, and without the wait the message would leave
-as several segments of its own session. The port would idle in those cycles
-anyway. A cut-in releases the waiting beat (below).
+as several segments of its own session. A cut-in releases the waiting beat
+(below).
+
+The beat does not wait once the buffer is reading its own message's next line,
+which then arrives in the next cycle. It leaves without ``tlast``, and that
+line is picked first and kept in the buffer, like the rest of a cut's first
+line. Writes to the hold RAM come ahead of the scheduler's reads, so at line
+rate on the input about one read in four is a cycle late, and waiting for the
+pick there would cost the output a cycle each time.
 
 When a message ends, its session's follower is offered only some cycles
 later, once the session is free, and it is often past due by then. A message

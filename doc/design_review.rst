@@ -1343,3 +1343,12 @@ release. Each changed the design, so each was fixed and covered the same way.
        check the offer and the cut.
      - hold unit test, segment-end check at seeds 1 and 5
        (``a_cut_kept``, ``a_offer_kept``)
+   * - At line rate on client in, client in dropped ``tready`` for about 100
+       cycles around a session flush. The last beat of a quantum waited for
+       the pick, so every read of the next line that a write delayed cost
+       exchange out a cycle.
+     - medium
+     - The beat leaves without ``tlast`` while the buffer reads its
+       message's next line, and that line is picked first in the next cycle.
+     - ``flush_line_rate``; segment-end checks of the hold unit test and of
+       the output monitors
