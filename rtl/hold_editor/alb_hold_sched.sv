@@ -738,6 +738,10 @@ module alb_hold_sched
   a_cut_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cut_owed_r |-> cut_want)
   else $error("alb_hold_sched: stalled beat ended its segment for a cut that did not follow");
+  a_tail_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tail_open |=> (buf_full && cut_line && (buf_session == $past(CTX_W'(q_r.session)))))
+  else $error("alb_hold_sched: last beat of a quantum left open without its next line");
   a_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cut_now && (emit || choosing)))
   else $error("alb_hold_sched: cut-in and quantum in one cycle");
