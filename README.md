@@ -207,10 +207,11 @@ requirements' figures.
 | decision latency, maximum under the target load, 3,008 orders per direction on two seeds | 24 cycles | 20 client in, 21 exchange in (also at 8 sessions); 20 with exchange traffic only; 20 and 21 with host polling | `make test TEST=throughput`, `TEST=throughput_xonly`, `TEST=throughput_host` |
 | decision latency with ClOrdID matches in flight, and under host table writes | 24 cycles | 24 client, 22 exchange (`hash_match_flight`); 20 and 23 (`register_order`) | `make test TEST=hash_match_flight`, `TEST=register_order` |
 | decision latency under the target load with 782 exchange refusals that end their orders | 24 cycles | 21 client, 21 exchange, 21 for every refusal | `make test TEST=refusal_load` |
-| first forwarded byte, maximum under the target load | 28 cycles | 28 with equal 100-byte orders (3,072 orders, two seeds). With mixed lengths the maximum depends on where the sessions' messages end, and what holds for the load is the specification's bound of the ideal schedule plus 24. The worst of the runs named here is 37 (34 at seed 1, 33 at seed 3, 35 at 8 sessions, 37 with host polling at seed 2), missed, known issue 2 | `make test TEST=throughput_same`, `TEST=throughput`, `TEST=throughput_host` |
-| first forwarded byte with all sessions completing in phase | 28 cycles or the follower bound | 130 cycles at seed 1 and 97 at seed 2; 504 and 127 orders past their bound, missed, known issue 1 | `make test TEST=in_phase` |
-| first forwarded byte against the ideal schedule of the specification plus its allowance of 24 cycles, at least 3,000 orders per direction on two seeds | the specification's bound | none in `throughput`, `throughput_host`, `throughput_same`; in `in_phase` none at seed 1 and one by one cycle at seed 2 (known issue 1) | `make test TEST=in_phase`, `TEST=throughput`, `TEST=throughput_host`, `TEST=throughput_same` |
-| input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 42 cycles at the burst's end, where the output still owes 1,476 beats (known issue 3) | `make test TEST=line_rate_burst` |
+| first forwarded byte, maximum under the target load | 28 cycles | 27 with equal 100-byte orders (3,072 orders, two seeds). With mixed lengths the maximum depends on where the sessions' messages end, and what holds for the load is the specification's bound of the ideal schedule plus 24. The worst of the runs named here is 35 (34 at seed 1, 33 at seed 3, 33 at 8 sessions, 35 with host polling at seed 1), missed, known issue 2 | `make test TEST=throughput_same`, `TEST=throughput`, `TEST=throughput_host` |
+| first forwarded byte with all sessions completing in phase | 28 cycles or the follower bound | 112 cycles at seed 1 and 67 at seed 2; 493 and 110 orders past their follower bound, missed, known issue 1 | `make test TEST=in_phase` |
+| first forwarded byte against the ideal schedule of the specification plus its allowance of 24 cycles, at least 3,000 orders per direction on two seeds | the specification's bound | none in `throughput`, `throughput_host`, `throughput_same` and `in_phase`; one order by 24 cycles in `target_start` at 64 sessions and none at 8; orders past it in `sched_runs` and `sched_host` (known issues 15 to 17) | `make test TEST=in_phase`, `TEST=throughput`, `TEST=throughput_host`, `TEST=throughput_same`, `TEST=target_start`, `TEST=sched_runs`, `TEST=sched_host` |
+| segments on exchange out and client out | end only at a message end or a switch of session | no segment ends inside a message that goes on, in every top-level test and in `sched_stall` (exchange out stalled 1 to 8 cycles at a time) | `make test` |
+| input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 43 cycles at the burst's end, where the output still owes about 1,475 beats (known issue 3) | `make test TEST=line_rate_burst` |
 | order table filled with random ClOrdIDs | no table full below 90% of ORDERS | none at 1,024 and 8,192 orders; only the test's two forced stash overflows are refused | `make test TEST=order_occupancy` |
 | synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -492 ps (the scheduler's pending session register into its added-beat registers); with the layout buffering that synthesis estimates, met with 21 ps to spare (known issue 8) | `make synth` |
 | synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -405 ps (a leaf product of the notional multiplier); estimate missed by 34 ps on the notional multiplier's final add, missed (known issue 8) | `make synth` |
@@ -223,7 +224,7 @@ requirements' figures.
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
 | mutants | all killed or proved equal, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
 | line and branch coverage of the RTL | 90% | 97.1% lines, 94.3% branches; every unit at least 95.1% lines and 90.9% branches (hold buffer and editors); 59 of 59 cover points of the test plan | `make coverage` |
-| exposure against the model over 2 million messages | equal at every drained point | equal at all 200 drained points of 2,000,000 messages (8 seeds, 101 to 108) | `make exposure-long EXPOSURE_SEEDS=8 SEED=101` |
+| exposure against the model over 2 million messages | equal at every drained point | equal at all 200 drained points of 2,000,000 messages (8 seeds, 101 to 108) on an earlier tree; not run again after the decision pipeline's last changes, whose exposure cases `dup_report_burst` runs (seeds 1 to 8 at both builds) | `make exposure-long EXPOSURE_SEEDS=8 SEED=101` |
 
 Cells and registers by unit, from `make synth`:
 
@@ -239,9 +240,7 @@ Cells and registers by unit, from `make synth`:
 | framer (each) | 1,266 to 1,276 | 260 | 0 | 824 to 831 | 204 | 0 |
 | RefSeqNum map | 717 | 717 | 32 | 711 | 711 | 4 |
 
-The risk engine gained about 3,800 registers at the default build with the
-fourth notional multiplier of the fallback fill and the per-tag place record
-of inserts, and the lookup a second copy of the instrument multipliers (32
+The risk engine carries the per-tag place record of inserts, and the lookup a second copy of the instrument multipliers (32
 register-file macros at the default build, 4,096 flip-flops at the
 smallest). The client-direction hold buffer carries the scheduler's exact
 count of added beats (about 3,900 flip-flops of per-session edit fields).
@@ -255,35 +254,32 @@ that it does not fail CI while any other failure does.
 1. The first forwarded byte misses its bound when sessions complete in
    phase (`in_phase`). With sessions alternating 400 and 100-byte orders the
    testbench's follower bound T_A + 28 + N_A + C_A + 4 cannot always be met,
-   and the scheduler leaves 504 orders past it at seed 1 (worst 91 cycles
-   past, first byte up to 130, 637 orders past 28, of which the ideal
-   schedule of the specification also leaves 629 past 28) and 127 at seed 2
-   (first byte up to 97, 274 past 28, 255 of them also in the ideal). Against
-   the ideal schedule plus its allowance of 24 cycles, no order is late at
-   seed 1 and one is late by one cycle at seed 2. The cause is that a
-   message that cuts into a run waits for the whole run. Three designs were
-   tried. The third, earliest effective deadline at every line without
-   runs, was built twice and measured slower (`in_phase` 299 and 290 cycles
-   at seed 1, `throughput_same` 33 against 28), so the scheduler keeps its
-   runs, and the specification's section on the third design records the
-   trial.
+   and the scheduler leaves 493 orders past it at seed 1 (worst 75 cycles
+   past, first byte up to 112, 618 orders past 28, nearly all of them also
+   past 28 in the ideal schedule of the specification) and 110 at seed 2
+   (worst 20 past, first byte up to 67). No order is later than the ideal
+   schedule plus its allowance of 24 cycles. The cause is that a message
+   that cuts into a run waits for the whole run. Three designs were tried.
+   The third, earliest effective deadline at every line without runs, was
+   built twice and measured slower (`in_phase` 299 and 290 cycles at seed 1,
+   `throughput_same` 33 against 28), so the scheduler keeps its runs, and
+   the specification's section on the third design records the trial.
 2. Under the mixed target load the first byte misses the flat 28 by an
    amount that depends on where the sessions' messages end, so the maximum
-   of a run holds for that run only. The worst of the runs named here is 37
-   cycles: 34 at seed 1, 33 at seed 3 and 35 at 8 sessions (`throughput`),
-   and 34 and 37 with host polling (`throughput_host`). The bound that holds
+   of a run holds for that run only. The worst of the runs named here is 35
+   cycles: 34 at seed 1, 33 at seed 3 and 33 at 8 sessions (`throughput`),
+   and 35 and 34 with host polling (`throughput_host`). The bound that holds
    for the load is the specification's, max(T + 28, F_ideal + 24), and no
-   order in these runs is later than it. Of the 110 orders past 28 at seed 1
-   the ideal schedule also leaves 78 past 28, so session order and the other
-   sessions force about two in three of them. With equal 100-byte orders
-   (`throughput_same`) the 28 is met.
-3. Exchange in drops tready for 42 cycles at the end of a line-rate burst of
+   order in these runs is later than it. Of the 107 orders past 28 at seed 1
+   the ideal schedule also leaves most past 28, so session order and the
+   other sessions force them. With equal 100-byte orders (`throughput_same`)
+   the 28 is met with 27.
+3. Exchange in drops tready for 43 cycles at the end of a line-rate burst of
    64 sessions x 8 segments (`line_rate_burst`), where client out still owes
-   1,476 beats. This is the output's own bound, stated in the specification
-   under Capacity and rates: at the input's last beat even an ideal output
-   still owes about 1,500 beats, at least 29 messages against the 24 at
-   which the input must hold. The same test passes in the coverage build;
-   the difference was not looked into.
+   about 1,475 beats. This is the output's own bound, stated in the
+   specification under Capacity and rates: at the input's last beat even an
+   ideal output still owes about 1,500 beats, at least 29 messages against
+   the 24 at which the input must hold.
 4. When every session ends its long orders in the same round at the target
    load, exchange out falls about 1,400 beats behind even under the ideal
    schedule, and client in drops tready once more than 24 messages wait.
@@ -294,7 +290,9 @@ that it does not fail CI while any other failure does.
    is known, 9 cycles behind an insert that races an end of its key or a
    second insert of it, behind two undecided ops on its entries or an op
    that itself carried two variants, and a 150=5 behind any undecided op on
-   its entries. A G whose 41 is claimed by two D in flight waits for them. A
+   its entries. A G waits while its 41 names an insert in flight that was
+   issued within 14 cycles of another insert of its key, or of a report or
+   host end naming that key by 11 or 41, until that insert decides. A
    replaced report and a report with two variants each take one more issue
    cycle. Ops now issue in completion order across both directions, so a
    report held at issue also holds the ops of the other direction that
@@ -308,8 +306,7 @@ that it does not fail CI while any other failure does.
    design's is 34) and 55 in `throughput_same`. The check of ideal plus 24
    is therefore weaker than the flat 28 there. The ideal takes each order's
    decision cycle from a probe inside the design, so it runs in RTL
-   simulation only, and its host-message path is exercised by the
-   testbench's self-test alone.
+   simulation only.
 7. Layout: the figures in the table are those of the tree before the last
    changes to the decision pipeline and the scheduler were merged. The units
    that these changed or created (issue stage, order index with its place
@@ -364,11 +361,11 @@ that it does not fail CI while any other failure does.
     and 34 after exactly a multiple of 4,096 lowerings, while the refused
     order's number is still among the last 16 of its session on exchange
     out, would be ended in its place. The specification states this.
-13. The specification gives no reject-credit count, so the scoreboard's
-    check of decision order across directions excuses an exchange op that
-    passes a client op whenever that op needs a credit and client out owed a
-    reject report since the exchange op completed. The pipeline unit test
-    checks every issue against the design's own credit count.
+13. The scoreboard's check of decision order across directions does not
+    model the specification's 16 reject credits, so it excuses an exchange
+    op that passes a client op whenever that op needs a credit and client
+    out owed a reject report since the exchange op completed. The pipeline
+    unit test checks every issue against the design's own credit count.
 14. Port delays by unit (`syn/pnr/ports`) break three layouts that met every
     target with 200 ps on every port, and a fourth misses by more. The
     decision misses setup by 144.7 ps at the slow corner on a path that
@@ -387,14 +384,44 @@ that it does not fail CI while any other failure does.
     proven equal, but misses setup at the slow corner by 158.4 ps on its
     probe outputs (`o_probe_a`, whose delay stays 200 ps), where it missed
     by 43 ps with 200 ps on every port.
-15. After an insert commits, the mover may relocate its entry while a
-    younger op that found the key only as a claim is still in flight, and
-    that op would then delete at the old place. This was found by reading
-    the RTL, and no test reaches it.
-16. The pipeline unit test's default run fails at seed 13, which CI does not
-    run: at the end of its directed tests the design counts one more stash
-    insert than the unit model (counter 24 is 34 against 33). It passed
-    before the forwarding test began ending its padding orders, which
-    changed the stimulus. Whether the design or the model is wrong is not
-    known. Seeds 1 to 12 and 14 pass, and so do seeds 1 to 8 of the stash and
-    refusal runs.
+15. `target_start` (every session's first order of 100 to 400 bytes, then
+    equal 100-byte orders, at the target load) leaves one order 24 cycles
+    past the ideal schedule plus 24 at 64 sessions (seed 1) and none at 8
+    sessions. Its first bytes reach 170 and 73 cycles, because the first
+    rounds put exchange out far behind, in the ideal schedule too.
+16. `sched_runs` (long orders with followers ending one slot of the round
+    apart in paired sessions) leaves 2 orders past the ideal schedule plus 24
+    at seed 4 at each build, by up to 62 cycles at 8 sessions and 87 at 64,
+    and up to 183 over other seeds. A short order cuts in with its first
+    beat, and the rest of it waits behind other sessions' runs while the
+    order behind it on its session is past due. Two changes were tried: one
+    that lets no new message start a run while a buffered urgent line is
+    too late for its follower cut the worst miss to about 60, but made more
+    orders late, `in_phase` worse and `flush_line_rate` stall client in for
+    138 cycles; one that starts no run from a cut into a message's last
+    quantum never fired. Neither was kept.
+17. `sched_host` (host messages of 160 to 1,024 bytes on exchange out among
+    the `sched_runs` load) leaves orders past the ideal schedule plus 24 by
+    up to about 560 cycles. Most of them wait for a host message of their
+    own session that started before their decision. The specification's
+    ideal schedule does not keep session order around host messages, so an
+    order behind a long host message of its session cannot meet the bound
+    in any design.
+18. A host write of an instrument's multiplier in the roughly 12 cycles
+    between a D that takes a ClOrdID again in flight and a report on it
+    leaves the report priced at the multiplier that the D read, where the
+    model uses the new one. This was found by reading the RTL and no test
+    writes a multiplier under such a race.
+19. Bursts of short messages on both inputs, faster than the target load,
+    reach a decision latency of 26 cycles on client in and 29 on exchange in
+    (`dup_report_burst`). The specification's 24 holds under the target
+    load, and no test checks the latency above it.
+20. The output monitor's quanta check (`+CHECK_QUANTA`, used by
+    `exchange_quanta`) accepts a segment that ends inside a message after
+    4k or 4k+1 beats, while the specification lets renumbering add or
+    remove a beat for every 8 bytes that 9 and 34 gain or lose. `sched_host`
+    runs without it. The gate-level check reads every valid, ready, tlast
+    and interrupt output, but not tkeep, tuser, bresp or rresp.
+21. The hold unit test fails at seed 4, which CI does not run, on its own
+    bound for a first beat in phase (9 cycles against 8), on the tree before
+    this round's scheduler changes too.
