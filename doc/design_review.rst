@@ -1330,7 +1330,7 @@ release. Each changed the design, so each was fixed and covered the same way.
        the worst 36 cycles after its ideal first byte, and two further
        changes to the runs did not clear them.
      - ``throughput_same`` and ``throughput`` against the ideal schedule,
-       with the first-random target load at 8 and 64 sessions
+       and ``target_start`` at 8 and 64 sessions
    * - A cut-in found the scheduler's output beat stalled and gave it
        ``tlast`` at once. When the egress offered another message before
        the stall ended, the cut did not follow, and the segment ended inside
@@ -1352,3 +1352,68 @@ release. Each changed the design, so each was fixed and covered the same way.
        message's next line, and that line is picked first in the next cycle.
      - ``flush_line_rate``; segment-end checks of the hold unit test and of
        the output monitors
+
+Review of the scheduler's release fixes
+---------------------------------------
+
+The three scheduler changes above were reviewed from a design note and the
+documents alone, after they were built. Each finding was then run at the
+ports with a top-level test written from the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A cut-in into the last quantum of a message whose follower is past
+       due starts a run, and the follower waits for all of it.
+     - medium
+     - A cut into a message's last quantum that starts no run was tried and
+       never fired: the hand-over already denies that run. The late orders
+       come from a short order that cut in and whose rest waits behind
+       other sessions' runs. Listed as a known issue after two attempts.
+     - ``sched_runs`` (listed)
+   * - Two sessions end messages a cycle apart while their next messages
+       are past due. Only one hand-over is kept, so a run of the first
+       keeps the second waiting.
+     - medium
+     - None. Same family and same test as the row above.
+     - ``sched_runs`` (listed)
+   * - The message denied its run goes first after the hand-over whatever
+       its key, so an open message with an earlier effective deadline waits
+       for it.
+     - medium
+     - None. Same family and same test as the first row.
+     - ``sched_runs`` (listed)
+   * - A host message starts on a session whose next message is past due
+       and not yet offered, and the message waits for all of it.
+     - medium
+     - Not seen at the ports: no late order waited for a host message of
+       its session that started after its decision. Late orders behind a
+       host message that started before their decision remain, because the
+       specification's ideal schedule does not keep session order around
+       host messages.
+     - ``sched_host`` (checks the case; listed for the other lateness)
+   * - A cut kept wanted through a stalled beat follows another message
+       than the one it was made for, splitting a segment or interleaving a
+       session.
+     - high
+     - The egress keeps its offer while a cut is owed, so the cut follows
+       the beat it ended (the third row of the release fixes above).
+     - ``sched_stall`` (20 seeds at the smallest build, 10 at the
+       default); hold unit test
+   * - A waiting last beat delays a cut-in by one cycle.
+     - low
+     - The last beat now leaves while its message's next line is read, so
+       it waits only when no line of its message is on the way.
+       ``throughput_same`` keeps a maximum of 27.
+     - ``throughput_same``, ``flush_line_rate``
+   * - The note's "a cut no longer sets aside a message that has not
+       started" can be read as "no cut".
+     - low
+     - The architecture's Cut-in section states that the cut goes in and
+       the interrupted message's first quantum goes on after the cut beat.
+     - document
