@@ -1403,8 +1403,9 @@ ports with a top-level test written from the specification.
      - high
      - The egress keeps its offer while a cut is owed, so the cut follows
        the beat it ended (the third row of the release fixes above).
-     - ``sched_stall`` (20 seeds at the smallest build, 10 at the
-       default); hold unit test
+     - ``sched_stall``: no split segment or session at 30 seeds (20 at
+       the smallest build, 10 at the default), 28 of which reach a cut
+       behind a stalled beat; hold unit test
    * - A waiting last beat delays a cut-in by one cycle.
      - low
      - The last beat now leaves while its message's next line is read, so
