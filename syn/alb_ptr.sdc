@@ -8,8 +8,7 @@ set_input_delay -clock clk -min 20 [all_inputs]
 set_output_delay -clock clk -max [expr {0.25 * $period}] [all_outputs]
 set_output_delay -clock clk -min 20 [all_outputs]
 
-# The reset is distributed by a buffer tree that only exists after placement,
-# so before placement it is not timed; the layout times it with its own delays.
-if {![info exists ::env(ALB_TIME_RESET)]} {
-  set_false_path -from [get_ports i_rst_n]
-}
+# The reset is a synchronous data input with a budget of its own. It must
+# reach the pin 200 ps after the edge, which leaves its buffer tree 400 ps to
+# reach the units, whose layouts time their part of the path from 600 ps on.
+set_input_delay -clock clk -max 200 [get_ports i_rst_n]
