@@ -13,9 +13,15 @@ set_output_delay -clock clk -max $io_max [all_outputs]
 set_output_delay -clock clk -min $io_min [all_outputs]
 
 # Ports that a neighbouring unit drives or reads through logic take the
-# delay of that neighbour's path instead
+# delay of that neighbour's path instead. The exchange direction's scheduler
+# and egress (units named with _x) hand each other the same ports as the
+# client direction's, so they take the client direction's delays.
 if {[info exists ::env(ALB_UNIT)] && [info exists ::env(ALB_ROOT)]} {
-  set handed [file join $::env(ALB_ROOT) syn pnr ports $::env(ALB_UNIT).sdc]
+  set ports_dir [file join $::env(ALB_ROOT) syn pnr ports]
+  set handed [file join $ports_dir $::env(ALB_UNIT).sdc]
+  if {![file exists $handed]} {
+    set handed [file join $ports_dir [regsub {_x$} $::env(ALB_UNIT) {}].sdc]
+  }
   if {[file exists $handed]} {
     source $handed
   }

@@ -33,7 +33,8 @@ def units_of(makefile):
     for line in Path(makefile).read_text().splitlines():
         match = re.match(r"PNR_TOP_(\w+)\s*:=\s*(\w+)", line)
         if match:
-            tops[match.group(2)] = match.group(1)
+            # A module laid out at two parameter sets keeps its first unit
+            tops.setdefault(match.group(2), match.group(1))
     return tops
 
 

@@ -4,7 +4,8 @@
 # their own.
 
 PNR_UNITS ?= framer collar_check token_refill recip_div notional_mul mod_check decimal field_decoder refseq_map \
-             editor hold_writer hold_sched hold_egress host_regs host_reject host_tx host_admin \
+             editor hold_writer hold_sched hold_egress hold_sched_x hold_egress_x hold_pages \
+             host_regs host_reject host_tx host_admin host_merger host_report host_counters host_hash host_copy \
              exposure free_list session_state order_update risk_numbers risk_arith \
              issue order_index key_table order_mover order_forward risk_decide
 
@@ -57,6 +58,20 @@ PNR_TOP_hold_egress    := alb_hold_egress
 PNR_LIST_hold_egress   := syn/hold/hold.f
 PNR_PARAMS_hold_egress := SESSIONS=8
 
+# The exchange direction's scheduler runs without interleaving and its egress
+# has the exchange direction's framing. The writer has no parameter of its
+# direction, so its one layout serves both.
+PNR_TOP_hold_sched_x    := alb_hold_sched
+PNR_LIST_hold_sched_x   := syn/hold/hold.f
+PNR_PARAMS_hold_sched_x := SESSIONS=8 INTERLEAVE=0
+
+PNR_TOP_hold_egress_x    := alb_hold_egress
+PNR_LIST_hold_egress_x   := syn/hold/hold.f
+PNR_PARAMS_hold_egress_x := SESSIONS=8 DIR=1
+
+PNR_TOP_hold_pages    := alb_hold_pages
+PNR_LIST_hold_pages   := syn/hold/hold.f
+
 PNR_TOP_host_regs     := alb_host_regs
 PNR_LIST_host_regs    := syn/host/host.f
 PNR_PARAMS_host_regs  := SESSIONS=8 ORDERS=1024 INSTRUMENTS=256 PRICE_SCALE=4
@@ -71,6 +86,22 @@ PNR_PARAMS_host_tx    := SESSIONS=8
 
 PNR_TOP_host_admin    := alb_host_admin
 PNR_LIST_host_admin   := syn/host/host.f
+
+PNR_TOP_host_merger   := alb_host_merger
+PNR_LIST_host_merger  := syn/host/host.f
+
+PNR_TOP_host_report   := alb_host_report
+PNR_LIST_host_report  := syn/host/host.f
+
+PNR_TOP_host_counters  := alb_host_counters
+PNR_LIST_host_counters := syn/host/host.f
+
+PNR_TOP_host_hash     := alb_host_hash
+PNR_LIST_host_hash    := syn/host/host.f
+
+# The copy port sits in the top, beside the host unit
+PNR_TOP_host_copy     := alb_host_copy
+PNR_LIST_host_copy    := syn/host/host.f
 
 # The risk engine is past 40,000 cells; its arithmetic is above, and the
 # exposure stages and the free list of order indices go alone.
