@@ -8,9 +8,6 @@ export DESIGN_NICKNAME = $(ALB_UNIT)
 export SYNTH_NETLIST_FILES = $(ALB_NETLIST)
 export SDC_FILE            = $(ALB_ROOT)/syn/pnr/constraint.sdc
 
-# The reset gets its buffer tree in layout, so from here on it is timed
-export ALB_TIME_RESET = 1
-
 # Slow and fast corners
 export CORNER       = WC
 export CORNERS      = WC BC

@@ -29,14 +29,9 @@ if {[info exists ::env(ALB_UNIT)] && [info exists ::env(ALB_ROOT)]} {
 
 # The reset reaches a unit through the block's reset tree, which no unit
 # layout holds. The block constraints take it 200 ps after the edge and give
-# the tree 400 ps, so every unit times its reset from 600 ps on.
-set reset_max 600
+# the tree 400 ps, so every unit times its reset from 600 ps on, in synthesis
+# (whose estimate builds the unit's own tree) and in layout.
 set reset_ports [get_ports -quiet i_rst_n]
 if {[llength $reset_ports]} {
-  set_input_delay -clock clk -max $reset_max $reset_ports
-}
-
-# Before placement the reset has no buffer tree yet, so only layout times it
-if {![info exists ::env(ALB_TIME_RESET)] && [llength $reset_ports]} {
-  set_false_path -from $reset_ports
+  set_input_delay -clock clk -max 600 $reset_ports
 }
