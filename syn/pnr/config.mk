@@ -46,9 +46,14 @@ export PLACE_DENSITY    ?= 0.55
 export CORE_MARGIN       = 2
 
 # Margins kept through repair, so that extraction after routing does not
-# turn a few picoseconds of estimate into a violation
-export SETUP_SLACK_MARGIN = 20
-export HOLD_SLACK_MARGIN  = 20
+# turn a few picoseconds of estimate into a violation. The exposure unit adds
+# its inputs ahead of its first registers and missed there by 16 ps after
+# routing with the common margin, so it repairs against a wider one.
+ifeq ($(ALB_UNIT),exposure)
+export SETUP_SLACK_MARGIN ?= 80
+endif
+export SETUP_SLACK_MARGIN ?= 20
+export HOLD_SLACK_MARGIN   = 20
 
 # Hold repair with a larger buffer budget after the clock tree
 export POST_CTS_TCL = $(ALB_ROOT)/syn/pnr/hold_repair.tcl
