@@ -57,6 +57,8 @@ PNR_PARAMS_hold_sched  := SESSIONS=8
 PNR_TOP_hold_egress    := alb_hold_egress
 PNR_LIST_hold_egress   := syn/hold/hold.f
 PNR_PARAMS_hold_egress := SESSIONS=8
+# The egress comes to 41,867 cells, just past the common limit
+PNR_CELLS_hold_egress  := 45000
 
 # The exchange direction's scheduler runs without interleaving and its egress
 # has the exchange direction's framing. The writer has no parameter of its
@@ -68,6 +70,7 @@ PNR_PARAMS_hold_sched_x := SESSIONS=8 INTERLEAVE=0
 PNR_TOP_hold_egress_x    := alb_hold_egress
 PNR_LIST_hold_egress_x   := syn/hold/hold.f
 PNR_PARAMS_hold_egress_x := SESSIONS=8 DIR=1
+PNR_CELLS_hold_egress_x  := 45000
 
 PNR_TOP_hold_pages    := alb_hold_pages
 PNR_LIST_hold_pages   := syn/hold/hold.f
