@@ -23,8 +23,8 @@ export MACRO_PLACE_HALO = 2 2
 export POST_MACRO_PLACE_TCL = $(ALB_ROOT)/syn/pnr/macro_orient.tcl
 
 # Floorplan. The order update (logic between two records of 2,524 bits), the
-# decision (4,706 pins) and the order mover (5,689 pins) have dies sized by
-# their pins.
+# decision (4,706 pins), the order mover (5,689 pins) and the host merger
+# (1,682 pins) have dies sized by their pins.
 ifeq ($(ALB_UNIT),order_update)
 export CORE_UTILIZATION ?= 2.5
 endif
@@ -33,6 +33,9 @@ export CORE_UTILIZATION ?= 0.85
 endif
 ifeq ($(ALB_UNIT),order_mover)
 export CORE_UTILIZATION ?= 10
+endif
+ifeq ($(ALB_UNIT),host_merger)
+export CORE_UTILIZATION ?= 15
 endif
 
 # The order index (157,000 cells) is packed tighter than the rest, so that its
