@@ -6,7 +6,7 @@
 PNR_UNITS ?= framer collar_check token_refill recip_div notional_mul mod_check decimal field_decoder refseq_map \
              editor hold_writer hold_sched hold_egress hold_sched_x hold_egress_x hold_pages \
              host_regs host_reject host_tx host_admin host_merger host_report host_counters host_hash host_copy \
-             exposure free_list session_state order_update risk_numbers risk_arith \
+             exposure free_list session_state risk_l0_l2 risk_r6 order_update risk_numbers risk_arith \
              issue order_index key_table order_mover order_forward risk_decide
 
 PNR_TOP_framer        := alb_framer
@@ -121,6 +121,17 @@ PNR_PARAMS_free_list  := ORDERS=1024
 PNR_TOP_session_state    := alb_session_state
 PNR_LIST_session_state   := syn/pnr/pipe.f
 PNR_PARAMS_session_state := SESSIONS=8 RELEASE_DELAY=14
+
+# The exposure unit, the session state and the decision together, so that a
+# path that crosses the decision from the exposure unit into the session state
+# is timed whole rather than shared out by port delays
+PNR_TOP_risk_l0_l2       := alb_risk_l0_l2
+PNR_LIST_risk_l0_l2      := syn/pnr/pipe.f
+PNR_PARAMS_risk_l0_l2    := SESSIONS=8 INSTRUMENTS=256
+PNR_CELLS_risk_l0_l2     := 80000
+
+PNR_TOP_risk_r6          := alb_risk_r6
+PNR_LIST_risk_r6         := syn/pnr/pipe.f
 
 PNR_TOP_order_update     := alb_order_update
 PNR_LIST_order_update    := syn/pnr/pipe.f
