@@ -38,6 +38,12 @@ ifeq ($(ALB_UNIT),host_merger)
 export CORE_UTILIZATION ?= 15
 endif
 
+# The exposure unit repairs setup with a wide margin (below), and the buffers
+# that this adds left the router four end-of-line faults on M5 at 40%
+ifeq ($(ALB_UNIT),exposure)
+export CORE_UTILIZATION ?= 35
+endif
+
 # The order index (157,000 cells) is packed tighter than the rest, so that its
 # clock tree and the wires of its probe outputs stay short
 ifeq ($(ALB_UNIT),order_index)
