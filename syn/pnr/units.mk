@@ -142,11 +142,11 @@ PNR_TOP_risk_numbers     := alb_risk_numbers
 PNR_LIST_risk_numbers    := syn/pnr/pipe.f
 PNR_CELLS_risk_numbers   := 60000
 
-# The arithmetic of the risk engine together, with every unit of its own
-# also laid out alone above
+# The arithmetic of the risk engine together (68,070 cells), with every unit
+# of its own also laid out alone above
 PNR_TOP_risk_arith       := alb_risk_arith
 PNR_LIST_risk_arith      := syn/pnr/pipe.f
-PNR_CELLS_risk_arith     := 60000
+PNR_CELLS_risk_arith     := 75000
 
 PNR_TOP_order_forward    := alb_order_forward
 PNR_LIST_order_forward   := syn/pnr/pipe.f
