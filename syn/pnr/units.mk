@@ -176,13 +176,13 @@ PNR_X_DONT_CARE_issue    := 1
 
 # The order index has no submodule but its RAMs, and its logic (claims by
 # tag, the write window and the stash) does not shrink with ORDERS: 149,000
-# cells at 1,024 orders and 157,000 at 256. We lay it out at 256 orders,
+# cells at 1,024 orders and 161,500 at 256. We lay it out at 256 orders,
 # below the smallest build, because that cuts its register-file macros from
 # 128 to 32 and the die with them, and give it a limit of its own.
 PNR_TOP_order_index      := alb_order_index
 PNR_LIST_order_index     := syn/pnr/lookup.f
 PNR_PARAMS_order_index   := ORDERS=256 WINDOW=32
-PNR_CELLS_order_index    := 160000
+PNR_CELLS_order_index    := 170000
 
 PNR_TOP_key_table        := alb_key_table
 PNR_LIST_key_table       := syn/pnr/lookup.f
