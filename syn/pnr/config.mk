@@ -23,8 +23,9 @@ export MACRO_PLACE_HALO = 2 2
 export POST_MACRO_PLACE_TCL = $(ALB_ROOT)/syn/pnr/macro_orient.tcl
 
 # Floorplan. The order update (logic between two records of 2,524 bits), the
-# decision (4,706 pins), the order mover (5,689 pins) and the host merger
-# (1,682 pins) have dies sized by their pins.
+# decision (4,706 pins), the order mover (5,689 pins), the host merger (1,682
+# pins), the risk engine's R6 stage (18,880 pins) and its L0 to L2 stages
+# (19,847 pins) have dies sized by their pins.
 ifeq ($(ALB_UNIT),order_update)
 export CORE_UTILIZATION ?= 2.5
 endif
@@ -37,11 +38,11 @@ endif
 ifeq ($(ALB_UNIT),host_merger)
 export CORE_UTILIZATION ?= 15
 endif
-
-# The exposure unit repairs setup with a wide margin (below), and the buffers
-# that this adds left the router four end-of-line faults on M5 at 40%
-ifeq ($(ALB_UNIT),exposure)
-export CORE_UTILIZATION ?= 35
+ifeq ($(ALB_UNIT),risk_r6)
+export CORE_UTILIZATION ?= 1.15
+endif
+ifeq ($(ALB_UNIT),risk_l0_l2)
+export CORE_UTILIZATION ?= 6
 endif
 
 # The order index (157,000 cells) is packed tighter than the rest, so that its

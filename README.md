@@ -196,6 +196,14 @@ is in no layout. So do the ports of the units that sit inside another unit
 state, the arithmetic units in the risk arithmetic and the order mover in
 the order index), whose neighbour is their parent's own logic.
 
+The reset is a synchronous input and is timed like one. It must arrive at
+the block's `i_rst_n` no later than 200 ps after the rising edge of `i_clk`
+(`syn/alb_ptr.sdc`), which holds where it comes from a register of that clock
+next to the block. Every unit times its reset from 600 ps after the edge, in
+synthesis and in layout (`syn/pnr/constraint.sdc`), which leaves 400 ps for
+the reset tree that carries it from the block's pin to the units. That tree
+is in no layout. RESET_FIGURES
+
 ## Measured results
 
 Each figure names the make target that measured it. The targets are the
