@@ -63,7 +63,14 @@ ifeq ($(ALB_UNIT),exposure)
 export SETUP_SLACK_MARGIN ?= 80
 endif
 export SETUP_SLACK_MARGIN ?= 20
-export HOLD_SLACK_MARGIN   = 20
+
+# The R6 stage's die is sized by its pins, so its clock tree is long, and
+# hold repair at its inputs put buffer chains on paths that setup needs. It
+# repairs hold without a margin.
+ifeq ($(ALB_UNIT),risk_r6)
+export HOLD_SLACK_MARGIN ?= 0
+endif
+export HOLD_SLACK_MARGIN  ?= 20
 
 # Hold repair with a larger buffer budget after the clock tree
 export POST_CTS_TCL = $(ALB_ROOT)/syn/pnr/hold_repair.tcl
