@@ -65,8 +65,9 @@ export CORE_MARGIN       = 2
 # Margins kept through repair, so that extraction after routing does not
 # turn a few picoseconds of estimate into a violation. The exposure unit adds
 # its inputs ahead of its first registers and missed there by 16 ps after
-# routing with the common margin, so it repairs against a wider one.
-ifeq ($(ALB_UNIT),exposure)
+# routing with the common margin, so it and the L0 to L2 stages that hold it
+# repair against a wider one.
+ifneq ($(filter exposure risk_l0_l2,$(ALB_UNIT)),)
 export SETUP_SLACK_MARGIN ?= 80
 endif
 export SETUP_SLACK_MARGIN ?= 20
