@@ -142,7 +142,7 @@ PNR_TOP_risk_numbers     := alb_risk_numbers
 PNR_LIST_risk_numbers    := syn/pnr/pipe.f
 PNR_CELLS_risk_numbers   := 60000
 
-# The arithmetic of the risk engine together (68,070 cells), with every unit
+# The arithmetic of the risk engine together (64,687 cells), with every unit
 # of its own also laid out alone above
 PNR_TOP_risk_arith       := alb_risk_arith
 PNR_LIST_risk_arith      := syn/pnr/pipe.f
