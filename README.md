@@ -202,7 +202,13 @@ the block's `i_rst_n` no later than 200 ps after the rising edge of `i_clk`
 next to the block. Every unit times its reset from 600 ps after the edge, in
 synthesis and in layout (`syn/pnr/constraint.sdc`), which leaves 400 ps for
 the reset tree that carries it from the block's pin to the units. That tree
-is in no layout. RESET_FIGURES
+is in no layout, and `make synth` times it with its estimate of the buffers:
+at the default build the reset reaches the host registers' read data with
+21 ps to spare and `m_copy_tvalid`, which it holds idle, with 56 ps, and at
+the smallest build it reaches `s_axil_rvalid` with 238 ps. In the unit
+layouts (`make pnr-UNIT`) every unit meets its reset timing from 600 ps at
+both corners, the R6 stage with the least to spare (106 ps at the slow
+corner) and every other unit with more than 300 ps.
 
 ## Measured results
 
@@ -220,13 +226,13 @@ requirements' figures.
 | first forwarded byte against the ideal schedule of the specification plus its allowance of 24 cycles, at least 3,000 orders per direction on two seeds | the specification's bound | none in `throughput`, `throughput_host`, `throughput_same`; in `in_phase` none at seed 1 and one by one cycle at seed 2 (known issue 1) | `make test TEST=in_phase`, `TEST=throughput`, `TEST=throughput_host`, `TEST=throughput_same` |
 | input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 42 cycles at the burst's end, where the output still owes 1,476 beats (known issue 3) | `make test TEST=line_rate_burst` |
 | order table filled with random ClOrdIDs | no table full below 90% of ORDERS | none at 1,024 and 8,192 orders; only the test's two forced stash overflows are refused | `make test TEST=order_occupancy` |
-| synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -492 ps (the scheduler's pending session register into its added-beat registers); with the layout buffering that synthesis estimates, met with 21 ps to spare (known issue 8) | `make synth` |
-| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -405 ps (a leaf product of the notional multiplier); estimate missed by 34 ps on the notional multiplier's final add, missed (known issue 8) | `make synth` |
-| cells, default build | | 1,095,523 cells (2,161 macros), 197,902 registers, 769,903 um2 | `make synth` |
+| synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -651 ps (the exchange-direction editor's packer, from one beat register into the others); with the layout buffering that synthesis estimates, missed by 281 ps on the exposure unit's L2 sums, missed (known issue 8) | `make synth` |
+| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -466 ps (the client-direction scheduler's held records into its queue); with the layout buffering that synthesis estimates, met with 20 ps to spare (known issue 8) | `make synth` |
+| cells, default build | | 1,087,812 cells (2,161 macros), 196,863 registers, 768,935 um2 | `make synth` |
 | registers of one hold buffer, default build, synthesized alone | | client direction 31,145 (41,161 before the descriptor queue moved to the RAM wrapper), exchange direction 30,376 (42,602 before the ClOrdID left its marks and the queue moved) | `make synth-hold` |
-| cells, smallest build | | 935,386 cells (320 macros), 187,551 registers, 242,566 um2 | `make synth` |
-| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | Measured on the tree before the last changes to the decision pipeline and the scheduler, whose changed units were not laid out again (known issue 7). 29 of 30 units meet every target. On this build the field decoder, exposure unit, scheduler, egress, issue stage, editor (client out), order mover, order update, decision, host reject generator, hold writer, order forwarding and host transmit units were laid out again and the RefSeqNum map for the first time; the five units with register-file macros route clean with their macros set on the M5 track grid. The order index, laid out at 256 orders, routes with no violation but misses setup at the slow corner by 43 ps (known issue 7). After the descriptor queue moved into RAM and the port delays came by unit, the units with port delays of their own were laid out again. The issue stage, hold writer (22,257 cells with six register-file macros), egress, scheduler, decimal converter, field decoder, session state, RefSeqNum map, editor, host transmit, order forwarding, host admin, host registers and free list meet every target and are proven equal. The decision misses setup by 144.7 ps slow and 108.3 ps fast, the exposure unit by 16.3 ps slow and the order index by 158.4 ps slow, and the key table ends with 25 router violations (known issue 14) | `make pnr`, `make pnr-UNIT` |
-| equivalence of each routed netlist with its RTL | proven | proven for every clean unit and for the order index. The issue stage, laid out again with its registers kept by name and its port delays from its neighbours, routes clean (setup slack 397.7 ps slow and 719.7 ps fast, hold 64.2 and 26.3 ps) and is proven equal in 63 s, with the x values of its RTL taken as don't care (known issue 7); the whole run took 5.5 minutes on 3 cores | `make pnr`, `make pnr-issue` |
+| cells, smallest build | | 933,279 cells (320 macros), 186,504 registers, 242,159 um2 | `make synth` |
+| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | Every unit of `syn/pnr/units.mk` was laid out on this tree with its final constraints, the reset timed from 600 ps (table below). 36 of the 39 units meet every target, and all 39 are proven equal. The decision misses setup by 144.4 ps slow and 107.4 ps fast, and the exposure unit by 3.3 ps slow with 4 router violations, both on port delays between units that the L0 to L2 stages hold, and those stages meet every target laid out whole. The R6 stage misses by 31.9 ps slow (known issue 14). The key table now routes clean, and the order index meets every target with its clock tree's skew bounded (known issue 7) | `make pnr-UNIT` |
+| equivalence of each routed netlist with its RTL | proven | proven for every unit that was laid out, those that miss a target included; the issue stage with the x values of its RTL taken as don't care (known issue 7) | `make pnr-UNIT` |
 | gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes on the netlist (105 checks); every control output known in the 2,746 cycles after reset | `make gates` |
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
 | mutants | all killed or proved equal, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
@@ -237,14 +243,14 @@ Cells and registers by unit, from `make synth`:
 
 | Unit | Cells, default | Registers, default | Macros, default | Cells, smallest | Registers, smallest | Macros, smallest |
 |---|---|---|---|---|---|---|
-| lookup | 301,439 | 42,128 | 1,484 | 260,610 | 45,225 | 166 |
-| risk | 293,410 | 62,039 | 542 | 236,493 | 51,159 | 86 |
-| hold, client direction | 185,018 | 36,663 | 19 | 133,250 | 28,079 | 11 |
-| hold, exchange direction | 156,859 | 31,919 | 20 | 121,783 | 27,290 | 11 |
-| host | 54,276 | 11,059 | 16 | 63,039 | 13,252 | 12 |
-| decimal (each) | 22,855 to 23,372 | 2,946 | 9 | 31,761 to 31,945 | 7,289 to 7,291 | 0 |
-| field decoder (each) | 23,960 to 25,657 | 3,403 to 3,558 | 15 | 23,565 to 25,925 | 3,344 to 3,499 | 15 |
-| framer (each) | 1,266 to 1,276 | 260 | 0 | 824 to 831 | 204 | 0 |
+| lookup | 302,845 | 42,518 | 1,484 | 268,457 | 45,615 | 166 |
+| risk | 281,248 | 60,558 | 542 | 228,691 | 49,677 | 86 |
+| hold, client direction | 186,597 | 36,703 | 19 | 130,837 | 28,112 | 11 |
+| hold, exchange direction | 154,838 | 31,930 | 20 | 122,007 | 27,301 | 11 |
+| host | 54,607 | 11,059 | 16 | 62,153 | 13,252 | 12 |
+| decimal (each) | 23,240 to 23,479 | 2,946 to 2,947 | 9 | 31,940 to 32,383 | 7,290 to 7,291 | 0 |
+| field decoder (each) | 24,182 to 25,773 | 3,403 to 3,558 | 15 | 24,339 to 25,142 | 3,344 to 3,499 | 15 |
+| framer (each) | 1,295 to 1,302 | 260 | 0 | 818 to 823 | 204 | 0 |
 | RefSeqNum map | 717 | 717 | 32 | 711 | 711 | 4 |
 
 The risk engine gained about 3,800 registers at the default build with the
@@ -253,6 +259,51 @@ of inserts, and the lookup a second copy of the instrument multipliers (32
 register-file macros at the default build, 4,096 flip-flops at the
 smallest). The client-direction hold buffer carries the scheduler's exact
 count of added beats (about 3,900 flip-flops of per-session edit fields).
+
+Layout by unit at the smallest build, from `make pnr-UNIT` (slack in ps at
+the slow and fast corners; every net is routed in each):
+
+| Unit | Cells | Setup slow | Setup fast | Hold slow | Hold fast | Router violations | Equivalence |
+|---|---|---|---|---|---|---|---|
+| `framer` | 838 | 1579.4 | 1715.8 | 36.7 | 20.9 | 0 | proven |
+| `field_decoder` | 23,779 | 20.3 | 342.9 | 57.4 | 34.2 | 0 | proven |
+| `decimal` | 31,669 | 246.4 | 1136.2 | 51.6 | 21.7 | 0 | proven |
+| `refseq_map` | 3,907 | 968.5 | 1288.2 | 62.1 | 18.5 | 0 | proven |
+| `hold_writer` | 23,172 | 542.9 | 694.3 | 74.6 | 33.7 | 0 | proven |
+| `hold_pages` | 25,826 | 874 | 1564.8 | 101.6 | 47.5 | 0 | proven |
+| `hold_sched` | 17,249 | 44.9 | 514.8 | 60.4 | 28.2 | 0 | proven |
+| `hold_sched_x` | 8,339 | 154.8 | 643.8 | 54.1 | 22.9 | 0 | proven |
+| `hold_egress` | 41,867 | 104.3 | 397.9 | 75.1 | 34.2 | 0 | proven |
+| `hold_egress_x` | 42,143 | 83.6 | 390.3 | 75.4 | 34.2 | 0 | proven |
+| `editor` | 21,591 | 631.2 | 1545 | 77.2 | 35.1 | 0 | proven |
+| `host_regs` | 8,959 | 1346.2 | 1559.6 | 67 | 26.7 | 0 | proven |
+| `host_reject` | 15,234 | 875.1 | 1511.7 | 45.7 | 31.4 | 0 | proven |
+| `host_tx` | 5,946 | 333.7 | 558.2 | 74.5 | 33.7 | 0 | proven |
+| `host_admin` | 1,689 | 1054 | 1290.3 | 78.4 | 21.6 | 0 | proven |
+| `host_merger` | 1,718 | 1507.6 | 1651.9 | 52 | 22.8 | 0 | proven |
+| `host_report` | 13,353 | 1128.5 | 1602.3 | 69.1 | 26 | 0 | proven |
+| `host_counters` | 13,683 | 497.8 | 1512.8 | 86.2 | 39.5 | 0 | proven |
+| `host_hash` | 3,331 | 1508.5 | 1775 | 50.8 | 25.9 | 0 | proven |
+| `host_copy` | 179 | 1869.8 | 1916.4 | 28.4 | 24 | 0 | proven |
+| `issue` | 69,024 | 341 | 688.2 | 79.3 | 37 | 0 | proven |
+| `order_index` | 161,541 | 80.4 | 820 | 80.9 | 36.7 | 0 | proven |
+| `key_table` | 1,159 | 1245 | 1684.7 | 80.3 | 28.5 | 0 | proven |
+| `order_mover` | 34,885 | 391.3 | 1370.1 | 95.6 | 43.7 | 0 | proven |
+| `collar_check` | 3,412 | 217.6 | 1414.4 | 62.7 | 29.2 | 0 | proven |
+| `token_refill` | 2,409 | 286.2 | 1427.7 | 47.3 | 23.9 | 0 | proven |
+| `recip_div` | 845 | 528.1 | 1558.6 | 42.3 | 21.6 | 0 | proven |
+| `notional_mul` | 9,892 | 201.7 | 1421.4 | 56.9 | 26 | 0 | proven |
+| `mod_check` | 13,805 | 186 | 1403.7 | 47.8 | 18 | 0 | proven |
+| `risk_arith` | 64,687 | 192.5 | 1336.2 | 50.1 | 20.4 | 0 | proven |
+| `risk_numbers` | 50,761 | 152.3 | 1353.1 | 81.9 | 34.8 | 0 | proven |
+| `exposure` | 35,144 | -3.3 | 878.5 | 30.6 | 24.1 | 4 | proven |
+| `free_list` | 630 | 603 | 1115.9 | 101.9 | 45.4 | 0 | proven |
+| `session_state` | 10,208 | 272.2 | 609.6 | 61 | 25.7 | 0 | proven |
+| `risk_decide` | 1,236 | -144.4 | -107.4 | 40 | 40 | 0 | proven |
+| `risk_l0_l2` | 52,160 | 58.9 | 1183.3 | 25.5 | 29.3 | 0 | proven |
+| `risk_r6` | 20,142 | -31.9 | 1088.9 | 40 | 40 | 0 | proven |
+| `order_forward` | 22,438 | 512.7 | 1114.9 | 72.9 | 31.8 | 0 | proven |
+| `order_update` | 4,338 | 381 | 1281.7 | 40 | 40 | 0 | proven |
 
 ## Known issues
 
@@ -318,35 +369,37 @@ that it does not fail CI while any other failure does.
    decision cycle from a probe inside the design, so it runs in RTL
    simulation only, and its host-message path is exercised by the
    testbench's self-test alone.
-7. Layout: the figures in the table are those of the tree before the last
-   changes to the decision pipeline and the scheduler were merged. The units
-   that these changed or created (issue stage, order index with its place
-   choice, order forwarding and update, the risk engine's new R6 and L0 to
-   L2 modules, the issue stage's host slot, the scheduler and its open
-   module, egress and its follow module) were not laid out again on this
-   tree, and `make pnr` was not run on it. The order index is laid out at
-   256 orders, below the smallest build, because its claim, window and
-   stash logic does not shrink with ORDERS, and its probe outputs miss
-   setup at the slow corner. Moving its bucket compares a cycle earlier did
-   not help (slack 21 to 25 ps against 45 in the synthesis estimate), and
-   registering the outputs would add a decision cycle. The issue stage's
-   equivalence check decides only where the x values of its RTL may take any
-   value: its seven-entry record queue can be read past its end (never
-   reached, because the count holds the read back). The lookup and risk
-   glue is laid out only inside its parents' submodules, and the editor is
-   laid out for client out only. Equivalence runs per unit, with registers
-   matched freely rather than one to one, and not on the whole gate.
-8. Synthesis of the netlist as written misses 2,560 ps by 492 ps at the
-   default build and 405 ps at the smallest (`make synth`). At the default
-   build the worst path is unbuffered fan-out in the scheduler, from its
-   pending session register into its added-beat registers; at the smallest
-   it is a leaf product of the notional multiplier. With the buffering that
-   layout adds, the estimate meets the clock at the default build with 21 ps
-   to spare and misses it at the smallest by 34 ps (1.3%), on the final add
-   of the order notional multiplier, whose RTL did not change. The run
-   before the last free-list change met both builds (9 and 7 ps), so several
-   paths sit within tens of picoseconds of the clock and move with small
-   changes elsewhere. The notional multiplier was not pipelined further.
+7. Layout covers the units of `syn/pnr/units.mk` one at a time, never the
+   whole gate, and equivalence runs per unit with registers matched freely
+   rather than one to one. The logic of the top, the hold buffers, lookup,
+   the risk engine and the host unit outside their units is in no layout,
+   and neither is the editor of exchange out (the editor is laid out for
+   client out only). The hold writer has no parameter of its direction, so
+   one layout serves both. The order index is laid out at 256 orders, below
+   the smallest build, because its claim, window and stash logic does not
+   shrink with ORDERS. Its probe outputs leave through about 1.9 ns of
+   logic. With an unbounded clock tree their launching registers sat at the
+   late end of 293 ps of skew (584 ps of latency), and `o_probe_a` missed
+   setup by 239.6 ps at the slow corner. With the tree's skew bounded to 100
+   ps (latency 326 to 397 ps) the order index meets every target. The issue
+   stage's equivalence check decides only where the x values of its RTL may
+   take any value: its seven-entry record queue can be read past its end
+   (never reached, because the count holds the read back).
+8. Synthesis of the netlist as written misses 2,560 ps by 651 ps at the
+   default build and 466 ps at the smallest (`make synth`), on unbuffered
+   fan-out in the exchange-direction editor's packer and in the
+   client-direction scheduler's queue. With the buffering that layout adds,
+   the estimate meets the clock at the smallest build with 20 ps to spare
+   and misses it at the default build by 281 ps, on the exposure unit's L2
+   sums behind the row select of its limit RAM, which synthesis built there
+   as a ripple-carry adder. The same tree synthesized with the reset as a
+   false path, as the block constraints had it before, misses the default
+   build by only 18 ps (-635 ps as written) and meets the smallest with
+   26 ps to spare, so timing the reset from the block's pin costs the
+   default build most of that miss. A register for the reset at each unit
+   would keep the block's reset tree off the data paths. Several paths sit
+   within tens of picoseconds of the clock and move with small changes
+   elsewhere.
 9. The editors' 34 counters are still held in registers (2,560 bits per
    editor), because the session of a message's first beat on client out is
    not known a cycle ahead. The other per-session state of the editors is in
@@ -377,24 +430,36 @@ that it does not fail CI while any other failure does.
     passes a client op whenever that op needs a credit and client out owed a
     reject report since the exchange op completed. The pipeline unit test
     checks every issue against the design's own credit count.
-14. Port delays by unit (`syn/pnr/ports`) break three layouts that met every
-    target with 200 ps on every port, and a fourth misses by more. The
-    decision misses setup by 144.7 ps at the slow corner on a path that
-    crosses it through logic alone, from the exposure unit's `o_gross_ok`
-    (1,620 ps of input delay) to `o_take_token` into the session state
-    (1,010 ps of output delay). That path runs through three units, so
-    sharing the period pair by pair leaves the decision too little, and a
-    register at `o_take_token` or `o_gross_ok` would settle it. The exposure
-    unit misses by 16.3 ps on its own path from `i_d_open_sell` into its
-    first stage, whose port delay did not change. The key table ends with 25
-    router violations, mostly end-of-line and spacing rules on M5 with two
-    shorts, where its only change is 280 ps of input delay on `i_wr_slot`
-    and `i_wr_way` from the issue stage. Each was laid out once with its
-    port delays. The order index, laid out again with port delays on
-    `o_mover_want` and `i_mover_go` only, routes with no violation and is
-    proven equal, but misses setup at the slow corner by 158.4 ps on its
-    probe outputs (`o_probe_a`, whose delay stays 200 ps), where it missed
-    by 43 ps with 200 ps on every port.
+14. The port delays of `syn/pnr/ports` were not measured again on this tree
+    (`make pnr-ports` was not run), and they predate the L0 to L2 stages of
+    the risk engine, which now hold the exposure unit, the session state and
+    the decision. Laid out alone with those delays, the decision misses
+    setup by 144.4 ps at the slow corner and 107.4 ps at the fast one, on
+    the path from `i_open_ok` and `i_gross_ok` to `o_take_token`. Its delays
+    there, 1,620 ps in and 1,010 ps out, already pass the period by 70 ps
+    before its own 74 ps of logic, because the period is shared pair by pair
+    along a path that crosses three units. The exposure unit misses by 3.3
+    ps on `o_position_ok`, whose 730 ps of output delay is the decision's
+    path behind it, and ends with 4 end-of-line violations on M5 (at 35%
+    utilization it ended with 45). Its own path from `i_d_open_sell`, which
+    missed by 16.3 ps before, has 89.1 ps to spare with setup repaired
+    against an 80 ps margin. The L0 to L2 stages, laid out whole, time these
+    paths with no port delay between the units: the worst path from the
+    exposure unit through the decision into the session state has 560.8 ps
+    to spare at the slow corner. The L0 to L2 stages meet every target with
+    setup repaired against the exposure unit's 80 ps margin, and missed by
+    4.3 ps with the common margin. A port-delay script that gave no delay to
+    ports between two units inside a third that is laid out would leave the
+    decision and the exposure unit 200 ps there, and the L0 to L2 layout
+    shows that the path they share meets with room to spare. The key table,
+    which ended with 25 router violations before, now routes with none. The R6 stage, whose die is sized by its
+    18,880 pins (472 um square), misses setup by 31.9 ps at the slow corner
+    (29.1 ps with hold repaired against the common margin, on the RTL before
+    its last change). Its inputs get 20 ps as their minimum delay, so
+    against its long clock tree they need chains of hold buffers, and those
+    sit on the setup paths behind the same inputs. A minimum input delay
+    that counts the clock tree of the sending register would take most of
+    those buffers away.
 15. After an insert commits, the mover may relocate its entry while a
     younger op that found the key only as a claim is still in flight, and
     that op would then delete at the old place. This was found by reading
