@@ -21,6 +21,8 @@ class alb_stream_driver;
   longint accepted;
   longint stalled;
   bit count_stalls;
+  // While set, the driver leaves the port to the environment
+  bit paused;
 
   function new(string name, virtual alb_stream_if vif);
     this.name = name;
@@ -78,6 +80,7 @@ class alb_stream_driver;
         stalled++;
       end
       @(negedge vif.clk);
+      if (paused) continue;
       if (current == null && beats.size() > 0) begin
         current = beats.pop_front();
         wait_cycles = current.idle_before;
@@ -119,6 +122,9 @@ class alb_output_monitor;
   bit check_quanta;
   longint beats;
   bit interleave_allowed;
+  // Session of a segment that ended inside a message, until the next beat shows where it goes
+  int split_session = -1;
+  int segment_splits;
 
   function new(string name, int out, virtual alb_stream_if vif, alb_scoreboard sb, int sessions);
     this.name = name;
@@ -136,6 +142,7 @@ class alb_output_monitor;
     open_segment  = 0;
     segment_beats = 0;
     deferred_session = -1;
+    split_session = -1;
   endfunction
 
   task run();
@@ -161,6 +168,9 @@ class alb_output_monitor;
       alb_log::check(0, $sformatf("%s: session %0d out of range", name, s));
       return;
     end
+    // A segment may end inside a message only where the port switches session
+    if (split_session == s) segment_splits++;
+    split_session = -1;
     if (open_segment && s != last_session)
       alb_log::check(0, $sformatf(
                      "%s: session %0d starts inside a segment of session %0d", name, s, last_session
@@ -172,7 +182,7 @@ class alb_output_monitor;
     last_session = s;
     if (segment_beats == 0) begin
       segment_started_message = buffer[s].len() == 0;
-      if (check_quanta) resolve_segment(segment_started_message && vif.tlast);
+      if (check_quanta) resolve_segment(segment_started_message);
     end
     open_segment = !vif.tlast;
     segment_beats++;
@@ -192,15 +202,21 @@ class alb_output_monitor;
 
     if (vif.tlast) begin
       if (check_quanta) check_segment(s, buffer[s].len() > 0);
+      if (buffer[s].len() > 0) split_session = s;
       segment_beats = 0;
     end
   endfunction
 
+  function void final_check();
+    alb_log::check(segment_splits == 0, $sformatf(
+                   "%s: %0d segments end inside a message that goes on in the next beat",
+                   name, segment_splits));
+  endfunction
+
   // Exchange-out segments. A segment that ends inside a message ends at a quantum boundary,
   // where the message has sent 4k beats, or 4k+1 when renumbering lengthened it. The
-  // exception is a new message's first beat cutting in as a segment of its own: the segment
-  // before it may end at any beat, and the new message's next quantum is counted from its
-  // first beat.
+  // exception is a new message's first beat cutting in: the segment before it may end at any
+  // beat, and the new message's next quantum is counted from its first beat.
   int deferred_session = -1;
   int deferred_beats;
 

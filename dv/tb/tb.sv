@@ -181,4 +181,10 @@ module tb;
     test.run();
     env.finish();
   end
+
+  // Reset check. It stands after the initial block, whose random stream a process declared
+  // ahead of it would move.
+  always @(posedge clk) begin
+    if (env != null) env.reset_edge();
+  end
 endmodule

@@ -547,6 +547,19 @@ class alb_test_throughput extends alb_test;
     super.new(env);
   endfunction
 
+  // Bytes of a session's nth order and its report, after the previous one's
+  virtual function int next_length(int n, int previous);
+    // Neighbouring lengths stay within 48 bytes
+    int length = previous + $urandom_range(96) - 48;
+    if (length < 100) return 100;
+    return length > 400 ? 400 : length;
+  endfunction
+
+  // Bytes of the report sent beside an order that was padded to target
+  virtual function int report_length(int target, int order_bytes);
+    return target;
+  endfunction
+
   virtual task run();
     int length[64];
     void'($value$plusargs("MESSAGES=%d", per_session));
@@ -572,10 +585,7 @@ class alb_test_throughput extends alb_test;
         bit refused = refusal_percent > 0 && n >= 8 && $urandom_range(99) < refusal_percent;
         alb_fix_msg report = header(DIR_EXCHANGE, s, refused ? (n % 2 ? "3" : "j") : "8");
         int target;
-        // Neighbouring lengths stay within 48 bytes
-        length[s] += $urandom_range(96) - 48;
-        if (length[s] < 100) length[s] = 100;
-        if (length[s] > 400) length[s] = 400;
+        length[s] = next_length(n, length[s]);
         target = length[s];
         order.add("58", "x");
         order.set("58", pad_to(order, target));
@@ -599,7 +609,7 @@ class alb_test_throughput extends alb_test;
           report.add("151", n >= 8 ? "0" : "1");
         end
         report.add("58", "x");
-        report.set("58", pad_to(report, target));
+        report.set("58", pad_to(report, report_length(target, order.build().len())));
         env.send(DIR_EXCHANGE, s, report.build());
       end
     end
@@ -609,10 +619,7 @@ class alb_test_throughput extends alb_test;
     env.emit(DIR_CLIENT);
     env.emit(DIR_EXCHANGE);
     env.drain();
-    $display("input stall cycles: client %0d, exchange %0d", env.driver[0].stalled,
-             env.driver[1].stalled);
-    alb_log::check(env.driver[0].stalled == 0 && env.driver[1].stalled == 0,
-                   "an input dropped tready under the target load");
+    env.check_stalls();
     if (check_latency) begin
       alb_log::check(
           env.decision_max[0] <= 24 && env.decision_max[1] <= 24, $sformatf(
@@ -811,10 +818,7 @@ class alb_test_throughput_same extends alb_test;
     env.emit(DIR_CLIENT);
     env.emit(DIR_EXCHANGE);
     env.drain();
-    $display("input stall cycles: client %0d, exchange %0d", env.driver[0].stalled,
-             env.driver[1].stalled);
-    alb_log::check(env.driver[0].stalled == 0 && env.driver[1].stalled == 0,
-                   "an input dropped tready under the target load");
+    env.check_stalls();
     alb_log::check(
         env.decision_max[0] <= 24 && env.decision_max[1] <= 24, $sformatf(
         "decision latency %0d / %0d cycles exceeds 24", env.decision_max[0], env.decision_max[1]));
@@ -880,10 +884,7 @@ class alb_test_throughput_xonly extends alb_test;
     env.emit(DIR_CLIENT);
     env.emit(DIR_EXCHANGE);
     env.drain();
-    $display("input stall cycles: client %0d, exchange %0d", env.driver[0].stalled,
-             env.driver[1].stalled);
-    alb_log::check(env.driver[0].stalled == 0 && env.driver[1].stalled == 0,
-                   "an input dropped tready under the target load");
+    env.check_stalls();
     alb_log::check(
         env.decision_max[0] <= 24 && env.decision_max[1] <= 24, $sformatf(
         "decision latency %0d / %0d cycles exceeds 24", env.decision_max[0], env.decision_max[1]));
@@ -964,10 +965,7 @@ class alb_test_throughput_host extends alb_test;
       $display("position reads during load: %0d, slowest %0d cycles", n, worst);
     end
     env.drain();
-    $display("input stall cycles: client %0d, exchange %0d", env.driver[0].stalled,
-             env.driver[1].stalled);
-    alb_log::check(env.driver[0].stalled == 0 && env.driver[1].stalled == 0,
-                   "an input dropped tready under the target load");
+    env.check_stalls();
     alb_log::check(
         env.decision_max[0] <= 24 && env.decision_max[1] <= 24, $sformatf(
         "decision latency %0d / %0d cycles exceeds 24", env.decision_max[0], env.decision_max[1]));
