@@ -57,7 +57,7 @@ PNR_PARAMS_hold_sched  := SESSIONS=8
 PNR_TOP_hold_egress    := alb_hold_egress
 PNR_LIST_hold_egress   := syn/hold/hold.f
 PNR_PARAMS_hold_egress := SESSIONS=8
-# The egress comes to 41,867 cells, just past the common limit
+# The egress comes to about 42,000 cells, just past the common limit
 PNR_CELLS_hold_egress  := 45000
 
 # The exchange direction's scheduler runs without interleaving and its egress
