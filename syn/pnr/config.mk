@@ -8,9 +8,6 @@ export DESIGN_NICKNAME = $(ALB_UNIT)
 export SYNTH_NETLIST_FILES = $(ALB_NETLIST)
 export SDC_FILE            = $(ALB_ROOT)/syn/pnr/constraint.sdc
 
-# The reset gets its buffer tree in layout, so from here on it is timed
-export ALB_TIME_RESET = 1
-
 # Slow and fast corners
 export CORNER       = WC
 export CORNERS      = WC BC
@@ -26,8 +23,9 @@ export MACRO_PLACE_HALO = 2 2
 export POST_MACRO_PLACE_TCL = $(ALB_ROOT)/syn/pnr/macro_orient.tcl
 
 # Floorplan. The order update (logic between two records of 2,524 bits), the
-# decision (4,706 pins) and the order mover (5,689 pins) have dies sized by
-# their pins.
+# decision (4,706 pins), the order mover (5,689 pins), the host merger (1,682
+# pins), the risk engine's R6 stage (18,880 pins) and its L0 to L2 stages
+# (19,847 pins) have dies sized by their pins.
 ifeq ($(ALB_UNIT),order_update)
 export CORE_UTILIZATION ?= 2.5
 endif
@@ -37,6 +35,15 @@ endif
 ifeq ($(ALB_UNIT),order_mover)
 export CORE_UTILIZATION ?= 10
 endif
+ifeq ($(ALB_UNIT),host_merger)
+export CORE_UTILIZATION ?= 15
+endif
+ifeq ($(ALB_UNIT),risk_r6)
+export CORE_UTILIZATION ?= 1.15
+endif
+ifeq ($(ALB_UNIT),risk_l0_l2)
+export CORE_UTILIZATION ?= 6
+endif
 
 # The order index (157,000 cells) is packed tighter than the rest, so that its
 # clock tree and the wires of its probe outputs stay short
@@ -44,14 +51,34 @@ ifeq ($(ALB_UNIT),order_index)
 export CORE_UTILIZATION ?= 50
 export PLACE_DENSITY    ?= 0.62
 endif
+
+# The order index's probe outputs leave through most of a cycle of logic, and
+# an unbounded tree gave their launching registers the late end of 293 ps of
+# skew (up to 584 ps of latency), so its skew is bounded
+ifeq ($(ALB_UNIT),order_index)
+export CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -max_skew 100
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55
 export CORE_MARGIN       = 2
 
 # Margins kept through repair, so that extraction after routing does not
-# turn a few picoseconds of estimate into a violation
-export SETUP_SLACK_MARGIN = 20
-export HOLD_SLACK_MARGIN  = 20
+# turn a few picoseconds of estimate into a violation. The exposure unit adds
+# its inputs ahead of its first registers and missed there by 16 ps after
+# routing with the common margin, so it and the L0 to L2 stages that hold it
+# repair against a wider one.
+ifneq ($(filter exposure risk_l0_l2,$(ALB_UNIT)),)
+export SETUP_SLACK_MARGIN ?= 80
+endif
+export SETUP_SLACK_MARGIN ?= 20
+
+# The R6 stage's die is sized by its pins, so its clock tree is long, and
+# hold repair at its inputs put buffer chains on paths that setup needs. It
+# repairs hold without a margin.
+ifeq ($(ALB_UNIT),risk_r6)
+export HOLD_SLACK_MARGIN ?= 0
+endif
+export HOLD_SLACK_MARGIN  ?= 20
 
 # Hold repair with a larger buffer budget after the clock tree
 export POST_CTS_TCL = $(ALB_ROOT)/syn/pnr/hold_repair.tcl

@@ -13,15 +13,25 @@ set_output_delay -clock clk -max $io_max [all_outputs]
 set_output_delay -clock clk -min $io_min [all_outputs]
 
 # Ports that a neighbouring unit drives or reads through logic take the
-# delay of that neighbour's path instead
+# delay of that neighbour's path instead. The exchange direction's scheduler
+# and egress (units named with _x) hand each other the same ports as the
+# client direction's, so they take the client direction's delays.
 if {[info exists ::env(ALB_UNIT)] && [info exists ::env(ALB_ROOT)]} {
-  set handed [file join $::env(ALB_ROOT) syn pnr ports $::env(ALB_UNIT).sdc]
+  set ports_dir [file join $::env(ALB_ROOT) syn pnr ports]
+  set handed [file join $ports_dir $::env(ALB_UNIT).sdc]
+  if {![file exists $handed]} {
+    set handed [file join $ports_dir [regsub {_x$} $::env(ALB_UNIT) {}].sdc]
+  }
   if {[file exists $handed]} {
     source $handed
   }
 }
 
-# Before placement the reset has no buffer tree yet, so only layout times it
-if {![info exists ::env(ALB_TIME_RESET)]} {
-  set_false_path -from [get_ports i_rst_n]
+# The reset reaches a unit through the block's reset tree, which no unit
+# layout holds. The block constraints take it 200 ps after the edge and give
+# the tree 400 ps, so every unit times its reset from 600 ps on, in synthesis
+# (whose estimate builds the unit's own tree) and in layout.
+set reset_ports [get_ports -quiet i_rst_n]
+if {[llength $reset_ports]} {
+  set_input_delay -clock clk -max 600 $reset_ports
 }

@@ -4,8 +4,9 @@
 # their own.
 
 PNR_UNITS ?= framer collar_check token_refill recip_div notional_mul mod_check decimal field_decoder refseq_map \
-             editor hold_writer hold_sched hold_egress host_regs host_reject host_tx host_admin \
-             exposure free_list session_state order_update risk_numbers risk_arith \
+             editor hold_writer hold_sched hold_egress hold_sched_x hold_egress_x hold_pages \
+             host_regs host_reject host_tx host_admin host_merger host_report host_counters host_hash host_copy \
+             exposure free_list session_state risk_l0_l2 risk_r6 order_update risk_numbers risk_arith \
              issue order_index key_table order_mover order_forward risk_decide
 
 PNR_TOP_framer        := alb_framer
@@ -56,6 +57,23 @@ PNR_PARAMS_hold_sched  := SESSIONS=8
 PNR_TOP_hold_egress    := alb_hold_egress
 PNR_LIST_hold_egress   := syn/hold/hold.f
 PNR_PARAMS_hold_egress := SESSIONS=8
+# The egress comes to about 42,000 cells, just past the common limit
+PNR_CELLS_hold_egress  := 45000
+
+# The exchange direction's scheduler runs without interleaving and its egress
+# has the exchange direction's framing. The writer has no parameter of its
+# direction, so its one layout serves both.
+PNR_TOP_hold_sched_x    := alb_hold_sched
+PNR_LIST_hold_sched_x   := syn/hold/hold.f
+PNR_PARAMS_hold_sched_x := SESSIONS=8 INTERLEAVE=0
+
+PNR_TOP_hold_egress_x    := alb_hold_egress
+PNR_LIST_hold_egress_x   := syn/hold/hold.f
+PNR_PARAMS_hold_egress_x := SESSIONS=8 DIR=1
+PNR_CELLS_hold_egress_x  := 45000
+
+PNR_TOP_hold_pages    := alb_hold_pages
+PNR_LIST_hold_pages   := syn/hold/hold.f
 
 PNR_TOP_host_regs     := alb_host_regs
 PNR_LIST_host_regs    := syn/host/host.f
@@ -71,6 +89,22 @@ PNR_PARAMS_host_tx    := SESSIONS=8
 
 PNR_TOP_host_admin    := alb_host_admin
 PNR_LIST_host_admin   := syn/host/host.f
+
+PNR_TOP_host_merger   := alb_host_merger
+PNR_LIST_host_merger  := syn/host/host.f
+
+PNR_TOP_host_report   := alb_host_report
+PNR_LIST_host_report  := syn/host/host.f
+
+PNR_TOP_host_counters  := alb_host_counters
+PNR_LIST_host_counters := syn/host/host.f
+
+PNR_TOP_host_hash     := alb_host_hash
+PNR_LIST_host_hash    := syn/host/host.f
+
+# The copy port sits in the top, beside the host unit
+PNR_TOP_host_copy     := alb_host_copy
+PNR_LIST_host_copy    := syn/host/host.f
 
 # The risk engine is past 40,000 cells; its arithmetic is above, and the
 # exposure stages and the free list of order indices go alone.
@@ -88,6 +122,17 @@ PNR_TOP_session_state    := alb_session_state
 PNR_LIST_session_state   := syn/pnr/pipe.f
 PNR_PARAMS_session_state := SESSIONS=8 RELEASE_DELAY=14
 
+# The exposure unit, the session state and the decision together, so that a
+# path that crosses the decision from the exposure unit into the session state
+# is timed whole rather than shared out by port delays
+PNR_TOP_risk_l0_l2       := alb_risk_l0_l2
+PNR_LIST_risk_l0_l2      := syn/pnr/pipe.f
+PNR_PARAMS_risk_l0_l2    := SESSIONS=8 INSTRUMENTS=256
+PNR_CELLS_risk_l0_l2     := 80000
+
+PNR_TOP_risk_r6          := alb_risk_r6
+PNR_LIST_risk_r6         := syn/pnr/pipe.f
+
 PNR_TOP_order_update     := alb_order_update
 PNR_LIST_order_update    := syn/pnr/pipe.f
 
@@ -97,11 +142,11 @@ PNR_TOP_risk_numbers     := alb_risk_numbers
 PNR_LIST_risk_numbers    := syn/pnr/pipe.f
 PNR_CELLS_risk_numbers   := 60000
 
-# The arithmetic of the risk engine together, with every unit of its own
-# also laid out alone above
+# The arithmetic of the risk engine together (64,687 cells), with every unit
+# of its own also laid out alone above
 PNR_TOP_risk_arith       := alb_risk_arith
 PNR_LIST_risk_arith      := syn/pnr/pipe.f
-PNR_CELLS_risk_arith     := 60000
+PNR_CELLS_risk_arith     := 75000
 
 PNR_TOP_order_forward    := alb_order_forward
 PNR_LIST_order_forward   := syn/pnr/pipe.f
@@ -131,13 +176,13 @@ PNR_X_DONT_CARE_issue    := 1
 
 # The order index has no submodule but its RAMs, and its logic (claims by
 # tag, the write window and the stash) does not shrink with ORDERS: 149,000
-# cells at 1,024 orders and 157,000 at 256. We lay it out at 256 orders,
+# cells at 1,024 orders and 161,500 at 256. We lay it out at 256 orders,
 # below the smallest build, because that cuts its register-file macros from
 # 128 to 32 and the die with them, and give it a limit of its own.
 PNR_TOP_order_index      := alb_order_index
 PNR_LIST_order_index     := syn/pnr/lookup.f
 PNR_PARAMS_order_index   := ORDERS=256 WINDOW=32
-PNR_CELLS_order_index    := 160000
+PNR_CELLS_order_index    := 170000
 
 PNR_TOP_key_table        := alb_key_table
 PNR_LIST_key_table       := syn/pnr/lookup.f
