@@ -204,8 +204,8 @@ synthesis and in layout (`syn/pnr/constraint.sdc`), which leaves 400 ps for
 the reset tree that carries it from the block's pin to the units. That tree
 is in no layout, and `make synth` times it with its estimate of the buffers:
 at the default build the reset reaches the risk engine's output register
-with 193 ps to spare, and at the smallest build it reaches the host unit's
-registers with 225 ps and `s_axil_bvalid`, which it holds low, with 134 ps. In the unit
+with 294 ps to spare and `m_copy_tvalid`, which it holds low, with 445 ps,
+and at the smallest build it reaches the exchange-out scheduler with 425 ps. In the unit
 layouts (`make pnr-UNIT`) every unit meets its reset timing from 600 ps at
 both corners, the R6 stage with the least to spare (106 ps at the slow
 corner) and every other unit with more than 300 ps.
@@ -227,11 +227,11 @@ requirements' figures.
 | segments on exchange out and client out | end only at a message end or a switch of session | no segment ends inside a message that goes on, in every top-level test and in `sched_stall` (exchange out stalled 1 to 8 cycles at a time) | `make test` |
 | input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 43 cycles at the burst's end, where the output still owes about 1,475 beats (known issue 3) | `make test TEST=line_rate_burst` |
 | order table filled with random ClOrdIDs | no table full below 90% of ORDERS | none at 1,024 and 8,192 orders; only the test's two forced stash overflows are refused | `make test TEST=order_occupancy` |
-| synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -511 ps (the client-direction scheduler's guard session register into its grown-end registers); with the layout buffering that synthesis estimates, met with 40 ps to spare (known issue 8) | `make synth` |
-| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -424 ps (the lookup's init-done register into the instrument multipliers' flip-flops); with the layout buffering that synthesis estimates, met with 56 ps to spare (known issue 8) | `make synth` |
-| cells, default build | | 1,105,621 cells (2,161 macros), 196,865 registers, 770,278 um2 | `make synth` |
+| synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -367 ps (a client-in decimal converter's scaled sum); with the layout buffering that synthesis estimates, met with 44 ps to spare (known issue 8) | `make synth` |
+| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -377 ps (a leaf product of a notional multiplier); with the layout buffering that synthesis estimates, met with 34 ps to spare (known issue 8) | `make synth` |
+| cells, default build | | 1,104,219 cells (2,161 macros), 196,865 registers, 770,167 um2 | `make synth` |
 | registers of one hold buffer, default build, synthesized alone | | client direction 31,145 (41,161 before the descriptor queue moved to the RAM wrapper), exchange direction 30,376 (42,602 before the ClOrdID left its marks and the queue moved) | `make synth-hold` |
-| cells, smallest build | | 935,122 cells (320 macros), 186,506 registers, 242,277 um2 | `make synth` |
+| cells, smallest build | | 938,926 cells (320 macros), 186,506 registers, 242,691 um2 | `make synth` |
 | layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | Every unit of `syn/pnr/units.mk` was laid out on this tree with its final constraints, the reset timed from 600 ps (table below). 36 of the 39 units meet every target, and all 39 are proven equal. The decision misses setup by 144.4 ps slow and 107.4 ps fast, and the exposure unit by 3.3 ps slow with 4 router violations, both on port delays between units that the L0 to L2 stages hold, and those stages meet every target laid out whole. The R6 stage misses by 31.9 ps slow (known issue 14). The key table now routes clean, and the order index meets every target with its clock tree's skew bounded (known issue 7) | `make pnr-UNIT` |
 | equivalence of each routed netlist with its RTL | proven | proven for every unit that was laid out, those that miss a target included; the issue stage with the x values of its RTL taken as don't care (known issue 7) | `make pnr-UNIT` |
 | gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes on the netlist (108 checks); every control output known in the 2,746 cycles after reset | `make gates` |
@@ -244,14 +244,14 @@ Cells and registers by unit, from `make synth`:
 
 | Unit | Cells, default | Registers, default | Macros, default | Cells, smallest | Registers, smallest | Macros, smallest |
 |---|---|---|---|---|---|---|
-| lookup | 312,178 | 42,518 | 1,484 | 268,342 | 45,615 | 166 |
-| risk | 289,267 | 60,558 | 542 | 230,589 | 49,677 | 86 |
-| hold, client direction | 187,869 | 36,706 | 19 | 131,361 | 28,115 | 11 |
-| hold, exchange direction | 156,377 | 31,930 | 20 | 122,457 | 27,301 | 11 |
-| host | 51,544 | 11,059 | 16 | 61,539 | 13,252 | 12 |
-| decimal (each) | 23,171 to 23,573 | 2,946 | 9 | 31,730 to 32,238 | 7,289 to 7,291 | 0 |
-| field decoder (each) | 24,589 to 26,093 | 3,403 to 3,558 | 15 | 24,166 to 25,393 | 3,344 to 3,499 | 15 |
-| framer (each) | 1,281 | 260 | 0 | 817 to 819 | 204 | 0 |
+| lookup | 309,541 | 42,518 | 1,484 | 270,746 | 45,615 | 166 |
+| risk | 288,977 | 60,558 | 542 | 232,505 | 49,677 | 86 |
+| hold, client direction | 189,013 | 36,706 | 19 | 131,720 | 28,115 | 11 |
+| hold, exchange direction | 155,979 | 31,930 | 20 | 121,730 | 27,301 | 11 |
+| host | 52,342 | 11,059 | 16 | 61,136 | 13,252 | 12 |
+| decimal (each) | 23,253 to 23,440 | 2,946 | 9 | 32,150 to 32,305 | 7,289 to 7,291 | 0 |
+| field decoder (each) | 24,735 to 25,966 | 3,403 to 3,558 | 15 | 23,931 to 25,355 | 3,344 to 3,499 | 15 |
+| framer (each) | 1,262 to 1,275 | 260 | 0 | 817 to 823 | 204 | 0 |
 | RefSeqNum map | 717 | 717 | 32 | 711 | 711 | 4 |
 
 The risk engine carries the per-tag place record of inserts, and the lookup a second copy of the instrument multipliers (32
@@ -270,7 +270,7 @@ the slow and fast corners; every net is routed in each):
 | `refseq_map` | 3,907 | 968.5 | 1288.2 | 62.1 | 18.5 | 0 | proven |
 | `hold_writer` | 23,172 | 542.9 | 694.3 | 74.6 | 33.7 | 0 | proven |
 | `hold_pages` | 25,826 | 874 | 1564.8 | 101.6 | 47.5 | 0 | proven |
-| `hold_sched` | 17,275 | 56.9 | 509.3 | 64.3 | 27.4 | 0 | proven |
+| `hold_sched` | 17,348 | 46 | 494.5 | 61 | 26.9 | 0 | proven |
 | `hold_sched_x` | 8,340 | 119.4 | 593.4 | 58.3 | 23.2 | 0 | proven |
 | `hold_egress` | 42,070 | 111.1 | 407 | 84.1 | 38.2 | 0 | proven |
 | `hold_egress_x` | 42,087 | 83.7 | 402.6 | 84.5 | 39 | 0 | proven |
@@ -382,18 +382,18 @@ that it does not fail CI while any other failure does.
    stage's equivalence check decides only where the x values of its RTL may
    take any value: its seven-entry record queue can be read past its end
    (never reached, because the count holds the read back).
-8. Synthesis of the netlist as written misses 2,560 ps by 511 ps at the
-   default build and 424 ps at the smallest (`make synth`), on unbuffered
-   fan-out in the client-direction scheduler and from the lookup's init-done
-   register. With the buffering that layout adds, the estimate meets the
-   clock at both builds, with 40 ps to spare at the default build and 56 ps
-   at the smallest, and the paths nearest the clock are the exposure unit's
-   L1 and L2 sums. That estimate moves by hundreds of picoseconds with small
-   changes elsewhere. With the reset timed from the block's pin, the tree
-   before the last scheduler change missed the default build by 281 ps,
-   where the same tree with the reset as a false path missed by 18 ps. On
-   this tree the estimate meets by 40 ps with the reset timed and misses by
-   100 ps with it as a false path.
+8. Synthesis of the netlist as written misses 2,560 ps by 367 ps at the
+   default build and 377 ps at the smallest (`make synth`), in a client-in
+   decimal converter's scaled sum and a leaf product of a notional
+   multiplier. With the buffering that layout adds, the estimate meets the
+   clock at both builds, with 44 ps to spare at the default build and 34 ps
+   at the smallest, so several paths sit within tens of picoseconds of the
+   clock. That estimate moves by hundreds of picoseconds with small changes
+   elsewhere. With the reset timed from the block's pin, a tree three
+   scheduler changes back missed the default build by 281 ps, where the same
+   tree with the reset as a false path missed by 18 ps. On the next tree the
+   estimate met by 40 ps with the reset timed and missed by 100 ps with it
+   as a false path.
 9. The editors' 34 counters are still held in registers (2,560 bits per
    editor), because the session of a message's first beat on client out is
    not known a cycle ahead. The other per-session state of the editors is in
