@@ -1147,7 +1147,10 @@ clear.
 Reset and init sweep
 --------------------
 
-There is one clock domain, and ``i_rst_n`` resets all of it. Reset clears
+There is one clock domain, and ``i_rst_n`` resets all of it. It is sampled
+on the rising edge of ``i_clk`` and must arrive at the block no later than
+200 ps after that edge, from a register or reset synchronizer of the
+``i_clk`` domain placed next to the block. Reset clears
 every table's valid bits, every exposure value, every counter, the queues
 and the partial messages, sets every sequence counter to 1 and stops every
 session. After reset ends, an init sweep of about ORDERS cycles clears the
