@@ -495,3 +495,8 @@ that it does not fail CI while any other failure does.
 21. The hold unit test fails at seed 4, which CI does not run, on its own
     bound for a first beat in phase (9 cycles against 8), on the tree before
     this round's scheduler changes too.
+22. The block's constraints (`syn/alb_ptr.sdc`) and the unit layouts time
+    the reset, but the constraints of the standalone syntheses of the hold
+    buffer, host unit, front end, editor and decimal converter (`syn/hold`,
+    `syn/host`, `syn/front`, `syn/editor`, `syn/decimal`) still make it a
+    false path, because those targets were not run again.
