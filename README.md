@@ -221,8 +221,8 @@ requirements' figures.
 | decision latency, maximum under the target load, 3,008 orders per direction on two seeds | 24 cycles | 20 client in, 21 exchange in (also at 8 sessions); 20 with exchange traffic only; 20 and 21 with host polling | `make test TEST=throughput`, `TEST=throughput_xonly`, `TEST=throughput_host` |
 | decision latency with ClOrdID matches in flight, and under host table writes | 24 cycles | 24 client, 22 exchange (`hash_match_flight`); 20 and 23 (`register_order`) | `make test TEST=hash_match_flight`, `TEST=register_order` |
 | decision latency under the target load with 782 exchange refusals that end their orders | 24 cycles | 21 client, 21 exchange, 21 for every refusal | `make test TEST=refusal_load` |
-| first forwarded byte, maximum under the target load | 28 cycles | 27 with equal 100-byte orders (3,072 orders, two seeds). With mixed lengths the maximum depends on where the sessions' messages end, and what holds for the load is the specification's bound of the ideal schedule plus 24. The worst of the runs named here is 35 (34 at seed 1, 33 at seed 3, 33 at 8 sessions, 35 with host polling at seed 1), missed, known issue 2 | `make test TEST=throughput_same`, `TEST=throughput`, `TEST=throughput_host` |
-| first forwarded byte with all sessions completing in phase | 28 cycles or the follower bound | 112 cycles at seed 1 and 67 at seed 2; 493 and 110 orders past their follower bound, missed, known issue 1 | `make test TEST=in_phase` |
+| first forwarded byte, maximum under the target load | 28 cycles | 27 with equal 100-byte orders (3,072 orders, two seeds). With mixed lengths the maximum depends on where the sessions' messages end, and what holds for the load is the specification's bound of the ideal schedule plus 24. The worst of the runs named here is 35 (34 at seed 1, 33 at seed 3, 34 at 8 sessions, 34 and 35 with host polling), missed, known issue 2 | `make test TEST=throughput_same`, `TEST=throughput`, `TEST=throughput_host` |
+| first forwarded byte with all sessions completing in phase | 28 cycles or the follower bound | 112 cycles at seed 1 and 67 at seed 2; 493 and 112 orders past their follower bound, missed, known issue 1 | `make test TEST=in_phase` |
 | first forwarded byte against the ideal schedule of the specification plus its allowance of 24 cycles, at least 3,000 orders per direction on two seeds | the specification's bound | none in `throughput`, `throughput_host`, `throughput_same` and `in_phase`; one order by 24 cycles in `target_start` at 64 sessions and none at 8; orders past it in `sched_runs` and `sched_host` (known issues 15 to 17) | `make test TEST=in_phase`, `TEST=throughput`, `TEST=throughput_host`, `TEST=throughput_same`, `TEST=target_start`, `TEST=sched_runs`, `TEST=sched_host` |
 | segments on exchange out and client out | end only at a message end or a switch of session | no segment ends inside a message that goes on, in every top-level test and in `sched_stall` (exchange out stalled 1 to 8 cycles at a time) | `make test` |
 | input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 43 cycles at the burst's end, where the output still owes about 1,475 beats (known issue 3) | `make test TEST=line_rate_burst` |
@@ -314,9 +314,9 @@ that it does not fail CI while any other failure does.
    phase (`in_phase`). With sessions alternating 400 and 100-byte orders the
    testbench's follower bound T_A + 28 + N_A + C_A + 4 cannot always be met,
    and the scheduler leaves 493 orders past it at seed 1 (worst 75 cycles
-   past, first byte up to 112, 618 orders past 28, nearly all of them also
-   past 28 in the ideal schedule of the specification) and 110 at seed 2
-   (worst 20 past, first byte up to 67). No order is later than the ideal
+   past, first byte up to 112, 618 orders past 28, 614 of them also past 28
+   in the ideal schedule of the specification) and 112 at seed 2
+   (worst 18 past, first byte up to 67). No order is later than the ideal
    schedule plus its allowance of 24 cycles. The cause is that a message
    that cuts into a run waits for the whole run. Three designs were tried.
    The third, earliest effective deadline at every line without runs, was
@@ -326,12 +326,12 @@ that it does not fail CI while any other failure does.
 2. Under the mixed target load the first byte misses the flat 28 by an
    amount that depends on where the sessions' messages end, so the maximum
    of a run holds for that run only. The worst of the runs named here is 35
-   cycles: 34 at seed 1, 33 at seed 3 and 33 at 8 sessions (`throughput`),
-   and 35 and 34 with host polling (`throughput_host`). The bound that holds
+   cycles: 34 at seed 1, 33 at seed 3 and 34 at 8 sessions (`throughput`),
+   and 34 and 35 with host polling (`throughput_host`). The bound that holds
    for the load is the specification's, max(T + 28, F_ideal + 24), and no
    order in these runs is later than it. Of the 107 orders past 28 at seed 1
-   the ideal schedule also leaves most past 28, so session order and the
-   other sessions force them. With equal 100-byte orders (`throughput_same`)
+   the ideal schedule also leaves 75 past 28, so session order and the other
+   sessions force about two in three of them. With equal 100-byte orders (`throughput_same`)
    the 28 is met with 27.
 3. Exchange in drops tready for 43 cycles at the end of a line-rate burst of
    64 sessions x 8 segments (`line_rate_burst`), where client out still owes
@@ -457,7 +457,7 @@ that it does not fail CI while any other failure does.
 15. `target_start` (every session's first order of 100 to 400 bytes, then
     equal 100-byte orders, at the target load) leaves one order 24 cycles
     past the ideal schedule plus 24 at 64 sessions (seed 1) and none at 8
-    sessions. Its first bytes reach 170 and 73 cycles, because the first
+    sessions. Its first bytes reach 170 and 61 cycles, because the first
     rounds put exchange out far behind, in the ideal schedule too.
 16. `sched_runs` (long orders with followers ending one slot of the round
     apart in paired sessions) leaves 2 orders past the ideal schedule plus 24
@@ -471,8 +471,10 @@ that it does not fail CI while any other failure does.
     138 cycles; one that starts no run from a cut into a message's last
     quantum never fired. Neither was kept.
 17. `sched_host` (host messages of 160 to 1,024 bytes on exchange out among
-    the `sched_runs` load) leaves orders past the ideal schedule plus 24 by
-    up to about 560 cycles. Most of them wait for a host message of their
+    the `sched_runs` load) leaves orders past the ideal schedule plus 24: one
+    by 86 cycles at seed 2 at 8 sessions and three by up to 17 at seed 3 at
+    64 sessions, and up to about 560 over ten seeds per build on the tree
+    before the last two scheduler changes. Most of them wait for a host message of their
     own session that started before their decision. The specification's
     ideal schedule does not keep session order around host messages, so an
     order behind a long host message of its session cannot meet the bound
