@@ -458,7 +458,9 @@ that it does not fail CI while any other failure does.
     equal 100-byte orders, at the target load) leaves one order 24 cycles
     past the ideal schedule plus 24 at 64 sessions (seed 1) and none at 8
     sessions. Its first bytes reach 170 and 61 cycles, because the first
-    rounds put exchange out far behind, in the ideal schedule too.
+    rounds put exchange out far behind, in the ideal schedule too. In the
+    coverage build, whose stimulus differs, the same run reaches 302 cycles
+    with one order 30 cycles past the ideal plus 24.
 16. `sched_runs` (long orders with followers ending one slot of the round
     apart in paired sessions) leaves 2 orders past the ideal schedule plus 24
     at seed 4 at each build, by up to 62 cycles at 8 sessions and 87 at 64,
