@@ -113,9 +113,9 @@ make exposure-long  # exposure at every drained point of 2 million messages
 ```
 
 `bash .ci/run` runs what CI runs: lint, test, elab, coverage with the proofs
-beside it, and mutants, and prints each step's time. On 8 cores, shared with
-synthesis runs, a clean run of this build took 1,649 s: lint 79 s, test 261 s,
-elab 2 s, coverage 1,148 s with the proofs beside it, mutants 159 s. Known issues live in `dv/known_issues.list`,
+beside it, and mutants, and prints each step's time. On 8 cores, a clean
+run of this build took 1,216 s: lint 57 s, test 189 s, elab 1 s, coverage 877 s
+with the proofs beside it, mutants 92 s. Known issues live in `dv/known_issues.list`,
 one line per expected failure line (`name | ERE | reason`). The commands of the simulator, synthesis, the router and the
 equivalence checker are defined in `tools/`, whose README says which tool runs
 each step. The top-level testbench is described in `dv/tb/README.rst`, with
@@ -223,7 +223,7 @@ requirements' figures.
 | decision latency under the target load with 782 exchange refusals that end their orders | 24 cycles | 21 client, 21 exchange, 21 for every refusal | `make test TEST=refusal_load` |
 | first forwarded byte, maximum under the target load | 28 cycles | 27 with equal 100-byte orders (3,072 orders, two seeds). With mixed lengths the maximum depends on where the sessions' messages end, and what holds for the load is the specification's bound of the ideal schedule plus 24. The worst of the runs named here is 35 (34 at seed 1, 33 at seed 3, 34 at 8 sessions, 34 and 35 with host polling), missed, known issue 2 | `make test TEST=throughput_same`, `TEST=throughput`, `TEST=throughput_host` |
 | first forwarded byte with all sessions completing in phase | 28 cycles or the follower bound | 112 cycles at seed 1 and 67 at seed 2; 493 and 112 orders past their follower bound, missed, known issue 1 | `make test TEST=in_phase` |
-| first forwarded byte against the ideal schedule of the specification plus its allowance of 24 cycles, at least 3,000 orders per direction on two seeds | the specification's bound | none in `throughput`, `throughput_host`, `throughput_same` and `in_phase`; one order by 24 cycles in `target_start` at 64 sessions and none at 8; orders past it in `sched_runs` and `sched_host` (known issues 15 to 17) | `make test TEST=in_phase`, `TEST=throughput`, `TEST=throughput_host`, `TEST=throughput_same`, `TEST=target_start`, `TEST=sched_runs`, `TEST=sched_host` |
+| first forwarded byte against the ideal schedule of the specification plus its allowance of 24 cycles, at least 3,000 orders per direction on two seeds | the specification's bound | none in `throughput`, `throughput_host`, `throughput_same` and `in_phase`; one order by 24 cycles in `target_start` at 64 sessions (30 in the coverage build) and none at 8; orders past it in `sched_runs` and `sched_host` (known issues 15 to 17) | `make test TEST=in_phase`, `TEST=throughput`, `TEST=throughput_host`, `TEST=throughput_same`, `TEST=target_start`, `TEST=sched_runs`, `TEST=sched_host` |
 | segments on exchange out and client out | end only at a message end or a switch of session | no segment ends inside a message that goes on, in every top-level test and in `sched_stall` (exchange out stalled 1 to 8 cycles at a time) | `make test` |
 | input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 43 cycles at the burst's end, where the output still owes about 1,475 beats (known issue 3) | `make test TEST=line_rate_burst` |
 | order table filled with random ClOrdIDs | no table full below 90% of ORDERS | none at 1,024 and 8,192 orders; only the test's two forced stash overflows are refused | `make test TEST=order_occupancy` |
@@ -237,7 +237,7 @@ requirements' figures.
 | gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes on the netlist (108 checks); every control output known in the 2,746 cycles after reset | `make gates` |
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
 | mutants | all killed or proved equal, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
-| line and branch coverage of the RTL | 90% | 97.1% lines, 94.3% branches; every unit at least 95.1% lines and 90.9% branches (hold buffer and editors); 59 of 59 cover points of the test plan | `make coverage` |
+| line and branch coverage of the RTL | 90% | 97.0% lines, 94.2% branches; every unit at least 94.8% lines and 90.6% branches (hold buffer and editors); 59 of 59 cover points of the test plan | `make coverage` |
 | exposure against the model over 2 million messages | equal at every drained point | equal at all 200 drained points of 2,000,000 messages (8 seeds, 101 to 108) on an earlier tree; not run again after the decision pipeline's last changes, whose exposure cases `dup_report_burst` runs (seeds 1 to 8 at both builds) | `make exposure-long EXPOSURE_SEEDS=8 SEED=101` |
 
 Cells and registers by unit, from `make synth`:
