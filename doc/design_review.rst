@@ -1158,6 +1158,10 @@ Release fixes
 
 These faults were found in the design and its known issues on the way to a
 release. Each changed the design, so each was fixed and covered the same way.
+The rows on the duplicate's hand-on, the G behind a marked insert, the
+abandoned gap fill and the side encoding came from a review of the pipeline's
+release fixes, read from a design note and the documents after the fixes were
+built.
 
 .. list-table::
    :header-rows: 1
