@@ -134,6 +134,7 @@ module alb_hold_sched
   logic cur_valid;
   logic emit;
   logic beat_last;
+  logic tail_beat;
   logic tail_hold;
   logic tail_wait;
   logic tail_cut;
@@ -322,10 +323,10 @@ module alb_hold_sched
   // A stalled beat is never changed, so a cut that would have to change one
   // waits a cycle. A beat that has already left without tlast cannot be
   // changed either, so while the rest of its quantum or of a cut's first
-  // line waits the cut waits too. A stalled beat that took tlast for a cut keeps the cut wanted, also
-  // when the new message has meanwhile passed its deadline, and the egress
-  // keeps offering that message until the beat leaves, so the cut always
-  // follows the segment end it caused. The last
+  // line waits the cut waits too. A stalled beat that took tlast for a cut
+  // keeps the cut wanted, also when the new message has meanwhile passed its
+  // deadline, and the egress keeps offering that message until the beat
+  // leaves, so the cut always follows the segment end it caused. The last
   // quantum of a message no longer counts as busy, so its session's next
   // message must not cut into it. Nor does a cut set aside a message whose
   // first beat has not left yet, because that one was picked by deadline.
@@ -423,12 +424,10 @@ module alb_hold_sched
   // rest of a cut's line is. Waiting for it instead would cost a cycle at
   // every read that a write delays, which loses line rate.
   assign tail_read = buf_pending && (buf_session == CTX_W'(q_r.session));
-  assign tail_hold = INTERLEAVE && q_active_r && (q_r.index == BEAT_W'(BEATS_PER_LINE - 1))
-      && (q_r.host ? !i_src.last : ((q_r.remaining > MSG_LEN_W'(KEEP_W)) && !tail_read))
-      && (pick == PICK_NONE);
-  assign tail_open = INTERLEAVE && emit && q_active_r && !q_r.host && !choosing
-      && (q_r.index == BEAT_W'(BEATS_PER_LINE - 1)) && (q_r.remaining > MSG_LEN_W'(KEEP_W))
-      && tail_read;
+  assign tail_beat = INTERLEAVE && q_active_r && (q_r.index == BEAT_W'(BEATS_PER_LINE - 1))
+      && (q_r.host || (q_r.remaining > MSG_LEN_W'(KEEP_W)));
+  assign tail_hold = tail_beat && (q_r.host ? !i_src.last : !tail_read) && (pick == PICK_NONE);
+  assign tail_open = tail_beat && emit && !q_r.host && !choosing && tail_read;
   assign tail_wait = tail_hold && !cut_ask;
   assign tail_cut = tail_hold && cut_ask && emit;
   assign emit = can_load && !cut_now && cur_valid && (!cur.host || i_src_valid) && !tail_wait;
