@@ -13,5 +13,7 @@ set_input_delay -min 20 -clock core_clk $data_inputs
 set_output_delay -max $io_delay -clock core_clk [all_outputs]
 set_output_delay -min 20 -clock core_clk [all_outputs]
 
-# The reset tree is built at placement, so it is not timed before it
-set_false_path -from [get_ports i_rst_n]
+# The reset reaches the unit through the block's reset tree, which is not
+# part of this synthesis. It is timed from 600 ps after the edge, as in the
+# unit layouts, which leaves the tree 400 ps behind the block's pin.
+set_input_delay -max 600 -clock core_clk [get_ports i_rst_n]
