@@ -230,7 +230,7 @@ requirements' figures.
 | synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -367 ps (a client-in decimal converter's scaled sum); with the layout buffering that synthesis estimates, met with 44 ps to spare (known issue 8) | `make synth` |
 | synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -377 ps (a leaf product of a notional multiplier); with the layout buffering that synthesis estimates, met with 34 ps to spare (known issue 8) | `make synth` |
 | cells, default build | | 1,104,219 cells (2,161 macros), 196,865 registers, 770,167 um2 | `make synth` |
-| registers of one hold buffer, default build, synthesized alone | | client direction 31,145 (41,161 before the descriptor queue moved to the RAM wrapper), exchange direction 30,376 (42,602 before the ClOrdID left its marks and the queue moved) | `make synth-hold` |
+| cells and registers of one hold buffer, default build, synthesized alone | | client direction 186,213 cells and 36,703 registers, exchange direction 156,166 cells and 31,929 registers. With the reset timed from 600 ps, the netlist as written misses by 226 ps (client) and 231 ps (exchange), and with the layout buffering that synthesis estimates both meet 2,560 ps, with 55 ps and 76 ps to spare | `make synth-hold` |
 | cells, smallest build | | 938,926 cells (320 macros), 186,506 registers, 242,691 um2 | `make synth` |
 | layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | Every unit of `syn/pnr/units.mk` was laid out on this tree with its final constraints, the reset timed from 600 ps (table below). 36 of the 39 units meet every target, and all 39 are proven equal. The decision misses setup by 144.4 ps slow and 107.4 ps fast, and the exposure unit by 3.3 ps slow with 4 router violations, both on port delays between units that the L0 to L2 stages hold, and those stages meet every target laid out whole. The R6 stage misses by 31.9 ps slow (known issue 14). The key table now routes clean, and the order index meets every target with its clock tree's skew bounded (known issue 7) | `make pnr-UNIT` |
 | equivalence of each routed netlist with its RTL | proven | proven for every unit that was laid out, those that miss a target included; the issue stage with the x values of its RTL taken as don't care (known issue 7) | `make pnr-UNIT` |
@@ -499,8 +499,3 @@ that it does not fail CI while any other failure does.
 21. The hold unit test fails at seed 4, which CI does not run, on its own
     bound for a first beat in phase (9 cycles against 8), on the tree before
     this round's scheduler changes too.
-22. The block's constraints (`syn/alb_ptr.sdc`) and the unit layouts time
-    the reset, but the constraints of the standalone syntheses of the hold
-    buffer, host unit, front end, editor and decimal converter (`syn/hold`,
-    `syn/host`, `syn/front`, `syn/editor`, `syn/decimal`) still make it a
-    false path, because those targets were not run again.
