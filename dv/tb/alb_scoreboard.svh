@@ -110,6 +110,14 @@ class alb_scoreboard;
   longint rejects_owed_until = -1;
   int credit_passes;
   alb_rx_msg last_decided[2];
+  // Outbound counter write of an output session, from its command to its answer plus the
+  // editor's lead. A message whose first beat left in that span may carry either counter.
+  bit counter_write_open[2][64];
+  longint unsigned counter_write_value[2][64];
+  longint counter_write_from[2][64];
+  longint counter_write_until[2][64];
+  int counter_write_between;
+  int counter_write_new;
 
   function new(int sessions);
     this.sessions = sessions;
@@ -133,6 +141,26 @@ class alb_scoreboard;
     ideal_seen.delete();
     ideal_last = -1;
     foreach (exchange_beats[s]) exchange_beats[s].delete();
+    foreach (counter_write_open[o, s]) counter_write_open[o][s] = 0;
+  endfunction
+
+  // Counter write from its command on; the test sets counter_write_until once it is answered
+  function void counter_write(int out, int session, longint unsigned value, longint from);
+    counter_write_open[out][session] = 1;
+    counter_write_value[out][session] = value;
+    counter_write_from[out][session] = from;
+    counter_write_until[out][session] = 64'h7fff_ffff_ffff_ffff;
+  endfunction
+
+  function void take_counter_write(int out, int session, string text, longint first_cycle);
+    if (!counter_write_open[out][session] || first_cycle < counter_write_from[out][session]) return;
+    if (first_cycle <= counter_write_until[out][session]) begin
+      counter_write_between++;
+      if (field_value(text, "34") != $sformatf("%0d", counter_write_value[out][session])) return;
+      counter_write_new++;
+    end
+    next_seq[out][session] = counter_write_value[out][session];
+    counter_write_open[out][session] = 0;
   endfunction
 
   // Hook for every client decision on the probe, ahead of the model's handling of it. A
@@ -209,6 +237,7 @@ class alb_scoreboard;
     string candidates = "";
     received[out]++;
     last_text[out][session] = text;
+    take_counter_write(out, session, text, first_cycle);
     for (int depth = 0; depth < 8; depth++) begin
       for (int source = 0; source < 3; source++) begin
         int index = slot(out, session, source);
