@@ -58,6 +58,8 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_sched_stall sched_stall;
   alb_test_sched_runs sched_runs;
   alb_test_sched_host sched_host;
+  alb_test_host_write_race host_write_race;
+  alb_test_out_seq_race out_seq_race;
   case (name)
     "copy_stream": begin
       copy_stream = new(env);
@@ -286,6 +288,14 @@ function automatic alb_test create_test(string name, alb_env env);
     "sched_host": begin
       sched_host = new(env);
       return sched_host;
+    end
+    "host_write_race": begin
+      host_write_race = new(env);
+      return host_write_race;
+    end
+    "out_seq_race": begin
+      out_seq_race = new(env);
+      return out_seq_race;
     end
     default: return null;
   endcase

@@ -1,0 +1,382 @@
+// Host writes that meet ops and messages in flight
+
+// A multiplier write that meets a D taking a ClOrdID again and a report on that ClOrdID. Each
+// round ends a live order K on I1 from the exchange, reuses K one or two cycles behind it in a D
+// on I2, writes I2's multiplier with INSTR_WRITE and holds the last beat of a report on K
+// (150=0, or a partial fill) until the poll sees the answer. The report therefore issues after
+// the answer and must take the new multiplier for its reservation and its fill.
+//
+// INSTR_WRITE stays busy for about 140 cycles, so in the first rounds, where the command follows
+// the D's issue, the D is decided long before the report. In the rest the command is written
+// first and the D's last beat is placed 1 to 16 cycles ahead of the expected answer. Such a D
+// issues between the command and its answer and may read either multiplier, but the report's
+// LeavesQty replaces its reservation, so no value read back depends on it. The model takes the
+// new multiplier at the answer, ahead of the report's decision.
+class alb_test_host_write_race extends alb_test_pipe_base;
+  localparam int FIRST = 17;
+  localparam int SECOND = 18;
+  int s = 3;
+  int multipliers[2] = '{20, 1000};
+  int rounds_done;
+  int close_rounds;
+  // Cycles from the start of the CMD write to the poll that sees busy clear, last measured,
+  // and the start of the CMD write in progress
+  longint busy_cycles;
+  longint command_start = -1;
+
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  function alb_fix_msg order(string id, string symbol, string qty, string px);
+    alb_fix_msg m = short_header(DIR_CLIENT, s, "D");
+    m.add("11", id);
+    m.add("1", "ACC3");
+    m.add("55", symbol);
+    m.add("54", "1");
+    m.add("38", qty);
+    m.add("40", "2");
+    m.add("44", px);
+    return m;
+  endfunction
+
+  function int beats_of(string text);
+    return (text.len() + 7) / 8;
+  endfunction
+
+  // Mailbox of an INSTR_WRITE of I2 with a new multiplier, all but the command code
+  task prefill(int multiplier);
+    bit [31:0] data[16];
+    alb_instrument entry = env.model.instrument(SECOND);
+    env.put_wide(data, 0, 2, entry.tick);
+    env.put_wide(data, 2, 2, entry.lot);
+    data[4] = {16'(entry.band), 16'(multiplier)};
+    env.put_wide(data, 5, 2, entry.reference_price);
+    env.put_wide(data, 7, 2, entry.max_quantity);
+    env.put_wide(data, 9, 2, entry.position_limit);
+    env.reg_write(REG_CMD_INDEX, SECOND);
+    for (int k = 0; k < 11; k++) env.reg_write(REG_CMD_DATA + 4 * k, data[k]);
+  endtask
+
+  // CMD write and polls; the answer is the cycle at which the poll that sees busy clear returns
+  task run_command(string what, output longint command_cycle, output longint answer_cycle);
+    bit [31:0] result;
+    int polls = 0;
+    command_cycle = g_cycle;
+    command_start = command_cycle;
+    env.reg_write(REG_CMD, CMD_INSTR_WRITE);
+    do begin
+      env.reg_read(REG_CMD_RESULT, result);
+      polls++;
+    end while (result[0] && polls < 5000);
+    answer_cycle = g_cycle;
+    busy_cycles = answer_cycle - command_cycle;
+    alb_log::check(!result[0] && result[2:1] == CST_OK, $sformatf(
+                   "%s: INSTR_WRITE result %0d after %0d polls", what, result, polls));
+  endtask
+
+  function alb_rx_msg last_op(int dir, string msg_type, string id);
+    for (int k = env.op_log.size() - 1; k >= 0; k--)
+      if (env.op_log[k].dir == dir && env.op_log[k].session == s &&
+          env.op_log[k].value(35) == msg_type && env.op_log[k].value(11) == id)
+        return env.op_log[k];
+    return null;
+  endfunction
+
+  task check_state(string id);
+    settle();
+    env.check_account(3);
+    env.check_position(FIRST);
+    env.check_position(SECOND);
+    order_read(s, id);
+  endtask
+
+  // With busy set, lead is the distance from the D's last beat to the expected answer, and
+  // otherwise the distance from the D's last beat to the command
+  task round(int index, bit busy, int lead, int report_delay, int gap, bit fill);
+    string id = $sformatf("K%0d", index);
+    int old_multiplier = env.model.instrument(SECOND).multiplier;
+    int new_multiplier = old_multiplier == multipliers[0] ? multipliers[1] : multipliers[0];
+    alb_fix_msg ending;
+    alb_fix_msg reuse;
+    alb_fix_msg report;
+    alb_instrument entry;
+    string report_text;
+    int head_bytes;
+    int exchange_idle;
+    int client_idle;
+    int span;
+    longint end_cycle = -1;
+    longint order_cycle = -1;
+    longint command_cycle = -1;
+    longint answer_cycle = -1;
+    longint report_cycle = -1;
+    alb_rx_msg order_op;
+    alb_rx_msg report_op;
+    bit [31:0] none[16];
+    command_start = -1;
+
+    // Live order K on I1
+    send_own(DIR_CLIENT, s, order(id, "ESZ6", "10", "6010.25"));
+    settle();
+    alb_log::check(env.model.find_order(s, id) != null, $sformatf("model: %s is not open", id));
+    prefill(new_multiplier);
+
+    // End of K, the D that reuses it and the report, its last beat held back
+    ending = short_report(s, id, "", "4", "0");
+    reuse  = order(id, "NQZ6", "10", "21000.25");
+    if (fill) begin
+      report = short_report(s, id, "", "F", "7");
+      report.add("31", "21000.5");
+      report.add("32", "3");
+    end else begin
+      report = short_report(s, id, "", "0", "8");
+    end
+    report_text = report.build();
+    head_bytes = 8 * (beats_of(report_text) - 1);
+
+    // Both drivers start in the same cycle, so the idle beats place the D's last beat gap
+    // cycles behind the end's
+    exchange_idle = beats_of(reuse.build()) - gap - beats_of(ending.build());
+    client_idle = -exchange_idle;
+    if (exchange_idle < 0) exchange_idle = 0;
+    if (client_idle < 0) client_idle = 0;
+    span = client_idle + beats_of(reuse.build());
+
+    fork
+      begin
+        if (busy) begin
+          wait (command_start >= 0);
+          while (g_cycle + span + 1 < command_start + busy_cycles - lead)
+            @(posedge env.ctrl_vif.clk);
+        end
+        env.driver[DIR_EXCHANGE].push_segment(s, ending.build(), exchange_idle);
+        env.driver[DIR_EXCHANGE].push_segment(s, report_text.substr(0, head_bytes - 1), 0, 0);
+        env.driver[DIR_CLIENT].push_segment(s, reuse.build(), client_idle);
+        while (order_cycle < 0) begin
+          @(posedge env.ctrl_vif.clk);
+          if (env.exchange_in_vif.tvalid && env.exchange_in_vif.tready &&
+              env.exchange_in_vif.tlast && end_cycle < 0)
+            end_cycle = g_cycle;
+          if (env.client_in_vif.tvalid && env.client_in_vif.tready && env.client_in_vif.tlast)
+            order_cycle = g_cycle;
+        end
+      end
+      begin
+        // After the D, from its last beat plus lead, which is past its issue at plus 5
+        if (!busy) begin
+          wait (order_cycle >= 0);
+          repeat (lead) @(posedge env.ctrl_vif.clk);
+        end
+        run_command($sformatf("round %0d", index), command_cycle, answer_cycle);
+        entry = env.model.instrument(SECOND);
+        entry.multiplier = new_multiplier;
+      end
+    join
+
+    // The report's last beat only now, report_delay cycles after the answer at the earliest
+    env.driver[DIR_EXCHANGE].push_segment(s, report_text.substr(head_bytes, report_text.len() - 1
+                                          ), report_delay);
+    while (report_cycle < 0) begin
+      @(posedge env.ctrl_vif.clk);
+      if (env.exchange_in_vif.tvalid && env.exchange_in_vif.tready && env.exchange_in_vif.tlast)
+        report_cycle = g_cycle;
+    end
+
+    check_state(id);
+    order_op  = last_op(DIR_CLIENT, "D", id);
+    report_op = last_op(DIR_EXCHANGE, "8", id);
+    if (order_op != null && report_op != null) begin
+      $display(
+          "host_write_race: round %0d (%s, multiplier %0d to %0d): end %0d, D %0d decided %0d, command %0d, answer %0d, report %0d decided %0d, report %0d cycles behind the D",
+          index, fill ? "partial fill" : "150=0", old_multiplier, new_multiplier, end_cycle,
+          order_cycle, order_op.decided, command_cycle, answer_cycle, report_cycle,
+          report_op.decided, report_cycle - order_cycle);
+      if (order_cycle + 5 < answer_cycle && report_cycle - order_cycle <= 12) close_rounds++;
+    end else begin
+      alb_log::check(0, $sformatf("round %0d: the D or the report on %s never decided", index, id));
+    end
+    alb_log::check(env.model.find_order(s, id) != null && env.model.find_order(s, id).instrument
+                   == SECOND, $sformatf("model: %s is not open on instrument %0d", id, SECOND));
+    if (!busy)
+      alb_log::check(command_cycle > order_cycle + 5, $sformatf(
+                     "round %0d: command at %0d, not after the D's issue at %0d", index,
+                     command_cycle, order_cycle + 5));
+    alb_log::check(report_cycle > answer_cycle, $sformatf(
+                   "round %0d: report's last beat at %0d, not after the answer at %0d", index,
+                   report_cycle, answer_cycle));
+
+    // K ends and the filled notional is cleared, so that every round starts from the same state
+    env.send_exchange(s, short_report(s, id, "", "4", "0"));
+    settle();
+    env.command_expect(CMD_GROSS_CLEAR, 3, none, 0, CST_OK, "gross clear");
+    env.model.filled_notional[3] = 0;
+    env.check_account(3);
+    env.check_position(SECOND);
+    rounds_done++;
+  endtask
+
+  virtual task run();
+    int index = 0;
+    longint command_cycle;
+    longint answer_cycle;
+    alb_instrument entry;
+    env.keep_ops = 1;
+    env.wait_init();
+    setup_example(s, 1);
+
+    // I2 written by hand once, which also measures how long the command stays busy
+    entry = env.model.instrument(SECOND);
+    entry.tick = price("0.25");
+    entry.lot = quantity("1");
+    entry.band = 0;
+    entry.reference_price = price("21000");
+    entry.max_quantity = quantity("1000");
+    entry.position_limit = quantity("1000000");
+    prefill(multipliers[0]);
+    run_command("setup", command_cycle, answer_cycle);
+    entry.multiplier = multipliers[0];
+    env.key_add(HT_SYMBOL, "NQZ6", SECOND);
+
+    // Command after the D's issue, its write started 6 to 9 cycles after the D's last beat
+    for (int lead = 6; lead <= 9; lead++) begin
+      round(index, 0, lead, index % 3, 1 + index % 2, index % 2);
+      index++;
+    end
+
+    // D issued while the command is busy, its last beat 1 to 16 cycles ahead of the answer,
+    // then 7 to 12 ahead three more times with the report's last beat as early as it can be.
+    // Where the D reads the new multiplier and where the old depends on the phase of the polls.
+    for (int lead = 1; lead <= 16; lead++)
+      for (int fill = 0; fill < 2; fill++) begin
+        round(index, 1, lead, index % 3, 1 + index % 2, fill);
+        index++;
+      end
+    for (int pass = 0; pass < 3; pass++)
+      for (int lead = 7; lead <= 12; lead++)
+        for (int fill = 0; fill < 2; fill++) begin
+          round(index, 1, lead, 0, 1 + index % 2, fill);
+          index++;
+        end
+
+    alb_log::check(rounds_done == 72, $sformatf("%0d of 72 rounds ran", rounds_done));
+    alb_log::check(close_rounds >= 8, $sformatf(
+                   "only %0d rounds had the D issue before the answer and the report's last beat within 12 cycles of the D's",
+                   close_rounds));
+    $display("host_write_race: %0d rounds, %0d with the D issued before the answer and the report's last beat within 12 cycles of the D's",
+             rounds_done, close_rounds);
+  endtask
+endclass
+
+// An exchange-out counter write under traffic of its session. Each round sends a few messages of
+// the session and writes its outbound counter at a swept offset from the first one's last
+// input beat, so that the write meets messages starting at the editor, then sends one more
+// message after the answer. The scoreboard takes the old counter for a message that left before
+// the command was written and the new one for a message whose first beat left more than 8
+// cycles after the answer, which exchange out, always ready here, cannot hold back. A message
+// in between can carry either, and the messages behind it must follow on from the one it
+// carries.
+class alb_test_out_seq_race extends alb_test_pipe_base;
+  int s = 3;
+  // New counters alternate in length, so that 34 grows and shrinks by several digits
+  longint unsigned values[4] = '{100000, 7, 4000000000, 95};
+  int order_id;
+  int window_rounds;
+
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  function alb_fix_msg message(int kind);
+    alb_fix_msg m;
+    if (kind == 0) m = new_order(s, $sformatf("W%0d", order_id++), "ACC3", "ESZ6", "1", "1", "6010");
+    else m = header(DIR_CLIENT, s, "0");
+    m.add("58", "x");
+    m.set("58", pad_to(m, $urandom_range(300, 90)));
+    return m;
+  endfunction
+
+  task check_counter();
+    int status;
+    bit [31:0] data[16];
+    bit [31:0] answer[16];
+    data[0] = 0;
+    env.command(CMD_OUT_SEQ_READ, s, data, 1, status, answer, 2);
+    alb_log::check(status == CST_OK && answer[1] == 32'(env.sb.next_seq[OUT_EXCHANGE][s]),
+                   $sformatf("exchange-out counter of session %0d reads %0d, scoreboard %0d", s,
+                             answer[1], env.sb.next_seq[OUT_EXCHANGE][s]));
+  endtask
+
+  task round(int index, int write_delay);
+    bit [31:0] data[16];
+    longint unsigned value = values[index%4];
+    longint first_cycle = -1;
+    longint command_cycle;
+    longint answer_cycle;
+    int count = $urandom_range(4, 2);
+    int seen_before = env.sb.counter_write_between;
+    bit [31:0] result;
+    int polls = 0;
+
+    data[0] = 0;
+    data[1] = 32'(value);
+    env.reg_write(REG_CMD_INDEX, s);
+    for (int k = 0; k < 2; k++) env.reg_write(REG_CMD_DATA + 4 * k, data[k]);
+
+    // Messages as segments of their own, back to back
+    for (int k = 0; k < count; k++)
+      env.driver[DIR_CLIENT].push_segment(s, message(k % 2).build(), 0);
+    while (first_cycle < 0) begin
+      @(posedge env.ctrl_vif.clk);
+      if (env.client_in_vif.tvalid && env.client_in_vif.tready && env.client_in_vif.tlast)
+        first_cycle = g_cycle;
+    end
+
+    repeat (write_delay) @(posedge env.ctrl_vif.clk);
+    command_cycle = g_cycle;
+    env.sb.counter_write(OUT_EXCHANGE, s, value, command_cycle);
+    env.reg_write(REG_CMD, CMD_OUT_SEQ_WRITE);
+    do begin
+      env.reg_read(REG_CMD_RESULT, result);
+      polls++;
+    end while (result[0] && polls < 5000);
+    answer_cycle = g_cycle;
+    alb_log::check(!result[0] && result[2:1] == CST_OK, $sformatf(
+                   "round %0d: OUT_SEQ_WRITE result %0d after %0d polls", index, result, polls));
+    env.sb.counter_write_until[OUT_EXCHANGE][s] = answer_cycle + 8;
+
+    // One message clearly after the answer
+    env.driver[DIR_CLIENT].push_segment(s, message(index % 2).build(), 0);
+    settle();
+    alb_log::check(!env.sb.counter_write_open[OUT_EXCHANGE][s], $sformatf(
+                   "round %0d: no message took the counter written at %0d", index, command_cycle));
+    check_counter();
+    if (env.sb.counter_write_between > seen_before) window_rounds++;
+    $display("out_seq_race: round %0d, %0d messages, first last beat %0d, command %0d, answer %0d, counter %0d, %0d messages between",
+             index, count, first_cycle, command_cycle, answer_cycle, value,
+             env.sb.counter_write_between - seen_before);
+  endtask
+
+  virtual task run();
+    int index = 0;
+    env.wait_init();
+    setup_example(s, 1);
+    for (int pass = 0; pass < 2; pass++)
+      for (int write_delay = 0; write_delay <= 40; write_delay += 2) begin
+        round(index, write_delay);
+        index++;
+      end
+    env.drain();
+    env.check_account(3);
+    env.check_position(17);
+    alb_log::check(window_rounds >= 4, $sformatf(
+                   "only %0d rounds had a message leave between the command and its answer",
+                   window_rounds));
+    alb_log::check(env.sb.counter_write_new > 0 && env.sb.counter_write_new <
+                   env.sb.counter_write_between, $sformatf(
+                   "%0d of %0d messages between a command and its answer took the new counter, so the writes never fell among them",
+                   env.sb.counter_write_new, env.sb.counter_write_between));
+    $display("out_seq_race: %0d rounds, %0d with messages between the command and the answer, %0d of those messages took the new counter",
+             index, window_rounds, env.sb.counter_write_new);
+  endtask
+endclass
