@@ -401,8 +401,10 @@ that it does not fail CI while any other failure does.
 10. The scheduler counts the editor's added beats exactly from the outbound
     counters' digits, but a host write of a session's outbound counter in
     the four cycles between a message's start and the editor's read of the
-    counter makes that message's count wrong by the change in digits. No
-    test writes a counter under traffic.
+    counter makes that message's count wrong by the change in digits. That
+    count only times the scheduler's choices, so every byte stays right:
+    `out_seq_race` writes the counter under traffic 42 times a run and
+    checks every forwarded 34, 9 and 10.
 11. Coverage builds unroll loops of up to 8 passes, because Verilator 5.052
     loses non-blocking writes to vector elements made in a loop that it
     keeps rolled, which fails the host unit test (an `initial` driver with a
