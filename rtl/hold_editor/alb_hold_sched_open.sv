@@ -457,12 +457,12 @@ module alb_hold_sched_open
   // unless a run of another session holds the buffer.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      buf_state_r   <= BUF_EMPTY;
-      buf_session_r <= '0;
-      buf_beat_r    <= '0;
-      buf_urgent_r  <= 1'b0;
-      buf_last_r    <= 1'b0;
-      buf_grow_r    <= '0;
+      buf_state_r      <= BUF_EMPTY;
+      buf_session_r    <= '0;
+      buf_beat_r       <= '0;
+      buf_urgent_r     <= 1'b0;
+      buf_last_r       <= 1'b0;
+      buf_grow_r       <= '0;
       buf_line_index_r <= '0;
     end else if (i_cut_load) begin
       buf_state_r <= BUF_FULL;
