@@ -65,6 +65,10 @@ module tb_hold;
   int load_past_unit;
   int unsigned load_late;
   int load_excess;
+  int load_ideal_orders;
+  int load_ideal_late;
+  int load_ideal_excess;
+  int load_ideal_behind;
 
   // A test passes when none of its checks failed
   task automatic result(string name, int unsigned failures_before, int unsigned failures_after);
@@ -194,6 +198,10 @@ module tb_hold;
     load_past_unit = u_client.load_excess_max;
     load_late = u_client.load_budget_misses;
     load_excess = u_client.load_budget_excess;
+    load_ideal_orders = u_client.load_ideal_orders;
+    load_ideal_late = u_client.load_ideal_late;
+    load_ideal_excess = u_client.load_ideal_excess;
+    load_ideal_behind = u_client.load_ideal_behind;
     run_phase("load_21");
     run_phase("pairs");
     run_phase("grown");
@@ -211,17 +219,17 @@ module tb_hold;
              u_client.garbled_abandoned, u_exchange.garbled_abandoned);
     $display("in-phase orders: first beat into the editor at most %0d cycles after the decision",
              u_client.in_phase_editor_max);
-    $display("in-phase orders: first beat on exchange out at most %0d cycles after the decision",
-             u_client.in_phase_latency_max);
+    $display("in-phase orders: first beat on exchange out at most %0d cycles after the decision, %0d cycles past the unit bound",
+             u_client.in_phase_latency_max, u_client.in_phase_excess);
     $display(
         "target load: first beat on exchange out at most %0d cycles after the decision, %0d cycles past the unit bound",
         load_latency, load_past_unit);
     start_failures = u_client.failed;
     u_client.check(u_client.in_phase_latency_count == SESSIONS * 3, $sformatf(
                    "%0d in-phase orders measured", u_client.in_phase_latency_count));
-    u_client.check(u_client.in_phase_latency_max <= LATENCY_BOUND, $sformatf(
-                   "in-phase orders: first beat %0d cycles after the decision, bound %0d",
-                   u_client.in_phase_latency_max,
+    u_client.check(u_client.in_phase_excess <= 0, $sformatf(
+                   "in-phase orders: first beat %0d cycles past the later of the decision, the ideal first beat and the earlier message of its session, plus %0d, and that message's last beat plus 5",
+                   u_client.in_phase_excess,
                    LATENCY_BOUND
                    ));
     result("first-beat latency, in-phase orders", start_failures, u_client.failed);
@@ -229,11 +237,44 @@ module tb_hold;
     u_client.check(load_count == SESSIONS * 12, $sformatf(
                    "%0d orders measured under the target load", load_count));
     u_client.check(load_past_unit <= 0, $sformatf(
-                   "target load: first beat %0d cycles past the later of the decision and the earlier message of its session, plus %0d, and that message's last beat plus 5",
+                   "target load: first beat %0d cycles past the later of the decision, the ideal first beat and the earlier message of its session, plus %0d, and that message's last beat plus 5",
                    load_past_unit,
                    LATENCY_BOUND
                    ));
     result("first-beat latency, target load", start_failures, u_client.failed);
+
+    // The specification's bound, max(T + 28, ideal first beat + 24)
+    $display("in-phase orders: %0d of %0d past the ideal bound, at most %0d cycles past it and %0d behind the ideal",
+             u_client.in_phase_ideal_late, u_client.in_phase_ideal_orders,
+             u_client.in_phase_ideal_excess, u_client.in_phase_ideal_behind);
+    $display("target load: %0d of %0d past the ideal bound, at most %0d cycles past it and %0d behind the ideal",
+             load_ideal_late, load_ideal_orders, load_ideal_excess, load_ideal_behind);
+    $display("target load, decisions at 18 to 21: %0d of %0d past the ideal bound, at most %0d cycles past it and %0d behind the ideal",
+             u_client.load_ideal_late, u_client.load_ideal_orders,
+             u_client.load_ideal_excess, u_client.load_ideal_behind);
+    $display("short pairs: %0d of %0d past the ideal bound, at most %0d cycles past it and %0d behind the ideal",
+             u_client.pairs_ideal_late, u_client.pairs_ideal_orders,
+             u_client.pairs_ideal_excess, u_client.pairs_ideal_behind);
+    start_failures = u_client.failed;
+    u_client.check(u_client.in_phase_ideal_orders == SESSIONS * 3
+                   && load_ideal_orders == SESSIONS * 12
+                   && u_client.load_ideal_orders == SESSIONS * 12
+                   && u_client.pairs_ideal_orders == SESSIONS * 12, $sformatf(
+                   "%0d, %0d, %0d and %0d orders held to the ideal bound",
+                   u_client.in_phase_ideal_orders,
+                   load_ideal_orders,
+                   u_client.load_ideal_orders,
+                   u_client.pairs_ideal_orders
+                   ));
+    u_client.check(u_client.in_phase_ideal_late == 0 && load_ideal_late == 0
+                   && u_client.load_ideal_late == 0 && u_client.pairs_ideal_late == 0, $sformatf(
+                   "%0d, %0d, %0d and %0d orders past the ideal bound",
+                   u_client.in_phase_ideal_late,
+                   load_ideal_late,
+                   u_client.load_ideal_late,
+                   u_client.pairs_ideal_late
+                   ));
+    result("first-byte bound against the ideal schedule", start_failures, u_client.failed);
 
     // First beat within 28 cycles of the last input beat, or behind the
     // earlier message of its session. With decisions at 22 to 24 cycles it is

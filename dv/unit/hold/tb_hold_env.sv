@@ -20,6 +20,8 @@ module tb_hold_env
   localparam int AFTER_EARLIER = 5;
   // Unit bound from the decision to the first beat: 28 less a decision at 20
   localparam int AFTER_DECISION = 8;
+  // The hold beat of a message's end against the input beat that ends it
+  localparam int HOLD_AFTER_INPUT = 4;
   localparam int unsigned FRONT_DELAY = 6;
   localparam int unsigned MSG_MIN = 40;
 
@@ -108,6 +110,8 @@ module tb_hold_env
     int unsigned dec_cycle;
     int prev_id;
     int unsigned first_cycle;
+    int unit_bound;
+    int ideal_index;
   } message_t;
 
   message_t msgs[$];
@@ -124,6 +128,39 @@ module tb_hold_env
   // Byte streams of each session: the byte and its message id, or -1 outside
   logic [7:0] stream_byte[SESSIONS][$];
   int stream_id[SESSIONS][$];
+
+  // Ideal schedule of exchange out, shared with the top-level testbench, and
+  // the text helpers that it needs
+  localparam byte SOH = 8'h01;
+
+  function automatic int find_text(string text, string pattern, int from = 0);
+    for (int i = from; i + pattern.len() <= text.len(); i++) begin
+      if (text.substr(i, i + pattern.len() - 1) == pattern) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic string field_value(string text, string tag);
+    int start;
+    int stop;
+    start = find_text(text, {string'(SOH), tag, "="});
+    if (start < 0) return "";
+    start += tag.len() + 2;
+    stop = find_text(text, string'(SOH), start);
+    return text.substr(start, stop - 1);
+  endfunction
+
+  function automatic string text_of(logic [7:0] bytes[$]);
+    string text;
+    text = "";
+    foreach (bytes[i]) text = {text, string'(bytes[i])};
+    return text;
+  endfunction
+
+  `include "alb_ideal.svh"
+
+  alb_ideal ideal;
+  int ideal_ids[$];
 
   // Expected outputs
   int exp_flag[$];
@@ -227,6 +264,8 @@ module tb_hold_env
     m.dec_cycle = 0;
     m.prev_id = -1;
     m.first_cycle = 0;
+    m.unit_bound = 0;
+    m.ideal_index = -1;
     msgs.push_back(m);
     return msgs.size() - 1;
   endfunction
@@ -443,6 +482,13 @@ module tb_hold_env
       msgs[id].dec_cycle = cycle;
       if (action == ACT_FORWARD || action == ACT_FORWARD_ADMIN) begin
         exp_fwd[msgs[id].session].push_back(id);
+      end
+      if (measure_latency && CLIENT) begin
+        msgs[id].ideal_index = ideal.add(msgs[id].session,
+                                         msgs[id].end_cycle - HOLD_AFTER_INPUT, cycle);
+        ideal.forwarded[msgs[id].ideal_index] =
+            (action == ACT_FORWARD || action == ACT_FORWARD_ADMIN);
+        ideal_ids.push_back(id);
       end
       if (msgs[id].overflow) begin
         // The record's cause is 4 whatever the decision's cause says
@@ -712,6 +758,11 @@ module tb_hold_env
   int unsigned in_phase_latency_count;
   int unsigned in_phase_editor_max;
   int in_phase_latency_worst;
+  int in_phase_excess;
+  int in_phase_ideal_orders;
+  int in_phase_ideal_late;
+  int in_phase_ideal_excess;
+  int in_phase_ideal_behind;
   int unsigned load_latency_max;
   int unsigned load_latency_count;
   int load_latency_worst;
@@ -763,6 +814,9 @@ module tb_hold_env
       if (in_renumber[s]) begin
         edit_message(in_acc[s], in_marks[s], out_seq[s], out);
         out_seq[s]++;
+        if (id >= 0 && msgs[id].ideal_index >= 0) begin
+          ideal.beats[msgs[id].ideal_index] = ideal.edited_beats(text_of(in_acc[s]), text_of(out));
+        end
       end else begin
         out = in_acc[s];
       end
@@ -897,17 +951,10 @@ module tb_hold_env
             out_latency_max   = got_cycle - msgs[id].dec_cycle;
             out_latency_worst = id;
           end
-          begin
-            int unit_bound;
-            unit_bound = int'(base) + AFTER_DECISION;
-            if (prev >= 0 && msgs[prev].first_cycle != 0
-                && int'(port_last_cycle[s]) + AFTER_EARLIER > unit_bound) begin
-              unit_bound = int'(port_last_cycle[s]) + AFTER_EARLIER;
-            end
-            if (int'(got_cycle) - unit_bound > out_excess_max) begin
-              out_excess_max   = int'(got_cycle) - unit_bound;
-              out_excess_worst = id;
-            end
+          msgs[id].unit_bound = int'(base) + AFTER_DECISION;
+          if (prev >= 0 && msgs[prev].first_cycle != 0
+              && int'(port_last_cycle[s]) + AFTER_EARLIER > msgs[id].unit_bound) begin
+            msgs[id].unit_bound = int'(port_last_cycle[s]) + AFTER_EARLIER;
           end
           out_latency_count++;
 
@@ -1175,6 +1222,70 @@ module tb_hold_env
     wait_drained(200000, "traffic after reset");
   endtask
 
+  // First beats of a drained phase against the ideal schedule. An order waits
+  // there for the earlier messages of its session and for messages of other
+  // sessions that are due first, so the unit bound counts from its ideal
+  // first beat too. The specification's bound is the later of T + 28 and the
+  // ideal first beat plus the allowance.
+  int ideal_orders;
+  int ideal_late;
+  int ideal_excess_max;
+  int ideal_behind_max;
+  int load_ideal_orders;
+  int load_ideal_late;
+  int load_ideal_excess;
+  int load_ideal_behind;
+  int pairs_ideal_orders;
+  int pairs_ideal_late;
+  int pairs_ideal_excess;
+  int pairs_ideal_behind;
+
+  function automatic void judge_orders(string name);
+    ideal.run();
+    out_excess_max = -1000;
+    ideal_orders = 0;
+    ideal_late = 0;
+    ideal_excess_max = -1000;
+    ideal_behind_max = -1000;
+    foreach (ideal_ids[k]) begin
+      int id;
+      int index;
+      int unit_bound;
+      int bound;
+      int got;
+      int first;
+      id = ideal_ids[k];
+      index = msgs[id].ideal_index;
+      if (!ideal.forwarded[index]) continue;
+      check(msgs[id].first_cycle != 0 && ideal.beats[index] != 0, $sformatf(
+            "%s: order %0d not seen on exchange out", name, id));
+      if (msgs[id].first_cycle == 0 || ideal.beats[index] == 0) continue;
+      got = int'(msgs[id].first_cycle);
+      first = int'(ideal.first[index]);
+
+      unit_bound = msgs[id].unit_bound;
+      if (first + AFTER_DECISION > unit_bound) unit_bound = first + AFTER_DECISION;
+      if (got - unit_bound > out_excess_max) begin
+        out_excess_max   = got - unit_bound;
+        out_excess_worst = id;
+      end
+
+      bound = first + ideal.allowance;
+      if (int'(ideal.due(index)) > bound) bound = int'(ideal.due(index));
+      if (got > bound) ideal_late++;
+      if (got - bound > ideal_excess_max) ideal_excess_max = got - bound;
+      if (got - first > ideal_behind_max) ideal_behind_max = got - first;
+      ideal_orders++;
+    end
+    ideal.clear();
+    ideal_ids.delete();
+  endfunction
+
+  function automatic void start_ideal();
+    ideal.clear();
+    ideal_ids.delete();
+  endfunction
+
   // The target load: 256-byte segments in round robin with link overhead,
   // orders of 100 to 400 bytes whose neighbours differ by at most 48 bytes.
   // A delay of 17 puts decisions at 21 to 24 cycles from the last input
@@ -1195,8 +1306,8 @@ module tb_hold_env
     latency_count = 0;
     out_latency_max = 0;
     out_latency_count = 0;
-    out_excess_max = -1000;
     start_budget();
+    start_ideal();
     foreach (length[s]) length[s] = $urandom_range(100, 400);
     for (int n = 0; n < per_session; n++) begin
       for (int s = 0; s < SESSIONS; s++) begin
@@ -1207,6 +1318,11 @@ module tb_hold_env
       end
     end
     wait_drained(400000, "target load");
+    judge_orders("target load");
+    load_ideal_orders = ideal_orders;
+    load_ideal_late = ideal_late;
+    load_ideal_excess = ideal_excess_max;
+    load_ideal_behind = ideal_behind_max;
     load_latency_max = out_latency_max;
     load_excess_max = out_excess_max;
     load_latency_worst = out_latency_worst;
@@ -1252,9 +1368,9 @@ module tb_hold_env
     measure_latency = 1'b1;
     out_latency_max = 0;
     out_latency_count = 0;
-    out_excess_max = -1000;
     seq_max = 9;
     start_budget();
+    start_ideal();
     for (int k = 0; k < rounds; k++) begin
       for (int s = 0; s < SESSIONS; s++) begin
         queue_message(s, 100, 0);
@@ -1263,6 +1379,11 @@ module tb_hold_env
       end
     end
     wait_drained(400000, "pairs of short orders");
+    judge_orders("pairs of short orders");
+    pairs_ideal_orders = ideal_orders;
+    pairs_ideal_late = ideal_late;
+    pairs_ideal_excess = ideal_excess_max;
+    pairs_ideal_behind = ideal_behind_max;
     pairs_budget_excess = budget_excess_max;
     pairs_budget_count = budget_count;
     pairs_budget_misses = budget_misses;
@@ -1286,11 +1407,17 @@ module tb_hold_env
     latency_count = 0;
     out_latency_max = 0;
     out_latency_count = 0;
-    out_excess_max = -1000;
+    start_ideal();
     for (int k = 0; k < rounds; k++) begin
       for (int s = 0; s < SESSIONS; s++) queue_message(s, 400, 0);
     end
     wait_drained(400000, "in-phase orders");
+    judge_orders("in-phase orders");
+    in_phase_excess = out_excess_max;
+    in_phase_ideal_orders = ideal_orders;
+    in_phase_ideal_late = ideal_late;
+    in_phase_ideal_excess = ideal_excess_max;
+    in_phase_ideal_behind = ideal_behind_max;
     in_phase_latency_max = out_latency_max;
     in_phase_latency_count = out_latency_count;
     in_phase_editor_max = latency_max;
@@ -1423,6 +1550,7 @@ module tb_hold_env
     cmd_valid = 1'b0;
     cmd = '0;
     grown_probe_on = 1'b0;
+    ideal = new(IDEAL_ALLOWANCE);
   end
 
 endmodule
