@@ -1,9 +1,11 @@
 # Gate-level test of the smallest build (make gates). gatesyn builds the top
 # with its units kept, and Poppy runs one top-level test on that netlist with
-# the kit's cell models, from X and with timing checks off.
+# the kit's cell models, from X and with timing checks off. The default test
+# is gap_fill because it sends beats on all four stream outputs, and the run
+# fails unless each of them and both AXI4-Lite responses were checked.
 
 GATES_BUILD  = $(abspath $(BUILD))/gates
-GATES_TEST  ?= example_order
+GATES_TEST  ?= gap_fill
 GATES_SEED  ?= 1
 GATES_PARAMS = SESSIONS=8 ORDERS=1024 INSTRUMENTS=256 PRICE_SCALE=4
 ASAP7_CELLS  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -24,9 +26,12 @@ gates:
 	   echo "dv/tb/alb_tb_if.sv"; echo "dv/tb/alb_tb_pkg.sv"; echo "dv/tb/tb.sv"; } > $(GATES_BUILD)/gates.f
 	@$(SIM) sim -f $(GATES_BUILD)/gates.f --top tb --seed $(GATES_SEED) -nospecify +TEST=$(GATES_TEST) \
 	  $(addprefix -G,$(GATES_PARAMS)) > $(GATES_BUILD)/sim.log 2>&1; rc=$$?; \
+	  n='[1-9][0-9]*'; \
 	  if [ $$rc -eq 0 ] && grep -qE '^[0-9]+ passed, 0 failed' $(GATES_BUILD)/sim.log && \
-	     grep -qE '^gates: control outputs checked in [1-9][0-9]* cycles' $(GATES_BUILD)/sim.log; then \
-	    echo "gates: $(GATES_TEST) passes on the netlist; $$(grep -E '^gates: control outputs' $(GATES_BUILD)/sim.log)"; \
+	     ! grep -qE '$(SIM_FAIL_LINE)' $(GATES_BUILD)/sim.log && \
+	     grep -qE "^gates: control outputs checked in $$n cycles" $(GATES_BUILD)/sim.log && \
+	     grep -qE "^gates: fields checked on $$n exchange, $$n client, $$n copy and $$n admin beats, $$n write and $$n read responses" $(GATES_BUILD)/sim.log; then \
+	    echo "gates: $(GATES_TEST) passes on the netlist; $$(grep -E '^gates: ' $(GATES_BUILD)/sim.log | paste -sd ' ')"; \
 	  else \
 	    echo "gates: FAIL, rc=$$rc (see $(GATES_BUILD)/sim.log)"; tail -20 $(GATES_BUILD)/sim.log; exit 1; \
 	  fi
