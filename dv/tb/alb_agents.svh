@@ -120,6 +120,13 @@ class alb_output_monitor;
   int segment_beats;
   bit segment_started_message;
   bit check_quanta;
+  // Segments that ended inside each session's message in progress: beats, byte offset in
+  // the message, and kind
+  int quanta_beats[64][$];
+  int quanta_ends[64][$];
+  int quanta_kinds[64][$];
+  longint quanta_checked;
+  longint quanta_excused;
   longint beats;
   bit interleave_allowed;
   // Session of a segment that ended inside a message, until the next beat shows where it goes
@@ -143,6 +150,7 @@ class alb_output_monitor;
     segment_beats = 0;
     deferred_session = -1;
     split_session = -1;
+    foreach (quanta_beats[s]) forget_quanta(s);
   endfunction
 
   task run();
@@ -201,7 +209,7 @@ class alb_output_monitor;
       foreach (buffer[other]) if (other != s && buffer[other].len() > 0) message_cuts[other]++;
 
     if (vif.tlast) begin
-      if (check_quanta) check_segment(s, buffer[s].len() > 0);
+      if (check_quanta) note_segment(s, buffer[s].len() > 0);
       if (buffer[s].len() > 0) split_session = s;
       segment_beats = 0;
     end
@@ -211,29 +219,110 @@ class alb_output_monitor;
     alb_log::check(segment_splits == 0, $sformatf(
                    "%s: %0d segments end inside a message that goes on in the next beat",
                    name, segment_splits));
+    if (check_quanta)
+      $display("%s: quanta checked at %0d segment ends inside a message, %0d more next to a new message's first beat",
+               name, quanta_checked, quanta_excused);
   endfunction
 
-  // Exchange-out segments. A segment that ends inside a message ends at a quantum boundary,
-  // where the message has sent 4k beats, or 4k+1 when renumbering lengthened it. The
-  // exception is a new message's first beat cutting in: the segment before it may end at any
-  // beat, and the new message's next quantum is counted from its first beat.
+  // Exchange-out segments that end inside a message. Each must end where a quantum of 32
+  // stored bytes ends, which on the port is 32 bytes a quantum plus what 9 and 34 gained in
+  // the quanta so far, so a segment that starts on a quantum holds 4q beats plus the started
+  // 8 bytes gained (less the whole 8 bytes lost). A segment that a new message's first beat
+  // may have cut, and a cut-in's lone first beat, can end anywhere. The gains are known once
+  // the scoreboard has matched the message to the model, so the segments are noted here and
+  // checked at its last beat.
+  localparam int SEGMENT_STRICT = 0;
+  localparam int SEGMENT_UNRESOLVED = 1;
+  localparam int SEGMENT_BEFORE_NEW = 2;
+  localparam int SEGMENT_CUT_BEAT = 3;
   int deferred_session = -1;
-  int deferred_beats;
 
-  function void check_segment(int s, bit inside_message);
-    if (!inside_message || (segment_beats == 1 && segment_started_message)) return;
-    deferred_session = s;
-    deferred_beats = message_beats[s];
+  function void forget_quanta(int s);
+    quanta_beats[s].delete();
+    quanta_ends[s].delete();
+    quanta_kinds[s].delete();
   endfunction
 
-  // At the first beat of the next segment: a lone first beat of a message is a cut-in
-  function void resolve_segment(bit cut_in);
+  function void note_segment(int s, bit inside_message);
+    if (!inside_message) return;
+    quanta_beats[s].push_back(segment_beats);
+    quanta_ends[s].push_back(buffer[s].len());
+    if (segment_beats == 1 && segment_started_message) quanta_kinds[s].push_back(SEGMENT_CUT_BEAT);
+    else begin
+      quanta_kinds[s].push_back(SEGMENT_UNRESOLVED);
+      deferred_session = s;
+    end
+  endfunction
+
+  // At the first beat of the next segment. A segment followed by a new message's first beat
+  // may have been cut there.
+  function void resolve_segment(bit new_message);
+    int last;
     if (deferred_session < 0) return;
-    if (!cut_in)
-      alb_log::check(deferred_beats >= 4 && deferred_beats % 4 <= 1, $sformatf(
-                     "%s session %0d: segment ends inside a message after %0d of its beats",
-                     name, deferred_session, deferred_beats));
+    last = quanta_kinds[deferred_session].size() - 1;
+    quanta_kinds[deferred_session][last] = new_message ? SEGMENT_BEFORE_NEW : SEGMENT_STRICT;
     deferred_session = -1;
+  endfunction
+
+  // Bytes that 9 and 34 gain in each 32-byte stored line. A field's new value counts in the
+  // line of its first digit, against the old digits there, and the old digits that spill into
+  // the next line are lost there.
+  function bit line_gains(string stored, string edited, ref int gains[$]);
+    string tags[2] = '{"9", "34"};
+    int total = 0;
+    gains.delete();
+    for (int line = 0; line < (stored.len() + 31) / 32; line++) gains.push_back(0);
+    foreach (tags[t]) begin
+      int mark = find_text(stored, {string'(SOH), tags[t], "="});
+      int first, stop, line, in_line;
+      if (mark < 0) continue;
+      first = mark + tags[t].len() + 2;
+      stop = find_text(stored, string'(SOH), first);
+      if (stop < 0) return 0;
+      line = first / 32;
+      in_line = (stop < (line + 1) * 32 ? stop : (line + 1) * 32) - first;
+      gains[line] += field_value(edited, tags[t]).len() - in_line;
+      if (stop - first > in_line) gains[line+1] -= stop - first - in_line;
+    end
+    foreach (gains[line]) total += gains[line];
+    return total == edited.len() - stored.len();
+  endfunction
+
+  function void check_quanta_of(int s, string stored, string edited);
+    int gains[$];
+    bit quantum_end[int];
+    int gained = 0;
+    int left;
+    string ends = "";
+    if (quanta_beats[s].size() == 0) return;
+    if (stored == "" || !line_gains(stored, edited, gains)) begin
+      alb_log::check(0, $sformatf(
+                     "%s session %0d: quanta not checked, the model has no stored and edited text for a message with %0d segments inside it",
+                     name, s, quanta_beats[s].size()));
+      forget_quanta(s);
+      return;
+    end
+
+    // Byte offsets on the port where a quantum ends inside the message
+    for (int k = 1; k < gains.size(); k++) begin
+      gained += gains[k-1];
+      quantum_end[32*k+gained] = 1;
+      ends = {ends, ends == "" ? "" : " ", $sformatf("%0d", 32 * k + gained)};
+    end
+
+    foreach (quanta_ends[s][i]) begin
+      if (quanta_kinds[s][i] != SEGMENT_STRICT) begin
+        quanta_excused++;
+        continue;
+      end
+      quanta_checked++;
+      left = edited.len() - quanta_ends[s][i];
+      alb_log::check(quantum_end.exists(quanta_ends[s][i]), $sformatf(
+                     "%s session %0d: segment ends inside a message after %0d beats at byte %0d, %0d %s before its end, off its quanta (quanta end at bytes %s; %0d stored bytes, 9 and 34 gain %0d)",
+                     name, s, quanta_beats[s][i], quanta_ends[s][i], left, left == 1 ? "byte" : "bytes",
+                     ends == "" ? "none" : ends, stored.len(), edited.len() - stored.len()));
+    end
+    forget_quanta(s);
   endfunction
 
   function void split(int s, bit last);
@@ -245,6 +334,7 @@ class alb_output_monitor;
                      "%s session %0d: stream does not start a message: %s", name, s, show(buffer[s])
                      ));
       buffer[s] = "";
+      forget_quanta(s);
       return;
     end
     end_mark = find_text(buffer[s], {string'(SOH), "10="});
@@ -257,6 +347,7 @@ class alb_output_monitor;
     buffer[s] = buffer[s].len() > end_mark + 8 ?
         buffer[s].substr(end_mark + 8, buffer[s].len() - 1) : "";
     sb.receive(out, s, text, first_cycle[s], message_beats[s], message_cuts[s]);
+    if (check_quanta) check_quanta_of(s, sb.matched_stored, sb.matched_edited);
   endfunction
 endclass
 

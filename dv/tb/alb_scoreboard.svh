@@ -110,6 +110,10 @@ class alb_scoreboard;
   longint rejects_owed_until = -1;
   int credit_passes;
   alb_rx_msg last_decided[2];
+  // The model's stored and edited text of the message that receive matched last, empty when
+  // it matched none
+  string matched_stored;
+  string matched_edited;
 
   function new(int sessions);
     this.sessions = sessions;
@@ -209,6 +213,8 @@ class alb_scoreboard;
     string candidates = "";
     received[out]++;
     last_text[out][session] = text;
+    matched_stored = "";
+    matched_edited = "";
     for (int depth = 0; depth < 8; depth++) begin
       for (int source = 0; source < 3; source++) begin
         int index = slot(out, session, source);
@@ -228,6 +234,8 @@ class alb_scoreboard;
               ));
         end
         void'(pending[index].pop_front());
+        matched_stored = item.text;
+        matched_edited = wanted;
         if (out == OUT_CLIENT && source == SRC_REJECT) begin
           rejects_owed -= depth + 1;
           rejects_owed_until = g_cycle;

@@ -761,6 +761,8 @@ class alb_test_exchange_quanta extends alb_test_random_orders;
   virtual task run();
     env.exchange_out.check_quanta = 1;
     super.run();
+    alb_log::check(env.exchange_out.quanta_checked > 0,
+                   "cover: no exchange-out segment ended inside a message away from a new message");
   endtask
 endclass
 
