@@ -417,8 +417,7 @@ class alb_test_sched_host extends alb_test_sched_base;
     void'($value$plusargs("VOLUME=%d", volume));
     env.wait_init();
     setup_load(sessions);
-    // Renumbering a host message can add two beats in one quantum, which the quanta check of
-    // exchange out does not count yet; segment ends are still checked by the session switch
+    env.exchange_out.check_quanta = 1;
     fork
       watch_segments();
       send_host_messages();
