@@ -124,6 +124,7 @@ class alb_output_monitor;
   // the message, and kind
   int quanta_beats[64][$];
   int quanta_ends[64][$];
+  longint quanta_cycles[64][$];
   int quanta_kinds[64][$];
   longint quanta_checked;
   longint quanta_excused;
@@ -240,6 +241,7 @@ class alb_output_monitor;
   function void forget_quanta(int s);
     quanta_beats[s].delete();
     quanta_ends[s].delete();
+    quanta_cycles[s].delete();
     quanta_kinds[s].delete();
   endfunction
 
@@ -247,6 +249,7 @@ class alb_output_monitor;
     if (!inside_message) return;
     quanta_beats[s].push_back(segment_beats);
     quanta_ends[s].push_back(buffer[s].len());
+    quanta_cycles[s].push_back(g_cycle);
     if (segment_beats == 1 && segment_started_message) quanta_kinds[s].push_back(SEGMENT_CUT_BEAT);
     else begin
       quanta_kinds[s].push_back(SEGMENT_UNRESOLVED);
@@ -318,9 +321,10 @@ class alb_output_monitor;
       quanta_checked++;
       left = edited.len() - quanta_ends[s][i];
       alb_log::check(quantum_end.exists(quanta_ends[s][i]), $sformatf(
-                     "%s session %0d: segment ends inside a message after %0d beats at byte %0d, %0d %s before its end, off its quanta (quanta end at bytes %s; %0d stored bytes, 9 and 34 gain %0d)",
+                     "%s session %0d: segment ends inside a message after %0d beats at byte %0d, %0d %s before its end, off its quanta, and the message ends %0d cycles later (quanta end at bytes %s; %0d stored bytes, 9 and 34 gain %0d)",
                      name, s, quanta_beats[s][i], quanta_ends[s][i], left, left == 1 ? "byte" : "bytes",
-                     ends == "" ? "none" : ends, stored.len(), edited.len() - stored.len()));
+                     g_cycle - quanta_cycles[s][i], ends == "" ? "none" : ends, stored.len(),
+                     edited.len() - stored.len()));
     end
     forget_quanta(s);
   endfunction
