@@ -833,8 +833,8 @@ class alb_env;
              decision_max[0], decision_max[1], decisions[0], decisions[1]);
     $display("first-byte latency max: %0d cycles over %0d forwarded orders", sb.first_byte_max,
              sb.first_byte_count);
-    $display("exchange decisions passing a client op that needs a reject credit: %0d",
-             sb.credit_passes);
+    $display("exchange decisions passing a client op that needs a reject credit: %0d (reject credits held at most %0d)",
+             sb.credit_passes, sb.credits_max);
     $display("%0d passed, %0d failed", alb_log::passed, alb_log::failed);
 `ifdef VERILATOR
     // With +verilator+error+limit+N every failure is counted and the run goes on, and the exit

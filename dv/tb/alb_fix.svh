@@ -93,6 +93,10 @@ class alb_rx_msg;
   bit abandoned;
   // Cycle of its decision on the probe, -1 before
   longint decided = -1;
+  // A rejected client op holds its reject credit until the last beat of its report, which
+  // leaves client out in cycle report_out (-1 before)
+  bit rejected;
+  longint report_out = -1;
 
   function bit has(int tag);
     foreach (field_tags[i]) if (field_tags[i] == tag) return 1;

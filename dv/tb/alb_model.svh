@@ -622,7 +622,7 @@ class alb_model;
     counters[CNT_REASON_BASE+reason]++;
     if (reason == RSN_TABLE_FULL) counters[CNT_TABLE_FULL]++;
     sb.expect_out(OUT_CLIENT, s, SRC_REJECT, report.build(), 1, m.cycle, $sformatf(
-                  "reject %s of message %0d", reason_text(reason), m.id));
+                  "reject %s of message %0d", reason_text(reason), m.id), null, m);
   endfunction
 
   // One op, in decision order

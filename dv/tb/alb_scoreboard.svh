@@ -34,6 +34,8 @@ class alb_expected;
   string what;
   // Order entry that a forwarded D or G inserted
   alb_order order;
+  // Client op that a reject report answers
+  alb_rx_msg op;
 endclass
 
 // One slot of a session's RefSeqNum map
@@ -63,6 +65,7 @@ localparam int SRC_REJECT = 1;
 localparam int SRC_HOST = 2;
 localparam int OUT_EXCHANGE = 0;
 localparam int OUT_CLIENT = 1;
+localparam int REJECT_CREDITS = 16;
 
 class alb_scoreboard;
   int sessions;
@@ -105,10 +108,12 @@ class alb_scoreboard;
   // Forwarded exchange-out orders seen, for the exchange model
   mailbox #(string) exchange_seen[64];
   bit watch_exchange;
-  // Reject reports decided but not yet whole on client out, and the last cycle one was owed
+  // Reject reports decided but not yet whole on client out, and the decided client ops that
+  // took a reject credit, kept while an exchange decision may still look back at them
   int rejects_owed;
-  longint rejects_owed_until = -1;
+  alb_rx_msg credit_ops[$];
   int credit_passes;
+  int credits_max;
   alb_rx_msg last_decided[2];
   // The model's stored and edited text of the message that receive matched last, empty when
   // it matched none
@@ -131,7 +136,7 @@ class alb_scoreboard;
     last_exec_id = 0;
     foreach (has_last[s]) has_last[s] = 0;
     rejects_owed = 0;
-    rejects_owed_until = -1;
+    credit_ops.delete();
     last_decided = '{null, null};
     ideal.clear();
     ideal_seen.delete();
@@ -156,10 +161,13 @@ class alb_scoreboard;
   endfunction
 
   function void expect_out(int out, int session, int source, string text, bit renumber,
-                           longint in_cycle, string what, alb_order order = null);
+                           longint in_cycle, string what, alb_order order = null,
+                           alb_rx_msg op = null);
     alb_expected item = new();
     item.text = text;
     item.order = order;
+    item.op = op;
+    if (op != null && op.dir == DIR_CLIENT) op.rejected = 1;
     item.renumber = renumber;
     item.in_cycle = in_cycle;
     item.what = what;
@@ -238,7 +246,7 @@ class alb_scoreboard;
         matched_edited = wanted;
         if (out == OUT_CLIENT && source == SRC_REJECT) begin
           rejects_owed -= depth + 1;
-          rejects_owed_until = g_cycle;
+          if (item.op != null) item.op.report_out = g_cycle;
         end
         if (item.renumber) next_seq[out][session]++;
         if (source == SRC_REJECT && find_text(wanted, {string'(SOH), "35=8", string'(SOH)}) > 0)
@@ -363,34 +371,69 @@ class alb_scoreboard;
              msg_type == "4" || msg_type == "5" || msg_type == "A");
   endfunction
 
+  // Last cycle in which a decided client op can still hold its reject credit: its decision,
+  // or the last beat of its report when rejected. A report still to come holds it up to now.
+  function longint credit_release(alb_rx_msg op);
+    if (!op.rejected) return op.decided;
+    return op.report_out < 0 ? g_cycle : op.report_out;
+  endfunction
+
+  // Most reject credits that the decided client ops can have held in one cycle from first to
+  // now. An op holds its credit from issue, which is no earlier than its last input beat.
+  function int credits_held(longint first);
+    int most = 0;
+    foreach (credit_ops[i]) begin
+      longint point = credit_ops[i].cycle > first ? credit_ops[i].cycle : first;
+      int held = 0;
+      if (point > g_cycle || credit_release(credit_ops[i]) < point) continue;
+      foreach (credit_ops[j])
+        if (credit_ops[j].cycle <= point && credit_release(credit_ops[j]) >= point) held++;
+      if (held > most) most = held;
+    end
+    return most;
+  endfunction
+
   // Decision order across directions. An op decided now must not leave behind an undecided op
   // of the other direction that completed earlier (oldest is that direction's oldest undecided
-  // op). The one exception is an exchange op passing a client op that waits for a reject credit.
-  // The specification gives no credit count, so we accept the pass when the client op needs a
-  // credit and client out owed a reject report at some cycle since the exchange op completed,
-  // which every credit wait requires.
+  // op). The one exception is an exchange op passing a client op that waits for one of the
+  // 16 reject credits. Client ops issue in completion order, so while oldest waits every
+  // credit is held by a client op decided before it, and we accept the pass only when those
+  // ops can have held all 16 in some cycle since the exchange op completed.
   function void check_decision_order(int dir, alb_rx_msg m, alb_rx_msg oldest);
     alb_rx_msg previous = last_decided[DIR_CLIENT];
-    bit reports_owed = rejects_owed > 0 || rejects_owed_until >= m.cycle;
+    int held = 0;
+    bit credits_out;
     string behind = "";
     last_decided[dir] = m;
+    if (dir == DIR_CLIENT && takes_reject_credit(m)) credit_ops.push_back(m);
+    if (dir == DIR_EXCHANGE) held = credits_held(m.cycle);
+    if (held > credits_max) credits_max = held;
+    credits_out = held >= REJECT_CREDITS;
+
+    // Later exchange ops completed no earlier than this one
+    if (dir == DIR_EXCHANGE)
+      while (credit_ops.size() > 0 && credit_release(credit_ops[0]) < m.cycle &&
+             (credit_ops[0].rejected ? credit_ops[0].report_out >= 0 : 1))
+        void'(credit_ops.pop_front());
+
     if (oldest == null || oldest.cycle >= m.cycle) return;
-    if (dir == DIR_EXCHANGE && takes_reject_credit(oldest) && reports_owed) begin
+    if (dir == DIR_EXCHANGE && takes_reject_credit(oldest) && credits_out) begin
       credit_passes++;
       return;
     end
 
     // A client op that needs no credit but was queued behind one that waited for it is not
     // covered by the exception, so it is named apart
-    if (dir == DIR_EXCHANGE && reports_owed && previous != null && takes_reject_credit(previous) &&
+    if (dir == DIR_EXCHANGE && credits_out && previous != null && takes_reject_credit(previous) &&
         previous.decided >= m.cycle)
       behind = $sformatf(", queued behind a client op that waited for a reject credit (35=%s of session %0d, decided at %0d)",
                          previous.value(35), previous.session, previous.decided);
     alb_log::check(0, $sformatf(
-                   "%s op 35=%s of session %0d (last beat %0d) decided at %0d ahead of %s op 35=%s of session %0d (last beat %0d)%s",
+                   "%s op 35=%s of session %0d (last beat %0d) decided at %0d ahead of %s op 35=%s of session %0d (last beat %0d)%s%s",
                    dir == DIR_CLIENT ? "client" : "exchange", m.value(35), m.session, m.cycle,
                    g_cycle, dir == DIR_CLIENT ? "an exchange" : "a client", oldest.value(35),
-                   oldest.session, oldest.cycle, behind));
+                   oldest.session, oldest.cycle, behind,
+                   dir == DIR_EXCHANGE ? $sformatf(", at most %0d reject credits held since it completed", held) : ""));
   endfunction
 
   // Every forwarded message's first beat by the later of its own target and its ideal first
