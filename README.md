@@ -225,6 +225,7 @@ requirements' figures.
 | first forwarded byte with all sessions completing in phase | 28 cycles or the follower bound | 112 cycles at seed 1 and 67 at seed 2; 493 and 112 orders past their follower bound, missed, known issue 1 | `make test TEST=in_phase` |
 | first forwarded byte against the ideal schedule of the specification plus its allowance of 24 cycles, at least 3,000 orders per direction on two seeds | the specification's bound | none in `throughput`, `throughput_host`, `throughput_same` and `in_phase`; one order by 24 cycles in `target_start` at 64 sessions (30 in the coverage build) and none at 8; orders past it in `sched_runs` and `sched_host` (known issues 15 to 17) | `make test TEST=in_phase`, `TEST=throughput`, `TEST=throughput_host`, `TEST=throughput_same`, `TEST=target_start`, `TEST=sched_runs`, `TEST=sched_host` |
 | segments on exchange out and client out | end only at a message end or a switch of session | no segment ends inside a message that goes on, in every top-level test and in `sched_stall` (exchange out stalled 1 to 8 cycles at a time) | `make test` |
+| segments that exchange out ends inside a message, away from a cut-in | end where a quantum ends | 33 of 2,346 checked segment ends in 18 runs end one byte before their message's end, missed (known issue 20); 9,699 more were next to a new message's first beat and not checked | `make test TEST=exchange_quanta`, `TEST=throughput`, `TEST=in_phase`, `TEST=sched_stall`, `TEST=sched_runs`, `TEST=sched_host` |
 | input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 43 cycles at the burst's end, where the output still owes about 1,475 beats (known issue 3) | `make test TEST=line_rate_burst` |
 | order table filled with random ClOrdIDs | no table full below 90% of ORDERS | none at 1,024 and 8,192 orders; only the test's two forced stash overflows are refused | `make test TEST=order_occupancy` |
 | synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -367 ps (a client-in decimal converter's scaled sum); with the layout buffering that synthesis estimates, met with 44 ps to spare (known issue 8) | `make synth` |
@@ -234,7 +235,7 @@ requirements' figures.
 | cells, smallest build | | 938,926 cells (320 macros), 186,506 registers, 242,691 um2 | `make synth` |
 | layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | Every unit of `syn/pnr/units.mk` was laid out on this tree with its final constraints, the reset timed from 600 ps (table below). 36 of the 39 units meet every target, and all 39 are proven equal. The decision misses setup by 144.4 ps slow and 107.4 ps fast, and the exposure unit by 3.3 ps slow with 4 router violations, both on port delays between units that the L0 to L2 stages hold, and those stages meet every target laid out whole. The R6 stage misses by 31.9 ps slow (known issue 14). The key table now routes clean, and the order index meets every target with its clock tree's skew bounded (known issue 7) | `make pnr-UNIT` |
 | equivalence of each routed netlist with its RTL | proven | proven for every unit that was laid out, those that miss a target included; the issue stage with the x values of its RTL taken as don't care (known issue 7) | `make pnr-UNIT` |
-| gate-level test of the smallest build, from X | passes, control outputs known after reset | `example_order` passes on the netlist (108 checks); every control output known in the 2,746 cycles after reset | `make gates` |
+| gate-level test of the smallest build, from X | passes, control outputs known after reset, tkeep, tuser, bresp and rresp known while valid | `gap_fill` passes on the netlist (165 checks); every control output known in the 5,969 cycles after reset, tkeep and tuser known on 108 exchange-out, 144 client-out, 144 copy and 124 admin beats, bresp and rresp on 65 write and 591 read responses | `make gates` |
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
 | mutants | all killed or proved equal, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
 | line and branch coverage of the RTL | 90% | 97.0% lines, 94.2% branches; every unit at least 94.8% lines and 90.6% branches (hold buffer and editors); 59 of 59 cover points of the test plan | `make coverage` |
@@ -419,11 +420,16 @@ that it does not fail CI while any other failure does.
     and 34 after exactly a multiple of 4,096 lowerings, while the refused
     order's number is still among the last 16 of its session on exchange
     out, would be ended in its place. The specification states this.
-13. The scoreboard's check of decision order across directions does not
-    model the specification's 16 reject credits, so it excuses an exchange
-    op that passes a client op whenever that op needs a credit and client
-    out owed a reject report since the exchange op completed. The pipeline
-    unit test checks every issue against the design's own credit count.
+13. The scoreboard's check of decision order across directions counts the
+    16 reject credits from the ports only. A client op decided before the
+    waiting one is counted from its last input beat, and a rejected one
+    until its report's last beat leaves client out, so the count is an upper
+    bound (up to 18 in `random_orders`). A pass is accepted when the count
+    reaches 16 in some cycle since the exchange op completed. In
+    `random_orders` at seeds 1, 7, 41 and 11 it reached 16 for every one of
+    the 1,209 passes, and at 17 it would have failed 203 of the 270 passes
+    at seed 1. The pipeline unit test checks every issue against the
+    design's own credit count.
 14. The port delays of `syn/pnr/ports` were not measured again on this tree
     (`make pnr-ports` was not run), and they predate the L0 to L2 stages of
     the risk engine, which now hold the exposure unit, the session state and
@@ -490,12 +496,19 @@ that it does not fail CI while any other failure does.
     reach a decision latency of 26 cycles on client in and 29 on exchange in
     (`dup_report_burst`). The specification's 24 holds under the target
     load, and no test checks the latency above it.
-20. The output monitor's quanta check (`+CHECK_QUANTA`, used by
-    `exchange_quanta`) accepts a segment that ends inside a message after
-    4k or 4k+1 beats, while the specification lets renumbering add or
-    remove a beat for every 8 bytes that 9 and 34 gain or lose. `sched_host`
-    runs without it. The gate-level check reads every valid, ready, tlast
-    and interrupt output, but not tkeep, tuser, bresp or rresp.
+20. When the first digit of a message's 10 falls in the last two bytes of
+    a stored line, exchange out can end a segment one byte before the
+    message's end and send the final SOH later as a one-byte segment of its
+    own, after beats of other sessions. The specification lets a segment
+    end inside a message only where a quantum ends, and the exchange sees
+    the message whole only when that byte arrives. The quanta check, which
+    now takes the gains of 9 and 34 from the model, finds 33 such segments
+    in 11 runs of `sched_host`, `throughput`, `throughput_host`,
+    `sched_stall` and `sched_runs` at both builds. The final byte followed
+    up to 1,573 cycles later (`sched_host` at seed 3, default build), and
+    up to 229 in `throughput`. The earlier check accepted these segments,
+    because they end after 4k+1 beats of their message. `sched_host` now
+    runs with the check.
 21. The hold unit test fails at seed 4, which CI does not run, on its own
     bound for a first beat in phase (9 cycles against 8), on the tree before
     this round's scheduler changes too.
