@@ -108,9 +108,8 @@ class alb_scoreboard;
   // Forwarded exchange-out orders seen, for the exchange model
   mailbox #(string) exchange_seen[64];
   bit watch_exchange;
-  // Reject reports decided but not yet whole on client out, and the decided client ops that
-  // took a reject credit, kept while an exchange decision may still look back at them
-  int rejects_owed;
+  // Decided client ops that took a reject credit, kept while an exchange decision may still
+  // look back at them
   alb_rx_msg credit_ops[$];
   int credit_passes;
   int credits_max;
@@ -135,7 +134,6 @@ class alb_scoreboard;
     for (int o = 0; o < 2; o++) for (int s = 0; s < 64; s++) next_seq[o][s] = 1;
     last_exec_id = 0;
     foreach (has_last[s]) has_last[s] = 0;
-    rejects_owed = 0;
     credit_ops.delete();
     last_decided = '{null, null};
     ideal.clear();
@@ -178,7 +176,6 @@ class alb_scoreboard;
       ideal_last = -1;
     end
     pending[slot(out, session, source)].push_back(item);
-    if (out == OUT_CLIENT && source == SRC_REJECT) rejects_owed++;
   endfunction
 
   function void expect_admin(int dir, int cause, int session, string text);
@@ -244,10 +241,8 @@ class alb_scoreboard;
         void'(pending[index].pop_front());
         matched_stored = item.text;
         matched_edited = wanted;
-        if (out == OUT_CLIENT && source == SRC_REJECT) begin
-          rejects_owed -= depth + 1;
-          if (item.op != null) item.op.report_out = g_cycle;
-        end
+        if (out == OUT_CLIENT && source == SRC_REJECT && item.op != null)
+          item.op.report_out = g_cycle;
         if (item.renumber) next_seq[out][session]++;
         if (source == SRC_REJECT && find_text(wanted, {string'(SOH), "35=8", string'(SOH)}) > 0)
           last_exec_id++;
@@ -412,9 +407,10 @@ class alb_scoreboard;
 
     // Later exchange ops completed no earlier than this one
     if (dir == DIR_EXCHANGE)
-      while (credit_ops.size() > 0 && credit_release(credit_ops[0]) < m.cycle &&
-             (credit_ops[0].rejected ? credit_ops[0].report_out >= 0 : 1))
-        void'(credit_ops.pop_front());
+      for (int i = credit_ops.size() - 1; i >= 0; i--)
+        if ((!credit_ops[i].rejected || credit_ops[i].report_out >= 0) &&
+            credit_release(credit_ops[i]) < m.cycle)
+          credit_ops.delete(i);
 
     if (oldest == null || oldest.cycle >= m.cycle) return;
     if (dir == DIR_EXCHANGE && takes_reject_credit(oldest) && credits_out) begin
