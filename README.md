@@ -425,10 +425,11 @@ that it does not fail CI while any other failure does.
     waiting one is counted from its last input beat, and a rejected one
     until its report's last beat leaves client out, so the count is an upper
     bound (up to 18 in `random_orders`). A pass is accepted when the count
-    reaches 16 in some cycle since the exchange op completed. In
-    `random_orders` at seeds 1, 7, 41 and 11 it reached 16 for every one of
-    the 1,209 passes, and at 17 it would have failed 203 of the 270 passes
-    at seed 1. The pipeline unit test checks every issue against the
+    reaches 16 in some cycle since the exchange op completed. Every pass
+    reached it in `random_orders` (1,209 passes over its four runs),
+    `refusal_random` (2,413 over two) and `reject_flood` (37), and with 17
+    as the limit 203 of the 270 passes of `random_orders` at seed 1 would
+    have failed. The pipeline unit test checks every issue against the
     design's own credit count.
 14. The port delays of `syn/pnr/ports` were not measured again on this tree
     (`make pnr-ports` was not run), and they predate the L0 to L2 stages of
