@@ -47,8 +47,11 @@ lines[line - 1] = lines[line - 1].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))
 PY
   log="$copy/run.log"
-  (cd "$copy" && timeout 900 $SIM_RUN -f "dv/unit/$test/files.f" $SIM_TOP_OPT "tb_$test" $SIM_SEED_OPT 1) > "$log" 2>&1
-  rc=$?
+  # A mutant can fail a check every cycle, so the log keeps its first 20 MB
+  # and the run goes on to its end
+  (cd "$copy" && timeout 900 $SIM_RUN -f "dv/unit/$test/files.f" $SIM_TOP_OPT "tb_$test" $SIM_SEED_OPT 1) 2>&1 |
+    { head -c 20000000; cat > /dev/null; } > "$log"
+  rc=${PIPESTATUS[0]}
   # A kill needs the testbench to have run: a failed check, the watchdog, or
   # a failure line of the simulator ($error, $fatal or an assertion)
   if [ $rc -ne 0 ] && [ $rc -ne 124 ] &&
