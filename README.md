@@ -513,6 +513,3 @@ that it does not fail CI while any other failure does.
     build), and up to 229 in `throughput`. The earlier check accepted these
     segments, because they end after 4k+1 beats of their message.
     `sched_host` now runs with the check.
-21. The hold unit test fails at seed 4, which CI does not run, on its own
-    bound for a first beat in phase (9 cycles against 8), on the tree before
-    this round's scheduler changes too.
