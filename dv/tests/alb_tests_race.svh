@@ -279,7 +279,7 @@ endclass
 class alb_test_out_seq_race extends alb_test_pipe_base;
   int s = 3;
   // New counters alternate in length, so that 34 grows and shrinks by several digits
-  longint unsigned values[4] = '{100000, 7, 4000000000, 95};
+  longint unsigned values[4] = '{64'd100000, 64'd7, 64'd4000000000, 64'd95};
   int order_id;
   int window_rounds;
 
