@@ -556,7 +556,10 @@ module alb_issue
   assign host_issue = issue_any && chosen == SRC_HOST;
   assign issue_op = (chosen == SRC_CLIENT) ? client_op :
                     (chosen == SRC_EXCHANGE) ? exchange_op : host_op;
-  assign issue_to_risk = issue_any && !(host_issue && cmd_is_lookup);
+  // An INSTR_WRITE also runs through the risk stages, which only answer it at
+  // its W. Inserts in flight carry the multiplier that they read, so the
+  // answer must wait until every older op has decided and left its entry.
+  assign issue_to_risk = issue_any && !(host_issue && cmd_is_lookup && cmd_r.op != CMD_INSTR_WRITE);
   assign issue_order = (issue_any && !host_issue && is_order_op(
       issue_op.dir, issue_op.msg_type
   )) || (host_issue && cmd_r.op inside {CMD_ORDER_INSERT, CMD_ORDER_END, CMD_ORDER_READ});

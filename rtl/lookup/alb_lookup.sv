@@ -618,7 +618,8 @@ module alb_lookup
   always_comb begin
     rsp_valid_nxt = 1'b0;
     rsp_nxt = '0;
-    // Slot commands answer from stage 1, instrument commands from stages 2 and 3
+    // Slot commands answer from stage 1 and INSTR_READ from stage 3. The risk
+    // unit answers INSTR_WRITE.
     if (s1_valid && s1_host && cmd_r.op inside {CMD_SYMBOL_SLOT_WR, CMD_ACCOUNT_SLOT_WR}) begin
       rsp_valid_nxt = 1'b1;
       rsp_nxt.status = ((cmd_r.op == CMD_SYMBOL_SLOT_WR) ? symbol_index_ok : account_index_ok) ?
@@ -638,10 +639,6 @@ module alb_lookup
         rsp_nxt.data[64+:ACCOUNT_CHARS*8] = read_account_slot[ACCOUNT_CHARS*8-1:0];
       end
       if (rsp_nxt.status != CST_OK) rsp_nxt.data = '0;
-    end
-    if (s2_valid && s2_host && s2_issue.cmd == CMD_INSTR_WRITE) begin
-      rsp_valid_nxt  = 1'b1;
-      rsp_nxt.status = instr_index_ok ? CST_OK : CST_REFUSED;
     end
     if (s3_valid && s3_issue.host && s3_issue.cmd == CMD_INSTR_READ) begin
       rsp_valid_nxt  = 1'b1;

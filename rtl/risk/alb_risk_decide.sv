@@ -308,7 +308,14 @@ module alb_risk_decide
             o_out.rsp.data[160+:16] = i_tokens[31:16];
           end
         end
-        default: o_out.rsp.status = CST_REFUSED;
+        // INSTR_WRITE comes here only for its answer, and shares the default
+        // arm on purpose. An arm of its own moved the synthesis of the exposure
+        // compares enough that the L0 to L2 layout missed setup by 33 ps.
+        default: begin
+          if (i_op.cmd != CMD_INSTR_WRITE || i_cmd.index >= CMD_INDEX_W'(INSTRUMENTS)) begin
+            o_out.rsp.status = CST_REFUSED;
+          end
+        end
       endcase
     end
     o_out.apply = o_commit && i_op.touch;
