@@ -384,3 +384,87 @@ task automatic test_reinsert_in_flight();
            host_ends_live_and_claimed - host_ends_before);
   check_counters("reinsert in flight");
 endtask
+
+// Issue and decision cycles of the D, the multiplier write and the fill of
+// one round below
+longint race_d_issue;
+longint race_d_decision;
+longint race_write_issue;
+longint race_fill_issue;
+
+always @(negedge clk) begin
+  if (rst_n) begin
+    if (u_lookup.u_issue.queue_pop[DIR_CLIENT]) race_d_issue = cycle;
+    if (u_lookup.u_issue.queue_pop[DIR_EXCHANGE]) race_fill_issue = cycle;
+    if (u_lookup.u_issue.host_issue && u_lookup.u_issue.cmd_r.op == CMD_INSTR_WRITE) begin
+      race_write_issue = cycle;
+    end
+    if (dec_valid[DIR_CLIENT]) race_d_decision = cycle;
+  end
+end
+
+// The host writes the multiplier of FREE while a D that takes the 11 of a
+// live order K again is in flight, and a partial fill of the D's entry is
+// sent as soon as the write is answered. K is on ESZ6 and the D on FREE, so
+// the fill's probe finds K live and claimed. The multiplier goes between 10
+// and 20 each round, and the fill must move ACC2 at the new one. The D is
+// sent at a range of cycles around the write's issue, which waits for its
+// reciprocals.
+task automatic test_multiplier_write_race();
+  localparam int SESSION = 5;
+  localparam int OLD_ACCOUNT = 1;
+  localparam int OLD_INSTRUMENT = 0;
+  localparam int ACCOUNT = 2;
+  localparam int INSTRUMENT = 2;
+  int races;
+  int late_fills;
+  int multiplier;
+  gap[DIR_CLIENT] = 1;
+  gap[DIR_EXCHANGE] = 1;
+  races = 0;
+  late_fills = 0;
+  multiplier = 10;
+  for (int lead = 120; lead <= 136; lead++) begin
+    string id;
+    id = next_id("MW");
+    multiplier = (multiplier == 10) ? 20 : 10;
+    case_name = $sformatf("multiplier write, D sent %0d cycles after the write: ", lead);
+    race_d_issue = -1;
+    race_d_decision = -1;
+    race_write_issue = -1;
+    race_fill_issue = -1;
+    send(order(SESSION, id, "ACC1", "ESZ6", lead % 2, 10 * LOT, ES_PRICE));
+    wait_idle();
+    check(open_in_model(SESSION, id), "K was not accepted");
+    fork
+      begin
+        write_instrument(INSTRUMENT, 0, 0, multiplier, 0, 0, 1000 * LOT, 1_000_000 * LOT);
+        send(report(SESSION, id, "", "F", 15 * LOT, 5 * LOT, 101 * PRICE_ONE));
+      end
+      begin
+        repeat (lead) @(negedge clk);
+        send(report(SESSION, id, "", "F", 0, 10 * LOT, ES_PRICE));
+        @(negedge clk);
+        send(order(SESSION, id, "ACC2", "FREE", 1, 20 * LOT, 100 * PRICE_ONE));
+      end
+    join
+    wait_idle();
+    if (race_d_issue < race_write_issue && race_write_issue < race_d_decision) begin
+      races++;
+      if (race_fill_issue < race_d_decision) late_fills++;
+    end
+    read_checks(OLD_ACCOUNT, OLD_INSTRUMENT);
+    read_checks(ACCOUNT, INSTRUMENT);
+    send(report(SESSION, id, "", "4", 0, 0, 0));
+    wait_idle();
+    read_checks(ACCOUNT, INSTRUMENT);
+  end
+  case_name = "";
+  write_instrument(INSTRUMENT, 0, 0, 10, 0, 0, 1000 * LOT, 1_000_000 * LOT);
+  gap[DIR_CLIENT] = OP_GAP;
+  gap[DIR_EXCHANGE] = OP_GAP;
+  check(races != 0, "no multiplier write issued while the D was in flight");
+  $display("multiplier written with the D in flight: %0d rounds, fill issued before the D decided in %0d",
+           races, late_fills);
+  check_counters("multiplier write race");
+endtask

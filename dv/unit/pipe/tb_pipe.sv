@@ -834,6 +834,8 @@ module tb_pipe
       test_abandoned_gap_fill();
       $display("%0d: test_reinsert_in_flight", cycle);
       test_reinsert_in_flight();
+      $display("%0d: test_multiplier_write_race", cycle);
+      test_multiplier_write_race();
     end
 
     wait_idle();
