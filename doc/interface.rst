@@ -1047,7 +1047,8 @@ left-aligned with character i in byte i mod 4 of word i/4 and zero-padded.
 
 ORDER_INSERT reserves exposure like an accepted D without running the checks,
 and ORDER_END releases it like a cancel. Writing the token settings fills the
-bucket.
+bucket. INSTR_WRITE is answered only once every op issued before it has been
+decided.
 
 Hash tables
 ~~~~~~~~~~~
