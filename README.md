@@ -233,7 +233,7 @@ requirements' figures.
 | cells, default build | | 1,104,219 cells (2,161 macros), 196,865 registers, 770,167 um2 | `make synth` |
 | cells and registers of one hold buffer, default build, synthesized alone | | client direction 186,213 cells and 36,703 registers, exchange direction 156,166 cells and 31,929 registers. With the reset timed from 600 ps, the netlist as written misses by 226 ps (client) and 231 ps (exchange), and with the layout buffering that synthesis estimates both meet 2,560 ps, with 55 ps and 76 ps to spare | `make synth-hold` |
 | cells, smallest build | | 938,926 cells (320 macros), 186,506 registers, 242,691 um2 | `make synth` |
-| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | Every unit of `syn/pnr/units.mk` was laid out on this tree with its final constraints, the reset timed from 600 ps (table below). 36 of the 39 units meet every target, and all 39 are proven equal. The decision misses setup by 144.4 ps slow and 107.4 ps fast, and the exposure unit by 3.3 ps slow with 4 router violations, both on port delays between units that the L0 to L2 stages hold, and those stages meet every target laid out whole. The R6 stage misses by 31.9 ps slow (known issue 14). The key table now routes clean, and the order index meets every target with its clock tree's skew bounded (known issue 7) | `make pnr-UNIT` |
+| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | Every unit of `syn/pnr/units.mk` was laid out on this tree with its final constraints, the reset timed from 600 ps (table below). 36 of the 39 units meet every target, and all 39 are proven equal. The decision misses setup by 143.8 ps slow and 107.3 ps fast, and the exposure unit by 3.3 ps slow with 4 router violations, both on port delays between units that the L0 to L2 stages hold, and those stages meet every target laid out whole. The R6 stage misses by 31.9 ps slow (known issue 14). The key table now routes clean, and the order index meets every target with its clock tree's skew bounded (known issue 7) | `make pnr-UNIT` |
 | equivalence of each routed netlist with its RTL | proven | proven for every unit that was laid out, those that miss a target included; the issue stage with the x values of its RTL taken as don't care (known issue 7) | `make pnr-UNIT` |
 | gate-level test of the smallest build, from X | passes, control outputs known after reset, tkeep, tuser, bresp and rresp known while valid | `gap_fill` passes on the netlist (165 checks); every control output known in the 5,969 cycles after reset, tkeep and tuser known on 108 exchange-out, 144 client-out, 144 copy and 124 admin beats, bresp and rresp on 65 write and 591 read responses | `make gates` |
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
@@ -285,7 +285,7 @@ the slow and fast corners; every net is routed in each):
 | `host_counters` | 13,683 | 497.8 | 1512.8 | 86.2 | 39.5 | 0 | proven |
 | `host_hash` | 3,331 | 1508.5 | 1775 | 50.8 | 25.9 | 0 | proven |
 | `host_copy` | 179 | 1869.8 | 1916.4 | 28.4 | 24 | 0 | proven |
-| `issue` | 69,024 | 341 | 688.2 | 79.3 | 37 | 0 | proven |
+| `issue` | 69,115 | 451 | 734.6 | 77.2 | 33.9 | 0 | proven |
 | `order_index` | 161,541 | 80.4 | 820 | 80.9 | 36.7 | 0 | proven |
 | `key_table` | 1,159 | 1245 | 1684.7 | 80.3 | 28.5 | 0 | proven |
 | `order_mover` | 34,885 | 391.3 | 1370.1 | 95.6 | 43.7 | 0 | proven |
@@ -299,8 +299,8 @@ the slow and fast corners; every net is routed in each):
 | `exposure` | 35,144 | -3.3 | 878.5 | 30.6 | 24.1 | 4 | proven |
 | `free_list` | 630 | 603 | 1115.9 | 101.9 | 45.4 | 0 | proven |
 | `session_state` | 10,208 | 272.2 | 609.6 | 61 | 25.7 | 0 | proven |
-| `risk_decide` | 1,236 | -144.4 | -107.4 | 40 | 40 | 0 | proven |
-| `risk_l0_l2` | 52,160 | 58.9 | 1183.3 | 25.5 | 29.3 | 0 | proven |
+| `risk_decide` | 1,241 | -143.8 | -107.3 | 40 | 40 | 0 | proven |
+| `risk_l0_l2` | 52,155 | 52.0 | 1188.7 | 26.6 | 15.6 | 0 | proven |
 | `risk_r6` | 20,142 | -31.9 | 1088.9 | 40 | 40 | 0 | proven |
 | `order_forward` | 22,438 | 512.7 | 1114.9 | 72.9 | 31.8 | 0 | proven |
 | `order_update` | 4,338 | 381 | 1281.7 | 40 | 40 | 0 | proven |
@@ -437,7 +437,7 @@ that it does not fail CI while any other failure does.
     (`make pnr-ports` was not run), and they predate the L0 to L2 stages of
     the risk engine, which now hold the exposure unit, the session state and
     the decision. Laid out alone with those delays, the decision misses
-    setup by 144.4 ps at the slow corner and 107.4 ps at the fast one, on
+    setup by 143.8 ps at the slow corner and 107.3 ps at the fast one, on
     the path from `i_open_ok` and `i_gross_ok` to `o_take_token`. Its delays
     there, 1,620 ps in and 1,010 ps out, already pass the period by 70 ps
     before its own 74 ps of logic, because the period is shared pair by pair
@@ -490,11 +490,6 @@ that it does not fail CI while any other failure does.
     ideal schedule does not keep session order around host messages, so an
     order behind a long host message of its session cannot meet the bound
     in any design.
-18. A host write of an instrument's multiplier in the roughly 12 cycles
-    between a D that takes a ClOrdID again in flight and a report on it
-    leaves the report priced at the multiplier that the D read, where the
-    model uses the new one. This was found by reading the RTL and no test
-    writes a multiplier under such a race.
 19. Bursts of short messages on both inputs, faster than the target load,
     reach a decision latency of 26 cycles on client in and 29 on exchange in
     (`dup_report_burst`). The specification's 24 holds under the target
