@@ -1356,6 +1356,15 @@ built.
        message's next line, and that line is picked first in the next cycle.
      - ``flush_line_rate``; segment-end checks of the hold unit test and of
        the output monitors
+   * - A report issued after an ``INSTR_WRITE`` is answered acts on an
+       entry that a D in flight, issued before the write, put on the written
+       instrument, and is priced at the multiplier that the D read.
+     - medium
+     - ``INSTR_WRITE`` is answered at W, once every op issued before it has
+       been decided, so no op issued after the answer resolves through an
+       older op's read of the table.
+     - pipeline unit test, ``test_multiplier_write_race``;
+       ``host_write_race``
 
 Review of the scheduler's release fixes
 ---------------------------------------
