@@ -930,17 +930,18 @@ rest then takes the buffer, and the first message's rest is read again later
 from its context, which still points at beat 1 of its first line.
 
 A segment therefore ends only at the end of a message and where the output
-switches to another session. The editor may add beats to a segment where 9,
-34 or 10 change length.
+switches to another session. The editor may add beats to a segment where 9
+or 34 change length.
 
 Added beats
 ~~~~~~~~~~~
 
 The editor rewrites 34 with the session's outbound counter, 9 with the new
-body length and 10 with the new checksum. It removes the old digits of each
-value from the beats that hold them and places the new digits in the beat of
+body length and 10 with the new checksum. It removes the old digits of 9 and
+34 from the beats that hold them and places the new digits in the beat of
 the first old digit, and it adds a beat to a segment for every 8 bytes that
-the segment gains. It holds the scheduler for a cycle per added beat, about
+the segment gains. The three digits of 10 go back into the lanes of the old
+three, so 10 moves no byte between beats. It holds the scheduler for a cycle per added beat, about
 three cycles after the segment's last beat leaves the scheduler, so the
 scheduler keeps the count with the segment rather than the quantum.
 
@@ -948,9 +949,8 @@ The count is exact. The editor's counters give the scheduler the number of
 digits of every session's next outbound 34 (``o_seq_digits``, registered).
 When a message starts, the scheduler works out the new lengths of 34 and 9
 as the editor will, and from the offsets in the marks it gives every beat of
-a line the bytes that the beat gains (``line_grow``). These can be negative,
-and 10 gains nothing overall but can move two bytes from one beat to the
-next. The open message keeps the offsets and lengths of its three values
+a line the bytes that the beat gains (``line_grow``). These can be negative.
+The open message keeps the offsets and lengths of 9 and 34
 (``edit_fields_t``) and its line index, so a line read later is counted the
 same way, whether 34 lies in the first line or further on.
 
@@ -1058,6 +1058,18 @@ and 45 in the message, and the editor swaps their digits when 45 comes
 first. A beat that holds both takes one extra pass, which costs a cycle on
 client out, where no latency target applies.
 
+The new 10 takes exactly the lanes of the old one. When the old digits
+straddle two beats, each beat has a checksum anchor and its lane classes
+name the digits it owns (``checksum_digits``), and the packer inserts only
+those. Both beats carry the same checksum, because no byte after the first
+old digit is summed. Placing all three digits at the first old digit would
+move up to two bytes into the stored line of that digit. A segment that
+ends with that line would then stop one byte short of its quantum on the
+port and leave the final SOH for a later one-byte segment. For example, a
+131-byte message has its old digits at bytes 127 to 129, so the beat of
+bytes 120 to 127 places the first new digit and the last beat places the
+other two before the SOH.
+
 Each editor keeps its per-session state in two ``alb_ram_1r1w`` register
 files. One holds the message context (renumber flag, beat index, edit
 positions, the lane classes of the next beat and the running checksum) and is
@@ -1073,8 +1085,8 @@ and needs no read. The context written in the cycle before the beat, and the
 one written in the cycle of its read, are forwarded from the write-back
 registers, and so is a digit write in the cycle of the read. The counters of
 34 stay in flip-flops, because the first beat of a message on client out is
-not known a cycle ahead. Client out stores 144 bits of context and 115 of
-digits per session, and exchange out, which has no 45, 116 and 71.
+not known a cycle ahead. Client out stores 147 bits of context and 115 of
+digits per session, and exchange out, which has no 45, 119 and 71.
 
 RefSeqNum map
 -------------

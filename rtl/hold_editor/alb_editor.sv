@@ -69,6 +69,7 @@ module alb_editor
     logic [KEEP_W-1:0] body_anchor;
     logic [KEEP_W-1:0] seq_anchor;
     logic [KEEP_W-1:0] checksum_anchor;
+    logic [CHECKSUM_DIGITS-1:0] checksum_digits;
     logic [7:0] running;
   } context_t;
 
@@ -282,6 +283,7 @@ module alb_editor
     classes.anchor[EDIT_SEQ] = beat_context.seq_anchor & ~{KEEP_W{i_beat.first}};
     classes.anchor[EDIT_REF] = OUTPUT ? beat_context.ref_anchor & ~{KEEP_W{i_beat.first}} : '0;
     classes.anchor[EDIT_CHECKSUM] = beat_context.checksum_anchor & ~{KEEP_W{i_beat.first}};
+    classes.checksum_digits = beat_context.checksum_digits & ~{CHECKSUM_DIGITS{i_beat.first}};
     kept = i_beat.keep & ~classes.removed;
     summed = i_beat.keep & classes.summed;
     for (int field = 0; field < EDIT_FIELDS; field++) begin
@@ -326,6 +328,7 @@ module alb_editor
     compact.start_renumber = i_beat.first && i_beat.desc.renumber;
     compact.next_removed = !i_beat.last && (next_classes.removed == '1);
     compact.checksum = checksum_base + beat_sum;
+    compact.checksum_digits = classes.checksum_digits;
     for (int index = 0; index < KEEP_W; index++) begin
       for (int lane = 0; lane < KEEP_W; lane++) begin
         if (kept[lane] && (slot[lane] == LANE_COUNT_W'(index))) begin
@@ -362,6 +365,7 @@ module alb_editor
     next_context.seq_anchor = next_classes.anchor[EDIT_SEQ];
     next_context.ref_anchor = next_classes.anchor[EDIT_REF];
     next_context.checksum_anchor = next_classes.anchor[EDIT_CHECKSUM];
+    next_context.checksum_digits = next_classes.checksum_digits;
     next_context.running = running_next;
   end
 

@@ -127,14 +127,19 @@ module alb_editor_packer
     end else if (current_r[EDIT_REF]) begin
       insert_len = i_ref_len;
     end else if (current_r[EDIT_CHECKSUM]) begin
-      insert_len = SEQ_LEN_W'(CHECKSUM_DIGITS);
+      insert_len = SEQ_LEN_W'($countones(beat_r.checksum_digits));
     end
   end
 
   assign pass_final   = (following_r == '0);
 
-  // New digits of the current field, most significant first
-  assign checksum_bcd = checksum_to_bcd(beat_r.checksum);
+  // New digits of the current field, most significant first. A beat that
+  // holds the end of a split 10 starts at the first digit it owns.
+  always_comb begin
+    checksum_bcd = checksum_to_bcd(beat_r.checksum);
+    if (!beat_r.checksum_digits[0]) checksum_bcd = checksum_bcd << BCD_W;
+    if (beat_r.checksum_digits[1:0] == 2'b00) checksum_bcd = checksum_bcd << BCD_W;
+  end
 
   always_comb begin
     for (int digit = 0; digit < SEQ_DIGITS; digit++) begin

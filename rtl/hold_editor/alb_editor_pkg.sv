@@ -52,11 +52,14 @@ package alb_editor_pkg;
   } edit_positions_t;
 
   // Lanes of one beat: old digits to drop, bytes that count in the
-  // checksum, and the first old digit of each rewritten field
+  // checksum, and the first old digit of each rewritten field. The digits of
+  // 10 go back where the old ones were, so a 10 split over two beats has an
+  // anchor in each and checksum_digits names the digits of this beat.
   typedef struct packed {
     logic [KEEP_W-1:0] removed;
     logic [KEEP_W-1:0] summed;
     logic [EDIT_FIELDS-1:0][KEEP_W-1:0] anchor;
+    logic [CHECKSUM_DIGITS-1:0] checksum_digits;
   } lane_classes_t;
 
   // One input beat with the old digits squeezed out. The new digits of a
@@ -71,6 +74,7 @@ package alb_editor_pkg;
     logic [EDIT_FIELDS-1:0] anchor;
     logic [EDIT_FIELDS-1:0][LANE_W-1:0] anchor_index;
     logic [7:0] checksum;
+    logic [CHECKSUM_DIGITS-1:0] checksum_digits;
     logic flush;
     logic next_removed;
     logic start;
@@ -130,6 +134,7 @@ package alb_editor_pkg;
                                              input logic [BEAT_INDEX_W-1:0] beat_index,
                                              input logic renumber);
     lane_classes_t classes;
+    logic [BEAT_INDEX_W-1:0] digit_beat;
     classes = '0;
     classes.summed = lanes_below(positions.checksum_start, beat_index);
     if (renumber) begin
@@ -145,7 +150,13 @@ package alb_editor_pkg;
       if (positions.ref_end != positions.ref_start) begin
         classes.anchor[EDIT_REF] = lane_at(positions.ref_start, beat_index);
       end
+      for (int digit = 0; digit < CHECKSUM_DIGITS; digit++) begin
+        digit_beat = BEAT_INDEX_W'((positions.checksum_start + POS_W'(digit)) >> LANE_W);
+        classes.checksum_digits[digit] = (digit_beat == beat_index);
+      end
       classes.anchor[EDIT_CHECKSUM] = lane_at(positions.checksum_start, beat_index);
+      classes.anchor[EDIT_CHECKSUM][0] |= (classes.checksum_digits[0] == 1'b0) &&
+          (classes.checksum_digits != '0);
     end
     classes.summed = classes.summed & ~classes.removed;
     return classes;

@@ -77,10 +77,10 @@ package alb_hold_pkg;
     end
   endfunction
 
-  // Bytes that a beat gains when the editor rewrites 9, 34 and 10: the new
+  // Bytes that a beat gains when the editor rewrites 9 and 34: the new
   // digits at the beat of the first old digit, less the old digits in the
-  // beat. The old value can spill into a following beat or line, so even the
-  // three digits of 10 move bytes between two segments.
+  // beat. The old value can spill into a following beat or line. The digits
+  // of 10 go back in place, so 10 moves no byte.
   localparam int unsigned GROW_W = 6;
   localparam int unsigned DIGITS_W = 4;
   localparam int unsigned ADDED_W = 3;
@@ -99,10 +99,7 @@ package alb_hold_pkg;
     logic renumber;
     field_edit_t body;
     field_edit_t seq;
-    field_edit_t checksum;
   } edit_fields_t;
-
-  localparam int unsigned CHECKSUM_VALUE_AT = 3;
 
   function automatic logic [DIGITS_W-1:0] decimal_digits(input logic [MSG_LEN_W:0] value);
     if (value >= (MSG_LEN_W + 1)'(1000)) return DIGITS_W'(4);
@@ -125,10 +122,6 @@ package alb_hold_pkg;
         - (MSG_LEN_W + 1)'(marks.seq_len);
     fields.body.new_len = renumber ? decimal_digits(body) : fields.body.old_len;
     fields.seq.new_len = renumber ? DIGITS_W'(seq_digits) : fields.seq.old_len;
-    fields.checksum.offset = marks.checksum_offset + OFFSET_W'(CHECKSUM_VALUE_AT);
-    fields.checksum.old_len = DIGITS_W'(marks.msg_len - MSG_LEN_W'(fields.checksum.offset)
-        - MSG_LEN_W'(1));
-    fields.checksum.new_len = DIGITS_W'(CHECKSUM_DIGITS);
     fields.renumber = renumber;
     return fields;
   endfunction
@@ -157,8 +150,7 @@ package alb_hold_pkg;
     line_grow_t grow;
     for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
       grow[beat] = field_grow(fields.body, (OFFSET_W - 3)'({line, 2'(beat)})) +
-          field_grow(fields.seq, (OFFSET_W - 3)'({line, 2'(beat)})) +
-          field_grow(fields.checksum, (OFFSET_W - 3)'({line, 2'(beat)}));
+          field_grow(fields.seq, (OFFSET_W - 3)'({line, 2'(beat)}));
       if (!fields.renumber) grow[beat] = '0;
     end
     return grow;
