@@ -153,6 +153,7 @@ module tb_editor #(
   int stall_cycles;
   int accepted_beats;
   bit rotate_sessions = 1'b0;
+  bit exact_quanta = 1'b0;
   // Beats after the first of a message, by cycles since their session's
   // previous beat was taken: 1, 2, 3 and more
   int beat_distance[4];
@@ -346,8 +347,9 @@ module tb_editor #(
   // ---------------------------------------------------------------------
   // Reference model. Rebuilds the message field by field: 34 takes seq, 9
   // the length of the new body and 10 the sum of the new bytes before it.
-  // Every output byte records the input byte it leaves with; a new value
-  // leaves with the first digit of the old one.
+  // Every output byte records the input byte it leaves with. A new value of
+  // 34, 9 or 45 leaves with the first digit of the old one, and each digit of
+  // 10 with the old digit in its place, as the quanta of exchange out need.
 
   function automatic bytes_t model_edit(input bytes_t message, input bit renumber,
                                         input int unsigned seq, input string ref_text,
@@ -419,7 +421,7 @@ module tb_editor #(
       if (replaced) begin
         for (int index = 0; index < value_text.len(); index++) begin
           result.push_back(byte'(value_text[index]));
-          owners.push_back(equals[field] + 1);
+          owners.push_back(equals[field] + 1 + ((tags[field] == 10) ? index : 0));
         end
       end else begin
         for (int index = equals[field] + 1; index < ends[field]; index++) begin
@@ -551,6 +553,7 @@ module tb_editor #(
       end
       last_session = session;
       quantum = (quantum_max == 0) ? 1 << 20 : 1 + $urandom_range(quantum_max - 1);
+      if (exact_quanta) quantum = quantum_max;
       for (int count = 0; count < quantum; count++) begin
         edit_beat_t item;
         int bound;
@@ -566,7 +569,7 @@ module tb_editor #(
         end
         schedule.push_back(item);
         if (session_beats[session].size() == 0) break;
-        if ((quantum_max == 0) && item.last) break;
+        if (((quantum_max == 0) || exact_quanta) && item.last) break;
       end
     end
   endtask
@@ -1022,6 +1025,33 @@ module tb_editor #(
     finish_test("seq_before_checksum", errors_before);
   endtask
 
+  // Messages of 130 and 131 stored bytes, whose 10 starts in the last two
+  // bytes of the fourth line, in segments of one line from two sessions in
+  // turn. The line's segment must end before the digits of 10 that lie in
+  // the next line.
+  task automatic test_split_checksum();
+    int errors_before = errors;
+    ready_percent = 100;
+    rotate_sessions = 1'b1;
+    exact_quanta = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      for (int length = 129; length <= 132; length++) begin
+        for (int session = 1; session <= 2; session++) begin
+          bytes_t message;
+          message = build_message(length - 23, (round < 2) ? "7" : "123");
+          if (message.size() != length) begin
+            fail($sformatf("split_checksum: built %0d bytes for %0d", message.size(), length));
+          end
+          add_message(session, message, round != 3);
+        end
+      end
+      run_schedule(4, 0);
+    end
+    rotate_sessions = 1'b0;
+    exact_quanta = 1'b0;
+    finish_test("split_checksum", errors_before);
+  endtask
+
   // Long received 34 values (nine to sixteen digits, leading zeros included)
   // at every alignment, cut into short segments, so that many segments end
   // on a beat of old digits alone, with and without bytes buffered before it
@@ -1289,6 +1319,7 @@ module tb_editor #(
     test_digit_edges();
     test_write_mid_message();
     test_seq_before_checksum();
+    test_split_checksum();
     test_removed_tail();
     test_forwarding();
     test_random("random_whole_messages", 150, 0, 100, 5);
