@@ -225,7 +225,7 @@ requirements' figures.
 | first forwarded byte with all sessions completing in phase | 28 cycles or the follower bound | 112 cycles at seed 1 and 67 at seed 2; 493 and 112 orders past their follower bound, missed, known issue 1 | `make test TEST=in_phase` |
 | first forwarded byte against the ideal schedule of the specification plus its allowance of 24 cycles, at least 3,000 orders per direction on two seeds | the specification's bound | none in `throughput`, `throughput_host`, `throughput_same` and `in_phase`; one order by 24 cycles in `target_start` at 64 sessions (30 in the coverage build) and none at 8; orders past it in `sched_runs` and `sched_host` (known issues 15 to 17) | `make test TEST=in_phase`, `TEST=throughput`, `TEST=throughput_host`, `TEST=throughput_same`, `TEST=target_start`, `TEST=sched_runs`, `TEST=sched_host` |
 | segments on exchange out and client out | end only at a message end or a switch of session | no segment ends inside a message that goes on, in every top-level test and in `sched_stall` (exchange out stalled 1 to 8 cycles at a time) | `make test` |
-| segments that exchange out ends inside a message, away from a cut-in | end where a quantum ends | 41 of 2,730 checked segment ends in 23 runs end one byte before their message's end, missed (known issue 20); 11,237 more were next to a new message's first beat and not checked | `make test TEST=exchange_quanta`, `TEST=throughput`, `TEST=refusal_load`, `TEST=line_rate_burst`, `TEST=target_start`, `TEST=in_phase`, `TEST=sched_stall`, `TEST=sched_runs`, `TEST=sched_host` |
+| segments that exchange out ends inside a message, away from a cut-in | end where a quantum ends | all 2,679 checked segment ends in 22 runs end on a quantum; 11,223 more were next to a new message's first beat and not checked | `make test TEST=exchange_quanta`, `TEST=throughput`, `TEST=refusal_load`, `TEST=line_rate_burst`, `TEST=target_start`, `TEST=in_phase`, `TEST=sched_stall`, `TEST=sched_runs`, `TEST=sched_host` |
 | input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 43 cycles at the burst's end, where the output still owes about 1,475 beats (known issue 3) | `make test TEST=line_rate_burst` |
 | order table filled with random ClOrdIDs | no table full below 90% of ORDERS | none at 1,024 and 8,192 orders; only the test's two forced stash overflows are refused | `make test TEST=order_occupancy` |
 | synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -367 ps (a client-in decimal converter's scaled sum); with the layout buffering that synthesis estimates, met with 44 ps to spare (known issue 8) | `make synth` |
@@ -499,20 +499,6 @@ that it does not fail CI while any other failure does.
     reach a decision latency of 26 cycles on client in and 29 on exchange in
     (`dup_report_burst`). The specification's 24 holds under the target
     load, and no test checks the latency above it.
-20. When the first digit of a message's 10 falls in the last two bytes of
-    a stored line, exchange out can end a segment one byte before the
-    message's end and send the final SOH later as a one-byte segment of its
-    own, after beats of other sessions. The specification lets a segment
-    end inside a message only where a quantum ends, and the exchange sees
-    the message whole only when that byte arrives. The quanta check, which
-    now takes the gains of 9 and 34 from the model, finds 41 such segments
-    in 13 runs of `sched_host`, `throughput`, `throughput_host`,
-    `refusal_load`, `line_rate_burst`, `sched_stall` and `sched_runs`, and
-    every other checked segment end is on a quantum. The final byte
-    followed up to 1,573 cycles later (`sched_host` at seed 3, default
-    build), and up to 229 in `throughput`. The earlier check accepted these
-    segments, because they end after 4k+1 beats of their message.
-    `sched_host` now runs with the check.
-21. The hold unit test fails at seed 4, which CI does not run, on its own
+20. The hold unit test fails at seed 4, which CI does not run, on its own
     bound for a first beat in phase (9 cycles against 8), on the tree before
     this round's scheduler changes too.
