@@ -271,11 +271,11 @@ the slow and fast corners; every net is routed in each):
 | `refseq_map` | 3,907 | 968.5 | 1288.2 | 62.1 | 18.5 | 0 | proven |
 | `hold_writer` | 23,172 | 542.9 | 694.3 | 74.6 | 33.7 | 0 | proven |
 | `hold_pages` | 25,826 | 874 | 1564.8 | 101.6 | 47.5 | 0 | proven |
-| `hold_sched` | 17,348 | 46 | 494.5 | 61 | 26.9 | 0 | proven |
+| `hold_sched` | 15,540 | 36 | 536.8 | 61.3 | 24.2 | 0 | proven |
 | `hold_sched_x` | 8,340 | 119.4 | 593.4 | 58.3 | 23.2 | 0 | proven |
 | `hold_egress` | 42,070 | 111.1 | 407 | 84.1 | 38.2 | 0 | proven |
 | `hold_egress_x` | 42,087 | 83.7 | 402.6 | 84.5 | 39 | 0 | proven |
-| `editor` | 21,591 | 631.2 | 1545 | 77.2 | 35.1 | 0 | proven |
+| `editor` | 21,657 | 600.8 | 1537.3 | 80.8 | 36.4 | 0 | proven |
 | `host_regs` | 8,959 | 1346.2 | 1559.6 | 67 | 26.7 | 0 | proven |
 | `host_reject` | 15,234 | 875.1 | 1511.7 | 45.7 | 31.4 | 0 | proven |
 | `host_tx` | 5,946 | 333.7 | 558.2 | 74.5 | 33.7 | 0 | proven |
