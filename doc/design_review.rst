@@ -1365,6 +1365,17 @@ built.
        older op's read of the table.
      - pipeline unit test, ``test_multiplier_write_race``;
        ``host_write_race``
+   * - A message whose 10 starts in the last two bytes of a stored line
+       ends a segment on exchange out one byte before its end, and its
+       final SOH leaves later as a segment of its own, after other
+       sessions' beats.
+     - high
+     - The editor writes the new digits of 10 into the lanes of the old
+       ones, so 10 never moves a byte between beats, and the scheduler no
+       longer counts 10 among the fields that add beats.
+     - editor unit test, ``split_checksum``; the output monitor's quanta
+       check with the gains of 9 and 34 taken from the model, in
+       ``exchange_quanta``, ``sched_host`` and the tests that run it
 
 Review of the scheduler's release fixes
 ---------------------------------------
