@@ -490,7 +490,7 @@ that it does not fail CI while any other failure does.
     ideal schedule does not keep session order around host messages, so an
     order behind a long host message of its session cannot meet the bound
     in any design.
-19. Bursts of short messages on both inputs, faster than the target load,
+18. Bursts of short messages on both inputs, faster than the target load,
     reach a decision latency of 26 cycles on client in and 29 on exchange in
     (`dup_report_burst`). The specification's 24 holds under the target
     load, and no test checks the latency above it.
