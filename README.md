@@ -228,11 +228,11 @@ requirements' figures.
 | segments that exchange out ends inside a message, away from a cut-in | end where a quantum ends | all 2,679 checked segment ends in 22 runs end on a quantum; 11,223 more were next to a new message's first beat and not checked | `make test TEST=exchange_quanta`, `TEST=throughput`, `TEST=refusal_load`, `TEST=line_rate_burst`, `TEST=target_start`, `TEST=in_phase`, `TEST=sched_stall`, `TEST=sched_runs`, `TEST=sched_host` |
 | input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 43 cycles at the burst's end, where the output still owes about 1,475 beats (known issue 3) | `make test TEST=line_rate_burst` |
 | order table filled with random ClOrdIDs | no table full below 90% of ORDERS | none at 1,024 and 8,192 orders; only the test's two forced stash overflows are refused | `make test TEST=order_occupancy` |
-| synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -367 ps (a client-in decimal converter's scaled sum); with the layout buffering that synthesis estimates, met with 44 ps to spare (known issue 8) | `make synth` |
-| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -377 ps (a leaf product of a notional multiplier); with the layout buffering that synthesis estimates, met with 34 ps to spare (known issue 8) | `make synth` |
-| cells, default build | | 1,104,219 cells (2,161 macros), 196,865 registers, 770,167 um2 | `make synth` |
+| synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -636 ps (a leaf product of the order's notional multiplier); with the layout buffering that synthesis estimates, missed by 198 ps in the exposure unit's sums formed at L0 (known issue 8) | `make synth` |
+| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -287 ps (a leaf product of a notional multiplier); with the layout buffering that synthesis estimates, met with 1 ps to spare (known issue 8) | `make synth` |
+| cells, default build | | 1,084,995 cells (2,161 macros), 195,961 registers, 768,428 um2 | `make synth` |
 | cells and registers of one hold buffer, default build, synthesized alone | | client direction 186,213 cells and 36,703 registers, exchange direction 156,166 cells and 31,929 registers. With the reset timed from 600 ps, the netlist as written misses by 226 ps (client) and 231 ps (exchange), and with the layout buffering that synthesis estimates both meet 2,560 ps, with 55 ps and 76 ps to spare | `make synth-hold` |
-| cells, smallest build | | 938,926 cells (320 macros), 186,506 registers, 242,691 um2 | `make synth` |
+| cells, smallest build | | 939,583 cells (320 macros), 187,527 registers, 243,052 um2 | `make synth` |
 | layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | Every unit of `syn/pnr/units.mk` was laid out on this tree with its final constraints, the reset timed from 600 ps (table below). 36 of the 39 units meet every target, and all 39 are proven equal. The decision misses setup by 143.8 ps slow and 107.3 ps fast, and the exposure unit by 3.3 ps slow with 4 router violations, both on port delays between units that the L0 to L2 stages hold, and those stages meet every target laid out whole. The R6 stage misses by 31.9 ps slow (known issue 14). The key table now routes clean, and the order index meets every target with its clock tree's skew bounded (known issue 7) | `make pnr-UNIT` |
 | equivalence of each routed netlist with its RTL | proven | proven for every unit that was laid out, those that miss a target included; the issue stage with the x values of its RTL taken as don't care (known issue 7) | `make pnr-UNIT` |
 | gate-level test of the smallest build, from X | passes, control outputs known after reset, tkeep, tuser, bresp and rresp known while valid | `gap_fill` passes on the netlist (165 checks); every control output known in the 5,969 cycles after reset, tkeep and tuser known on 108 exchange-out, 144 client-out, 144 copy and 124 admin beats, bresp and rresp on 65 write and 591 read responses | `make gates` |
@@ -245,20 +245,20 @@ Cells and registers by unit, from `make synth`:
 
 | Unit | Cells, default | Registers, default | Macros, default | Cells, smallest | Registers, smallest | Macros, smallest |
 |---|---|---|---|---|---|---|
-| lookup | 309,541 | 42,518 | 1,484 | 270,746 | 45,615 | 166 |
-| risk | 288,977 | 60,558 | 542 | 232,505 | 49,677 | 86 |
-| hold, client direction | 189,013 | 36,706 | 19 | 131,720 | 28,115 | 11 |
-| hold, exchange direction | 155,979 | 31,930 | 20 | 121,730 | 27,301 | 11 |
-| host | 52,342 | 11,059 | 16 | 61,136 | 13,252 | 12 |
-| decimal (each) | 23,253 to 23,440 | 2,946 | 9 | 32,150 to 32,305 | 7,289 to 7,291 | 0 |
-| field decoder (each) | 24,735 to 25,966 | 3,403 to 3,558 | 15 | 23,931 to 25,355 | 3,344 to 3,499 | 15 |
-| framer (each) | 1,262 to 1,275 | 260 | 0 | 817 to 823 | 204 | 0 |
+| lookup | 302,568 | 42,518 | 1,484 | 270,483 | 45,615 | 166 |
+| risk | 280,643 | 60,558 | 542 | 235,719 | 50,765 | 86 |
+| hold, client direction | 182,826 | 35,791 | 19 | 131,852 | 28,011 | 11 |
+| hold, exchange direction | 156,202 | 31,939 | 20 | 121,640 | 27,337 | 11 |
+| host | 55,029 | 11,059 | 16 | 59,307 | 13,252 | 12 |
+| decimal (each) | 23,286 to 23,345 | 2,947 | 9 | 31,801 to 31,964 | 7,289 to 7,292 | 0 |
+| field decoder (each) | 24,442 to 25,693 | 3,403 to 3,558 | 15 | 24,249 to 25,238 | 3,344 to 3,499 | 15 |
+| framer (each) | 1,259 to 1,265 | 260 | 0 | 827 to 831 | 204 | 0 |
 | RefSeqNum map | 717 | 717 | 32 | 711 | 711 | 4 |
 
 The risk engine carries the per-tag place record of inserts, and the lookup a second copy of the instrument multipliers (32
 register-file macros at the default build, 4,096 flip-flops at the
 smallest). The client-direction hold buffer carries the scheduler's exact
-count of added beats (about 3,900 flip-flops of per-session edit fields).
+count of added beats from per-session edit fields.
 
 Layout by unit at the smallest build, from `make pnr-UNIT` (slack in ps at
 the slow and fast corners; every net is routed in each):
@@ -383,18 +383,20 @@ that it does not fail CI while any other failure does.
    stage's equivalence check decides only where the x values of its RTL may
    take any value: its seven-entry record queue can be read past its end
    (never reached, because the count holds the read back).
-8. Synthesis of the netlist as written misses 2,560 ps by 367 ps at the
-   default build and 377 ps at the smallest (`make synth`), in a client-in
-   decimal converter's scaled sum and a leaf product of a notional
-   multiplier. With the buffering that layout adds, the estimate meets the
-   clock at both builds, with 44 ps to spare at the default build and 34 ps
-   at the smallest, so several paths sit within tens of picoseconds of the
-   clock. That estimate moves by hundreds of picoseconds with small changes
-   elsewhere. With the reset timed from the block's pin, a tree three
-   scheduler changes back missed the default build by 281 ps, where the same
-   tree with the reset as a false path missed by 18 ps. On the next tree the
-   estimate met by 40 ps with the reset timed and missed by 100 ps with it
-   as a false path.
+8. Synthesis of the netlist as written misses 2,560 ps by 636 ps at the
+   default build and 287 ps at the smallest (`make synth`), both in leaf
+   products of the notional multipliers. With the buffering that layout
+   adds, the estimate misses the default build by 198 ps, on four 133-bit
+   sums that the exposure unit forms at L0, and meets the smallest with 1 ps
+   to spare. On the tree before this round's changes, none of which touched
+   the exposure unit, the same estimate met both builds (44 and 34 ps), and a
+   one-line change of the host registers' read handshake on this tree moved
+   the smallest build to a miss of 224 ps. The estimate therefore moves by
+   hundreds of picoseconds with small changes elsewhere. The L0 to L2
+   stages, which hold the exposure unit, meet setup laid out whole
+   (`make pnr-risk_l0_l2`). An earlier change made the position sum at L0
+   add two operands, when it was the worst estimated path, and the
+   notional multipliers keep their four stages of 16-bit partial products.
 9. The editors' 34 counters are still held in registers (2,560 bits per
    editor), because the session of a message's first beat on client out is
    not known a cycle ahead. The other per-session state of the editors is in
