@@ -235,7 +235,7 @@ requirements' figures.
 | cells, smallest build | | 939,583 cells (320 macros), 187,527 registers, 243,052 um2 | `make synth` |
 | layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | Every unit of `syn/pnr/units.mk` was laid out on this tree with its final constraints, the reset timed from 600 ps (table below). 36 of the 39 units meet every target, and all 39 are proven equal. The decision misses setup by 143.8 ps slow and 107.3 ps fast, and the exposure unit by 3.3 ps slow with 4 router violations, both on port delays between units that the L0 to L2 stages hold, and those stages meet every target laid out whole. The R6 stage misses by 31.9 ps slow (known issue 14). The key table now routes clean, and the order index meets every target with its clock tree's skew bounded (known issue 7) | `make pnr-UNIT` |
 | equivalence of each routed netlist with its RTL | proven | proven for every unit that was laid out, those that miss a target included; the issue stage with the x values of its RTL taken as don't care (known issue 7) | `make pnr-UNIT` |
-| gate-level test of the smallest build, from X | passes, control outputs known after reset, tkeep, tuser, bresp and rresp known while valid | `gap_fill` passes on the netlist (165 checks); every control output known in the 5,969 cycles after reset, tkeep and tuser known on 108 exchange-out, 144 client-out, 144 copy and 124 admin beats, bresp and rresp on 65 write and 591 read responses | `make gates` |
+| gate-level test of the smallest build, from X | passes, control outputs known after reset | `gap_fill` passes on the netlist (165 checks); every control output known in the 5,981 cycles after reset, tkeep and tuser known on 108 exchange-out, 144 client-out, 144 copy and 124 admin beats, bresp and rresp on 65 write and 595 read responses | `make gates` |
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
 | mutants | all killed or proved equal, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
 | line and branch coverage of the RTL | 90% | 97.0% lines, 94.2% branches; every unit at least 94.8% lines and 90.6% branches (hold buffer and editors); 59 of 59 cover points of the test plan | `make coverage` |
