@@ -231,7 +231,7 @@ requirements' figures.
 | synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -636 ps (a leaf product of the order's notional multiplier); with the layout buffering that synthesis estimates, missed by 198 ps in the exposure unit's sums formed at L0 (known issue 8) | `make synth` |
 | synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -287 ps (a leaf product of a notional multiplier); with the layout buffering that synthesis estimates, met with 1 ps to spare (known issue 8) | `make synth` |
 | cells, default build | | 1,084,995 cells (2,161 macros), 195,961 registers, 768,428 um2 | `make synth` |
-| cells and registers of one hold buffer, default build, synthesized alone | | client direction 186,213 cells and 36,703 registers, exchange direction 156,166 cells and 31,929 registers. With the reset timed from 600 ps, the netlist as written misses by 226 ps (client) and 231 ps (exchange), and with the layout buffering that synthesis estimates both meet 2,560 ps, with 55 ps and 76 ps to spare | `make synth-hold` |
+| cells and registers of one hold buffer, default build, synthesized alone | | client direction 183,259 cells and 35,788 registers, exchange direction 156,053 cells and 31,938 registers. With the reset timed from 600 ps, the netlist as written misses by 335 ps (client) and 332 ps (exchange), and with the layout buffering that synthesis estimates both meet 2,560 ps, with 39 ps and 2 ps to spare | `make synth-hold` |
 | cells, smallest build | | 939,583 cells (320 macros), 187,527 registers, 243,052 um2 | `make synth` |
 | layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | Every unit of `syn/pnr/units.mk` was laid out on this tree with its final constraints, the reset timed from 600 ps (table below). 36 of the 39 units meet every target, and all 39 are proven equal. The decision misses setup by 143.8 ps slow and 107.3 ps fast, and the exposure unit by 3.3 ps slow with 4 router violations, both on port delays between units that the L0 to L2 stages hold, and those stages meet every target laid out whole. The R6 stage misses by 31.9 ps slow (known issue 14). The key table now routes clean, and the order index meets every target with its clock tree's skew bounded (known issue 7) | `make pnr-UNIT` |
 | equivalence of each routed netlist with its RTL | proven | proven for every unit that was laid out, those that miss a target included; the issue stage with the x values of its RTL taken as don't care (known issue 7) | `make pnr-UNIT` |
