@@ -221,7 +221,7 @@ requirements' figures.
 | decision latency, maximum under the target load, 3,008 orders per direction on two seeds | 24 cycles | 20 client in, 21 exchange in (also at 8 sessions); 20 with exchange traffic only; 20 and 21 with host polling | `make test TEST=throughput`, `TEST=throughput_xonly`, `TEST=throughput_host` |
 | decision latency with ClOrdID matches in flight, and under host table writes | 24 cycles | 24 client, 22 exchange (`hash_match_flight`); 20 and 23 (`register_order`) | `make test TEST=hash_match_flight`, `TEST=register_order` |
 | decision latency under the target load with 782 exchange refusals that end their orders | 24 cycles | 21 client, 21 exchange, 21 for every refusal | `make test TEST=refusal_load` |
-| first forwarded byte, maximum under the target load | 28 cycles | 27 with equal 100-byte orders (3,072 orders, two seeds). With mixed lengths the maximum depends on where the sessions' messages end, and what holds for the load is the specification's bound of the ideal schedule plus 24. The worst of the runs named here is 35 (34 at seed 1, 33 at seed 3, 34 at 8 sessions, 34 and 35 with host polling), missed, known issue 2 | `make test TEST=throughput_same`, `TEST=throughput`, `TEST=throughput_host` |
+| first forwarded byte, maximum under the target load | 28 cycles | 27 with equal 100-byte orders (3,072 orders, two seeds). With mixed lengths the maximum depends on where the sessions' messages end, and what holds for the load is the specification's bound of the ideal schedule plus 24. The worst of the runs named here is 35 (34 at seed 1, 33 at seed 3, 34 at 8 sessions, 34 and 35 with host polling), and 36 at 8 sessions in the coverage build, whose stimulus differs, missed, known issue 2 | `make test TEST=throughput_same`, `TEST=throughput`, `TEST=throughput_host` |
 | first forwarded byte with all sessions completing in phase | 28 cycles or the follower bound | 112 cycles at seed 1 and 67 at seed 2; 493 and 112 orders past their follower bound, missed, known issue 1 | `make test TEST=in_phase` |
 | first forwarded byte against the ideal schedule of the specification plus its allowance of 24 cycles, at least 3,000 orders per direction on two seeds | the specification's bound | none in `throughput`, `throughput_host`, `throughput_same` and `in_phase`; one order by 24 cycles in `target_start` at 64 sessions (30 in the coverage build) and none at 8; orders past it in `sched_runs` and `sched_host` (known issues 15 to 17) | `make test TEST=in_phase`, `TEST=throughput`, `TEST=throughput_host`, `TEST=throughput_same`, `TEST=target_start`, `TEST=sched_runs`, `TEST=sched_host` |
 | segments on exchange out and client out | end only at a message end or a switch of session | no segment ends inside a message that goes on, in every top-level test and in `sched_stall` (exchange out stalled 1 to 8 cycles at a time) | `make test` |
@@ -328,7 +328,8 @@ that it does not fail CI while any other failure does.
    amount that depends on where the sessions' messages end, so the maximum
    of a run holds for that run only. The worst of the runs named here is 35
    cycles: 34 at seed 1, 33 at seed 3 and 34 at 8 sessions (`throughput`),
-   and 34 and 35 with host polling (`throughput_host`). The bound that holds
+   and 34 and 35 with host polling (`throughput_host`). The coverage build,
+   whose stimulus differs, reaches 36 at 8 sessions. The bound that holds
    for the load is the specification's, max(T + 28, F_ideal + 24), and no
    order in these runs is later than it. Of the 107 orders past 28 at seed 1
    the ideal schedule also leaves 75 past 28, so session order and the other
