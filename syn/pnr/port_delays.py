@@ -11,6 +11,11 @@ to one where both ends are tied to a whole net of the same width; elsewhere
 each bit takes the latest of the bus. Where the two paths together pass the
 clock period, the period is shared between them in proportion to their
 lengths. One SDC addition is written per unit.
+
+A unit that sits inside another laid-out unit is never reached from the top,
+so its ports get no delay here. Its paths through those ports are timed whole
+by the layout of the unit that holds it, and the list of such units ends the
+report.
 """
 import re
 import sys
@@ -117,6 +122,20 @@ def main():
 
     walk(TOP, "")
 
+    # Units held by another laid-out unit, through any modules in between
+    reached = {unit for members in ends.values() for unit, _, _ in members}
+    modules = {path.stem for path in Path("rtl").rglob("*.sv")}
+    holders = {}
+
+    def hold(module, holder):
+        for child, _, _ in instances(source_of(module), modules):
+            if child in units:
+                holders.setdefault(units[child], holder)
+            hold(child, holder)
+
+    for module, unit in units.items():
+        hold(module, unit)
+
     def reach(node):
         seen, todo, found = set(), [(node, True)], set()
         while todo:
@@ -177,13 +196,20 @@ def main():
                 lines.append(f"{command} -clock clk -max {ps} [get_ports {{{names}}}]")
         path = out / f"{unit}.sdc"
         if lines:
-            path.write_text("# Ports handed over through logic, with the delay of the neighbour's path (ps)\n"
+            path.write_text("# Written by make pnr-ports. Ports handed over through logic, with the delay\n"
+                            "# of the neighbour's path (ps)\n"
                             + "\n".join(lines) + "\n")
         elif path.exists():
             path.unlink()
     print(f"{'output':<36} {'input':<36} {'arrival':>8} {'path':>6}")
     for (unit, port, reader, reader_port), (arrival, total) in sorted(handed.items()):
         print(f"{unit + '.' + port:<36} {reader + '.' + reader_port:<36} {arrival:>8} {total:>6}")
+    print()
+    print(f"{'unit':<36} timed whole inside")
+    for unit in sorted(set(units.values()) - reached):
+        if unit not in holders:
+            sys.exit(f"port_delays.py: unit {unit} is neither reached from {TOP} nor held by a laid-out unit")
+        print(f"{unit:<36} {holders[unit]}")
 
 
 if __name__ == "__main__":

@@ -108,6 +108,11 @@ PNR_LIST_host_copy    := syn/host/host.f
 
 # The risk engine is past 40,000 cells; its arithmetic is above, and the
 # exposure stages and the free list of order indices go alone.
+#
+# The exposure unit, the session state and the decision sit inside the L0 to
+# L2 stages, and that layout signs off their ports. Laid out alone they keep
+# the common 200 ps at every port, so their own layouts check the paths that
+# stay inside each of them.
 PNR_TOP_exposure      := alb_exposure
 PNR_LIST_exposure     := syn/pnr/pipe.f
 PNR_PARAMS_exposure   := INSTRUMENTS=256
@@ -124,7 +129,8 @@ PNR_PARAMS_session_state := SESSIONS=8 RELEASE_DELAY=14
 
 # The exposure unit, the session state and the decision together, so that a
 # path that crosses the decision from the exposure unit into the session state
-# is timed whole rather than shared out by port delays
+# is timed whole rather than shared out by port delays. Its own ports take the
+# delays of the order forwarding, order index and free list.
 PNR_TOP_risk_l0_l2       := alb_risk_l0_l2
 PNR_LIST_risk_l0_l2      := syn/pnr/pipe.f
 PNR_PARAMS_risk_l0_l2    := SESSIONS=8 INSTRUMENTS=256
