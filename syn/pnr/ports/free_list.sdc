@@ -1,2 +1,3 @@
-# Ports handed over through logic, with the delay of the neighbour's path (ps)
-set_output_delay -clock clk -max 780 [get_ports {o_avail_next}]
+# Written by make pnr-ports. Ports handed over through logic, with the delay
+# of the neighbour's path (ps)
+set_output_delay -clock clk -max 1080 [get_ports {o_avail_next}]

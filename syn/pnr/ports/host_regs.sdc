@@ -1,2 +1,6 @@
-# Ports handed over through logic, with the delay of the neighbour's path (ps)
+# Written by make pnr-ports. Ports handed over through logic, with the delay
+# of the neighbour's path (ps)
 set_input_delay -clock clk -max 250 [get_ports {i_admin_not_empty}]
+set_input_delay -clock clk -max 930 [get_ports {i_counter_value[15] i_counter_value[16] i_counter_value[18] i_counter_value[22] i_counter_value[23] i_counter_value[24] i_counter_value[26] i_counter_value[27] i_counter_value[28] i_counter_value[29] i_counter_value[30] i_counter_value[31] i_counter_value[32] i_counter_value[33] i_counter_value[36] i_counter_value[37] i_counter_value[38] i_counter_value[47] i_counter_value[6]}]
+set_input_delay -clock clk -max 940 [get_ports {i_counter_value[11] i_counter_value[12] i_counter_value[13] i_counter_value[20] i_counter_value[21] i_counter_value[3] i_counter_value[40] i_counter_value[42] i_counter_value[43] i_counter_value[44] i_counter_value[46] i_counter_value[5] i_counter_value[7] i_counter_value[8] i_counter_value[9]}]
+set_input_delay -clock clk -max 950 [get_ports {i_counter_value[0] i_counter_value[10] i_counter_value[14] i_counter_value[17] i_counter_value[19] i_counter_value[1] i_counter_value[25] i_counter_value[2] i_counter_value[34] i_counter_value[35] i_counter_value[39] i_counter_value[41] i_counter_value[45] i_counter_value[4]}]

@@ -1,0 +1,17 @@
+# Written by make pnr-ports. Ports handed over through logic, with the delay
+# of the neighbour's path (ps)
+set_input_delay -clock clk -max 930 [get_ports {i_index[12]}]
+set_input_delay -clock clk -max 1040 [get_ports {i_index[2]}]
+set_input_delay -clock clk -max 1070 [get_ports {i_index[6]}]
+set_input_delay -clock clk -max 1080 [get_ports {i_index[0]}]
+set_input_delay -clock clk -max 1100 [get_ports {i_index[3] i_index[4] i_index[5] i_index[9]}]
+set_input_delay -clock clk -max 1110 [get_ports {i_index[11] i_index[1] i_index[7] i_index[8]}]
+set_input_delay -clock clk -max 1120 [get_ports {i_index[10]}]
+set_input_delay -clock clk -max 1150 [get_ports {i_index[25]}]
+set_input_delay -clock clk -max 1180 [get_ports {i_index[20] i_index[22]}]
+set_input_delay -clock clk -max 1190 [get_ports {i_index[14]}]
+set_input_delay -clock clk -max 1200 [get_ports {i_free_avail_next i_index[16] i_index[17] i_index[18] i_index[19] i_index[24]}]
+set_input_delay -clock clk -max 1210 [get_ports {i_index[13] i_index[15] i_index[21] i_index[23]}]
+set_input_delay -clock clk -max 1250 [get_ports {i_place_found}]
+set_input_delay -clock clk -max 1500 [get_ports {i_present[0]}]
+set_input_delay -clock clk -max 1540 [get_ports {i_present[1]}]
