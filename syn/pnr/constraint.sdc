@@ -2,15 +2,30 @@
 set period 2560
 create_clock -name clk -period $period [get_ports i_clk]
 
+# The R6 stage's die is sized by its pins, so its clock tree is long (about
+# 540 ps at the slow corner). The registers beyond its ports hang off the
+# block tree that is balanced with its own, so every delay at its ports is
+# counted from the clock at one of its registers instead of the edge at the
+# port. Counted from the port, its inputs needed hold buffer chains that sat
+# on the paths that setup needs. The reference takes the maximum and minimum
+# alike, because a port delay that names only one bound is read as both.
+set port_reference {}
+if {[info exists ::env(ALB_UNIT)] && $::env(ALB_UNIT) eq "risk_r6"} {
+  set register_clocks [all_registers -clock_pins]
+  if {[llength $register_clocks]} {
+    set port_reference [list -reference_pin [lindex $register_clocks 0]]
+  }
+}
+
 # Every port outside the top is a register of a neighbouring unit, so each
 # gets a clock-to-output delay as its maximum and a short one as its minimum.
 set io_max 200
 set io_min 20
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports i_clk]]
-set_input_delay -clock clk -max $io_max $data_inputs
-set_input_delay -clock clk -min $io_min $data_inputs
-set_output_delay -clock clk -max $io_max [all_outputs]
-set_output_delay -clock clk -min $io_min [all_outputs]
+set_input_delay -clock clk -max $io_max {*}$port_reference $data_inputs
+set_input_delay -clock clk -min $io_min {*}$port_reference $data_inputs
+set_output_delay -clock clk -max $io_max {*}$port_reference [all_outputs]
+set_output_delay -clock clk -min $io_min {*}$port_reference [all_outputs]
 
 # Ports that a neighbouring unit drives or reads through logic take the
 # delay of that neighbour's path instead. The exchange direction's scheduler
@@ -22,8 +37,17 @@ if {[info exists ::env(ALB_UNIT)] && [info exists ::env(ALB_ROOT)]} {
   if {![file exists $handed]} {
     set handed [file join $ports_dir [regsub {_x$} $::env(ALB_UNIT) {}].sdc]
   }
-  if {[file exists $handed]} {
+  if {[file exists $handed] && ![llength $port_reference]} {
     source $handed
+  } elseif {[file exists $handed]} {
+    # Same delays, counted from the reference register
+    set file [open $handed]
+    foreach line [split [read $file] \n] {
+      if {[regexp {^set_(input|output)_delay } $line]} {
+        eval $line $port_reference
+      }
+    }
+    close $file
   }
 }
 
@@ -33,5 +57,5 @@ if {[info exists ::env(ALB_UNIT)] && [info exists ::env(ALB_ROOT)]} {
 # (whose estimate builds the unit's own tree) and in layout.
 set reset_ports [get_ports -quiet i_rst_n]
 if {[llength $reset_ports]} {
-  set_input_delay -clock clk -max 600 $reset_ports
+  set_input_delay -clock clk -max 600 {*}$port_reference $reset_ports
 }
