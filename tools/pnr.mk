@@ -25,7 +25,7 @@ pnr:
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@PNR_MAX_CELLS=$(or $(PNR_CELLS_$*),$(PNR_MAX_CELLS),40000) SYNTH_KEEP_REGISTERS=$(PNR_KEEP_REGISTERS_$*) \
-	  PNR_X_DONT_CARE=$(PNR_X_DONT_CARE_$*) \
+	  PNR_X_DONT_CARE=$(PNR_X_DONT_CARE_$*) PNR_CLOCK_SKEW=$(PNR_CLOCK_SKEW_$*) \
 	  tools/pnr_unit.sh $* $(PNR_TOP_$*) $(PNR_LIST_$*) $(PNR_BUILD)/$* $(PNR_PARAMS_$*)
 
 # Port timing of every unit from its synthesis alone (make pnr-ports), and

@@ -38,10 +38,15 @@ if [ "$count" -gt "${PNR_MAX_CELLS:-40000}" ]; then
 fi
 macros=$(grep -oE '^ *fake[a-z0-9_]+ ' "$netlist" | tr -d ' ' | sort -u | tr '\n' ' ')
 
-# Layout
+# Layout. A unit may bound the skew of its clock tree (ps), which laypnr's
+# tree builder otherwise spends on timing.
 rm -rf "$out/flow"
+cts_args=()
+if [ -n "${PNR_CLOCK_SKEW:-}" ]; then
+  cts_args=(CTS_ARGS="-sink_clustering_enable -repair_clock_nets -max_skew $PNR_CLOCK_SKEW")
+fi
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" WORK_HOME="$out/flow" \
-  OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" \
+  OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" "${cts_args[@]}" \
   ALB_ROOT="$root" ALB_UNIT="$unit" ALB_TOP="$top" ALB_NETLIST="$netlist" ALB_MACROS="$macros" \
   finish > "$out/flow.log" 2>&1 || fail "layout failed" "$out/flow.log"
 results=$out/flow/results/asap7/$unit/base
