@@ -52,12 +52,6 @@ export CORE_UTILIZATION ?= 50
 export PLACE_DENSITY    ?= 0.62
 endif
 
-# The order index's probe outputs leave through most of a cycle of logic, and
-# an unbounded tree gave their launching registers the late end of 293 ps of
-# skew (up to 584 ps of latency), so its skew is bounded
-ifeq ($(ALB_UNIT),order_index)
-export CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -max_skew 100
-endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55
 export CORE_MARGIN       = 2

@@ -2,15 +2,16 @@
 set period 2560
 create_clock -name clk -period $period [get_ports i_clk]
 
-# The R6 stage's die is sized by its pins, so its clock tree is long (about
-# 540 ps at the slow corner). The registers beyond its ports hang off the
-# block tree that is balanced with its own, so every delay at its ports is
-# counted from the clock at one of its registers instead of the edge at the
-# port. Counted from the port, its inputs needed hold buffer chains that sat
-# on the paths that setup needs. The reference takes the maximum and minimum
-# alike, because a port delay that names only one bound is read as both.
+# The R6 and L0 to L2 stages have dies sized by their pins, so their clock
+# trees are long (up to 540 ps at the slow corner). The registers beyond their
+# ports hang off the block tree that is balanced with their own, so every
+# delay at their ports is counted from the clock at one of their registers
+# instead of the edge at the port. Counted from the port, their inputs needed
+# hold buffer chains that sat on the paths that setup needs. The reference
+# takes the maximum and minimum alike, because a port delay that names only
+# one bound is read as both.
 set port_reference {}
-if {[info exists ::env(ALB_UNIT)] && $::env(ALB_UNIT) eq "risk_r6"} {
+if {[info exists ::env(ALB_UNIT)] && $::env(ALB_UNIT) in {risk_r6 risk_l0_l2}} {
   set register_clocks [all_registers -clock_pins]
   if {[llength $register_clocks]} {
     set port_reference [list -reference_pin [lindex $register_clocks 0]]

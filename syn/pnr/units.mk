@@ -135,6 +135,10 @@ PNR_TOP_risk_l0_l2       := alb_risk_l0_l2
 PNR_LIST_risk_l0_l2      := syn/pnr/pipe.f
 PNR_PARAMS_risk_l0_l2    := SESSIONS=8 INSTRUMENTS=256
 PNR_CELLS_risk_l0_l2     := 80000
+# Its port delays are counted from the clock at one of its registers, which
+# stands for the others only while the skew between them is small. Unbounded,
+# its tree had 265 ps of skew.
+PNR_CLOCK_SKEW_risk_l0_l2 := 100
 
 PNR_TOP_risk_r6          := alb_risk_r6
 PNR_LIST_risk_r6         := syn/pnr/pipe.f
@@ -189,6 +193,10 @@ PNR_TOP_order_index      := alb_order_index
 PNR_LIST_order_index     := syn/pnr/lookup.f
 PNR_PARAMS_order_index   := ORDERS=256 WINDOW=32
 PNR_CELLS_order_index    := 170000
+# Its probe outputs leave through most of a cycle of logic, and an unbounded
+# tree gave their launching registers the late end of 293 ps of skew (up to
+# 584 ps of latency), so its skew is bounded (ps)
+PNR_CLOCK_SKEW_order_index := 100
 
 PNR_TOP_key_table        := alb_key_table
 PNR_LIST_key_table       := syn/pnr/lookup.f
