@@ -147,54 +147,95 @@ The delays are written by unit to `syn/pnr/ports/`, and the constraints
 source the file of the unit being laid out. Every other port keeps 200 ps.
 
 The figures are those of the netlist as written, before layout buffers
-nets of high fan-out, so they run late. The ports timed by the neighbour
-are these (arrival of the latest output bit, and the longest path through
-both units, in ps):
+nets of high fan-out, so they run late. Each unit is synthesized against
+200 ps at its ports, and synthesis trades time it does not need for area,
+so a path behind a port can come out far longer than the block's own
+synthesis makes it. The ports timed by the neighbour are these (arrival of
+the latest output bit, and the longest path through both units, in ps):
 
 | Driving unit | Outputs | Reading unit | Arrival | Both paths |
 |---|---|---|---|---|
-| field decoder | `o_num`, `o_num_valid` | decimal | 787 | 3,231 |
-| field decoder | `o_op` | issue stage | 1,622 | 1,810 |
+| field decoder | `o_num`, `o_num_valid` | decimal | 787 | 3,043 |
+| field decoder | `o_op` | issue stage | 1,621 | 1,853 |
 | field decoder | `o_hold`, `o_hold_valid`, `o_ref` | RefSeqNum map | 967 | 1,441 |
-| field decoder | `o_hold_valid` | hold writer | 369 | 940 |
-| RefSeqNum map | `o_ref` | issue stage | 1,088 | 1,234 |
-| editor | `o_sent_client`, `o_sent_number`, `o_sent_seq_text`, `o_sent_session` | RefSeqNum map | 667 | 1,008 |
-| hold writer | `o_desc`, `o_desc_valid` | egress | 567 | 2,002 |
-| egress | `o_new_desc`, `o_new_deadline`, `o_new_valid`, `o_new_has_follower`, `o_new_line`, `o_wanted` | scheduler | 1,475 | 3,296 |
-| egress | `o_desc_pop` | hold writer | 918 | 1,698 |
-| scheduler | `o_busy`, `o_new_ready` | egress | 1,820 | 1,966 |
-| host admin | `o_ready` | egress | 632 | 1,135 |
-| host admin | `o_not_empty` | host registers | 246 | 539 |
-| host transmit | `o_x` | scheduler | 579 | 2,344 |
+| field decoder | `o_hold_valid` | hold writer | 360 | 929 |
+| RefSeqNum map | `o_ref` | issue stage | 1,063 | 1,268 |
+| editor | `o_sent_client`, `o_sent_number`, `o_sent_seq_text`, `o_sent_session`, `o_sent_valid` | RefSeqNum map | 945 | 1,123 |
+| editor | `m_tvalid` | copy port | 241 | 368 |
+| copy port | `s_tready` | editor | 219 | 751 |
+| hold writer | `o_desc`, `o_desc_valid` | egress | 761 | 2,052 |
+| hold writer | `o_alloc_count` | page pool | 738 | 1,810 |
+| page pool | `o_alloc_page` | hold writer | 946 | 1,192 |
+| page pool | `o_read_next` | egress, scheduler | 990 | 1,150 |
+| egress | `o_new_desc`, `o_new_deadline`, `o_new_valid`, `o_new_has_follower`, `o_new_line`, `o_wanted` | scheduler | 1,586 | 3,713 |
+| egress | `o_desc_pop` | hold writer | 935 | 1,696 |
+| scheduler | `o_busy`, `o_new_ready` | egress | 1,985 | 2,115 |
+| scheduler | `o_link_page` | page pool | 543 | 1,533 |
+| host admin | `o_ready` | egress | 636 | 1,216 |
+| host admin | `o_not_empty` | host registers | 247 | 500 |
+| host counters | `o_read_value` | host registers | 950 | 1,177 |
+| reject queue | `o_report` | reject report emitter | 338 | 400 |
+| reject report emitter | `o_report_take` | reject queue | 410 | 498 |
+| host transmit | `o_x` | scheduler | 581 | 2,862 |
 | issue stage | `o_cmd` | key table | 271 | 471 |
-| issue stage | `o_mover_go` | order index | 1,449 | 1,771 |
-| order index | `o_mover_want` | issue stage | 793 | 1,954 |
-| exposure | `o_gross`, `o_gross_limit`, `o_gross_ok`, `o_net`, `o_open`, `o_open_buy`, `o_open_limit`, `o_open_ok`, `o_open_sell`, `o_position_ok` | decision | 1,612 | 2,354 |
-| free list | `o_avail_next` | decision | 259 | 1,039 |
-| order forwarding | `o_l2_index`, `o_l2_present` | decision | 1,461 | 2,091 |
-| session state | `o_depth`, `o_expected`, `o_expected_client`, `o_expected_exchange`, `o_rate`, `o_stopped`, `o_tokens` | decision | 807 | 2,089 |
-| decision | `o_seq_value`, `o_seq_write`, `o_session_write`, `o_stop`, `o_take_token` | session state | 1,355 | 2,272 |
+| issue stage | `o_mover_go` | order index | 1,446 | 1,720 |
+| order index | `o_mover_want` | issue stage | 701 | 2,239 |
+| order index | `o_place` | order forwarding | 1,434 | 1,459 |
+| order index | `o_place_found` | L0 to L2 stages | 1,241 | 2,315 |
+| free list | `o_avail_next` | L0 to L2 stages | 1,194 | 2,269 |
+| order forwarding | `o_l2_index`, `o_l2_present` | L0 to L2 stages | 1,539 | 2,567 |
+| order forwarding | `o_r6_entry`, `o_r6_index`, `o_r6_present` | R6 stage | 1,914 | 4,161 |
 
-Two of these pass the period as written, and there the period is shared:
-the egress outputs into the scheduler (`o_new_desc`, `o_new_deadline`,
-`o_new_valid`) and the decoder's `o_num` into the decimal converter. The
-egress, scheduler, field decoder and decimal converter were laid out with
-the shared period and meet it. Pairs are timed one at a time, so a path
-that crosses a unit through logic alone is shared twice: the exposure
-unit's `o_gross_ok` through the decision's `o_take_token` into the session
-state leaves the decision too little (known issue 14), and a register at
-either port would settle it.
+Five of these pass the period as written, and there the period is shared:
+the decoder's `o_num` into the decimal converter, the egress outputs into
+the scheduler, the host transmit unit's `o_x` into the scheduler, and the
+order forwarding's outputs into the L0 to L2 stages and into the R6 stage.
+The last is the longest by far, and it leaves the R6 stage as little as
+640 ps of the cycle behind some bits of `i_entry`.
+
 An output that leaves a register keeps 200 ps even where the path behind it
-in the neighbour is long (the framer's beats into the decoder, 2,598 ps as
-written, and the decimal records into the risk numbers, 2,451 ps), because
+in the neighbour is long (the framer's beats into the decoder, 2,396 ps as
+written, and the decimal records into the risk numbers, 2,442 ps), because
 that path is the neighbour's own.
 
 Ports that meet the logic of the top, the hold buffers, lookup, the risk
 engine or the host unit outside every unit keep 200 ps, because that logic
-is in no layout. So do the ports of the units that sit inside another unit
-(the reciprocal dividers in the issue stage, the token refill in the session
-state, the arithmetic units in the risk arithmetic and the order mover in
-the order index), whose neighbour is their parent's own logic.
+is in no layout. The script does not look inside a unit that is laid out,
+so the units that sit inside one get no delays of their own and keep 200 ps
+at every port. Their paths through those ports are timed whole by the
+layout of the unit that holds them, and that layout signs them off. These
+are the exposure unit, the session state and the decision in the L0 to L2
+stages, the token refill in the session state, the reciprocal dividers in
+the issue stage, the arithmetic units in the risk arithmetic, the order
+mover in the order index and the order update in the R6 stage. Laid out
+alone, each of them checks the paths that stay inside it. `make pnr-ports`
+ends its report with this list, and fails if a unit is neither reached from
+the top nor held by another laid-out unit. For example, the exposure unit's
+`o_gross_ok` passes through the decision's `o_take_token` into the session
+state. Shared pair by pair, the decision's delays on that path came to 70
+ps more than the period before its own logic. In the L0 to L2 layout the
+worst path from the exposure unit's registers to the session state's has
+473.4 ps to spare at the slow corner.
+
+The R6 stage counts every delay at its ports from the clock at one of its
+own registers rather than from the edge at the port, and the L0 to L2
+stages do the same. Both have dies sized by their pins, so their clock
+trees are long (the R6 stage's about 540 ps at the slow corner). Counted
+from the port, a 20 ps minimum input delay needed chains of hold buffers
+against the long tree, and the chains sat on the setup paths behind the
+same inputs. The registers beyond their ports hang off the block's tree,
+which is balanced with the units' own, so the port delays start where
+those registers are clocked. The reference leaves a path from port to port
+as it was, takes the tree's latency from a path that runs from an input
+into a register, and gives it to a path from a register to an output. The
+timer reads a port delay that names only one bound as both, so the
+reference is taken for the maximum as well as the minimum.
+
+One register stands for all of them only while the skew between them is
+small. The R6 stage's tree has 5 ps of skew, and the L0 to L2 stages bound
+theirs to 100 ps (`PNR_CLOCK_SKEW_risk_l0_l2` in `syn/pnr/units.mk`),
+where it had 265 ps unbounded. Every other unit still counts from the
+port, which is the stricter of the two for hold.
 
 The reset is a synchronous input and is timed like one. It must arrive at
 the block's `i_rst_n` no later than 200 ps after the rising edge of `i_clk`
@@ -207,8 +248,10 @@ at the default build the reset reaches the risk engine's output register
 with 294 ps to spare and `m_copy_tvalid`, which it holds low, with 445 ps,
 and at the smallest build it reaches the exchange-out scheduler with 425 ps. In the unit
 layouts (`make pnr-UNIT`) every unit meets its reset timing from 600 ps at
-both corners, the R6 stage with the least to spare (106 ps at the slow
-corner) and every other unit with more than 300 ps.
+both corners. The R6 and L0 to L2 stages count it from the clock at their
+reference register, like their other ports, and have 459.8 ps and 836.3 ps
+to spare at the slow corner. The other units had more than 300 ps in their
+layouts before the port delays were measured again.
 
 ## Measured results
 
@@ -424,36 +467,24 @@ that it does not fail CI while any other failure does.
     op that passes a client op whenever that op needs a credit and client
     out owed a reject report since the exchange op completed. The pipeline
     unit test checks every issue against the design's own credit count.
-14. The port delays of `syn/pnr/ports` were not measured again on this tree
-    (`make pnr-ports` was not run), and they predate the L0 to L2 stages of
-    the risk engine, which now hold the exposure unit, the session state and
-    the decision. Laid out alone with those delays, the decision misses
-    setup by 144.4 ps at the slow corner and 107.4 ps at the fast one, on
-    the path from `i_open_ok` and `i_gross_ok` to `o_take_token`. Its delays
-    there, 1,620 ps in and 1,010 ps out, already pass the period by 70 ps
-    before its own 74 ps of logic, because the period is shared pair by pair
-    along a path that crosses three units. The exposure unit misses by 3.3
-    ps on `o_position_ok`, whose 730 ps of output delay is the decision's
-    path behind it, and ends with 4 end-of-line violations on M5 (at 35%
-    utilization it ended with 45). Its own path from `i_d_open_sell`, which
-    missed by 16.3 ps before, has 89.1 ps to spare with setup repaired
-    against an 80 ps margin. The L0 to L2 stages, laid out whole, time these
-    paths with no port delay between the units: the worst path from the
-    exposure unit through the decision into the session state has 560.8 ps
-    to spare at the slow corner. The L0 to L2 stages meet every target with
-    setup repaired against the exposure unit's 80 ps margin, and missed by
-    4.3 ps with the common margin. A port-delay script that gave no delay to
-    ports between two units inside a third that is laid out would leave the
-    decision and the exposure unit 200 ps there, and the L0 to L2 layout
-    shows that the path they share meets with room to spare. The key table,
-    which ended with 25 router violations before, now routes with none. The
-    R6 stage, whose die is sized by its 18,880 pins (472 um square), misses
-    setup by 31.9 ps at the slow corner (29.1 ps with hold repaired against
-    the common margin, on the RTL before its last change). Its inputs get 20
-    ps as their minimum delay, so against its long clock tree they need
-    chains of hold buffers, and those sit on the setup paths behind the same
-    inputs. A minimum input delay that counts the clock tree of the sending
-    register would take most of those buffers away.
+14. The R6 stage misses setup by 302.2 ps at the slow corner (201.4 ps to
+    spare at the fast one), laid out with the port delays of this tree. Its
+    worst path runs from `i_entry[388]` through 44 cells into
+    `b_slot_r[634]` and takes 1,593 ps, where the order forwarding's 1,250
+    ps of input delay leaves it about 1,310 ps. That input is part of the
+    longest path between two units (4,161 ps through both as written). A
+    second path, from `i_stage[3063]` through a carry chain (27 full adders
+    among 54 cells) to `o_r7[383]`, misses by 284.8 ps with the common 200
+    ps at both ports, so the stage would miss without the shared period too.
+    Its die is sized by its 18,880 pins (472 um square, 1.7% of it used by
+    cells), and its logic is spread across it. Hold is met at both corners
+    (15.8 ps slow, 17.8 ps fast) with 42 hold buffers, because the stage
+    counts its port delays from the clock at one of its registers. Counted
+    from the port, hold repair after the clock tree stopped at its buffer
+    limit (34,425 buffers) and the layout did not finish. With the minimum
+    alone counted from the register, the timer read each delay that names
+    one bound as both, so the inputs still needed 17,568 hold buffers and
+    setup missed by 408.7 ps.
 15. `target_start` (every session's first order of 100 to 400 bytes, then
     equal 100-byte orders, at the target load) leaves one order 24 cycles
     past the ideal schedule plus 24 at 64 sessions (seed 1) and none at 8
