@@ -467,8 +467,9 @@ that it does not fail CI while any other failure does.
     op that passes a client op whenever that op needs a credit and client
     out owed a reject report since the exchange op completed. The pipeline
     unit test checks every issue against the design's own credit count.
-14. The R6 stage misses setup by 302.2 ps at the slow corner (201.4 ps to
-    spare at the fast one), laid out with the port delays of this tree. Its
+14. Three unit layouts miss setup at the slow corner with the port delays
+    of this tree: the R6 stage and the egress of each direction. The R6
+    stage misses by 302.2 ps (201.4 ps to spare at the fast corner). Its
     worst path runs from `i_entry[388]` through 44 cells into
     `b_slot_r[634]` and takes 1,593 ps, where the order forwarding's 1,250
     ps of input delay leaves it about 1,310 ps. That input is part of the
@@ -484,7 +485,17 @@ that it does not fail CI while any other failure does.
     limit (34,425 buffers) and the layout did not finish. With the minimum
     alone counted from the register, the timer read each delay that names
     one bound as both, so the inputs still needed 17,568 hold buffers and
-    setup missed by 408.7 ps.
+    setup missed by 408.7 ps. The client direction's egress misses by 0.4
+    ps and the exchange direction's by 16.9 ps (221.6 and 216.1 ps to spare
+    at the fast corner), both on the path from the scheduler's `o_busy`
+    (`i_busy[0]`, 480 ps of input delay) through 13 and 12 cells to
+    `o_new_desc[394]`, whose 1,640 ps of output delay is the egress's share
+    of its path into the scheduler. Pairs are timed one at a time, so a path
+    that crosses a unit through logic alone carries the delays of both
+    neighbours, and here they leave the egress 440 ps. The scheduler and the
+    egress sit in the hold buffer, which is in no layout, so no layout times
+    this path whole. The scheduler, laid out with the same delays, meets
+    setup with 44.4 ps to spare.
 15. `target_start` (every session's first order of 100 to 400 bytes, then
     equal 100-byte orders, at the target load) leaves one order 24 cycles
     past the ideal schedule plus 24 at 64 sessions (seed 1) and none at 8
