@@ -108,6 +108,11 @@ PNR_LIST_host_copy    := syn/host/host.f
 
 # The risk engine is past 40,000 cells; its arithmetic is above, and the
 # exposure stages and the free list of order indices go alone.
+#
+# The exposure unit, the session state and the decision sit inside the L0 to
+# L2 stages, and that layout signs off their ports. Laid out alone they keep
+# the common 200 ps at every port, so their own layouts check the paths that
+# stay inside each of them.
 PNR_TOP_exposure      := alb_exposure
 PNR_LIST_exposure     := syn/pnr/pipe.f
 PNR_PARAMS_exposure   := INSTRUMENTS=256
@@ -124,11 +129,16 @@ PNR_PARAMS_session_state := SESSIONS=8 RELEASE_DELAY=14
 
 # The exposure unit, the session state and the decision together, so that a
 # path that crosses the decision from the exposure unit into the session state
-# is timed whole rather than shared out by port delays
+# is timed whole rather than shared out by port delays. Its own ports take the
+# delays of the order forwarding, order index and free list.
 PNR_TOP_risk_l0_l2       := alb_risk_l0_l2
 PNR_LIST_risk_l0_l2      := syn/pnr/pipe.f
 PNR_PARAMS_risk_l0_l2    := SESSIONS=8 INSTRUMENTS=256
 PNR_CELLS_risk_l0_l2     := 80000
+# Its port delays are counted from the clock at one of its registers, which
+# stands for the others only while the skew between them is small. Unbounded,
+# its tree had 265 ps of skew.
+PNR_CLOCK_SKEW_risk_l0_l2 := 100
 
 PNR_TOP_risk_r6          := alb_risk_r6
 PNR_LIST_risk_r6         := syn/pnr/pipe.f
@@ -183,6 +193,10 @@ PNR_TOP_order_index      := alb_order_index
 PNR_LIST_order_index     := syn/pnr/lookup.f
 PNR_PARAMS_order_index   := ORDERS=256 WINDOW=32
 PNR_CELLS_order_index    := 170000
+# Its probe outputs leave through most of a cycle of logic, and an unbounded
+# tree gave their launching registers the late end of 293 ps of skew (up to
+# 584 ps of latency), so its skew is bounded (ps)
+PNR_CLOCK_SKEW_order_index := 100
 
 PNR_TOP_key_table        := alb_key_table
 PNR_LIST_key_table       := syn/pnr/lookup.f
