@@ -309,25 +309,25 @@ the slow and fast corners; every net is routed in each):
 | Unit | Cells | Setup slow | Setup fast | Hold slow | Hold fast | Router violations | Equivalence |
 |---|---|---|---|---|---|---|---|
 | `framer` | 838 | 1579.4 | 1715.8 | 36.7 | 20.9 | 0 | proven |
-| `field_decoder` | 23,779 | 20.3 | 342.9 | 57.4 | 34.2 | 0 | proven |
-| `decimal` | 31,669 | 246.4 | 1136.2 | 51.6 | 21.7 | 0 | proven |
-| `refseq_map` | 3,907 | 968.5 | 1288.2 | 62.1 | 18.5 | 0 | proven |
-| `hold_writer` | 23,172 | 542.9 | 694.3 | 74.6 | 33.7 | 0 | proven |
-| `hold_pages` | 25,826 | 874 | 1564.8 | 101.6 | 47.5 | 0 | proven |
+| `field_decoder` | 23,805 | 40.4 | 381.6 | 73.9 | 33.4 | 0 | proven |
+| `decimal` | 31,964 | 250.4 | 1132 | 63 | 27.1 | 0 | proven |
+| `refseq_map` | 3,916 | 912.7 | 1256.4 | 67 | 22.7 | 0 | proven |
+| `hold_writer` | 23,174 | 488.1 | 636.4 | 74.1 | 33.6 | 0 | proven |
+| `hold_pages` | 26,393 | 940.9 | 1410 | 102 | 47.4 | 0 | proven |
 | `hold_sched` | 15,540 | 36 | 536.8 | 61.3 | 24.2 | 0 | proven |
 | `hold_sched_x` | 8,340 | 119.4 | 593.4 | 58.3 | 23.2 | 0 | proven |
-| `hold_egress` | 42,070 | 111.1 | 407 | 84.1 | 38.2 | 0 | proven |
-| `hold_egress_x` | 42,087 | 83.7 | 402.6 | 84.5 | 39 | 0 | proven |
+| `hold_egress` | 42,159 | -0.4 | 221.6 | 76.1 | 33.4 | 0 | proven |
+| `hold_egress_x` | 42,034 | -16.9 | 216.1 | 75.7 | 34.9 | 0 | proven |
 | `editor` | 21,657 | 600.8 | 1537.3 | 80.8 | 36.4 | 0 | proven |
-| `host_regs` | 8,959 | 1346.2 | 1559.6 | 67 | 26.7 | 0 | proven |
-| `host_reject` | 15,234 | 875.1 | 1511.7 | 45.7 | 31.4 | 0 | proven |
-| `host_tx` | 5,946 | 333.7 | 558.2 | 74.5 | 33.7 | 0 | proven |
-| `host_admin` | 1,689 | 1054 | 1290.3 | 78.4 | 21.6 | 0 | proven |
+| `host_regs` | 8,942 | 1457.6 | 1552.7 | 59.9 | 24.9 | 0 | proven |
+| `host_reject` | 15,234 | 629.5 | 1554.2 | 53.5 | 27.1 | 0 | proven |
+| `host_tx` | 5,949 | 27 | 247.1 | 74.2 | 33.7 | 0 | proven |
+| `host_admin` | 1,689 | 1000.6 | 1233.3 | 78.6 | 25.4 | 0 | proven |
 | `host_merger` | 1,718 | 1507.6 | 1651.9 | 52 | 22.8 | 0 | proven |
-| `host_report` | 13,353 | 1128.5 | 1602.3 | 69.1 | 26 | 0 | proven |
-| `host_counters` | 13,683 | 497.8 | 1512.8 | 86.2 | 39.5 | 0 | proven |
+| `host_report` | 13,353 | 1148.5 | 1643.5 | 66.1 | 25.4 | 0 | proven |
+| `host_counters` | 13,679 | 501.7 | 1516.3 | 84.2 | 37.3 | 0 | proven |
 | `host_hash` | 3,331 | 1508.5 | 1775 | 50.8 | 25.9 | 0 | proven |
-| `host_copy` | 179 | 1869.8 | 1916.4 | 28.4 | 24 | 0 | proven |
+| `host_copy` | 179 | 1650 | 1739.1 | 34.1 | 25.9 | 0 | proven |
 | `issue` | 69,115 | 451 | 734.6 | 77.2 | 33.9 | 0 | proven |
 | `order_index` | 161,541 | 80.4 | 820 | 80.9 | 36.7 | 0 | proven |
 | `key_table` | 1,159 | 1245 | 1684.7 | 80.3 | 28.5 | 0 | proven |
@@ -339,13 +339,13 @@ the slow and fast corners; every net is routed in each):
 | `mod_check` | 13,805 | 186 | 1403.7 | 47.8 | 18 | 0 | proven |
 | `risk_arith` | 64,687 | 192.5 | 1336.2 | 50.1 | 20.4 | 0 | proven |
 | `risk_numbers` | 50,761 | 152.3 | 1353.1 | 81.9 | 34.8 | 0 | proven |
-| `exposure` | 35,144 | -3.3 | 878.5 | 30.6 | 24.1 | 4 | proven |
-| `free_list` | 630 | 603 | 1115.9 | 101.9 | 45.4 | 0 | proven |
-| `session_state` | 10,208 | 272.2 | 609.6 | 61 | 25.7 | 0 | proven |
+| `exposure` | 35,193 | 77.5 | 1234.7 | 30.1 | 22.1 | 0 | proven |
+| `free_list` | 628 | 428.1 | 871.7 | 87.9 | 40.5 | 0 | proven |
+| `session_state` | 10,170 | 364 | 1418.2 | 58.5 | 22.5 | 0 | proven |
 | `risk_decide` | 1,241 | -143.8 | -107.3 | 40 | 40 | 0 | proven |
 | `risk_l0_l2` | 52,155 | 52.0 | 1188.7 | 26.6 | 15.6 | 0 | proven |
-| `risk_r6` | 20,142 | -31.9 | 1088.9 | 40 | 40 | 0 | proven |
-| `order_forward` | 22,438 | 512.7 | 1114.9 | 72.9 | 31.8 | 0 | proven |
+| `risk_r6` | 20,687 | -302.2 | 201.4 | 15.8 | 17.8 | 0 | proven |
+| `order_forward` | 23,402 | 39.6 | 221.3 | 75.7 | 34.2 | 0 | proven |
 | `order_update` | 4,338 | 381 | 1281.7 | 40 | 40 | 0 | proven |
 
 ## Known issues
