@@ -243,10 +243,13 @@ the block's `i_rst_n` no later than 200 ps after the rising edge of `i_clk`
 next to the block. Every unit times its reset from 600 ps after the edge, in
 synthesis and in layout (`syn/pnr/constraint.sdc`), which leaves 400 ps for
 the reset tree that carries it from the block's pin to the units. That tree
-is in no layout, and `make synth` times it with its estimate of the buffers:
-at the default build the reset reaches the risk engine's output register
-with 294 ps to spare and `m_copy_tvalid`, which it holds low, with 445 ps,
-and at the smallest build it reaches the exchange-out scheduler with 425 ps. In the unit
+is in no layout, and `make synth` times it with its estimate of the buffers.
+At the smallest build its worst path, into `s_axil_rvalid`, has 428 ps to
+spare. At the default build it misses by 72.7 ps into the host registers'
+read data register, because synthesis placed that register's reset gate
+ahead of the read address decode, behind about 900 ps of reset buffers
+(known issue 8), and every output that the reset holds low has at least
+240 ps to spare. In the unit
 layouts (`make pnr-UNIT`) every unit meets its reset timing from 600 ps at
 both corners. The R6 and L0 to L2 stages count it from the clock at their
 reference register, like their other ports, and have 459.8 ps and 836.3 ps
@@ -432,10 +435,13 @@ that it does not fail CI while any other failure does.
    products of the notional multipliers. With the buffering that layout
    adds, the estimate misses the default build by 198 ps, on four 133-bit
    sums that the exposure unit forms at L0, and meets the smallest with 1 ps
-   to spare. On the tree before this round's changes, none of which touched
-   the exposure unit, the same estimate met both builds (44 and 34 ps), and a
-   one-line change of the host registers' read handshake on this tree moved
-   the smallest build to a miss of 224 ps. The estimate therefore moves by
+   to spare. The reset, timed from the block's pin, misses the default
+   build by 72.7 ps into the host registers' read data register. On the
+   tree before this round's changes, none of which touched
+   the exposure unit, the same estimate met both builds (44 and 34 ps). A
+   trial on this tree that took the reset out of the host registers'
+   handshakes, not kept, cut that reset miss to 37 ps but moved the
+   smallest build to a miss of 224 ps. The estimate therefore moves by
    hundreds of picoseconds with small changes elsewhere. The L0 to L2
    stages, which hold the exposure unit, meet setup laid out whole
    (`make pnr-risk_l0_l2`). An earlier change made the position sum at L0
