@@ -542,6 +542,6 @@ that it does not fail CI while any other failure does.
     order behind a long host message of its session cannot meet the bound
     in any design.
 18. Bursts of short messages on both inputs, faster than the target load,
-    reach a decision latency of 26 cycles on client in and 29 on exchange in
-    (`dup_report_burst`). The specification's 24 holds under the target
+    reach a decision latency of 26 cycles on client in and 30 on exchange in
+    (`dup_report_burst`, 27 and 30 in the coverage build). The specification's 24 holds under the target
     load, and no test checks the latency above it.
