@@ -321,7 +321,7 @@ the slow and fast corners; every net is routed in each):
 | `hold_sched_x` | 8,340 | 119.4 | 593.4 | 58.3 | 23.2 | 0 | proven |
 | `hold_egress` | 42,159 | -0.4 | 221.6 | 76.1 | 33.4 | 0 | proven |
 | `hold_egress_x` | 42,034 | -16.9 | 216.1 | 75.7 | 34.9 | 0 | proven |
-| `editor` | 21,657 | 600.8 | 1537.3 | 80.8 | 36.4 | 0 | proven |
+| `editor` | 21,657 | 599.7 | 1500.6 | 76.4 | 33 | 0 | proven |
 | `host_regs` | 8,942 | 1457.6 | 1552.7 | 59.9 | 24.9 | 0 | proven |
 | `host_reject` | 15,234 | 629.5 | 1554.2 | 53.5 | 27.1 | 0 | proven |
 | `host_tx` | 5,949 | 27 | 247.1 | 74.2 | 33.7 | 0 | proven |
@@ -331,7 +331,7 @@ the slow and fast corners; every net is routed in each):
 | `host_counters` | 13,679 | 501.7 | 1516.3 | 84.2 | 37.3 | 0 | proven |
 | `host_hash` | 3,331 | 1508.5 | 1775 | 50.8 | 25.9 | 0 | proven |
 | `host_copy` | 179 | 1650 | 1739.1 | 34.1 | 25.9 | 0 | proven |
-| `issue` | 69,115 | 451 | 734.6 | 77.2 | 33.9 | 0 | proven |
+| `issue` | 69,080 | 374.3 | 709.1 | 71.1 | 31.3 | 0 | proven |
 | `order_index` | 161,541 | 80.4 | 820 | 80.9 | 36.7 | 0 | proven |
 | `key_table` | 1,159 | 1245 | 1684.7 | 80.3 | 28.5 | 0 | proven |
 | `order_mover` | 34,885 | 391.3 | 1370.1 | 95.6 | 43.7 | 0 | proven |
@@ -346,7 +346,7 @@ the slow and fast corners; every net is routed in each):
 | `free_list` | 628 | 428.1 | 871.7 | 87.9 | 40.5 | 0 | proven |
 | `session_state` | 10,170 | 364 | 1418.2 | 58.5 | 22.5 | 0 | proven |
 | `risk_decide` | 1,241 | -143.8 | -107.3 | 40 | 40 | 0 | proven |
-| `risk_l0_l2` | 52,155 | 52.0 | 1188.7 | 26.6 | 15.6 | 0 | proven |
+| `risk_l0_l2` | 52,358 | 61.5 | 473.9 | 14.9 | 19.9 | 0 | proven |
 | `risk_r6` | 20,687 | -302.2 | 201.4 | 15.8 | 17.8 | 0 | proven |
 | `order_forward` | 23,402 | 39.6 | 221.3 | 75.7 | 34.2 | 0 | proven |
 | `order_update` | 4,338 | 381 | 1281.7 | 40 | 40 | 0 | proven |
