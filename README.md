@@ -213,9 +213,10 @@ ends its report with this list, and fails if a unit is neither reached from
 the top nor held by another laid-out unit. For example, the exposure unit's
 `o_gross_ok` passes through the decision's `o_take_token` into the session
 state. Shared pair by pair, the decision's delays on that path came to 70
-ps more than the period before its own logic. In the L0 to L2 layout the
-worst path from the exposure unit's registers to the session state's has
-473.4 ps to spare at the slow corner.
+ps more than the period before its own logic. In the L0 to L2 layout, on
+the RTL before the decision's last change, the worst path from the
+exposure unit's registers to the session state's had 473.4 ps to spare at
+the slow corner.
 
 The R6 stage counts every delay at its ports from the clock at one of its
 own registers rather than from the edge at the port, and the L0 to L2
@@ -252,8 +253,9 @@ ahead of the read address decode, behind about 900 ps of reset buffers
 240 ps to spare. In the unit
 layouts (`make pnr-UNIT`) every unit meets its reset timing from 600 ps at
 both corners. The R6 and L0 to L2 stages count it from the clock at their
-reference register, like their other ports, and have 459.8 ps and 836.3 ps
-to spare at the slow corner. The other units had more than 300 ps in their
+reference register, like their other ports, and had 459.8 ps and 836.3 ps
+to spare at the slow corner (the L0 to L2 stages on the RTL before the
+decision's last change). The other units had more than 300 ps in their
 layouts before the port delays were measured again.
 
 ## Measured results
