@@ -113,9 +113,9 @@ make exposure-long  # exposure at every drained point of 2 million messages
 ```
 
 `bash .ci/run` runs what CI runs: lint, test, elab, coverage with the proofs
-beside it, and mutants, and prints each step's time. On 8 cores, a clean
-run of this build took 1,216 s: lint 57 s, test 189 s, elab 1 s, coverage 877 s
-with the proofs beside it, mutants 92 s. Known issues live in `dv/known_issues.list`,
+beside it, and mutants, and prints each step's time. On 8 cores shared
+with layout runs, a clean run of this build took 1,276 s: lint 46 s, test
+162 s, elab 1 s, coverage 967 s with the proofs beside it, mutants 100 s. Known issues live in `dv/known_issues.list`,
 one line per expected failure line (`name | ERE | reason`). The commands of the simulator, synthesis, the router and the
 equivalence checker are defined in `tools/`, whose README says which tool runs
 each step. The top-level testbench is described in `dv/tb/README.rst`, with
