@@ -319,8 +319,8 @@ the slow and fast corners; every net is routed in each):
 | `refseq_map` | 3,916 | 912.7 | 1256.4 | 67 | 22.7 | 0 | proven |
 | `hold_writer` | 23,174 | 488.1 | 636.4 | 74.1 | 33.6 | 0 | proven |
 | `hold_pages` | 26,393 | 940.9 | 1410 | 102 | 47.4 | 0 | proven |
-| `hold_sched` | 15,540 | 36 | 536.8 | 61.3 | 24.2 | 0 | proven |
-| `hold_sched_x` | 8,340 | 119.4 | 593.4 | 58.3 | 23.2 | 0 | proven |
+| `hold_sched` | 15,650 | 85 | 655.9 | 65 | 29.2 | 0 | proven |
+| `hold_sched_x` | 8,350 | 289.3 | 790.4 | 60.1 | 26.7 | 0 | proven |
 | `hold_egress` | 42,159 | -0.4 | 221.6 | 76.1 | 33.4 | 0 | proven |
 | `hold_egress_x` | 42,034 | -16.9 | 216.1 | 75.7 | 34.9 | 0 | proven |
 | `editor` | 21,657 | 599.7 | 1500.6 | 76.4 | 33 | 0 | proven |
@@ -334,7 +334,7 @@ the slow and fast corners; every net is routed in each):
 | `host_hash` | 3,331 | 1508.5 | 1775 | 50.8 | 25.9 | 0 | proven |
 | `host_copy` | 179 | 1650 | 1739.1 | 34.1 | 25.9 | 0 | proven |
 | `issue` | 69,080 | 374.3 | 709.1 | 71.1 | 31.3 | 0 | proven |
-| `order_index` | 161,541 | 80.4 | 820 | 80.9 | 36.7 | 0 | proven |
+| `order_index` | 162,731 | 34.3 | 549 | 75.2 | 34 | 6 | proven |
 | `key_table` | 1,159 | 1245 | 1684.7 | 80.3 | 28.5 | 0 | proven |
 | `order_mover` | 34,885 | 391.3 | 1370.1 | 95.6 | 43.7 | 0 | proven |
 | `collar_check` | 3,412 | 217.6 | 1414.4 | 62.7 | 29.2 | 0 | proven |
@@ -347,7 +347,7 @@ the slow and fast corners; every net is routed in each):
 | `exposure` | 35,193 | 77.5 | 1234.7 | 30.1 | 22.1 | 0 | proven |
 | `free_list` | 628 | 428.1 | 871.7 | 87.9 | 40.5 | 0 | proven |
 | `session_state` | 10,170 | 364 | 1418.2 | 58.5 | 22.5 | 0 | proven |
-| `risk_decide` | 1,241 | -143.8 | -107.3 | 40 | 40 | 0 | proven |
+| `risk_decide` | 1,261 | 713.4 | 1460.3 | 40 | 40 | 0 | proven |
 | `risk_l0_l2` | 52,358 | 61.5 | 473.9 | 14.9 | 19.9 | 0 | proven |
 | `risk_r6` | 20,687 | -302.2 | 201.4 | 15.8 | 17.8 | 0 | proven |
 | `order_forward` | 23,402 | 39.6 | 221.3 | 75.7 | 34.2 | 0 | proven |
