@@ -281,7 +281,7 @@ requirements' figures.
 | cells, default build | | 1,084,995 cells (2,161 macros), 195,961 registers, 768,428 um2 | `make synth` |
 | cells and registers of one hold buffer, default build, synthesized alone | | client direction 183,259 cells and 35,788 registers, exchange direction 156,053 cells and 31,938 registers. With the reset timed from 600 ps, the netlist as written misses by 335 ps (client) and 332 ps (exchange), and with the layout buffering that synthesis estimates both meet 2,560 ps, with 39 ps and 2 ps to spare | `make synth-hold` |
 | cells, smallest build | | 939,583 cells (320 macros), 187,527 registers, 243,052 um2 | `make synth` |
-| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | Every unit of `syn/pnr/units.mk` was laid out on this tree with its final constraints, the reset timed from 600 ps (table below). 36 of the 39 units meet every target, and all 39 are proven equal. The decision misses setup by 143.8 ps slow and 107.3 ps fast, and the exposure unit by 3.3 ps slow with 4 router violations, both on port delays between units that the L0 to L2 stages hold, and those stages meet every target laid out whole. The R6 stage misses by 31.9 ps slow (known issue 14). The key table now routes clean, and the order index meets every target with its clock tree's skew bounded (known issue 7) | `make pnr-UNIT` |
+| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | Every unit of `syn/pnr/units.mk` has a layout with its final constraints and the reset timed from 600 ps (table below). The port delays were measured again on this tree (`make pnr-ports`), and every unit whose RTL or delays changed was laid out again on this tree; the other 12 units keep the layouts of the previous tree, whose RTL and delays they share. 35 of the 39 units meet every target and all 39 are proven equal. The R6 stage misses setup by 302.2 ps and the egress of each direction by 0.4 and 16.9 ps at the slow corner, on port delays shared along paths through two units (known issue 14), and the order index ends with 6 router violations (known issue 7). The units that another laid-out unit holds are signed off by its layout | `make pnr-UNIT` |
 | equivalence of each routed netlist with its RTL | proven | proven for every unit that was laid out, those that miss a target included; the issue stage with the x values of its RTL taken as don't care (known issue 7) | `make pnr-UNIT` |
 | gate-level test of the smallest build, from X | passes, control outputs known after reset | `gap_fill` passes on the netlist (165 checks); every control output known in the 5,981 cycles after reset, tkeep and tuser known on 108 exchange-out, 144 client-out, 144 copy and 124 admin beats, bresp and rresp on 65 write and 595 read responses | `make gates` |
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
@@ -515,7 +515,7 @@ that it does not fail CI while any other failure does.
     neighbours, and here they leave the egress 440 ps. The scheduler and the
     egress sit in the hold buffer, which is in no layout, so no layout times
     this path whole. The scheduler, laid out with the same delays, meets
-    setup with 44.4 ps to spare.
+    setup with 85 ps to spare.
 15. `target_start` (every session's first order of 100 to 400 bytes, then
     equal 100-byte orders, at the target load) leaves one order 24 cycles
     past the ideal schedule plus 24 at 64 sessions (seed 1) and none at 8
