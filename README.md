@@ -428,7 +428,12 @@ that it does not fail CI while any other failure does.
    logic. With an unbounded clock tree their launching registers sat at the
    late end of 293 ps of skew (584 ps of latency), and `o_probe_a` missed
    setup by 239.6 ps at the slow corner. With the tree's skew bounded to 100
-   ps (latency 326 to 397 ps) the order index meets every target. The issue
+   ps (latency 326 to 397 ps) the order index met every target with the
+   port delays of the previous tree. With the delays measured again on this
+   tree it meets setup with 34.3 ps to spare but ends with 6 router
+   violations, end-of-line spacing on M5 at two places. Placed at a density
+   of 0.60 instead of 0.62, it routed clean but missed setup by 51.3 ps at
+   the slow corner, so the setting stays at 0.62. The issue
    stage's equivalence check decides only where the x values of its RTL may
    take any value: its seven-entry record queue can be read past its end
    (never reached, because the count holds the read back).
