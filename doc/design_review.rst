@@ -446,7 +446,7 @@ index-at-commit scheme and the one-command mailbox.
        later kill-bit write.
      - low
      - The kill-bit write is not taken while the command is busy.
-     - none yet; in the README's known issues
+     - ``kill_busy``
    * - The budget omits the round-robin loss, so the worst case is three
        cycles of wait and not two.
      - low
@@ -820,20 +820,21 @@ Review of the mover and the table-full rule
        with full buckets waits on D2. D1 is rejected and D2 accepted, so D3
        is refused although entry 6 is free at its decision.
      - medium
-     - Not fixed. A waiting insert watches the first held place only. It
-       needs two places held at once with the stash within two entries of
-       full, which random keys do not reach.
-     - none; in the README's known issues
+     - An insert's place is chosen at L2 from a per-tag record of its free
+       slots and stash entries, which every older delete and commit
+       updates, so it sees every place held or freed ahead of it.
+     - ``table_full_race``; pipeline unit test, table-full races
    * - ORDERS-1 entries are open, D1 takes the last order entry and is
        rejected, and D2 behind it is refused. Or a report that ends an order
        issues one cycle before a D whose buckets and stash are full.
      - medium
      - The first case is already right: order entries are taken at W and
-       free entries are counted from decided ops at L2. The second is not
-       fixed: a slot that an op in flight will delete counts as taken. It
-       needs a full stash.
-     - ``dup_replay`` and ``table_full`` for order entries; the second case
-       is in the README's known issues
+       free entries are counted from decided ops at L2. For the second,
+       deletes go to the places resolved at L2 and the per-tag record of
+       free places counts them, so the slot that the end frees is the
+       insert's.
+     - ``dup_replay`` and ``table_full`` for order entries;
+       ``table_full_race`` for the second case
    * - A G or an ORDER_INSERT claims the last stash entry and is rejected,
        and the insert behind it is refused.
      - low
