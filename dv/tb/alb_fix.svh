@@ -117,15 +117,6 @@ class alb_rx_msg;
   endfunction
 endclass
 
-function automatic string field_value(string text, string tag);
-  int start = find_text(text, {string'(SOH), tag, "="});
-  int stop;
-  if (start < 0) return "";
-  start += tag.len() + 2;
-  stop = find_text(text, string'(SOH), start);
-  return text.substr(start, stop - 1);
-endfunction
-
 // Replaces the value of the first field with this tag after the header
 function automatic string replace_field(string text, string tag, string value);
   int start = find_text(text, {string'(SOH), tag, "="});

@@ -178,12 +178,7 @@ function automatic int checksum(string text, int upto);
   return sum % 256;
 endfunction
 
-function automatic int find_text(string text, string pattern, int from = 0);
-  for (int i = from; i + pattern.len() <= text.len(); i++) begin
-    if (text.substr(i, i + pattern.len() - 1) == pattern) return i;
-  end
-  return -1;
-endfunction
+`include "alb_text.svh"
 
 function automatic u128_t abs_value(s192_t value);
   return value < 0 ? u128_t'(-value) : u128_t'(value);

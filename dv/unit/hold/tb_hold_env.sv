@@ -133,22 +133,7 @@ module tb_hold_env
   // the text helpers that it needs
   localparam byte SOH = 8'h01;
 
-  function automatic int find_text(string text, string pattern, int from = 0);
-    for (int i = from; i + pattern.len() <= text.len(); i++) begin
-      if (text.substr(i, i + pattern.len() - 1) == pattern) return i;
-    end
-    return -1;
-  endfunction
-
-  function automatic string field_value(string text, string tag);
-    int start;
-    int stop;
-    start = find_text(text, {string'(SOH), tag, "="});
-    if (start < 0) return "";
-    start += tag.len() + 2;
-    stop = find_text(text, string'(SOH), start);
-    return text.substr(start, stop - 1);
-  endfunction
+  `include "alb_text.svh"
 
   function automatic string text_of(logic [7:0] bytes[$]);
     string text;
