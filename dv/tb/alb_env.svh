@@ -334,17 +334,23 @@ class alb_env;
                      ));
   endtask
 
-  task command(int op, int index, bit [31:0] data[16], int words, output int status,
-               output bit [31:0] answer[16], input int answer_words = 16);
-    bit [31:0] result;
-    int polls = 0;
-    reg_write(REG_CMD_INDEX, index);
-    for (int k = 0; k < words; k++) reg_write(REG_CMD_DATA + 4 * k, data[k]);
-    reg_write(REG_CMD, op);
+  // CMD_RESULT polled until busy clears, at most 5000 reads
+  task command_poll(output bit [31:0] result, output int polls);
+    polls = 0;
     do begin
       reg_read(REG_CMD_RESULT, result);
       polls++;
     end while (result[0] && polls < 5000);
+  endtask
+
+  task command(int op, int index, bit [31:0] data[16], int words, output int status,
+               output bit [31:0] answer[16], input int answer_words = 16);
+    bit [31:0] result;
+    int polls;
+    reg_write(REG_CMD_INDEX, index);
+    for (int k = 0; k < words; k++) reg_write(REG_CMD_DATA + 4 * k, data[k]);
+    reg_write(REG_CMD, op);
+    command_poll(result, polls);
     alb_log::check(!result[0], $sformatf("command %0d never finished", op));
     status = result[2:1];
     for (int k = 0; k < answer_words; k++) reg_read(REG_CMD_RDATA + 4 * k, answer[k]);

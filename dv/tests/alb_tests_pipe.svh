@@ -595,11 +595,8 @@ class alb_test_register_order extends alb_test_pipe_base;
 
   task poll_command();
     bit [31:0] result;
-    int polls = 0;
-    do begin
-      env.reg_read(REG_CMD_RESULT, result);
-      polls++;
-    end while (result[0] && polls < 5000);
+    int polls;
+    env.command_poll(result, polls);
     alb_log::check(!result[0] && result[2:1] == CST_OK, $sformatf(
                    "command result %0d after %0d polls", result, polls));
   endtask

@@ -61,14 +61,11 @@ class alb_test_host_write_race extends alb_test_pipe_base;
   // CMD write and polls; the answer is the cycle at which the poll that sees busy clear returns
   task run_command(string what, output longint command_cycle, output longint answer_cycle);
     bit [31:0] result;
-    int polls = 0;
+    int polls;
     command_cycle = g_cycle;
     command_start = command_cycle;
     env.reg_write(REG_CMD, CMD_INSTR_WRITE);
-    do begin
-      env.reg_read(REG_CMD_RESULT, result);
-      polls++;
-    end while (result[0] && polls < 5000);
+    env.command_poll(result, polls);
     answer_cycle = g_cycle;
     busy_cycles = answer_cycle - command_cycle;
     alb_log::check(!result[0] && result[2:1] == CST_OK, $sformatf(
@@ -316,7 +313,7 @@ class alb_test_out_seq_race extends alb_test_pipe_base;
     int count = $urandom_range(4, 2);
     int seen_before = env.sb.counter_write_between;
     bit [31:0] result;
-    int polls = 0;
+    int polls;
 
     data[0] = 0;
     data[1] = 32'(value);
@@ -336,10 +333,7 @@ class alb_test_out_seq_race extends alb_test_pipe_base;
     command_cycle = g_cycle;
     env.sb.counter_write(OUT_EXCHANGE, s, value, command_cycle);
     env.reg_write(REG_CMD, CMD_OUT_SEQ_WRITE);
-    do begin
-      env.reg_read(REG_CMD_RESULT, result);
-      polls++;
-    end while (result[0] && polls < 5000);
+    env.command_poll(result, polls);
     answer_cycle = g_cycle;
     alb_log::check(!result[0] && result[2:1] == CST_OK, $sformatf(
                    "round %0d: OUT_SEQ_WRITE result %0d after %0d polls", index, result, polls));
