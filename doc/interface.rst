@@ -322,7 +322,8 @@ or an integer of 2^32 or more.
 Digits beyond the scale are never rounded. Zeros there are ignored. A nonzero
 digit there makes a price off-tick and a quantity off-lot, and it makes an
 execution report malformed when it stands in 151, or in 31 or 32 of a
-fill (150=F).
+fill (150=F). In an execution report, 31 and 32 are converted only in a fill
+(150=F). Elsewhere they are never bad.
 
 .. list-table::
    :header-rows: 1
@@ -1297,10 +1298,9 @@ carried a beat of one in cycle t + 4, and no order is sent in it.
      - The stored length divided by 8 and rounded up, plus one beat for every
        started 8 bytes that 9 gains, plus one beat for every started 8 bytes
        that 34 gains in the 32-byte stored line of its first digit (its new
-       length less its old digits in that line), plus one when the first
-       digit of 10 is among the last two bytes of a stored line. This is what
-       the design pays when it splits the message at every line, so the
-       ideal is never cheaper.
+       length less its old digits in that line). This is what the design pays
+       when it splits the message at every line, so the ideal is never
+       cheaper.
    * - queue of a session
      - Its messages in input order. A message joins in cycle T + 1 and
        leaves after its last beat is sent, or in cycle D when its decision is

@@ -52,23 +52,20 @@ class alb_ideal;
     host_taken[cycle - 4] = 1;
   endfunction
 
-  // The stored bytes in whole beats, a beat for every started 8 bytes that 9 gains and that 34
-  // gains in the stored line of its first digit, and one more when the first digit of 10 falls
-  // in the last two bytes of a stored line. That is what splitting at every line costs.
+  // The stored bytes in whole beats, and a beat for every started 8 bytes that 9 gains and that
+  // 34 gains in the stored line of its first digit. That is what splitting at every line costs.
   function int edited_beats(string stored, string sent);
     int nine_start = find_text(stored, {string'(SOH), "9="}) + 3;
     int nine_end = find_text(stored, string'(SOH), nine_start);
     int seq_start = find_text(stored, {string'(SOH), "34="}) + 4;
     int seq_end = find_text(stored, string'(SOH), seq_start);
     int line_end = (seq_start / 32 + 1) * 32;
-    int ten_digit = find_text(stored, {string'(SOH), "10="}) + 4;
     int nine_gain = field_value(sent, "9").len() - (nine_end - nine_start);
     int seq_old = (seq_end < line_end ? seq_end : line_end) - seq_start;
     int seq_gain = field_value(sent, "34").len() - seq_old;
     int count = (stored.len() + 7) / 8;
     if (nine_gain > 0) count += (nine_gain + 7) / 8;
     if (seq_gain > 0) count += (seq_gain + 7) / 8;
-    if (ten_digit % 32 >= 30) count++;
     return count;
   endfunction
 

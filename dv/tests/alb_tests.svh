@@ -697,14 +697,14 @@ class alb_test_tb_selftest extends alb_test;
     ideal_case("cycles taken by a host message", ideal, '{320, 324});
 
     // Edited beats: the 9 and a ten-digit 34 of a 117-byte order gain 1 and 9 bytes, a 34
-    // whose 3 digits start at byte 30 becomes 5 digits, and the first digit of 10 of a 130-byte
-    // order is byte 126
+    // whose 3 digits start at byte 30 becomes 5 digits, and a 130-byte order whose 10 starts at
+    // byte 126 costs its stored beats alone
     beats_case("ten-digit 34", framed('{"35=D", "34=5", "49=DESK7", "56=XCHG", "11=A1"}, 58),
                1000000000, 18);
     beats_case("34 across a line", framed('{"35=D", "49=DS7", "34=123", "56=XCHG", "11=B2"}, 43),
                10000, 14);
     beats_case("10 at the end of a line",
-               framed('{"35=D", "34=7", "49=DESK7", "56=XCHG", "11=C3"}, 70), 8, 18);
+               framed('{"35=D", "34=7", "49=DESK7", "56=XCHG", "11=C3"}, 70), 8, 17);
   endtask
 endclass
 
