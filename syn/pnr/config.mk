@@ -45,6 +45,11 @@ ifeq ($(ALB_UNIT),risk_l0_l2)
 export CORE_UTILIZATION ?= 6
 endif
 
+# The key table left end-of-line spacing faults on M5 between two nets at 40%
+ifeq ($(ALB_UNIT),key_table)
+export CORE_UTILIZATION ?= 30
+endif
+
 # The order index (157,000 cells) is packed tighter than the rest, so that its
 # clock tree and the wires of its probe outputs stay short
 ifeq ($(ALB_UNIT),order_index)
