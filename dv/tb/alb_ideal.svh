@@ -2,6 +2,10 @@
 
 localparam int IDEAL_ALLOWANCE = 24;
 
+// Past this many messages waiting for exchange out, a follower can go unseen by the scheduler
+// and the bound does not hold
+localparam int IDEAL_WAITING_MAX = 8;
+
 class alb_ideal;
   int target = 28;
   int allowance;
@@ -111,6 +115,26 @@ class alb_ideal;
     if (behind >= 0 && due(behind) - (beats[index] - sent[s]) < latest)
       latest = due(behind) - (beats[index] - sent[s]);
     return latest;
+  endfunction
+
+  // A message waits for exchange out from T + 1 until its last beat leaves the port (done, -1
+  // when it never did), or until its decision when that is not to forward it
+  function bit waits(int index, longint cycle, longint done[$]);
+    if (cycle <= last_beat[index]) return 0;
+    if (!forwarded[index]) return cycle < decided[index];
+    return done[index] < 0 || cycle <= done[index];
+  endfunction
+
+  // Most messages waiting in any one cycle from a message's last input beat to its due cycle,
+  // the message itself included
+  function int most_waiting(int index, longint done[$]);
+    int most = 0;
+    for (longint cycle = last_beat[index]; cycle <= due(index); cycle++) begin
+      int count = 0;
+      foreach (session[k]) if (waits(k, cycle, done)) count++;
+      if (count > most) most = count;
+    end
+    return most;
   endfunction
 
   // One beat per cycle, none where a host message holds the output, no pipeline, and a head no

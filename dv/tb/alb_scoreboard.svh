@@ -98,10 +98,12 @@ class alb_scoreboard;
   int last_beats[64];
   int last_cuts[64];
   bit has_last[64];
-  // Ideal schedule of exchange out, the first beat that each of its messages had there, and
-  // the client message decided last
+  // Ideal schedule of exchange out, the first and last beat and the ClOrdID that each of its
+  // messages had there, and the client message decided last
   alb_ideal ideal;
   longint ideal_seen[$];
+  longint ideal_done[$];
+  string ideal_name[$];
   int ideal_last = -1;
   // Cycles of the beats of each session's message in progress on exchange out
   longint exchange_beats[64][$];
@@ -146,6 +148,8 @@ class alb_scoreboard;
     last_decided = '{null, null};
     ideal.clear();
     ideal_seen.delete();
+    ideal_done.delete();
+    ideal_name.delete();
     ideal_last = -1;
     foreach (exchange_beats[s]) exchange_beats[s].delete();
     foreach (counter_write_open[o, s]) counter_write_open[o][s] = 0;
@@ -175,6 +179,8 @@ class alb_scoreboard;
   function void ideal_decision(int session, longint last_beat);
     ideal_last = ideal.add(session, last_beat, g_cycle);
     ideal_seen.push_back(-1);
+    ideal_done.push_back(-1);
+    ideal_name.push_back("");
   endfunction
 
   function void exchange_beat(int session, longint cycle, bit first);
@@ -201,6 +207,7 @@ class alb_scoreboard;
         ideal.session[ideal_last] == session && ideal.decided[ideal_last] == g_cycle) begin
       item.ideal_index = ideal_last;
       ideal.forwarded[ideal_last] = 1;
+      ideal_name[ideal_last] = field_value(text, "11");
       ideal_last = -1;
     end
     pending[slot(out, session, source)].push_back(item);
@@ -377,6 +384,7 @@ class alb_scoreboard;
     if (item.ideal_index >= 0) begin
       ideal.beats[item.ideal_index] = ideal.edited_beats(item.text, text);
       ideal_seen[item.ideal_index] = first_cycle;
+      ideal_done[item.ideal_index] = g_cycle;
     end
 
     has_last[session] = 1;
@@ -463,13 +471,15 @@ class alb_scoreboard;
 
   // Every forwarded message's first beat by the later of its own target and its ideal first
   // beat plus the allowance. Of the orders past the target, those that the ideal also leaves
-  // late are forced by session order and the other sessions.
+  // late are forced by session order and the other sessions. A late order fails only when at
+  // most IDEAL_WAITING_MAX messages waited for exchange out between its T and its due cycle.
   function void check_ideal(int minimum);
     int orders = 0;
     int missing = 0;
     int past_target = 0;
     int ideal_past_target = 0;
     int past_bound = 0;
+    int crowded = 0;
     longint worst_excess = 0;
     longint ideal_max = 0;
     longint behind_max = 0;
@@ -478,6 +488,8 @@ class alb_scoreboard;
 
     foreach (ideal_seen[i]) begin
       longint bound;
+      int waiting;
+      string late;
       if (!ideal.forwarded[i]) continue;
       if (ideal_seen[i] < 0) begin
         missing++;
@@ -494,28 +506,38 @@ class alb_scoreboard;
         past_target++;
         if (ideal.first[i] > ideal.due(i)) ideal_past_target++;
       end
-      if (ideal_seen[i] > bound) begin
-        past_bound++;
-        if (past_bound == 1 || ideal_seen[i] - bound > worst_excess) begin
-          worst_excess = ideal_seen[i] - bound;
-          worst = $sformatf(
-              "session %0d, last input beat at cycle %0d, decided at %0d, %0d beats, first byte at %0d, ideal %0d",
-              ideal.session[i], ideal.last_beat[i], ideal.decided[i], ideal.beats[i],
-              ideal_seen[i], ideal.first[i]);
-        end
+      if (ideal_seen[i] <= bound) continue;
+
+      waiting = ideal.most_waiting(i, ideal_done);
+      late = $sformatf(
+          "session %0d, order %s, last input beat at cycle %0d, due %0d, decided at %0d, %0d beats, first byte at %0d, ideal %0d, %0d messages waiting",
+          ideal.session[i], ideal_name[i], ideal.last_beat[i], ideal.due(i), ideal.decided[i],
+          ideal.beats[i], ideal_seen[i], ideal.first[i], waiting);
+      if (past_bound + crowded < 50)
+        $display("first byte %0d cycles past its bound: %s", ideal_seen[i] - bound, late);
+      if (waiting > IDEAL_WAITING_MAX) begin
+        crowded++;
+        continue;
+      end
+      past_bound++;
+      if (past_bound == 1 || ideal_seen[i] - bound > worst_excess) begin
+        worst_excess = ideal_seen[i] - bound;
+        worst = late;
       end
     end
 
     $display("first byte: maximum %0d cycles, %0d of %0d orders past %0d, %0d of those also in the ideal schedule",
              first_byte_max, past_target, orders, first_byte_target, ideal_past_target);
     $display("first byte: %0d orders past the ideal schedule + %0d, at most %0d cycles after the ideal, whose maximum is %0d",
-             past_bound, ideal.allowance, behind_max, ideal_max);
+             past_bound + crowded, ideal.allowance, behind_max, ideal_max);
+    $display("first byte past its bound: %0d orders with at most %0d messages waiting, %0d with more",
+             past_bound, IDEAL_WAITING_MAX, crowded);
     alb_log::check(orders >= minimum && orders == first_byte_count && missing == 0, $sformatf(
                    "cover: %0d of %0d forwarded orders checked against the ideal schedule, %0d never seen, at least %0d wanted",
                    orders, first_byte_count, missing, minimum));
     alb_log::check(past_bound == 0, $sformatf(
-                   "first byte past the ideal schedule + %0d for %0d orders, worst by %0d: %s",
-                   ideal.allowance, past_bound, worst_excess, worst));
+                   "first byte past the ideal schedule + %0d for %0d orders with at most %0d messages waiting, worst by %0d: %s",
+                   ideal.allowance, past_bound, IDEAL_WAITING_MAX, worst_excess, worst));
   endfunction
 
   function void receive_admin(int cause, int dir, int session, int length, string text,

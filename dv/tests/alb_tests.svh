@@ -617,6 +617,13 @@ class alb_test_tb_selftest extends alb_test;
                    "ideal schedule, %s: first beats%s, expected %p", name, seen, want));
   endfunction
 
+  function void waiting_case(string name, alb_ideal ideal, int index, longint done[$], int want);
+    int most = ideal.most_waiting(index, done);
+    alb_log::check(most == want, $sformatf(
+                   "ideal schedule, %s: %0d messages waiting at most, expected %0d", name, most,
+                   want));
+  endfunction
+
   virtual task run();
     alb_fix_msg m;
     alb_fix_msg renumbered;
@@ -695,6 +702,19 @@ class alb_test_tb_selftest extends alb_test;
     for (longint cycle = 325; cycle < 328; cycle++) ideal.host_beat(cycle);
     ideal_message(ideal, 6, 301, 322, 2);
     ideal_case("cycles taken by a host message", ideal, '{320, 324});
+
+    // Messages waiting for exchange out. A message joins at T + 1 and stays through its last
+    // beat at the port, a rejected one leaves in its decision cycle, and one never seen stays.
+    ideal = new(IDEAL_ALLOWANCE);
+    ideal_message(ideal, 1, 180, 200, 10);
+    ideal_message(ideal, 2, 190, 201, 0);
+    ideal_message(ideal, 3, 199, 215, 2);
+    ideal_message(ideal, 5, 200, 220, 13);
+    ideal_message(ideal, 6, 201, 221, 13);
+    ideal_message(ideal, 4, 290, 300, 2);
+    ideal_message(ideal, 7, 300, 320, 13);
+    waiting_case("around a rejected message", ideal, 3, '{260, -1, 201, 240, -1, 301, 330}, 3);
+    waiting_case("around a message never seen", ideal, 6, '{260, -1, 201, 240, -1, 301, 330}, 3);
 
     // Edited beats: the 9 and a ten-digit 34 of a 117-byte order gain 1 and 9 bytes, a 34
     // whose 3 digits start at byte 30 becomes 5 digits, and the first digit of 10 of a 130-byte
