@@ -57,6 +57,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_target_start target_start;
   alb_test_sched_stall sched_stall;
   alb_test_sched_runs sched_runs;
+  alb_test_sched_cutin sched_cutin;
   alb_test_sched_host sched_host;
   alb_test_host_write_race host_write_race;
   alb_test_out_seq_race out_seq_race;
@@ -284,6 +285,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "sched_runs": begin
       sched_runs = new(env);
       return sched_runs;
+    end
+    "sched_cutin": begin
+      sched_cutin = new(env);
+      return sched_cutin;
     end
     "sched_host": begin
       sched_host = new(env);

@@ -6,6 +6,7 @@ class alb_test_sched_base extends alb_test_hold_base;
 
   int kind[64];
   int orders;
+  int long_max = 408;
   bit traffic_done;
 
   // Segment monitor
@@ -161,7 +162,7 @@ class alb_test_sched_base extends alb_test_hold_base;
       int pair_sessions = $urandom_range(3, 2);
       while (sent < volume) begin
         int shorts = $urandom_range(2);
-        lengths.push_back($urandom_range(408, 384));
+        lengths.push_back($urandom_range(long_max, 384));
         lengths.push_back(100);
         sent += lengths[lengths.size()-2] + 100;
         repeat (shorts) begin
@@ -343,6 +344,9 @@ endclass
 // Target load where some sessions send a long order and its follower, so that followers fall
 // past due while another session's long order is sent
 class alb_test_sched_runs extends alb_test_sched_base;
+  string label = "sched runs";
+  bit every_block;
+
   function new(alb_env env);
     super.new(env);
   endfunction
@@ -356,13 +360,24 @@ class alb_test_sched_runs extends alb_test_sched_base;
     fork
       watch_segments();
     join_none
-    queue_load(volume, $urandom_range(75, 50));
+    queue_load(volume, every_block ? 100 : $urandom_range(75, 50));
     target_load();
     env.drain();
-    report_load("sched runs");
+    report_load(label);
     env.sb.check_ideal(orders);
     explain_late(20);
   endtask
+endclass
+
+// Long orders in every block, so that a short order that cut in with its first beat can wait
+// for its rest behind new runs of other sessions while its follower is due
+class alb_test_sched_cutin extends alb_test_sched_runs;
+  function new(alb_env env);
+    super.new(env);
+    label = "sched cutin";
+    every_block = 1;
+    long_max = 400;
+  endfunction
 endclass
 
 // Target load with host messages of up to 1,024 bytes on exchange out, on sessions that carry
