@@ -366,6 +366,7 @@ class alb_test_sched_runs extends alb_test_sched_base;
     report_load(label);
     env.sb.check_ideal(orders);
     explain_late(20);
+    alb_log::check(cut_ins > 0, "cover: no cut-in on exchange out");
   endtask
 endclass
 
