@@ -201,70 +201,118 @@ module alb_order_index
     end
   end
 
-  // Slot states after the window
+  // Slot states after the window. At most one live entry is the newest for
+  // a slot, so the matching places are ORed together with no age compare and
+  // no priority between them.
   slot_state_t [1:0][1:0][1:0] state;  // copy, way, slot
+  logic [1:0][1:0][1:0][WINDOW-1:0] window_hit;
 
   always_comb begin
     for (int copy = 0; copy < 2; copy++) begin
       for (int way = 0; way < 2; way++) begin
         for (int slot = 0; slot < 2; slot++) begin
           logic [BUCKET_W-1:0] bucket;
-          bucket = (copy == 0) ? s1_bucket_a[way] : s1_bucket_b[way];
-          state[copy][way][slot] = ram_q[copy][way][slot];
-          // At most one live entry is the newest for a slot, so the places
-          // are scanned in any order and no age compare is needed
+          slot_state_t written;
+          bucket  = (copy == 0) ? s1_bucket_a[way] : s1_bucket_b[way];
+          written = '0;
           for (int position = 0; position < WINDOW; position++) begin
-            if (window_live_r[position] && window_newest_r[position] &&
+            window_hit[copy][way][slot][position] =
+                window_live_r[position] && window_newest_r[position] &&
                 window_r[position].way == 1'(way) && window_r[position].slot == 1'(slot) &&
-                window_r[position].bucket == bucket) begin
-              state[copy][way][slot].valid = window_r[position].insert;
-              state[copy][way][slot].key   = window_r[position].key;
-              state[copy][way][slot].attr  = window_r[position].attr;
+                window_r[position].bucket == bucket;
+            if (window_hit[copy][way][slot][position]) begin
+              written = written | {window_r[position].insert, window_r[position].key,
+                                   window_r[position].attr};
             end
           end
+          state[copy][way][slot] = (|window_hit[copy][way][slot]) ? written :
+              ram_q[copy][way][slot];
         end
       end
     end
   end
 
-  // Key probes
+  // Key probes. Found settles late, after the window and the key compares,
+  // so the newest claim's place is picked without it and found only selects
+  // between the two places at the end. Tested at every tag, it had a chain
+  // of 32 muxes behind it.
   function automatic order_probe_t probe(
       input logic [ORDER_KEY_W-1:0] key, input slot_state_t [1:0][1:0] slots,
       input logic [1:0][BUCKET_W-1:0] buckets, input logic [STASH_ENTRIES-1:0] stash_valid,
       input logic [TAGS-1:0] claim_valid, input logic [TAGS-1:0] claim_hit);
     order_probe_t result;
-    result = '0;
-    for (int way = 0; way < 2; way++) begin
-      for (int slot = 0; slot < 2; slot++) begin
-        if (slots[way][slot].valid && slots[way][slot].key == key && !result.found) begin
-          result.found = 1'b1;
-          result.loc.way = 1'(way);
-          result.loc.slot = 1'(slot);
-          result.loc.bucket = ORDER_BUCKET_W'(buckets[way]);
-          result.attr = slots[way][slot].attr;
-        end
+    logic [3:0] slot_hit;
+    logic [STASH_ENTRIES-1:0] stash_hit;
+    logic [TAGS-1:0] claim_any;
+    logic [3:0] slot_first;
+    logic [STASH_ENTRIES-1:0] stash_first;
+    logic [TAGS-1:0] claim_newest;
+    logic seen;
+    order_loc_t table_loc;
+    order_attr_t table_attr;
+    order_loc_t claim_loc;
+    order_attr_t claim_attr;
+
+    // Hits
+    for (int place = 0; place < 4; place++) begin
+      slot_hit[place] = slots[place/2][place%2].valid && slots[place/2][place%2].key == key;
+    end
+    for (int entry = 0; entry < STASH_ENTRIES; entry++) begin
+      stash_hit[entry] = stash_valid[entry] && stash_key_r[entry] == key;
+    end
+    claim_any = claim_valid & claim_hit;
+
+    // First slot or stash hit. The newest claim on the key names the op
+    // whose outcome decides it.
+    seen = 1'b0;
+    for (int place = 0; place < 4; place++) begin
+      slot_first[place] = slot_hit[place] && !seen;
+      seen = seen || slot_hit[place];
+    end
+    for (int entry = 0; entry < STASH_ENTRIES; entry++) begin
+      stash_first[entry] = stash_hit[entry] && !seen;
+      seen = seen || stash_hit[entry];
+    end
+    seen = 1'b0;
+    for (int tag = TAGS - 1; tag >= 0; tag--) begin
+      claim_newest[tag] = claim_any[tag] && !seen;
+      seen = seen || claim_any[tag];
+    end
+
+    // One-hot selects
+    table_loc = '0;
+    table_attr = '0;
+    for (int place = 0; place < 4; place++) begin
+      if (slot_first[place]) begin
+        table_loc.way = table_loc.way | 1'(place / 2);
+        table_loc.slot = table_loc.slot | 1'(place % 2);
+        table_loc.bucket = table_loc.bucket | ORDER_BUCKET_W'(buckets[place/2]);
+        table_attr = table_attr | slots[place/2][place%2].attr;
       end
     end
     for (int entry = 0; entry < STASH_ENTRIES; entry++) begin
-      if (stash_valid[entry] && stash_key_r[entry] == key && !result.found) begin
-        result.found = 1'b1;
-        result.loc.in_stash = 1'b1;
-        result.loc.stash_index = STASH_INDEX_W'(entry);
-        result.attr = stash_attr_r[entry];
+      if (stash_first[entry]) begin
+        table_loc.in_stash = 1'b1;
+        table_loc.stash_index = table_loc.stash_index | STASH_INDEX_W'(entry);
+        table_attr = table_attr | stash_attr_r[entry];
       end
     end
-    // The newest claim on the key names the op whose outcome decides it;
-    // a committed key keeps its own place and index
+    result = '0;
+    claim_loc = '0;
+    claim_attr = '0;
     for (int tag = 0; tag < TAGS; tag++) begin
-      if (claim_valid[tag] && claim_hit[tag]) begin
-        result.tentative = 1'b1;
-        result.owner_tag = PIPE_TAG_W'(tag);
-        if (!result.found) begin
-          result.loc  = claim_loc_r[tag];
-          result.attr = claim_attr_r[tag];
-        end
+      if (claim_newest[tag]) begin
+        result.owner_tag = result.owner_tag | PIPE_TAG_W'(tag);
+        claim_loc = claim_loc | claim_loc_r[tag];
+        claim_attr = claim_attr | claim_attr_r[tag];
       end
     end
+
+    // A committed key keeps its own place and index
+    result.found = (|slot_hit) || (|stash_hit);
+    result.tentative = |claim_any;
+    result.loc = result.found ? table_loc : claim_loc;
+    result.attr = result.found ? table_attr : claim_attr;
     return result;
   endfunction
 
@@ -757,6 +805,23 @@ module alb_order_index
     end
   end
 
+  // One newest window entry per slot
+  logic window_hit_shared;
+
+  always_comb begin
+    window_hit_shared = 1'b0;
+    for (int copy = 0; copy < 2; copy++) begin
+      for (int way = 0; way < 2; way++) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          if (!$onehot0(window_hit[copy][way][slot])) window_hit_shared = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_window_one_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !window_hit_shared)
+  else $error("alb_order_index: two window entries are newest for one slot");
   a_window_newest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_sweep_valid) !$isunknown(
       ram_q
