@@ -45,11 +45,12 @@ ifeq ($(ALB_UNIT),risk_l0_l2)
 export CORE_UTILIZATION ?= 6
 endif
 
-# The order index (157,000 cells) is packed tighter than the rest, so that its
-# clock tree and the wires of its probe outputs stay short
+# The order index (158,000 cells) is packed tighter than the rest, so that its
+# clock tree and the wires of its probe outputs stay short. Placed at 0.62 it
+# left end-of-line spacing violations on M5 that the router could not clear.
 ifeq ($(ALB_UNIT),order_index)
 export CORE_UTILIZATION ?= 50
-export PLACE_DENSITY    ?= 0.62
+export PLACE_DENSITY    ?= 0.60
 endif
 
 export CORE_UTILIZATION ?= 40
