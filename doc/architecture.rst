@@ -356,6 +356,16 @@ an insert still in flight (its tag). A key inserted by an op in flight has no
 place at the probe, so an op that ends it takes the place from the
 inserter's record at L2, as below.
 
+The probe takes most of its cycle, so we keep priority out of it. The
+window's newest flags leave at most one entry for each slot, so the window
+word of a slot is the OR of the matching entries, with no age compare. The
+slot, stash and claim hits are formed side by side, and the newest claim's
+place and attributes are picked without waiting for the key compares. Found
+then only chooses between the committed place and the claim's. For example,
+a key that is in slot 1 of way 0 and also claimed by the insert with tag 7
+gives found, tentative, owner tag 7 and the place in way 0, while the same
+key with no committed copy gives the claim's place.
+
 Every claimer records at W, by tag, whether the key is present after it, at
 which index and in which place (``alb_order_forward``). Every decided op also
 leaves an event for each index that it inserts, updates or ends, and the last
