@@ -185,8 +185,8 @@ PNR_KEEP_REGISTERS_issue := 1
 PNR_X_DONT_CARE_issue    := 1
 
 # The order index has no submodule but its RAMs, and its logic (claims by
-# tag, the write window and the stash) does not shrink with ORDERS: 149,000
-# cells at 1,024 orders and 161,500 at 256. We lay it out at 256 orders,
+# tag, the write window and the stash) does not shrink with ORDERS, and it is
+# still about 158,000 cells at 256 orders. We lay it out at 256 orders,
 # below the smallest build, because that cuts its register-file macros from
 # 128 to 32 and the die with them, and give it a limit of its own.
 PNR_TOP_order_index      := alb_order_index
