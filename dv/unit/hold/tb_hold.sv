@@ -83,8 +83,8 @@ module tb_hold;
 
   // Every instance runs the same phase at once. Eight sessions can never
   // hold the whole pool with unfinished messages, so the small build skips
-  // the exhaustion phase. Only the client direction renumbers, so only it
-  // runs the grown-quantum phase.
+  // the exhaustion phase. Only the client direction renumbers and
+  // interleaves, so only it runs the grown-quantum and run phases.
   `define TB_HOLD_PHASE(ENV, NAME) \
     case (NAME) \
       "random":   ENV.phase_random(600); \
@@ -96,6 +96,7 @@ module tb_hold;
       "load":     ENV.phase_load(12, 17); \
       "load_21":  ENV.phase_load(12, 14); \
       "pairs":    ENV.phase_pairs(4); \
+      "runs":     if (ENV.CLIENT) ENV.phase_runs(6); \
       "grown":    if (ENV.CLIENT) ENV.phase_grown(2); \
       default:    ; \
     endcase
@@ -124,11 +125,11 @@ module tb_hold;
       end
     join
     result({name, " client"}, failures[0], u_client.failed);
-    if (name != "grown") result({name, " exchange"}, failures[1], u_exchange.failed);
+    if (name != "grown" && name != "runs") result({name, " exchange"}, failures[1], u_exchange.failed);
     if (name != "exhaust") begin
       result({name, " client, 8 sessions"}, failures[2], u_small_client.failed);
     end
-    if (name != "exhaust" && name != "grown") begin
+    if (name != "exhaust" && name != "grown" && name != "runs") begin
       result({name, " exchange, 8 sessions"}, failures[3], u_small_exchange.failed);
     end
   endtask
@@ -204,6 +205,7 @@ module tb_hold;
     load_ideal_behind = u_client.load_ideal_behind;
     run_phase("load_21");
     run_phase("pairs");
+    run_phase("runs");
     run_phase("grown");
 
     run_reset();
@@ -255,6 +257,20 @@ module tb_hold;
     $display("short pairs: %0d of %0d past the ideal bound, at most %0d cycles past it and %0d behind the ideal",
              u_client.pairs_ideal_late, u_client.pairs_ideal_orders,
              u_client.pairs_ideal_excess, u_client.pairs_ideal_behind);
+    $display("runs of long orders: %0d of %0d past the ideal bound, at most %0d cycles past it and %0d behind the ideal",
+             u_client.runs_ideal_late, u_client.runs_ideal_orders, u_client.runs_ideal_excess,
+             u_client.runs_ideal_behind);
+    $display("runs of long orders, 8 sessions: %0d of %0d past the ideal bound, at most %0d cycles past it and %0d behind the ideal",
+             u_small_client.runs_ideal_late, u_small_client.runs_ideal_orders,
+             u_small_client.runs_ideal_excess, u_small_client.runs_ideal_behind);
+    start_failures = u_client.failed;
+    u_client.check(u_client.runs_ideal_late == 0 && u_small_client.runs_ideal_late == 0, $sformatf(
+                   "runs of long orders: %0d orders past the ideal bound, and %0d at 8 sessions",
+                   u_client.runs_ideal_late,
+                   u_small_client.runs_ideal_late
+                   ));
+    result("first-byte bound against the ideal schedule, runs of long orders", start_failures,
+           u_client.failed);
     start_failures = u_client.failed;
     u_client.check(u_client.in_phase_ideal_orders == SESSIONS * 3
                    && load_ideal_orders == SESSIONS * 12

@@ -1378,6 +1378,68 @@ module tb_hold_env
     seg_beats_min = 1;
   endtask
 
+  // Long orders with followers in runs of sessions. In every block of four
+  // sessions the first two or three send the same lengths in turn: a 384 to
+  // 400-byte order, its 100-byte follower and up to two orders of 100 to 140
+  // bytes. The other sessions send orders of 100 to 140 bytes. A short order
+  // that cuts into a run then has its rest and its follower behind the long
+  // orders that start runs after it.
+  int runs_ideal_orders;
+  int runs_ideal_late;
+  int runs_ideal_excess;
+  int runs_ideal_behind;
+
+  task automatic phase_runs(int rounds);
+    int long_count[SESSIONS/4];
+    int lengths[$];
+    set_mix(100, 0, 0, 0);
+    round_robin = 1'b1;
+    rr_next = 0;
+    seg_beats_min = 32;
+    seg_beats_max = 32;
+    idle_after_seg = 10;
+    ready_pct = 100;
+    decision_delay = 14;
+    measure_latency = 1'b1;
+    out_latency_max = 0;
+    out_latency_count = 0;
+    runs_ideal_orders = 0;
+    start_ideal();
+    foreach (long_count[b]) long_count[b] = $urandom_range(2, 3);
+    for (int k = 0; k < rounds; k++) begin
+      for (int b = 0; b < SESSIONS / 4; b++) begin
+        lengths.delete();
+        lengths.push_back($urandom_range(384, 400));
+        lengths.push_back(100);
+        repeat ($urandom_range(0, 2)) lengths.push_back($urandom_range(100, 140));
+        for (int p = 0; p < 4; p++) begin
+          int s;
+          s = 4 * b + p;
+          if (p < long_count[b]) begin
+            foreach (lengths[i]) queue_message(s, lengths[i], 0);
+            runs_ideal_orders += lengths.size();
+          end else begin
+            repeat (3) begin
+              queue_message(s, $urandom_range(100, 140), 0);
+              runs_ideal_orders++;
+            end
+          end
+        end
+      end
+    end
+    wait_drained(400000, "runs of long orders");
+    judge_orders("runs of long orders");
+    check(ideal_orders == runs_ideal_orders, $sformatf(
+          "runs of long orders: %0d of %0d orders held to the ideal bound", ideal_orders,
+          runs_ideal_orders));
+    runs_ideal_late = ideal_late;
+    runs_ideal_excess = ideal_excess_max;
+    runs_ideal_behind = ideal_behind_max;
+    measure_latency = 1'b0;
+    idle_after_seg = 0;
+    seg_beats_min = 1;
+  endtask
+
   task automatic phase_in_phase(int rounds);
     set_mix(100, 0, 0, 0);
     round_robin = 1'b1;
