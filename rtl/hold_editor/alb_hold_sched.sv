@@ -110,6 +110,16 @@ module alb_hold_sched
   logic deferred_valid_r;
   logic [CTX_W-1:0] deferred_session_r;
 
+  // Urgent line buffered or being read that is due before the offered message
+  logic lead_urgent;
+  logic [TIME_W-1:0] lead_latest;
+  logic [TIME_W-1:0] lead_gap;
+  logic line_ahead;
+  logic new_long;
+  logic new_yields;
+  logic handover_own;
+  logic cut_no_run_r;
+
 
   // Quantum in progress and output register
   logic q_active_r;
@@ -258,7 +268,10 @@ module alb_hold_sched
   // The rest of a cut-in's first line goes first, and nothing else is picked
   // while it waits, because the cut beat may have left without tlast. While
   // a run is on, only its own lines are picked, after the rest of a quantum
-  // that its cut-in set aside.
+  // that its cut-in set aside. A new message that would start a run yields
+  // to a buffered urgent line that is due before it. That line takes the
+  // quantum without a run, and the offer is compared again at the next
+  // boundary with the line's key, which has grown by the beats sent.
   always_comb begin
     pick = PICK_NONE;
     if (INTERLEAVE) begin
@@ -271,8 +284,8 @@ module alb_hold_sched
       else if (open_line_ok && deferred_valid_r && !handover_valid_r
           && buf_session == deferred_session_r)
         pick = PICK_OPEN_LINE;
-      else if (new_ok) pick = PICK_NEW_LINE;
-      else if (open_line_ok && buf_urgent) pick = PICK_OPEN_LINE;
+      else if (new_ok && !new_yields) pick = PICK_NEW_LINE;
+      else if (open_line_ok && (buf_urgent || new_yields)) pick = PICK_OPEN_LINE;
       else if (host_new_ok) pick = PICK_NEW_HOST;
       else if (host_ok) pick = PICK_HOST;
       else if (open_line_ok) pick = PICK_OPEN_LINE;
@@ -440,17 +453,19 @@ module alb_hold_sched
   // A pick is taken when idle, or at the end of the quantum in progress
   assign choosing = can_load && !cut_now && (pick != PICK_NONE) && (!q_active_r || quantum_end);
   assign o_new_ready = (choosing && (pick == PICK_NEW_LINE)) || cut_now;
-  assign new_continues = (pick == PICK_NEW_LINE) && (i_new_desc.length > MSG_LEN_W'(LINE_BYTES));
+  assign new_long = i_new_desc.length > MSG_LEN_W'(LINE_BYTES);
+  assign new_continues = (pick == PICK_NEW_LINE) && new_long;
   assign open_finishes = (pick == PICK_OPEN_LINE) && buf_last;
 
   // Runs: a new message with a follower, whether picked or cut in, or an
   // urgent buffered line, starts one when none is on, and it ends with the
-  // message's last line
+  // message's last line. Neither starts one while an urgent line due before
+  // the new message is buffered or being read.
   assign run_start = INTERLEAVE && !run_valid_r
       && ((cut_now && run_new)
       || (choosing && (pick == PICK_NEW_LINE) && new_continues && run_new)
       || (choosing && (pick == PICK_OPEN_LINE) && buf_urgent && !open_finishes
-      && !handover_late));
+      && !handover_late && !new_yields && !cut_no_run_r));
   assign run_end = run_valid_r && ((choosing && (pick == PICK_OPEN_LINE) && open_finishes)
       || !busy[run_session_r]);
 
@@ -467,6 +482,18 @@ module alb_hold_sched
     end
   end
 
+  // A cut-in that was denied its run does not start one with the rest of its
+  // first line either, although that line is urgent
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_no_run_r <= 1'b0;
+    end else if (cut_load) begin
+      cut_no_run_r <= !run_new;
+    end else if (choosing && pick == PICK_OPEN_LINE) begin
+      cut_no_run_r <= 1'b0;
+    end
+  end
+
   // Hand-over. When a message ends, its session's next message is offered
   // only some cycles later, once the session is free. A new message of
   // another session picked meanwhile starts no run if that next message is
@@ -478,7 +505,14 @@ module alb_hold_sched
   assign handover_first = handover_valid_r && handover_gap[TIME_W-1];
   assign handover_wait = handover_due_r - i_now;
   assign handover_late = handover_valid_r && handover_wait[TIME_W-1];
-  assign run_new = i_new_has_follower && !handover_first;
+  // The hand-over's own follower never yields, so it still gets the next
+  // quantum
+  assign lead_gap = lead_latest - i_new_desc.deadline;
+  assign line_ahead = lead_urgent && lead_gap[TIME_W-1];
+  assign handover_own = handover_valid_r && (new_session == handover_session_r);
+  assign run_new = i_new_has_follower && !handover_first && (!line_ahead || handover_own);
+  assign new_yields = i_new_valid && new_long && i_new_has_follower && !handover_first
+      && line_ahead && open_line_ok && !handover_own;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -569,6 +603,8 @@ module alb_hold_sched
       .o_buf_urgent      (buf_urgent),
       .o_buf_grow        (buf_grow),
       .o_cut_line        (cut_line),
+      .o_lead_urgent     (lead_urgent),
+      .o_lead_latest     (lead_latest),
       .i_run_valid       (run_valid_r),
       .i_run_session     (run_session_r),
       .o_open            (open_sessions),

@@ -43,6 +43,10 @@ module alb_hold_sched_open
     output line_grow_t o_buf_grow,
     output logic o_cut_line,
 
+    // Key of the line buffered or being read, when that line is urgent
+    output logic o_lead_urgent,
+    output logic [TIME_W-1:0] o_lead_latest,
+
     // Run in progress in the scheduler
     input logic i_run_valid,
     input logic [$clog2(SESSIONS)-1:0] i_run_session,
@@ -153,6 +157,10 @@ module alb_hold_sched_open
   logic read_go;
   logic read_opening;
   logic cut_line_r;
+  logic lead_urgent_r;
+  logic [TIME_W-1:0] lead_latest_r;
+  logic [CTX_W-1:0] lead_session;
+  logic read_issue;
   logic [$bits(edit_marks_t)+WMARK_W+TIME_W+1:0] unused_desc_bits;
 
   // Pages to free
@@ -508,6 +516,24 @@ module alb_hold_sched_open
     end
   end
 
+  // Key of the line in the buffer or on its way. It is taken from the read's
+  // own target in the cycle the read is issued, so that a pick in the first
+  // full cycle already sees it, and refreshed every cycle after that.
+  assign read_issue = read_want && !read_early;
+  assign lead_session = read_issue ? target :
+      ((buf_state_r == BUF_EMPTY) ? target_r : buf_session);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lead_urgent_r <= 1'b0;
+      lead_latest_r <= '0;
+    end else begin
+      lead_urgent_r <= urgent[lead_session] && !read_early && !i_cut_load && (read_issue
+          || (!buf_taken && !buf_drop && (rd_req_r || buf_state_r != BUF_EMPTY)));
+      lead_latest_r <= latest[lead_session];
+    end
+  end
+
   // Rest of a cut-in's first line, or the next line of a message whose last
   // beat of a quantum left while the line was read
   always_ff @(posedge i_clk) begin
@@ -567,6 +593,8 @@ module alb_hold_sched_open
   assign o_buf_urgent = buf_urgent_r;
   assign o_buf_grow = buf_grow_r;
   assign o_cut_line = cut_line_r;
+  assign o_lead_urgent = lead_urgent_r;
+  assign o_lead_latest = lead_latest_r;
   assign o_open = open_r;
   assign o_pend_valid = pend_valid_r;
   assign o_pend_session = pend_session_r;
