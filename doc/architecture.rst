@@ -832,7 +832,7 @@ that the line is in when its first quantum ends.
 
 A run is a message that goes on to its end. It starts when a new message
 with a follower is picked or cuts in, or when an urgent buffered line is
-picked, and while it lasts only its own lines are picked, so its key is
+picked, unless an earlier urgent line is ahead (below), and while it lasts only its own lines are picked, so its key is
 frozen in effect. At the end of every quantum the scheduler picks, in this
 order:
 
@@ -843,10 +843,40 @@ order:
 #. a quantum put aside by a cut-in;
 #. the buffered line of a message that was denied its run, once the
    hand-over is done;
-#. the first quantum of the offered new message;
+#. the first quantum of the offered new message, unless it yields (below);
 #. the buffered line, when it is urgent;
 #. the first quantum of a host message, then its next quanta;
 #. any other buffered line.
+
+A run holds exchange out for the whole message, so a new message must not
+start one ahead of an urgent message that is due first. The open unit keeps
+the key of the line that is buffered or being read (``lead_urgent_r``,
+``lead_latest_r``). The key is loaded from the read's own target in the
+cycle the read is issued and refreshed every cycle after that, so a pick in
+the first full cycle of the buffer already sees it. When that line is
+urgent and its key is earlier than the offered message's own deadline, we
+say the line is ahead. Then:
+
+- A new message that would start a run yields when the line is ahead and
+  buffered. The line is picked instead and takes its quantum without a run.
+  At the next boundary the offer is compared again with the line's key,
+  which has grown by the beats just sent, so the line goes on only while it
+  is due first, much as in the ideal schedule. Because no run is on, the
+  new message can still cut in if it cannot wait.
+- A new message picked while the line is ahead but still being read starts
+  no run, and neither does a cut-in. The urgent line then takes the next
+  boundary. A message that cut in without a run does not start one with the
+  rest of its first line either.
+- The hand-over's own follower does not yield, so it still gets the next
+  quantum (below).
+
+For example, session 7's order A cuts into session 6's run with 12 beats
+left, and its follower B is due at scheduler cycle 3385, so A's key is
+3385 - 12 - 1 = 3372. At the end of session 6's run A's line is read and
+buffered. Session 0's 400-byte order X, due at 3423 and with a follower, is
+offered at the boundary. A is ahead, so A's three quanta go first, its key
+reaching 3384, and the hand-over then hands the next quantum to B. X cuts in
+with its first beat if it cannot wait for A, and starts its run after B.
 
 The last beat of a quantum that does not end its message waits in the
 scheduler while nothing is picked, and it leaves with ``tlast`` only when the
