@@ -475,19 +475,20 @@ module alb_risk
   end
 
   // R6 and R7
-  risk_op_t [STAGE_W-2:STAGE_DELTA-1] r6_stages;
+  risk_op_t [STAGE_DELTA:STAGE_DELTA-1] r6_stages;
   risk_op_t r6_stage;
   risk_op_t r7;
   logic [1:0] r6_present;
   order_entry_t [1:0] r6_entry;
   logic [1:0][ORDER_INDEX_W-1:0] r6_index;
-  logic [1:0] r6_owner_live;
+  logic [1:0] r5_owner_live;
 
   // The owner search of R6 runs a cycle early, on the op at R5 and the
   // claims one stage behind where they will be, and its result is
   // registered. Every stage moves up by one each cycle, and a slot that R6
   // fills behind a report was empty, so the registered stages are exact.
-  // This keeps the tag compares off the path from the W record into R6.
+  // This keeps the tag compares off the path from the W record into R6. The
+  // forwarding takes from it whether each owner is still in R7 to L2 then.
   order_probe_t [1:0] r5_probe;
   logic [1:0][STAGES-1:0] r5_owner_match;
   logic [1:0][PRICE_W-1:0] r5_owner_price;
@@ -522,13 +523,29 @@ module alb_risk
 
   always_comb begin
     for (int key = 0; key < 2; key++) begin
-      r6_owner_live[key] = (r6_owner_match_r[key] != '0);
+      r5_owner_live[key] = (r5_owner_match[key] != '0);
     end
   end
 
+  // The variant search reads only these fields of the records at L0 to L2
+  logic [STAGE_W-2:STAGE_DELTA+1] ahead_valid;
+  logic [STAGE_W-2:STAGE_DELTA+1][PIPE_TAG_W-1:0] ahead_tag;
+  order_entry_t [STAGE_W-2:STAGE_DELTA+1] ahead_entry_new;
+  logic [STAGE_W-2:STAGE_DELTA+1] ahead_entry_write;
+  logic [STAGE_W-2:STAGE_DELTA+1][ORDER_INDEX_W-1:0] ahead_entry_index;
+  logic [STAGE_W-2:STAGE_DELTA+1][1:0] ahead_del_valid;
+  logic [STAGE_W-2:STAGE_DELTA+1][1:0][ORDER_INDEX_W-1:0] ahead_free_index;
+
   always_comb begin
-    for (int stage = STAGE_DELTA - 1; stage < STAGE_W - 1; stage++) begin
-      r6_stages[stage] = stage_r[stage];
+    r6_stages = {stage_r[STAGE_DELTA], stage_r[STAGE_DELTA-1]};
+    for (int stage = STAGE_DELTA + 1; stage < STAGE_W - 1; stage++) begin
+      ahead_valid[stage] = stage_r[stage].valid;
+      ahead_tag[stage] = stage_r[stage].tag;
+      ahead_entry_new[stage] = stage_r[stage].entry_new;
+      ahead_entry_write[stage] = stage_r[stage].entry_write;
+      ahead_entry_index[stage] = stage_r[stage].entry_index;
+      ahead_del_valid[stage] = stage_r[stage].del_valid;
+      ahead_free_index[stage] = stage_r[stage].free_index;
     end
   end
 
@@ -539,6 +556,13 @@ module alb_risk
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_stage(r6_stages),
+      .i_ahead_valid(ahead_valid),
+      .i_ahead_tag(ahead_tag),
+      .i_ahead_entry_new(ahead_entry_new),
+      .i_ahead_entry_write(ahead_entry_write),
+      .i_ahead_entry_index(ahead_entry_index),
+      .i_ahead_del_valid(ahead_del_valid),
+      .i_ahead_free_index(ahead_free_index),
       .i_owner_match({
         r6_owner_match_r[1][STAGE_W-2:STAGE_DELTA], r6_owner_match_r[0][STAGE_W-2:STAGE_DELTA]
       }),
@@ -723,9 +747,11 @@ module alb_risk
       .i_r2_multiplier   (r2_probe_multiplier),
       .o_r2_entry        (r2_entry),
       .o_r2_multiplier   (r2_multiplier),
-      .i_r6_probe        ({stage_r[STAGE_DELTA-1].orig, stage_r[STAGE_DELTA-1].ord}),
-      .i_r6_table        ({stage_r[STAGE_DELTA-1].entry_orig, stage_r[STAGE_DELTA-1].entry_ord}),
-      .i_r6_owner_live   (r6_owner_live),
+      .i_r5_probe        (r5_probe),
+      .i_r5_table        ({stage_r[STAGE_DELTA-2].entry_orig, stage_r[STAGE_DELTA-2].entry_ord}),
+      .i_r5_owner_live   (r5_owner_live),
+      .i_l2_claim        (stage_claim[STAGE_L2-1]),
+      .i_l2_tag          (stage_r[STAGE_L2-1].tag),
       .o_r6_present      (r6_present),
       .o_r6_entry        (r6_entry),
       .o_r6_index        (r6_index),

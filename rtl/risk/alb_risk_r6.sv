@@ -3,7 +3,7 @@
 // with the one op on them that has not decided applied (variant A). That op's
 // change is already in its stage record. Both views go through the order
 // update, and the slot behind a report carries its variant B or the end of a
-// replaced 41.
+// replaced 41. The gross change is added over R6 and R7.
 module alb_risk_r6
   import alb_ptr_pkg::*;
 #(
@@ -13,10 +13,17 @@ module alb_risk_r6
     input logic i_clk,
     input logic i_rst_n,
 
-    // Stage records from R6 up to L2, and the stages that hold the claim
-    // that each probe names
-    input risk_op_t [STAGE_W-2:STAGE_DELTA-1] i_stage,
-    input logic [1:0][STAGE_W-2:STAGE_DELTA] i_owner_match,
+    // Stage records of R6 and R7, the fields of L0 to L2 that the variant
+    // search reads, and the stages that hold the claim that each probe names
+    input risk_op_t     [STAGE_DELTA:STAGE_DELTA-1]                        i_stage,
+    input logic         [STAGE_W-2:STAGE_DELTA+1]                          i_ahead_valid,
+    input logic         [STAGE_W-2:STAGE_DELTA+1][   PIPE_TAG_W-1:0]       i_ahead_tag,
+    input order_entry_t [STAGE_W-2:STAGE_DELTA+1]                          i_ahead_entry_new,
+    input logic         [STAGE_W-2:STAGE_DELTA+1]                          i_ahead_entry_write,
+    input logic         [STAGE_W-2:STAGE_DELTA+1][ORDER_INDEX_W-1:0]       i_ahead_entry_index,
+    input logic         [STAGE_W-2:STAGE_DELTA+1][              1:0]       i_ahead_del_valid,
+    input logic         [STAGE_W-2:STAGE_DELTA+1][1:0][ORDER_INDEX_W-1:0]  i_ahead_free_index,
+    input logic         [              1:0][STAGE_W-2:STAGE_DELTA]         i_owner_match,
 
     // Entries and order indices as every decided op left them
     input logic         [1:0]                    i_present,
@@ -31,6 +38,25 @@ module alb_risk_r6
     output risk_op_t o_stage,
     output risk_op_t o_r7
 );
+
+  // Search fields of R7 to L2
+  logic [STAGE_W-2:STAGE_DELTA] search_valid;
+  logic [STAGE_W-2:STAGE_DELTA][PIPE_TAG_W-1:0] search_tag;
+  order_entry_t [STAGE_W-2:STAGE_DELTA] search_entry_new;
+  logic [STAGE_W-2:STAGE_DELTA] search_entry_write;
+  logic [STAGE_W-2:STAGE_DELTA][ORDER_INDEX_W-1:0] search_entry_index;
+  logic [STAGE_W-2:STAGE_DELTA][1:0] search_del_valid;
+  logic [STAGE_W-2:STAGE_DELTA][1:0][ORDER_INDEX_W-1:0] search_free_index;
+
+  always_comb begin
+    search_valid = {i_ahead_valid, i_stage[STAGE_DELTA].valid};
+    search_tag = {i_ahead_tag, i_stage[STAGE_DELTA].tag};
+    search_entry_new = {i_ahead_entry_new, i_stage[STAGE_DELTA].entry_new};
+    search_entry_write = {i_ahead_entry_write, i_stage[STAGE_DELTA].entry_write};
+    search_entry_index = {i_ahead_entry_index, i_stage[STAGE_DELTA].entry_index};
+    search_del_valid = {i_ahead_del_valid, i_stage[STAGE_DELTA].del_valid};
+    search_free_index = {i_ahead_free_index, i_stage[STAGE_DELTA].free_index};
+  end
 
   risk_op_t r6_in;
   risk_op_t r6_in_b;
@@ -49,25 +75,25 @@ module alb_risk_r6
     r6_variant_tag = '0;
     for (int stage = STAGE_DELTA; stage < STAGE_W - 1; stage++) begin
       for (int key = 0; key < 2; key++) begin
-        if (i_stage[STAGE_DELTA-1].variant_slot && i_stage[stage].valid) begin
+        if (i_stage[STAGE_DELTA-1].variant_slot && search_valid[stage]) begin
           if (i_owner_match[key][stage]) begin
             a_present[key] = 1'b1;
-            a_entry[key] = i_stage[stage].entry_new;
+            a_entry[key] = search_entry_new[stage];
             r6_variant = 1'b1;
-            r6_variant_tag = i_stage[stage].tag;
+            r6_variant_tag = search_tag[stage];
           end
-          if (i_present[key] && i_stage[stage].entry_write &&
-              i_stage[stage].entry_index == i_index[key]) begin
-            a_entry[key] = i_stage[stage].entry_new;
+          if (i_present[key] && search_entry_write[stage] &&
+              search_entry_index[stage] == i_index[key]) begin
+            a_entry[key] = search_entry_new[stage];
             r6_variant = 1'b1;
-            r6_variant_tag = i_stage[stage].tag;
+            r6_variant_tag = search_tag[stage];
           end
           for (int del = 0; del < 2; del++) begin
-            if (i_present[key] && i_stage[stage].del_valid[del] &&
-                i_stage[stage].free_index[del] == i_index[key]) begin
+            if (i_present[key] && search_del_valid[stage][del] &&
+                search_free_index[stage][del] == i_index[key]) begin
               a_present[key] = 1'b0;
               r6_variant = 1'b1;
-              r6_variant_tag = i_stage[stage].tag;
+              r6_variant_tag = search_tag[stage];
             end
           end
         end
@@ -166,7 +192,7 @@ module alb_risk_r6
     end
   end
 
-  assign b_due = i_stage[6].valid && i_stage[6].variant_slot;
+  assign b_due = i_stage[STAGE_DELTA].valid && i_stage[STAGE_DELTA].variant_slot;
 
   // Slot behind a replaced report: the end of its 41 entry, on that entry's
   // own account and instrument. It reaches exposure like an op but makes no
@@ -174,30 +200,50 @@ module alb_risk_r6
   risk_op_t orig_end_op;
   logic orig_end_due;
 
-  assign orig_end_due = i_stage[6].valid && i_stage[6].del_valid[1];
+  assign orig_end_due = i_stage[STAGE_DELTA].valid && i_stage[STAGE_DELTA].del_valid[1];
 
   always_comb begin
     orig_end_op = '0;
     orig_end_op.orig_end = 1'b1;
-    orig_end_op.tag = i_stage[6].tag;
-    orig_end_op.dir = i_stage[6].dir;
-    orig_end_op.session = i_stage[6].session;
+    orig_end_op.tag = i_stage[STAGE_DELTA].tag;
+    orig_end_op.dir = i_stage[STAGE_DELTA].dir;
+    orig_end_op.session = i_stage[STAGE_DELTA].session;
     orig_end_op.touch = 1'b1;
-    orig_end_op.account = i_stage[6].entry_orig.account;
-    orig_end_op.instrument = i_stage[6].entry_orig.instrument;
-    orig_end_op.buy = side_is_buy(i_stage[6].entry_orig.side);
-    orig_end_op.d_open = -RISK_SUM_W'(i_stage[6].entry_orig.reservation);
-    if (orig_end_op.buy) orig_end_op.d_open_buy = -RISK_QSUM_W'(i_stage[6].entry_orig.open_qty);
-    else orig_end_op.d_open_sell = -RISK_QSUM_W'(i_stage[6].entry_orig.open_qty);
+    orig_end_op.account = i_stage[STAGE_DELTA].entry_orig.account;
+    orig_end_op.instrument = i_stage[STAGE_DELTA].entry_orig.instrument;
+    orig_end_op.buy = side_is_buy(i_stage[STAGE_DELTA].entry_orig.side);
+    orig_end_op.d_open = -RISK_SUM_W'(i_stage[STAGE_DELTA].entry_orig.reservation);
+    if (orig_end_op.buy) orig_end_op.d_open_buy = -RISK_QSUM_W'(i_stage[STAGE_DELTA].entry_orig.open_qty);
+    else orig_end_op.d_open_sell = -RISK_QSUM_W'(i_stage[STAGE_DELTA].entry_orig.open_qty);
   end
 
-  assign o_stage = orig_end_due ? orig_end_op : b_due ? b_slot_r : r6;
+  // The gross change is added in two halves. Every record that leaves R6
+  // carries the low half and its carry in d_gross, which no stage reads
+  // before R7 replaces it with the whole sum.
+  localparam int unsigned GROSS_LOW_W = RISK_SUM_W / 2;
+  localparam int unsigned GROSS_HIGH_W = RISK_SUM_W - GROSS_LOW_W;
 
-  // R7: the gross change, one add ahead of the exposure stages
+  risk_op_t r6_out;
+  logic [GROSS_LOW_W:0] gross_low;
+
+  assign r6_out = orig_end_due ? orig_end_op : b_due ? b_slot_r : r6;
+  assign gross_low = {1'b0, r6_out.d_open[GROSS_LOW_W-1:0]} + {1'b0, r6_out.d_filled[GROSS_LOW_W-1:0]};
+
   always_comb begin
-    o_r7 = i_stage[6];
-    o_r7.d_gross = o_r7.d_open + o_r7.d_filled;
+    o_stage = r6_out;
+    o_stage.d_gross = RISK_SUM_W'(gross_low);
   end
+
+  // R7: the upper half, one add ahead of the exposure stages
+  risk_op_t r7;
+
+  always_comb begin
+    r7 = i_stage[STAGE_DELTA];
+    r7.d_gross[RISK_SUM_W-1:GROSS_LOW_W] = r7.d_open[RISK_SUM_W-1:GROSS_LOW_W] +
+        r7.d_filled[RISK_SUM_W-1:GROSS_LOW_W] + GROSS_HIGH_W'(r7.d_gross[GROSS_LOW_W]);
+  end
+
+  assign o_r7 = r7;
 
 `ifndef SYNTHESIS
   a_variant_slot_empty :
@@ -206,6 +252,10 @@ module alb_risk_r6
   a_orig_end_slot_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) orig_end_due |-> !r6.valid)
   else $error("alb_risk_r6: no empty slot behind a replaced report");
+  a_gross_split :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_r7.d_gross == i_stage[STAGE_DELTA].d_open + i_stage[STAGE_DELTA].d_filled)
+  else $error("alb_risk_r6: gross change added in halves differs from the whole sum");
 `endif
 
 endmodule
