@@ -468,3 +468,81 @@ task automatic test_multiplier_write_race();
            races, late_fills);
   check_counters("multiplier write race");
 endtask
+
+// Inserts at W into an index that an end returned within the last eight
+// cycles, while a report whose probe found the insert's claim is at R6
+int unsigned reused_index_at_r6;
+longint pushed_at[int];
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (u_risk.free_pop && u_risk.u_forward.own_w_r != '0 &&
+        pushed_at.exists(int'(u_risk.free_head)) &&
+        cycle - pushed_at[int'(u_risk.free_head)] <= 8) begin
+      reused_index_at_r6++;
+    end
+    for (int del = 0; del < 2; del++) begin
+      if (u_risk.free_push[del]) pushed_at[int'(u_risk.free_push_index[del])] = cycle;
+    end
+  end
+end
+
+// A fill with 151=0 ends order Y, a D of a new key K right behind it takes
+// Y's index from the prefetch buffer, and a fill of K issues five or six
+// cycles behind the D. The fill must find K present at Y's old index. Short
+// orders ahead of the pair drain the buffer so the returned index goes to
+// its head.
+task automatic test_insert_into_freed_index();
+  localparam int SESSION = 3;
+  localparam int ACCOUNT = 2;
+  localparam int INSTRUMENT = 2;
+  int unsigned hits_before;
+  gap[DIR_CLIENT] = 1;
+  gap[DIR_EXCHANGE] = 1;
+  hits_before = reused_index_at_r6;
+  for (int lead = 0; lead <= 4; lead++) begin
+    for (int fill_at = lead - 2; fill_at <= lead; fill_at++) begin
+      for (int behind = 5; behind <= 6; behind++) begin
+        string y;
+        string k;
+        string pads[$];
+        y = next_id("FY");
+        k = next_id("FK");
+        case_name = $sformatf("insert into freed index, %0d ahead, end at %0d, fill %0d behind: ",
+                              lead, fill_at, behind);
+        send(order(SESSION, y, "ACC2", "FREE", 1, 10 * LOT, 100 * PRICE_ONE));
+        wait_idle();
+        check(open_in_model(SESSION, y), "Y was not accepted");
+        fork
+          begin
+            for (int pad = 0; pad < lead; pad++) begin
+              pads.push_back(next_id("FP"));
+              send(order(SESSION, pads[$], "ACC2", "FREE", 1, LOT, PRICE_ONE));
+            end
+            send(order(SESSION, k, "ACC2", "FREE", 0, 10 * LOT, 100 * PRICE_ONE));
+          end
+          begin
+            if (fill_at > 0) repeat (fill_at) @(negedge clk);
+            send(report(SESSION, y, "", "F", 0, 10 * LOT, 100 * PRICE_ONE));
+            repeat (lead - (fill_at > 0 ? fill_at : 0) + behind) @(negedge clk);
+            send(report(SESSION, k, "", "F", 6 * LOT, 4 * LOT, 100 * PRICE_ONE));
+          end
+        join
+        wait_idle();
+        check(open_in_model(SESSION, k), "K was not accepted or its fill ended it");
+        read_checks(ACCOUNT, INSTRUMENT);
+        send(report(SESSION, k, "", "4", 0, 0, 0));
+        foreach (pads[pad]) send(report(SESSION, pads[pad], "", "4", 0, 0, 0));
+        wait_idle();
+        read_checks(ACCOUNT, INSTRUMENT);
+      end
+    end
+  end
+  case_name = "";
+  gap[DIR_CLIENT] = OP_GAP;
+  gap[DIR_EXCHANGE] = OP_GAP;
+  check(reused_index_at_r6 != hits_before, "no insert at W took an index ended in the window");
+  $display("inserts into an index ended in the window, with the report at R6: %0d",
+           reused_index_at_r6 - hits_before);
+  check_counters("insert into freed index");
+endtask

@@ -836,6 +836,8 @@ module tb_pipe
       test_reinsert_in_flight();
       $display("%0d: test_multiplier_write_race", cycle);
       test_multiplier_write_race();
+      $display("%0d: test_insert_into_freed_index", cycle);
+      test_insert_into_freed_index();
     end
 
     wait_idle();
