@@ -476,7 +476,7 @@ longint pushed_at[int];
 
 always @(posedge clk) begin
   if (rst_n) begin
-    if (u_risk.free_pop && u_risk.u_forward.own_w_r != '0 &&
+    if (u_risk.free_pop && u_risk.u_forward.own_w_r != '0 && u_risk.stage_r[5].valid &&
         pushed_at.exists(int'(u_risk.free_head)) &&
         cycle - pushed_at[int'(u_risk.free_head)] <= 8) begin
       reused_index_at_r6++;
@@ -502,7 +502,7 @@ task automatic test_insert_into_freed_index();
   hits_before = reused_index_at_r6;
   for (int lead = 0; lead <= 4; lead++) begin
     for (int fill_at = lead - 2; fill_at <= lead; fill_at++) begin
-      for (int behind = 5; behind <= 6; behind++) begin
+      for (int behind = 5; behind <= 7; behind++) begin
         string y;
         string k;
         string pads[$];
