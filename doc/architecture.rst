@@ -246,12 +246,16 @@ stages.
      - R2
      - entries of 11 and 41 forwarded, leaves notional of both and fill
        notional at the 41's multiplier start
+   * - I+9
+     - R5
+     - entries of 11 and 41 forwarded again, up to the op at W
    * - I+10
      - R6
-     - entries of 11 and 41 forwarded again, the op's own changes
+     - the op at W applied to those entries, the op's own changes, low half
+       of the gross change
    * - I+11
      - R7
-     - gross change
+     - upper half of the gross change
    * - I+12
      - L0
      - exposure and limit read, token bucket selected for its refill
@@ -366,10 +370,42 @@ R6 for the entries a report changes, and at L2 for the duplicate check of a D
 and the target of a G. So a D that follows a fill with 151=0 on its ClOrdID
 by one cycle passes the duplicate check and inserts into the same slot.
 
+When the start is the owner's record, an end that is older than the owner's
+own event is not applied, because the record already counts it. This
+matters when the owner took its index from the free list's prefetch buffer
+right behind the end that returned it. For example, a fill with 151=0 ends
+order Y at index 37 at W in cycle t-1, a D of a new key K takes 37 at W in
+cycle t, and a fill of K that issued five cycles behind the D is at R6 in
+cycle t. The fill must find K present at 37, although an end of 37 is among
+its newer events. Writes and inserts are still applied in order, so the
+entry is the newest one.
+
 While the claim's owner is still in flight, its tag still holds the record
 of the op that had the tag before it. R2 and R6 therefore start from the
 committed index in that case. At L2 every older op has decided or is at W,
 so the records are current there.
+
+The R6 resolve runs a cycle early, at R5, and its result is registered. At
+R5 the history holds every event up to the op at W except that op's own, so
+together with it the resolve sees all the events that R6 would have, but the
+op at W in the R6 cycle. R6 applies only that last event: an index compare
+against the registered index, which clears the presence on an end and takes
+the new entry on an update or insert of a present key. An event at R6 never
+makes a key present, so an insert of another key into the index of an ended
+order leaves that order absent. The one base that changes between the two
+cycles is that of an owner that is at L2 when the report is at R5. It is at W
+in the R6 cycle and its record is not written yet. At R5 we match the
+owner's tag with the L2 op and take that op's own L2 base (the index that
+becomes its index before the decision), and at R6 the owner's insert, if
+any, gives the free-list head and its own entry. ``alb_order_forward``
+checks in simulation that the result equals a resolve made at R6 alone.
+
+The change of an op's gross exposure (``d_open + d_filled``, 133 bits) is
+added over two stages. R6 adds the low 66 bits and hands the sum and its
+carry to R7 in ``d_gross``, which no stage reads before R7 replaces it. R7
+adds the upper 67 bits with the carry, so every record in the R6 slot (the
+report, its variant B and the end of a replaced 41) carries the whole sum
+into L0.
 
 Report spacing
 ~~~~~~~~~~~~~~
@@ -393,7 +429,8 @@ resolved at L2, because an insert in flight has no index at R6.
 Which stage holds the insert that a report's probe found only as a claim is
 looked up a cycle early. At R5 the risk unit compares the probe's claim tag
 with the stages R6 to L1, and registers the matches shifted by one stage,
-which is where those ops are when the report reaches R6. Every op moves up
+which is where those ops are when the report reaches R6. The forwarding
+takes from the same search whether each owner is still in flight then. Every op moves up
 one stage a cycle, and a slot that R6 fills behind a report was empty, so the
 registered matches are exact (``alb_risk`` asserts that they equal the search
 at R6). This keeps the tag compares off the path from the W record and the
