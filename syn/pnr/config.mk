@@ -24,7 +24,7 @@ export POST_MACRO_PLACE_TCL = $(ALB_ROOT)/syn/pnr/macro_orient.tcl
 
 # Floorplan. The order update (logic between two records of 2,524 bits), the
 # decision (4,706 pins), the order mover (5,689 pins), the host merger (1,682
-# pins), the risk engine's R6 stage (18,880 pins) and its L0 to L2 stages
+# pins), the risk engine's R6 stage (12,456 pins) and its L0 to L2 stages
 # (19,847 pins) have dies sized by their pins.
 ifeq ($(ALB_UNIT),order_update)
 export CORE_UTILIZATION ?= 2.5
@@ -39,7 +39,7 @@ ifeq ($(ALB_UNIT),host_merger)
 export CORE_UTILIZATION ?= 15
 endif
 ifeq ($(ALB_UNIT),risk_r6)
-export CORE_UTILIZATION ?= 1.15
+export CORE_UTILIZATION ?= 2.6
 endif
 ifeq ($(ALB_UNIT),risk_l0_l2)
 export CORE_UTILIZATION ?= 6
