@@ -15,7 +15,9 @@ module alb_exposure
     localparam int unsigned QSUM_W = POSITION_W + 5,
     localparam int unsigned SLICE_W = 32,
     localparam int unsigned SUM_SLICES = (SUM_W + SLICE_W - 1) / SLICE_W,
-    localparam int unsigned QSUM_SLICES = (QSUM_W + SLICE_W - 1) / SLICE_W
+    localparam int unsigned QSUM_SLICES = (QSUM_W + SLICE_W - 1) / SLICE_W,
+    localparam int unsigned LOW_W = (SUM_W + 1) / 2,
+    localparam int unsigned HIGH_W = SUM_W - LOW_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -86,13 +88,21 @@ module alb_exposure
     logic signed [QSUM_W-1:0] new_open_sell;
   } addend_t;
 
+  // A wide sum in two halves, the high one with and without a carry in
+  typedef struct packed {
+    logic [HIGH_W-1:0] high_carry;
+    logic [HIGH_W-1:0] high;
+    logic carry;
+    logic [LOW_W-1:0] low;
+  } split_sum_t;
+
   // Sums of our change and that of the op ahead, formed at L0
   typedef struct packed {
-    logic signed [SUM_W-1:0]  open_sum;
-    logic signed [SUM_W-1:0]  gross_sum;
-    logic signed [SUM_W-1:0]  new_open;
-    logic signed [SUM_W-1:0]  new_filled;
-    logic signed [SUM_W-1:0]  new_gross;
+    split_sum_t               open_sum;
+    split_sum_t               gross_sum;
+    split_sum_t               new_open;
+    split_sum_t               new_filled;
+    split_sum_t               new_gross;
     logic signed [QSUM_W-1:0] position;
     logic signed [QSUM_W-1:0] new_net;
     logic signed [QSUM_W-1:0] new_open_buy;
@@ -199,6 +209,24 @@ module alb_exposure
     end
   endfunction
 
+  // The 133-bit sums are split at L0 like a carry-select adder: the low half
+  // with its carry out, and the high half with and without a carry in. The
+  // carry picks the high half at L1, on the early operand, so no full-width
+  // carry chain follows the stage registers at L0.
+  function automatic split_sum_t split_add(input logic [SUM_W-1:0] a,
+                                           input logic [SUM_W-1:0] b);
+    logic [LOW_W:0] low;
+    low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]};
+    split_add.low = low[LOW_W-1:0];
+    split_add.carry = low[LOW_W];
+    split_add.high = a[SUM_W-1:LOW_W] + b[SUM_W-1:LOW_W];
+    split_add.high_carry = a[SUM_W-1:LOW_W] + b[SUM_W-1:LOW_W] + 1'b1;
+  endfunction
+
+  function automatic logic [SUM_W-1:0] join_sum(input split_sum_t sum);
+    return {sum.carry ? sum.high_carry : sum.high, sum.low};
+  endfunction
+
   // L0: the op ahead (now at L1) plus ours. The sums are formed whether or not
   // it touches our entry, and the address match only picks them at L1, where
   // the state read from the RAM is the late operand. That keeps the match and
@@ -211,11 +239,11 @@ module alb_exposure
   ahead_sum_t l1_ahead_sum;
 
   always_comb begin
-    ahead_sum_nxt.open_sum = l1_op.d_open + SUM_W'(l0_op.notional);
-    ahead_sum_nxt.gross_sum = l1_op.d_gross + SUM_W'(l0_op.notional);
-    ahead_sum_nxt.new_open = l1_op.d_open + l0_op.d_open;
-    ahead_sum_nxt.new_filled = l1_op.d_filled + l0_op.d_filled;
-    ahead_sum_nxt.new_gross = l1_op.d_gross + l0_op.d_gross;
+    ahead_sum_nxt.open_sum = split_add(l1_op.d_open, SUM_W'(l0_op.notional));
+    ahead_sum_nxt.gross_sum = split_add(l1_op.d_gross, SUM_W'(l0_op.notional));
+    ahead_sum_nxt.new_open = split_add(l1_op.d_open, l0_op.d_open);
+    ahead_sum_nxt.new_filled = split_add(l1_op.d_filled, l0_op.d_filled);
+    ahead_sum_nxt.new_gross = split_add(l1_op.d_gross, l0_op.d_gross);
     ahead_sum_nxt.position = (l0_op.buy ? l1_op.held_buy : l1_op.held_sell) +
         QSUM_W'(l0_op.qty);
     ahead_sum_nxt.new_net = l1_op.d_net + l0_op.d_net;
@@ -388,11 +416,16 @@ module alb_exposure
     addend[1].open = pick(ahead_account_r[0], l2_op.d_open, '0);
     addend[1].filled = pick(ahead_account_r[1], l2_op.d_filled, '0);
     addend[1].gross = pick(ahead_account_r[2], l2_op.d_gross, '0);
-    addend[1].open_sum = pick(ahead_account_r[3], l1_ahead_sum.open_sum, addend[0].open_sum);
-    addend[1].gross_sum = pick(ahead_account_r[4], l1_ahead_sum.gross_sum, addend[0].gross_sum);
-    addend[1].new_open = pick(ahead_account_r[5], l1_ahead_sum.new_open, addend[0].new_open);
-    addend[1].new_filled = pick(ahead_account_r[6], l1_ahead_sum.new_filled, addend[0].new_filled);
-    addend[1].new_gross = pick(ahead_account_r[7], l1_ahead_sum.new_gross, addend[0].new_gross);
+    addend[1].open_sum =
+        pick(ahead_account_r[3], join_sum(l1_ahead_sum.open_sum), addend[0].open_sum);
+    addend[1].gross_sum =
+        pick(ahead_account_r[4], join_sum(l1_ahead_sum.gross_sum), addend[0].gross_sum);
+    addend[1].new_open =
+        pick(ahead_account_r[5], join_sum(l1_ahead_sum.new_open), addend[0].new_open);
+    addend[1].new_filled =
+        pick(ahead_account_r[6], join_sum(l1_ahead_sum.new_filled), addend[0].new_filled);
+    addend[1].new_gross =
+        pick(ahead_account_r[7], join_sum(l1_ahead_sum.new_gross), addend[0].new_gross);
     addend[1].net = QSUM_W'(pick(SUM_SLICES'(ahead_instr_r[0]), SUM_W'(l2_op.d_net), '0));
     addend[1].open_buy = QSUM_W'(pick(SUM_SLICES'(ahead_instr_r[1]), SUM_W'(l2_op.d_open_buy), '0));
     addend[1].open_sell =
