@@ -16,8 +16,9 @@ module alb_exposure
     localparam int unsigned SLICE_W = 32,
     localparam int unsigned SUM_SLICES = (SUM_W + SLICE_W - 1) / SLICE_W,
     localparam int unsigned QSUM_SLICES = (QSUM_W + SLICE_W - 1) / SLICE_W,
-    localparam int unsigned LOW_W = (SUM_W + 1) / 2,
-    localparam int unsigned HIGH_W = SUM_W - LOW_W
+    localparam int unsigned PART_W = 34,
+    localparam int unsigned PARTS = (SUM_W + PART_W - 1) / PART_W,
+    localparam int unsigned LOW_W = SUM_W - (PARTS - 1) * PART_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -88,12 +89,12 @@ module alb_exposure
     logic signed [QSUM_W-1:0] new_open_sell;
   } addend_t;
 
-  // A wide sum in two halves, the high one with and without a carry in
+  // A wide sum in parts with their carries out, the upper parts with and
+  // without a carry in
   typedef struct packed {
-    logic [HIGH_W-1:0] high_carry;
-    logic [HIGH_W-1:0] high;
-    logic carry;
-    logic [LOW_W-1:0] low;
+    logic [PARTS-1:1][PART_W:0] sum_carry;
+    logic [PARTS-1:1][PART_W:0] sum;
+    logic [LOW_W:0] low;
   } split_sum_t;
 
   // Sums of our change and that of the op ahead, formed at L0
@@ -209,22 +210,29 @@ module alb_exposure
     end
   endfunction
 
-  // The 133-bit sums are split at L0 like a carry-select adder: the low half
-  // with its carry out, and the high half with and without a carry in. The
-  // carry picks the high half at L1, on the early operand, so no full-width
-  // carry chain follows the stage registers at L0.
+  // The 133-bit sums are formed at L0 like a carry-select adder, in parts of
+  // 34 bits that are added with and without a carry in, and the carries pick
+  // the parts at L1 on the early operand. Synthesis builds adders as slow as
+  // the cycle allows, and a whole 133-bit sum built that way missed the cycle
+  // once layout buffers were counted, while a 34-bit ripple chain fits.
   function automatic split_sum_t split_add(input logic [SUM_W-1:0] a,
                                            input logic [SUM_W-1:0] b);
-    logic [LOW_W:0] low;
-    low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]};
-    split_add.low = low[LOW_W-1:0];
-    split_add.carry = low[LOW_W];
-    split_add.high = a[SUM_W-1:LOW_W] + b[SUM_W-1:LOW_W];
-    split_add.high_carry = a[SUM_W-1:LOW_W] + b[SUM_W-1:LOW_W] + 1'b1;
+    split_add.low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]};
+    for (int part = 1; part < PARTS; part++) begin
+      split_add.sum[part] = {1'b0, a[LOW_W+(part-1)*PART_W+:PART_W]} +
+          {1'b0, b[LOW_W+(part-1)*PART_W+:PART_W]};
+      split_add.sum_carry[part] = {1'b0, a[LOW_W+(part-1)*PART_W+:PART_W]} +
+          {1'b0, b[LOW_W+(part-1)*PART_W+:PART_W]} + 1'b1;
+    end
   endfunction
 
   function automatic logic [SUM_W-1:0] join_sum(input split_sum_t sum);
-    return {sum.carry ? sum.high_carry : sum.high, sum.low};
+    logic carry;
+    {carry, join_sum[LOW_W-1:0]} = sum.low;
+    for (int part = 1; part < PARTS; part++) begin
+      {carry, join_sum[LOW_W+(part-1)*PART_W+:PART_W]} =
+          carry ? sum.sum_carry[part] : sum.sum[part];
+    end
   endfunction
 
   // L0: the op ahead (now at L1) plus ours. The sums are formed whether or not
