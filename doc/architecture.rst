@@ -471,11 +471,13 @@ R6, so it joins this scheme like any other.
 The sums are arranged so that no address compare and no wide select sits in
 front of a 133-bit add. At L0 the change of the op ahead is added to ours
 whether or not it touches the same entry. The 133-bit sums among these are
-split in two so that no full-width carry chain follows the stage registers at
-L0. The low 67 bits are added with their carry out, and the high 66 bits are
-added twice, with a carry in of 0 and of 1. At L1 the carry picks the high
-half ahead of the address match, on the early operand, so L1 sees the same
-sums as if they had been added whole. Each op also forms, at its own L0,
+formed in parts, so that no long carry chain follows the stage registers at
+L0. The low 31 bits are added with their carry out, and each of the three
+34-bit parts above them is added twice, with a carry in of 0 and of 1. At L1
+the carries pick the parts ahead of the address match, on the early operand,
+so L1 sees the same sums as if they had been added whole. Synthesis builds an
+adder only as fast as its own timing asks, and a whole 133-bit sum built that
+way missed the cycle once the layout buffers were counted. Each op also forms, at its own L0,
 the position of each side that it leaves to the op behind it (net plus open
 buys, or open sells less net), so the position sum of the op behind adds two
 operands and not three. The address matches are registered,
