@@ -125,6 +125,7 @@ module alb_hold_editor
 
   // Egress to scheduler
   logic [SESSIONS-1:0] busy;
+  logic [SESSIONS-1:0] freeing;
   logic [SESSIONS-1:0] wanted;
   logic [SESSIONS-1:0] follow_valid;
   logic [TIME_W-1:0] follow_deadline[SESSIONS];
@@ -285,6 +286,7 @@ module alb_hold_editor
       .o_link_page       (read_page[1]),
       .i_link_next       (read_next[1]),
       .i_busy            (busy),
+      .i_freeing         (freeing),
       .o_wanted          (wanted),
       .o_follow_valid    (follow_valid),
       .o_follow_deadline (follow_deadline),
@@ -312,6 +314,7 @@ module alb_hold_editor
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .o_busy            (busy),
+      .o_freeing         (freeing),
       .i_wanted          (wanted),
       .i_stream_valid    (stream_valid),
       .i_stream_session  (stream_session),

@@ -40,6 +40,7 @@ module alb_hold_egress
 
     // Forwarded message with its first line, and the scheduler's open sessions
     input logic [SESSIONS-1:0] i_busy,
+    input logic [SESSIONS-1:0] i_freeing,
     output logic [SESSIONS-1:0] o_wanted,
     output logic [SESSIONS-1:0] o_follow_valid,
     output logic [TIME_W-1:0] o_follow_deadline[SESSIONS],
@@ -184,6 +185,8 @@ module alb_hold_egress
   logic pair_offer;
   logic [SLOT_W-1:0] offer_slot;
   logic [SLOT_W-1:0] offer_kept_r;
+  logic [SESSIONS-1:0] busy_seen_r;
+  logic offer_any;
   logic [SLOTS-1:0] eligible;
   logic [SLOTS-1:0] offer_onehot;
   logic [SLOT_W-1:0] offer_index;
@@ -378,6 +381,19 @@ module alb_hold_egress
   end
   assign admin_free_go = admin_free_any && (!free_valid_r || i_free_ready);
 
+  // The offer is chosen from the sessions busy at the start of the cycle, so
+  // that the scheduler's busy vector reaches only o_new_valid. The register
+  // takes the sessions that the scheduler frees at this edge out, and the
+  // session of an offer taken now in, because both are known a cycle ahead.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_seen_r <= '0;
+    end else begin
+      busy_seen_r <= i_busy & ~i_freeing;
+      if (offer_taken) busy_seen_r[CTX_W'(o_new_desc.session)] <= 1'b1;
+    end
+  end
+
   // Offer: the oldest forwarded slot whose session has nothing open in the
   // scheduler and no older message still waiting
   always_comb begin
@@ -388,7 +404,7 @@ module alb_hold_egress
     end
     for (int i = 0; i < SLOTS; i++) begin
       eligible[i] = slot_valid_r[i] && (slot_state_r[i] == SLOT_FORWARD)
-          && !i_busy[CTX_W'(slot_desc_r[i].session)]
+          && !busy_seen_r[CTX_W'(slot_desc_r[i].session)]
           && !(fill_pending_r && fill_slot_r == SLOT_W'(i));
       for (int j = 0; j < SLOTS; j++) begin
         if (j != i && pending[j] && older_r[j][i] && same_session_r[i][j]) begin
@@ -409,7 +425,7 @@ module alb_hold_egress
 
     // The slot decided in this cycle is younger than every decided slot, so
     // it goes only when none of them can, and waits behind one of its session
-    pair_blocked = i_busy[CTX_W'(pair.session)] || pair_fill_pending;
+    pair_blocked = busy_seen_r[CTX_W'(pair.session)] || pair_fill_pending;
     for (int j = 0; j < SLOTS; j++) begin
       if (pending[j] && slot_desc_r[j].session == pair.session) pair_blocked = 1'b1;
     end
@@ -419,8 +435,10 @@ module alb_hold_egress
   assign pair_offer = pair_forward && !pair_blocked && (eligible == '0);
 
   // The scheduler may have ended a stalled beat's segment for the message on
-  // offer, so while it asks the offer stays on that slot
-  assign o_new_valid = i_offer_keep ? eligible[offer_kept_r] : ((eligible != '0) || pair_offer);
+  // offer, so while it asks the offer stays on that slot. A session that
+  // became busy in this cycle withholds the offer.
+  assign offer_any = i_offer_keep ? eligible[offer_kept_r] : ((eligible != '0) || pair_offer);
+  assign o_new_valid = offer_any && !i_busy[CTX_W'(o_new_desc.session)];
   assign offer_slot = i_offer_keep ? offer_kept_r : ((eligible != '0) ? offer_index : pair_slot);
 
   always_ff @(posedge i_clk) begin

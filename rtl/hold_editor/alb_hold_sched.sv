@@ -23,6 +23,7 @@ module alb_hold_sched
 
     // Decided message with its first line, and the sessions with an open message
     output logic [SESSIONS-1:0] o_busy,
+    output logic [SESSIONS-1:0] o_freeing,
     input logic [SESSIONS-1:0] i_wanted,
     input logic i_stream_valid,
     input logic [SESSION_W-1:0] i_stream_session,
@@ -157,6 +158,7 @@ module alb_hold_sched
   line_grow_t buf_grow;
   logic cut_line;
   logic [SESSIONS-1:0] open_sessions;
+  logic [SESSIONS-1:0] closing;
   logic pend_valid;
   logic [CTX_W-1:0] pend_session;
   logic [WMARK_W+1:0] unused_desc_bits;
@@ -241,6 +243,12 @@ module alb_hold_sched
     end
   end
   assign o_busy = busy;
+
+  // Sessions whose busy ends with this cycle, from registers only
+  always_comb begin
+    o_freeing = closing;
+    if (guard_valid_r && guard_started_r && guard_count_r == 2'd1) o_freeing[guard_session_r] = 1'b1;
+  end
 
   assign can_load = !out_valid_r || i_ready;
   assign host_ending = q_active_r && q_r.host && i_src_valid && i_src.last && can_load;
@@ -572,6 +580,7 @@ module alb_hold_sched
       .i_run_valid       (run_valid_r),
       .i_run_session     (run_session_r),
       .o_open            (open_sessions),
+      .o_closing         (closing),
       .o_pend_valid      (pend_valid),
       .o_pend_session    (pend_session),
       .o_rd_req          (o_rd_req),

@@ -49,6 +49,7 @@ module alb_hold_sched_open
 
     // Sessions with an open message or one opening
     output logic [SESSIONS-1:0] o_open,
+    output logic [SESSIONS-1:0] o_closing,
     output logic o_pend_valid,
     output logic [$clog2(SESSIONS)-1:0] o_pend_session,
 
@@ -568,6 +569,13 @@ module alb_hold_sched_open
   assign o_buf_grow = buf_grow_r;
   assign o_cut_line = cut_line_r;
   assign o_open = open_r;
+
+  // Open messages that close at this edge
+  always_comb begin
+    o_closing = '0;
+    if (cons_valid_r && cons_finish_r) o_closing[cons_session_r] = 1'b1;
+  end
+
   assign o_pend_valid = pend_valid_r;
   assign o_pend_session = pend_session_r;
   assign o_free_slot_ok = !free_pending && (!free_valid_r || i_free_ready);
