@@ -801,6 +801,27 @@ deadline. A host message likewise starts only on a session with nothing open,
 and no message is offered on a session while a host message is open on it,
 so every session has at most one message in progress on exchange out.
 
+The egress chooses its offer from the busy sessions as they stood at the
+start of the cycle, so that the scheduler's ``o_busy`` does not run through
+the egress's age order and descriptor mux into the scheduler's pick in one
+cycle. The egress registers ``o_busy``, marks the session of an offer taken in
+the cycle as busy, and clears the sessions that the scheduler frees at the
+edge (``o_freeing``). The scheduler knows those a cycle ahead from its
+registers: an open message whose last line was picked closes its context at
+the next edge, and the one-line guard ends on its last count. The registered
+vector therefore matches the scheduler's busy sessions in nearly every cycle.
+Only ``o_new_valid`` reads ``o_busy`` in the cycle, and it withholds an offer
+whose session became busy in that cycle, so no message is offered to a busy
+session.
+
+For example, session 3's message has its last line picked at cycle 300. Its
+context closes at the edge after 301, where ``o_freeing`` names session 3, so
+its follower is chosen and offered at 302, the first cycle in which the
+scheduler counts the session as free. A session that a host message or a
+quantum put aside by a cut-in makes busy or frees is seen a cycle late. It is
+then chosen a cycle late, or chosen and withheld for a cycle, which delays a
+younger message of another session by that cycle.
+
 Choosing the next quantum
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
