@@ -186,7 +186,7 @@ module alb_hold_egress
   logic [SLOT_W-1:0] offer_slot;
   logic [SLOT_W-1:0] offer_kept_r;
   logic [SESSIONS-1:0] busy_seen_r;
-  logic offer_any;
+  logic [SLOTS-1:0] busy_now;
   logic [SLOTS-1:0] eligible;
   logic [SLOTS-1:0] offer_onehot;
   logic [SLOT_W-1:0] offer_index;
@@ -436,9 +436,16 @@ module alb_hold_egress
 
   // The scheduler may have ended a stalled beat's segment for the message on
   // offer, so while it asks the offer stays on that slot. A session that
-  // became busy in this cycle withholds the offer.
-  assign offer_any = i_offer_keep ? eligible[offer_kept_r] : ((eligible != '0) || pair_offer);
-  assign o_new_valid = offer_any && !i_busy[CTX_W'(o_new_desc.session)];
+  // became busy in this cycle withholds the offer. Busy is looked up for
+  // every slot beside the choice, to keep it off the slot encode and mux.
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      busy_now[i] = i_busy[CTX_W'(slot_desc_r[i].session)];
+    end
+  end
+
+  assign o_new_valid = i_offer_keep ? (eligible[offer_kept_r] && !busy_now[offer_kept_r])
+      : ((eligible != '0) ? ((offer_onehot & ~busy_now) != '0) : (pair_offer && !busy_now[pair_slot]));
   assign offer_slot = i_offer_keep ? offer_kept_r : ((eligible != '0) ? offer_index : pair_slot);
 
   always_ff @(posedge i_clk) begin
