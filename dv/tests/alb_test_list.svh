@@ -61,6 +61,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_sched_host sched_host;
   alb_test_host_write_race host_write_race;
   alb_test_out_seq_race out_seq_race;
+  alb_test_insert_end_race insert_end_race;
   case (name)
     "copy_stream": begin
       copy_stream = new(env);
@@ -301,6 +302,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "out_seq_race": begin
       out_seq_race = new(env);
       return out_seq_race;
+    end
+    "insert_end_race": begin
+      insert_end_race = new(env);
+      return insert_end_race;
     end
     default: return null;
   endcase

@@ -63,12 +63,15 @@ class alb_test_pipe_base extends alb_test;
     return text;
   endfunction
 
-  // Groups of eight-character ClOrdIDs of one session that share both buckets. Keys are a
-  // four-character prefix and suffix, so a group is every prefix and suffix whose hashes XOR
-  // to one target (a meet in the middle over the linear hash).
-  function void colliding_groups(int session, int groups, int per_group, ref string keys[$]);
+  // Groups of eight-character ClOrdIDs that share both buckets, per_session keys on each of the
+  // sessions given, group by group and then session by session. Keys are a four-character
+  // prefix and suffix, so a group is every prefix and suffix whose hashes XOR to one target (a
+  // meet in the middle over the linear hash). The session bits move that target per session.
+  function void shared_groups(int group_sessions[$], int groups, int per_session,
+                              ref string keys[$]);
     int bits = 2 * $clog2(env.orders / 2);
     int halves = 1 << ((bits + 5) / 2);
+    int per_group = per_session * group_sessions.size();
     int prefix_hash[];
     int suffix_index[int][$];
     int used[2][int];
@@ -76,19 +79,27 @@ class alb_test_pipe_base extends alb_test;
     keys.delete();
     prefix_hash = new[halves];
     for (int i = 0; i < halves; i++) begin
-      prefix_hash[i] = text_buckets(half_key(i), 0) ^ session_buckets(session);
+      prefix_hash[i] = text_buckets(half_key(i), 0);
       suffix_index[text_buckets(half_key(i), 4)].push_back(i);
     end
     while (keys.size() < groups * per_group && tries < 1000) begin
-      int target = prefix_hash[0] ^ text_buckets(half_key(tries * 7919 % halves), 4);
+      int target = prefix_hash[0] ^ session_buckets(group_sessions[0]) ^
+          text_buckets(half_key(tries * 7919 % halves), 4);
       string found[$];
       tries++;
       if (used[0].exists(target & 16'hFFFF) || used[1].exists(target >> 16)) continue;
-      for (int p = 0; p < halves && found.size() < per_group; p++) begin
-        int want = target ^ prefix_hash[p];
-        if (!suffix_index.exists(want)) continue;
-        for (int k = 0; k < suffix_index[want].size() && found.size() < per_group; k++)
-          found.push_back({half_key(p), half_key(suffix_index[want][k])});
+      foreach (group_sessions[g]) begin
+        int session_hash = session_buckets(group_sessions[g]);
+        int count = 0;
+        for (int p = 0; p < halves && count < per_session; p++) begin
+          int want = target ^ prefix_hash[p] ^ session_hash;
+          if (!suffix_index.exists(want)) continue;
+          for (int k = 0; k < suffix_index[want].size() && count < per_session; k++) begin
+            found.push_back({half_key(p), half_key(suffix_index[want][k])});
+            count++;
+          end
+        end
+        if (count < per_session) break;
       end
       if (found.size() < per_group) continue;
       used[0][target&16'hFFFF] = 1;
@@ -102,13 +113,20 @@ class alb_test_pipe_base extends alb_test;
 
     // The model's own hash must agree that each group shares its buckets
     foreach (keys[k]) begin
-      string first = keys[k-k%per_group];
+      int first = k - k % per_group;
+      int session = group_sessions[(k % per_group) / per_session];
       bit same = 1;
       for (int way = 0; way < 2; way++)
         same &= env.model.order_bucket(session, keys[k], way) ==
-            env.model.order_bucket(session, first, way);
-      alb_log::check(same, $sformatf("%s and %s do not share their buckets", keys[k], first));
+            env.model.order_bucket(group_sessions[0], keys[first], way);
+      alb_log::check(same, $sformatf("%s and %s do not share their buckets", keys[k], keys[first]));
     end
+  endfunction
+
+  function void colliding_groups(int session, int groups, int per_group, ref string keys[$]);
+    int one[$];
+    one.push_back(session);
+    shared_groups(one, groups, per_group, keys);
   endfunction
 
   // Short messages, so that ops follow each other as closely as a session allows

@@ -374,3 +374,291 @@ class alb_test_out_seq_race extends alb_test_pipe_base;
              index, window_rounds, env.sb.counter_write_new);
   endtask
 endclass
+
+// A report on a new order K that follows the D inserting K by 1 to 12 cycles, while a report
+// ending another order Y completes 0 to 3 cycles ahead of the D. Each lane is a pair of
+// sessions whose keys share both buckets, with three orders that stay open and Y filling the
+// fourth slot, so K can only take the slot that Y's end frees (or the stash, where the D goes
+// first). Y and K sit on the two sessions of the lane, so that the report on K can be sent
+// ahead of Y's end on exchange in with only its last beat held back.
+class alb_test_insert_end_race extends alb_test_pipe_base;
+  localparam int LANES = 4;
+  localparam int FILLERS = 3;
+  localparam int KEYS = 6;
+  localparam int EARLY_MAX = 3;
+  localparam int LATE_MAX = 12;
+  int lane_session[LANES][2];
+  string lane_keys[LANES][2][$];
+  string live_key[LANES];
+  int live_side[LANES];
+  int next_key[LANES][2];
+  int report_id;
+  int rounds_done;
+  int measured[EARLY_MAX+1][LATE_MAX+1];
+  string kind_names[4] = '{"fill", "partial fill", "cancel", "replace"};
+
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  function int beats_of(string text);
+    return (text.len() + 7) / 8;
+  endfunction
+
+  function string random_price();
+    return $sformatf("%0d.%0d", $urandom_range(6030, 5990), 25 * $urandom_range(3));
+  endfunction
+
+  // A pool key of the lane's session that no open order holds, in turn
+  function string free_key(int lane, int side);
+    for (int n = 0; n < KEYS; n++) begin
+      int k = next_key[lane][side]++ % KEYS;
+      string id = lane_keys[lane][side][k];
+      if (side == 0 && k < FILLERS) continue;
+      if (env.model.find_order(lane_session[lane][side], id) == null && id != live_key[lane])
+        return id;
+    end
+    alb_log::require(0, $sformatf("lane %0d has no free key on side %0d", lane, side));
+    return "";
+  endfunction
+
+  task open_live(int lane, int side);
+    int s = lane_session[lane][side];
+    string id = free_key(lane, side);
+    send_own(DIR_CLIENT, s, short_order(s, id, $urandom_range(1) ? "2" : "1", $sformatf(
+                                        "%0d", $urandom_range(9, 1)), random_price()));
+    settle();
+    alb_log::check(env.model.find_order(s, id) != null, $sformatf(
+                   "model: lane %0d order %s on session %0d is not open", lane, id, s));
+    live_key[lane] = id;
+    live_side[lane] = side;
+  endtask
+
+  function alb_fix_msg fill(int s, string id, string px, int quantity, int leaves);
+    alb_fix_msg m = short_report(s, id, "", "F", $sformatf("%0d", leaves));
+    m.add("31", px);
+    m.add("32", $sformatf("%0d", quantity));
+    return m;
+  endfunction
+
+  function alb_rx_msg last_op(int dir, int session, string msg_type);
+    for (int k = env.op_log.size() - 1; k >= 0; k--)
+      if (env.op_log[k].dir == dir && env.op_log[k].session == session &&
+          env.op_log[k].value(35) == msg_type)
+        return env.op_log[k];
+    return null;
+  endfunction
+
+  // Y ends early cycles ahead of the D's last beat, the report on K ends late cycles after it
+  task round(int lane, int early, int late, int kind);
+    int y_side = live_side[lane];
+    int k_side = 1 - y_side;
+    int y_session = lane_session[lane][y_side];
+    int k_session = lane_session[lane][k_side];
+    string y_id = live_key[lane];
+    string k_id = free_key(lane, k_side);
+    string px = random_price();
+    int quantity = $urandom_range(12, 2);
+    int part = $urandom_range(quantity - 1, 1);
+    int lead = $urandom_range(8);
+    bit end_by_fill = $urandom_range(1);
+    alb_fix_msg ending;
+    alb_fix_msg order;
+    alb_fix_msg report;
+    string ending_text;
+    string order_text;
+    string report_text;
+    int head_bytes;
+    int exchange_idle;
+    int client_idle;
+    alb_rx_msg ending_op;
+    alb_rx_msg order_op;
+    alb_rx_msg report_op;
+    bit k_open;
+
+    // Messages of each session built in sending order, so that 34 follows
+    if (end_by_fill) ending = fill(y_session, y_id, px, 1, 0);
+    else ending = short_report(y_session, $sformatf("C%0d", report_id++), y_id, "4", "0");
+    order = short_order(k_session, k_id, $urandom_range(1) ? "2" : "1", $sformatf("%0d", quantity),
+                        px);
+    case (kind)
+      0: report = fill(k_session, k_id, px, quantity, 0);
+      1: report = fill(k_session, k_id, px, part, quantity - part);
+      2: report = short_report(k_session, $sformatf("X%0d", report_id++), k_id, "4", "0");
+      default:
+      report = short_report(k_session, $sformatf("R%0d", report_id++), k_id, "5", $sformatf(
+                            "%0d", quantity - part));
+    endcase
+    ending_text = ending.build();
+    order_text = order.build();
+    report_text = report.build();
+    head_bytes = 8 * (beats_of(report_text) - 1);
+
+    // Exchange in carries the report's head, Y's end and, late + early - 1 idle cycles later,
+    // the report's last beat. The idle beats ahead of the first segments line the D's last
+    // beat up early cycles after Y's.
+    exchange_idle = beats_of(order_text) - head_bytes / 8 - beats_of(ending_text) - early;
+    client_idle = -exchange_idle;
+    if (exchange_idle < 0) exchange_idle = 0;
+    if (client_idle < 0) client_idle = 0;
+    env.wait_inputs_idle();
+    env.client_out.ready_percent = $urandom_range(100, 60);
+    env.exchange_out.ready_percent = $urandom_range(100, 60);
+    env.driver[DIR_EXCHANGE].push_segment(k_session, report_text.substr(0, head_bytes - 1),
+                                          lead + exchange_idle);
+    env.driver[DIR_EXCHANGE].push_segment(y_session, ending_text, 0);
+    env.driver[DIR_EXCHANGE].push_segment(k_session, report_text.substr(
+                                          head_bytes, report_text.len() - 1), early + late - 1);
+    env.driver[DIR_CLIENT].push_segment(k_session, order_text, lead + client_idle);
+    settle();
+
+    // Outcome by the rules, on the model
+    k_open = kind == 1 || kind == 3;
+    alb_log::check(env.model.find_order(y_session, y_id) == null, $sformatf(
+                   "model: %s on session %0d still open after its end", y_id, y_session));
+    alb_log::check((env.model.find_order(k_session, k_id) != null) == k_open, $sformatf(
+                   "model: %s on session %0d %s after a %s", k_id, k_session, k_open ?
+                   "not open" : "still open", kind_names[kind]));
+
+    // Exposure and both entries at the drained point
+    env.check_account(3);
+    env.check_position(17);
+    order_read(k_session, k_id);
+    order_read(y_session, y_id);
+
+    ending_op = last_op(DIR_EXCHANGE, y_session, "8");
+    order_op = last_op(DIR_CLIENT, k_session, "D");
+    report_op = last_op(DIR_EXCHANGE, k_session, "8");
+    if (ending_op == null || order_op == null || report_op == null) begin
+      alb_log::check(0, $sformatf("round %0d: a message of the round never completed", rounds_done
+                     ));
+    end else begin
+      longint ahead = order_op.cycle - ending_op.cycle;
+      longint behind = report_op.cycle - order_op.cycle;
+      $display(
+          "insert_end_race: round %0d lane %0d, %s of %s on session %0d at %0d decided %0d, D %s on session %0d at %0d decided %0d, %s at %0d decided %0d (%0d ahead, %0d behind)",
+          rounds_done, lane, end_by_fill ? "fill" : "cancel", y_id, y_session, ending_op.cycle,
+          ending_op.decided, k_id, k_session, order_op.cycle, order_op.decided, kind_names[kind],
+          report_op.cycle, report_op.decided, ahead, behind);
+      if (ahead >= 0 && ahead <= EARLY_MAX && behind >= 1 && behind <= LATE_MAX)
+        measured[ahead][behind]++;
+    end
+
+    // K holds the fourth slot from now on, or a new order takes it
+    live_key[lane] = "";
+    if (k_open) begin
+      live_key[lane] = k_id;
+      live_side[lane] = k_side;
+    end else begin
+      open_live(lane, $urandom_range(1));
+    end
+    rounds_done++;
+  endtask
+
+  // Reports on a D's key that end within LATE_MAX cycles after the D, with the end of another
+  // order within EARLY_MAX cycles before the D, all taken from the inputs' last beats. The log
+  // is in completion order, so each search stays within a few entries.
+  function bit ends_order(alb_rx_msg m);
+    return m.dir == DIR_EXCHANGE && m.value(35) == "8" &&
+        (m.value(150) == "4" || m.value(151) == "0");
+  endfunction
+
+  function int close_reports();
+    int count = 0;
+    int size = env.op_log.size();
+    for (int r = 0; r < size; r++) begin
+      alb_rx_msg report = env.op_log[r];
+      bit found = 0;
+      if (report.dir != DIR_EXCHANGE || report.value(35) != "8") continue;
+      for (int d = r - 1; d >= 0 && report.cycle - env.op_log[d].cycle <= LATE_MAX && !found; d--)
+      begin
+        alb_rx_msg order = env.op_log[d];
+        if (order.dir != DIR_CLIENT || order.value(35) != "D" || order.session != report.session ||
+            order.cycle == report.cycle || (order.value(11) != report.value(11) &&
+                                            order.value(11) != report.value(41)))
+          continue;
+        for (int e = d + 1; e < size && env.op_log[e].cycle == order.cycle && !found; e++)
+          found = e != r && ends_order(env.op_log[e]);
+        for (int e = d - 1; e >= 0 && order.cycle - env.op_log[e].cycle <= EARLY_MAX && !found; e--)
+          found = ends_order(env.op_log[e]);
+      end
+      if (found) count++;
+    end
+    return count;
+  endfunction
+
+  virtual task run();
+    int close_count;
+    int missing = 0;
+    env.keep_ops = 1;
+    env.wait_init();
+    setup_example(3, 1);
+    for (int lane = 0; lane < LANES; lane++) begin
+      int pair[$];
+      string keys[$];
+      pair.delete();
+      for (int side = 0; side < 2; side++) begin
+        lane_session[lane][side] = 2 * lane + side;
+        pair.push_back(2 * lane + side);
+        if (2 * lane + side != 3) begin
+          env.session_write(2 * lane + side, 3, 1, 1);
+          env.release_session(2 * lane + side);
+        end
+      end
+      shared_groups(pair, 1, KEYS, keys);
+      foreach (keys[k]) lane_keys[lane][k/KEYS].push_back(keys[k]);
+      $display("insert_end_race: lane %0d, sessions %0d and %0d, ClOrdIDs %p", lane, pair[0],
+               pair[1], keys);
+
+      // Three orders that stay open and the first Y fill the lane's four slots
+      for (int k = 0; k < FILLERS; k++)
+        send_own(DIR_CLIENT, pair[0], short_order(pair[0], lane_keys[lane][0][k], "1", "1", "6010"
+                 ));
+      settle();
+      for (int k = 0; k < FILLERS; k++)
+        alb_log::check(env.model.find_order(pair[0], lane_keys[lane][0][k]) != null, $sformatf(
+                       "model: lane %0d order %s is not open", lane, lane_keys[lane][0][k]));
+      next_key[lane][0] = FILLERS;
+      open_live(lane, 0);
+    end
+
+    // No lane may reach the buckets of another
+    for (int lane = 1; lane < LANES; lane++)
+      for (int other = 0; other < lane; other++)
+        for (int way = 0; way < 2; way++)
+          alb_log::require(env.model.order_bucket(lane_session[lane][0], lane_keys[lane][0][0], way)
+                           != env.model.order_bucket(lane_session[other][0],
+                                                     lane_keys[other][0][0], way), $sformatf(
+                           "lanes %0d and %0d share a bucket of way %0d", lane, other, way));
+
+    // Every offset with every kind of report on K, lanes at random
+    for (int early = 0; early <= EARLY_MAX; early++)
+      for (int late = 1; late <= LATE_MAX; late++) begin
+        int kinds[$] = '{0, 1, 2, 3};
+        kinds.shuffle();
+        foreach (kinds[k]) round($urandom_range(LANES - 1), early, late, kinds[k]);
+      end
+
+    env.drain();
+    env.check_account(3);
+    env.check_position(17);
+    for (int lane = 0; lane < LANES; lane++)
+      for (int side = 0; side < 2; side++)
+        foreach (lane_keys[lane][side][k])
+          order_read(lane_session[lane][side], lane_keys[lane][side][k]);
+
+    // The case must have happened, at every offset
+    close_count = close_reports();
+    for (int early = 0; early <= EARLY_MAX; early++)
+      for (int late = 1; late <= LATE_MAX; late++)
+        if (measured[early][late] == 0) missing++;
+    $display("insert_end_race: %0d rounds, %0d reports on K within %0d cycles after its D with another order ended up to %0d cycles before the D, %0d offsets never measured",
+             rounds_done, close_count, LATE_MAX, EARLY_MAX, missing);
+    alb_log::check(close_count >= rounds_done * 3 / 4, $sformatf(
+                   "only %0d of %0d reports on K came within %0d cycles after its D with another order ended up to %0d cycles before it",
+                   close_count, rounds_done, LATE_MAX, EARLY_MAX));
+    alb_log::check(missing == 0, $sformatf(
+                   "%0d of %0d offsets of Y's end and the report on K were never measured", missing,
+                   (EARLY_MAX + 1) * LATE_MAX));
+  endtask
+endclass
