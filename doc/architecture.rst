@@ -407,7 +407,9 @@ cycles is that of an owner that is at L2 when the report is at R5. It is at W
 in the R6 cycle and its record is not written yet. At R5 we match the
 owner's tag with the L2 op and take that op's own L2 base (the index that
 becomes its index before the decision), and at R6 the owner's insert, if
-any, gives the free-list head and its own entry. ``alb_order_forward``
+any, gives the free-list head and its own entry. An owner that is at W in
+the R5 cycle has not written its record yet either, so the resolve takes its
+entry from the record of the op at W. ``alb_order_forward``
 checks in simulation that the result equals a resolve made at R6 alone.
 
 The change of an op's gross exposure (``d_open + d_filled``, 133 bits) is
@@ -917,7 +919,7 @@ order:
    line, or nothing until it arrives;
 #. a quantum put aside by a cut-in;
 #. the buffered line of a message that was denied its run, once the
-   hand-over is done;
+   hand-over is done, which starts the run when the line is urgent;
 #. the first quantum of the offered new message, unless it yields (below);
 #. the buffered line, when it is urgent;
 #. the first quantum of a host message, then its next quanta;
