@@ -58,7 +58,11 @@ module alb_issue
 );
 
   localparam int unsigned QUEUE_DEPTH = 8;
-  localparam int unsigned QUEUE_SPACE = 4;
+  // A beat accepted while space is reported reaches us as an op OP_LATENCY
+  // cycles later, and beats of different sessions can end messages back to
+  // back, so the beats of those cycles and the accepting one all need room.
+  localparam int unsigned OP_LATENCY = 4;
+  localparam int unsigned QUEUE_SPACE = OP_LATENCY + 1;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned TAGS = 2 ** PIPE_TAG_W;
   localparam int unsigned CREDIT_W = $clog2(REJECT_CREDITS + 1);
