@@ -11,6 +11,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_exposure exposure;
   alb_test_session_admin session_admin;
   alb_test_reject_flood reject_flood;
+  alb_test_op_burst op_burst;
   alb_test_reset_traffic reset_traffic;
   alb_test_throughput throughput;
   alb_test_line_rate_burst line_rate_burst;
@@ -162,6 +163,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "reject_flood": begin
       reject_flood = new(env);
       return reject_flood;
+    end
+    "op_burst": begin
+      op_burst = new(env);
+      return op_burst;
     end
     "reset_traffic": begin
       reset_traffic = new(env);

@@ -278,6 +278,53 @@ class alb_test_reject_flood extends alb_test;
   endtask
 endclass
 
+// Client message ends of many sessions in back-to-back beats while every reject credit is held
+class alb_test_op_burst extends alb_test;
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    int count = sessions < 12 ? sessions : 12;
+    int queued = 18;
+    string tails[$];
+    env.wait_init();
+    setup_example(0, 1);
+    env.open_sessions(count);
+    env.driver[0].count_stalls = 1;
+
+    // Hold all 16 credits with reports that client out does not take, and
+    // leave two more rejected orders waiting at issue
+    env.client_out.ready_percent = 0;
+    for (int n = 0; n < queued; n++) begin
+      env.send(DIR_CLIENT, 0, new_order(0, $sformatf("Q%0d", n), "ACC3", "NOSUCH", "1", "1", "1"
+               ).build());
+      env.emit(DIR_CLIENT);
+    end
+    env.wait_inputs_idle();
+    repeat (100) @(posedge env.ctrl_vif.clk);
+
+    // Every session but 0 sends its order up to the last beat, then the last
+    // beats follow one another with no idle cycle
+    for (int s = 1; s < count; s++) begin
+      string text = new_order(s, $sformatf("B%0d", s), "ACC3", "NOSUCH", "1", "1", "1").build();
+      int head = 8 * ((text.len() - 1) / 8);
+      env.driver[0].push_segment(s, text.substr(0, head - 1), 0);
+      tails.push_back(text.substr(head, text.len() - 1));
+    end
+    env.wait_inputs_idle();
+    repeat (20) @(posedge env.ctrl_vif.clk);
+    env.driver[0].stalled = 0;
+    for (int s = 1; s < count; s++) env.driver[0].push_segment(s, tails[s-1], 0);
+    repeat (200) @(posedge env.ctrl_vif.clk);
+    alb_log::check(env.driver[0].stalled > 0,
+                   "cover: client in was never held back during the burst of message ends");
+
+    env.client_out.ready_percent = 100;
+    env.drain();
+  endtask
+endclass
+
 // Reset in mid-traffic with beats offered on both inputs, and an access on every port in the
 // first cycle after it
 class alb_test_reset_traffic extends alb_test_random_base;
