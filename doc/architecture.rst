@@ -103,9 +103,11 @@ never pushes back, unless a ready signal is named.
 
 Garbled messages produce no op and no number record. Their bytes are stored
 and the hold writer marks their descriptor, so the egress discards them
-without waiting for a decision. This keeps the op rate of each direction at
+without waiting for a decision. This keeps the op rate of each session at
 most one per four cycles, because a message that is not garbled holds at least
-``8=FIX.4.4|9=N|35=X|34=N|10=NNN|`` (31 bytes).
+``8=FIX.4.4|9=N|35=X|34=N|10=NNN|`` (31 bytes). Beats of different sessions
+interleave, though, so a direction can end a message, and make an op, in
+every beat for a while.
 
 Framer
 ------
@@ -290,6 +292,18 @@ direction too. The one exception is a client op that waits for a reject
 credit, which exchange ops pass. A client op never passes an older exchange
 op, so the difference between the counts never exceeds the client queue's
 eight entries and four bits are enough.
+
+Each op queue holds eight ops, counting its head register, and reports space
+to its framer while it holds three or fewer. The input's ``tready`` follows
+that report in the same cycle, and an accepted beat reaches the queue as an op
+four cycles later (two in the framer, two in the decoder). So when the report
+drops, the beats of the four cycles before and of the cycle itself can still
+arrive, and because beats of different sessions interleave, every one of
+them can end a message. Three waiting ops plus these five fill the queue
+exactly. A client queue fills this way while its head waits for a reject
+credit, and the exchange queue while its head waits behind an older client op
+or a report interlock. The map-record queue needs no margin of its own,
+because records never outnumber the ops in the exchange queue.
 
 For example, a 35=3 naming Q1 completes at T and a client D on Q1's account
 at T+1. The refusal waits a cycle for its map record, and the D reaches its
