@@ -62,6 +62,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_host_write_race host_write_race;
   alb_test_out_seq_race out_seq_race;
   alb_test_insert_end_race insert_end_race;
+  alb_test_credit_starve credit_starve;
   case (name)
     "copy_stream": begin
       copy_stream = new(env);
@@ -306,6 +307,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "insert_end_race": begin
       insert_end_race = new(env);
       return insert_end_race;
+    end
+    "credit_starve": begin
+      credit_starve = new(env);
+      return credit_starve;
     end
     default: return null;
   endcase

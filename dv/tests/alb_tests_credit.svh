@@ -1,0 +1,182 @@
+// Flow control while client ops wait for reject credits
+
+// Client out is held not ready for long stretches while half the client orders are rejected,
+// so the 16 reject credits run out and client ops queue behind the one that waits. Meanwhile
+// short messages of many sessions arrive in one-beat segments at full rate, so their last
+// beats fall in consecutive cycles, and exchange in carries heartbeats and answers.
+class alb_test_credit_starve extends alb_test;
+  int lanes;
+  int rounds = 300;
+  bit stimulus_on;
+  bit client_out_held;
+  // An op that waited this long for its decision can only be held by the credits
+  int starve_wait = 48;
+
+  // Stimulus counts
+  longint ready_low_cycles;
+  longint starved_cycles;
+  longint starved_ends;
+  longint starved_pairs;
+  int pair_minimum = 20;
+
+  // Last bytes seen on each client-in session, to find where a message ends
+  string tail[64];
+  longint last_end_cycle = -10;
+  int last_end_session = -1;
+
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  // Pads a message with field 58 to exactly the given length
+  function string padded(alb_fix_msg m, int length);
+    string text;
+    string value = "x";
+    m.add("58", value);
+    text = m.build();
+    while (text.len() < length) begin
+      value = {value, "p"};
+      m.set("58", value);
+      text = m.build();
+    end
+    return text;
+  endfunction
+
+  function bit credits_starved();
+    return client_out_held && env.decision_pending[DIR_CLIENT].size() > 0 &&
+        g_cycle - env.decision_pending[DIR_CLIENT][0].cycle >= starve_wait;
+  endfunction
+
+  task monitor();
+    virtual alb_stream_if vif = env.client_in_vif;
+    forever begin
+      @(posedge vif.clk);
+      if (!stimulus_on) continue;
+      if (credits_starved()) starved_cycles++;
+      if (vif.tvalid && !vif.tready) ready_low_cycles++;
+      if (vif.tvalid && vif.tready) begin
+        int s = vif.tuser;
+        string text = tail[s];
+        for (int b = 0; b < 8; b++) if (vif.tkeep[b]) text = {text, string'(vif.tdata[8*b+:8])};
+        if (text.len() > 16) text = text.substr(text.len() - 16, text.len() - 1);
+        tail[s] = text;
+        if (vif.tlast && text.len() >= 8 && text[text.len()-1] == SOH &&
+            text.substr(text.len() - 8, text.len() - 5) == {string'(SOH), "10="}) begin
+          if (credits_starved()) begin
+            starved_ends++;
+            if (last_end_cycle == g_cycle - 1 && last_end_session != s) starved_pairs++;
+          end
+          last_end_cycle = g_cycle;
+          last_end_session = s;
+        end
+      end
+    end
+  endtask
+
+  // Client out alternates between long holds and short releases
+  task client_out_pacer();
+    while (stimulus_on) begin
+      client_out_held = 1;
+      env.client_out.ready_percent = 0;
+      repeat ($urandom_range(5000, 2000)) @(posedge env.client_in_vif.clk);
+      client_out_held = 0;
+      env.client_out.ready_percent = 100;
+      repeat ($urandom_range(1500, 300)) @(posedge env.client_in_vif.clk);
+    end
+    client_out_held = 0;
+    env.client_out.ready_percent = 100;
+  endtask
+
+  function string client_message(int s, int round, int length);
+    int pick = $urandom_range(99);
+    alb_fix_msg m;
+    string id = $sformatf("C%0d_%0d", s, round);
+    if (pick < 50) m = new_order(s, id, "ACC3", "NOSUCH", "1", "1", "6010");
+    else if (pick < 65) m = new_order(s, id, "ACC3", "ESZ6", pick % 2 ? "1" : "2", "1", "6010");
+    else if (pick < 85) m = header(DIR_CLIENT, s, "0");
+    else begin
+      m = header(DIR_CLIENT, s, "1");
+      m.add("112", $sformatf("T%0d", round));
+    end
+    m.remove("49");
+    m.remove("56");
+    return padded(m, length);
+  endfunction
+
+  virtual task run();
+    longint lost;
+    void'($value$plusargs("MESSAGES=%d", rounds));
+    lanes = sessions < 16 ? sessions : 16;
+    env.wait_init();
+    setup_example(0, 1);
+    env.open_sessions(lanes);
+
+    // One-beat segments, so the sessions take turns beat by beat
+    for (int d = 0; d < 2; d++) begin
+      env.segment_min[d] = 8;
+      env.segment_max[d] = 8;
+    end
+    env.exchange_auto = 1;
+    env.fill_percent = 0;
+    env.expire_percent = 100;
+    env.exchange_delay_max = 300;
+    env.driver[0].count_stalls = 1;
+    env.driver[1].count_stalls = 1;
+
+    stimulus_on = 1;
+    fork
+      monitor();
+      client_out_pacer();
+    join_none
+
+    for (int round = 0; round < rounds; round++) begin
+      int beats = $urandom_range(14, 11);
+      int short_bytes = $urandom_range(7);
+      int first = $urandom_range(lanes - 1);
+      int shift = $urandom_range(3);
+
+      // Keep the client queue full so the input never idles
+      while (env.driver[0].beats.size() > 4 * lanes * 14) @(posedge env.client_in_vif.clk);
+
+      // Every lane ends in the same turn, or every shift-th lane a turn later
+      for (int k = 0; k < lanes; k++) begin
+        int s = (first + k) % lanes;
+        int extra = shift > 0 && k % (shift + 1) == shift ? 1 : 0;
+        env.send(DIR_CLIENT, s, client_message(s, round, 8 * (beats + extra) - short_bytes));
+        if ($urandom_range(1)) begin
+          alb_fix_msg x = header(DIR_EXCHANGE, s, "0");
+          env.send(DIR_EXCHANGE, s, padded(x, 8 * $urandom_range(12, 5)));
+        end
+      end
+      env.next_session[DIR_CLIENT] = first;
+      env.emit(DIR_CLIENT);
+      env.emit(DIR_EXCHANGE);
+    end
+
+    env.wait_inputs_idle();
+    stimulus_on = 0;
+    env.client_out.ready_percent = 100;
+    env.drain(400);
+
+    $display("credit_starve: %0d rounds on %0d sessions, client-in tready low for %0d cycles, exchange-in for %0d",
+             rounds, lanes, ready_low_cycles, env.driver[1].stalled);
+    $display("credit_starve: %0d cycles with client ops held by the credits, %0d message ends then, %0d of them one cycle after another session's end",
+             starved_cycles, starved_ends, starved_pairs);
+    alb_log::check(starved_pairs >= pair_minimum, $sformatf(
+                   "credit_starve: message ends of different sessions in consecutive cycles while credits were exhausted: %0d, fewer than %0d",
+                   starved_pairs, pair_minimum));
+    alb_log::check(ready_low_cycles > 0, "credit_starve: client in never dropped tready");
+
+    // Every message that completed has been decided and every output matched
+    lost = env.decision_pending[DIR_CLIENT].size() + env.decision_pending[DIR_EXCHANGE].size();
+    alb_log::check(lost == 0, $sformatf("credit_starve: %0d messages without a decision", lost));
+    alb_log::check(env.sb.outstanding() == 0, $sformatf(
+                   "credit_starve: %0d expected messages never left the gate", env.sb.outstanding()));
+    alb_log::check(env.model.open_notional[3] == 0, $sformatf(
+                   "credit_starve: open notional of account 3 in the model is %0d after every order ended",
+                   env.model.open_notional[3]));
+    env.check_account(3);
+    env.check_position(17);
+    env.finish();
+  endtask
+endclass
