@@ -28,7 +28,7 @@ TEST_TIMEOUT=${TEST_TIMEOUT:-0} UNIT_LIST=/dev/null TEST_LIST="$list" bash dv/re
 status=$?
 
 # Each run compares at every drain_every messages and once more at its end
-runs=$(grep -lE '^[0-9]+ passed, 0 failed' "$out"/runs/*.log 2>/dev/null | wc -l)
+runs=$(grep -l "^PASS" "$out"/runs/*.result 2>/dev/null | wc -l)
 points=$(cat "$out"/runs/*.log 2>/dev/null | grep -c '^drained point after')
 echo "exposure-long: $messages messages over $seeds seeds, $runs runs passed," \
   "$((points + runs)) drained points compared ($points inside the runs, one at the end of each passing run)"
