@@ -292,19 +292,33 @@ endtask
 // Refusals faster than exchange in can send them, so that ops and their
 // records queue up behind the report interlocks
 task automatic test_refusal_burst();
-  int unsigned seqs[4];
-  for (int n = 0; n < 4; n++) begin
+  int unsigned seqs[8];
+  for (int n = 0; n < 8; n++) begin
     send_order(7, $sformatf("RQ6%0d", n), 1, seqs[n]);
   end
   wait_idle();
   gap[DIR_EXCHANGE] = 0;
+
+  // Four orders in turn
   for (int n = 0; n < 12; n++) begin
     send(refusal(7, (n % 2) ? MT_BUSINESS_REJ : MT_SESSION_REJ, $sformatf("RQ6%0d", n % 4),
                  seqs[n%4]));
   end
   wait_idle();
+
+  // Three refusals of each order in a row. The third waits out the report
+  // spacing behind the second, which took a variant slot, and holds the
+  // exchange head for four cycles. The driver sends only while space is
+  // reported, so the exchange queue holds four ops at most here, and three
+  // records wait behind the head register only when the head stays in the
+  // cycle after the fourth op arrives.
+  for (int n = 0; n < 12; n++) begin
+    send(refusal(7, (n % 2) ? MT_BUSINESS_REJ : MT_SESSION_REJ, $sformatf("RQ6%0d", 4 + n / 3),
+                 seqs[4+n/3]));
+  end
+  wait_idle();
   gap[DIR_EXCHANGE] = OP_GAP;
-  for (int n = 0; n < 4; n++) begin
+  for (int n = 0; n < 8; n++) begin
     check(!open_in_model(7, $sformatf("RQ6%0d", n)), $sformatf("RQ6%0d still open", n));
   end
   read_checks(1, 0);
