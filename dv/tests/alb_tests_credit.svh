@@ -19,8 +19,9 @@ class alb_test_credit_starve extends alb_test;
   longint starved_pairs;
   int pair_minimum = 20;
 
-  // Last bytes seen on each client-in session, to find where a message ends
-  string tail[64];
+  // Client-in message ends, read from the environment's log of complete ops
+  int ops_seen;
+  bit starved_at[4];
   longint last_end_cycle = -10;
   int last_end_session = -1;
 
@@ -28,18 +29,24 @@ class alb_test_credit_starve extends alb_test;
     super.new(env);
   endfunction
 
-  // Pads a message with field 58 to exactly the given length
+  // Pads a message with field 58 to the given length, or one byte over it where 9 would
+  // gain a digit on the way
   function string padded(alb_fix_msg m, int length);
-    string text;
     string value = "x";
+    int body = 0;
+    int target;
     m.add("58", value);
-    text = m.build();
-    while (text.len() < length) begin
-      value = {value, "p"};
-      m.set("58", value);
-      text = m.build();
-    end
-    return text;
+    foreach (m.tags[i]) body += m.tags[i].len() + m.values[i].len() + 2;
+    target = body;
+    while (framed_length(target) < length) target++;
+    repeat (target - body) value = {value, "p"};
+    m.set("58", value);
+    return m.build();
+  endfunction
+
+  // A whole message around a body of this many bytes
+  function int framed_length(int body);
+    return body + $sformatf("%0d", body).len() + 20;
   endfunction
 
   function bit credits_starved();
@@ -51,24 +58,20 @@ class alb_test_credit_starve extends alb_test;
     virtual alb_stream_if vif = env.client_in_vif;
     forever begin
       @(posedge vif.clk);
-      if (!stimulus_on) continue;
-      if (credits_starved()) starved_cycles++;
-      if (vif.tvalid && !vif.tready) ready_low_cycles++;
-      if (vif.tvalid && vif.tready) begin
-        int s = vif.tuser;
-        string text = tail[s];
-        for (int b = 0; b < 8; b++) if (vif.tkeep[b]) text = {text, string'(vif.tdata[8*b+:8])};
-        if (text.len() > 16) text = text.substr(text.len() - 16, text.len() - 1);
-        tail[s] = text;
-        if (vif.tlast && text.len() >= 8 && text[text.len()-1] == SOH &&
-            text.substr(text.len() - 8, text.len() - 5) == {string'(SOH), "10="}) begin
-          if (credits_starved()) begin
-            starved_ends++;
-            if (last_end_cycle == g_cycle - 1 && last_end_session != s) starved_pairs++;
-          end
-          last_end_cycle = g_cycle;
-          last_end_session = s;
+      // The input monitor may log this cycle's ends before or after this point, so an end
+      // looks up the state of its own cycle
+      starved_at[g_cycle%4] = stimulus_on && credits_starved();
+      if (starved_at[g_cycle%4]) starved_cycles++;
+      if (stimulus_on && vif.tvalid && !vif.tready) ready_low_cycles++;
+      for (; ops_seen < env.op_log.size(); ops_seen++) begin
+        alb_rx_msg m = env.op_log[ops_seen];
+        if (m.dir != DIR_CLIENT) continue;
+        if (starved_at[m.cycle%4]) begin
+          starved_ends++;
+          if (last_end_cycle == m.cycle - 1 && last_end_session != m.session) starved_pairs++;
         end
+        last_end_cycle = m.cycle;
+        last_end_session = m.session;
       end
     end
   endtask
@@ -116,6 +119,7 @@ class alb_test_credit_starve extends alb_test;
       env.segment_min[d] = 8;
       env.segment_max[d] = 8;
     end
+    env.keep_ops = 1;
     env.exchange_auto = 1;
     env.fill_percent = 0;
     env.expire_percent = 100;
