@@ -106,8 +106,16 @@ class alb_test_credit_starve extends alb_test;
     return padded(m, length);
   endfunction
 
+  // Reports of this ExecType that the model applied to a known order
+  function int report_count(string exec_type);
+    string point = {"report 150=", exec_type, " by 11"};
+    return env.model.cover_count.exists(point) ? env.model.cover_count[point] : 0;
+  endfunction
+
   virtual task run();
     longint lost;
+    int acked;
+    int expired;
     void'($value$plusargs("MESSAGES=%d", rounds));
     lanes = sessions < 16 ? sessions : 16;
     env.wait_init();
@@ -120,6 +128,7 @@ class alb_test_credit_starve extends alb_test;
       env.segment_max[d] = 8;
     end
     env.keep_ops = 1;
+    env.sb.watch_exchange = 1;
     env.exchange_auto = 1;
     env.fill_percent = 0;
     env.expire_percent = 100;
@@ -147,7 +156,8 @@ class alb_test_credit_starve extends alb_test;
         int s = (first + k) % lanes;
         int extra = shift > 0 && k % (shift + 1) == shift ? 1 : 0;
         env.send(DIR_CLIENT, s, client_message(s, round, 8 * (beats + extra) - short_bytes));
-        if ($urandom_range(1)) begin
+        // Heartbeats on about a quarter of the lanes, as acks and expiries load exchange in too
+        if ($urandom_range(3) == 0) begin
           alb_fix_msg x = header(DIR_EXCHANGE, s, "0");
           env.send(DIR_EXCHANGE, s, padded(x, 8 * $urandom_range(12, 5)));
         end
@@ -176,6 +186,12 @@ class alb_test_credit_starve extends alb_test;
     alb_log::check(lost == 0, $sformatf("credit_starve: %0d messages without a decision", lost));
     alb_log::check(env.sb.outstanding() == 0, $sformatf(
                    "credit_starve: %0d expected messages never left the gate", env.sb.outstanding()));
+    // The exchange acks and then expires every order, so none stays open
+    acked = report_count("0");
+    expired = report_count("C");
+    alb_log::check(expired > 0 && expired == acked && env.book_leaves.size() == 0, $sformatf(
+                   "credit_starve: %0d orders acked and %0d expired, %0d still open at the exchange",
+                   acked, expired, env.book_leaves.size()));
     alb_log::check(env.model.open_notional[3] == 0, $sformatf(
                    "credit_starve: open notional of account 3 in the model is %0d after every order ended",
                    env.model.open_notional[3]));
