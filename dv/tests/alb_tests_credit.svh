@@ -19,8 +19,9 @@ class alb_test_credit_starve extends alb_test;
   longint starved_pairs;
   int pair_minimum = 20;
 
-  // Last bytes seen on each client-in session, to find where a message ends
-  string tail[64];
+  // Client-in message ends, read from the environment's log of complete ops
+  int ops_seen;
+  bit starved_at[4];
   longint last_end_cycle = -10;
   int last_end_session = -1;
 
@@ -28,18 +29,24 @@ class alb_test_credit_starve extends alb_test;
     super.new(env);
   endfunction
 
-  // Pads a message with field 58 to exactly the given length
+  // Pads a message with field 58 to the given length, or one byte over it where 9 would
+  // gain a digit on the way
   function string padded(alb_fix_msg m, int length);
-    string text;
     string value = "x";
+    int body = 0;
+    int target;
     m.add("58", value);
-    text = m.build();
-    while (text.len() < length) begin
-      value = {value, "p"};
-      m.set("58", value);
-      text = m.build();
-    end
-    return text;
+    foreach (m.tags[i]) body += m.tags[i].len() + m.values[i].len() + 2;
+    target = body;
+    while (framed_length(target) < length) target++;
+    repeat (target - body) value = {value, "p"};
+    m.set("58", value);
+    return m.build();
+  endfunction
+
+  // A whole message around a body of this many bytes
+  function int framed_length(int body);
+    return body + $sformatf("%0d", body).len() + 20;
   endfunction
 
   function bit credits_starved();
@@ -51,24 +58,20 @@ class alb_test_credit_starve extends alb_test;
     virtual alb_stream_if vif = env.client_in_vif;
     forever begin
       @(posedge vif.clk);
-      if (!stimulus_on) continue;
-      if (credits_starved()) starved_cycles++;
-      if (vif.tvalid && !vif.tready) ready_low_cycles++;
-      if (vif.tvalid && vif.tready) begin
-        int s = vif.tuser;
-        string text = tail[s];
-        for (int b = 0; b < 8; b++) if (vif.tkeep[b]) text = {text, string'(vif.tdata[8*b+:8])};
-        if (text.len() > 16) text = text.substr(text.len() - 16, text.len() - 1);
-        tail[s] = text;
-        if (vif.tlast && text.len() >= 8 && text[text.len()-1] == SOH &&
-            text.substr(text.len() - 8, text.len() - 5) == {string'(SOH), "10="}) begin
-          if (credits_starved()) begin
-            starved_ends++;
-            if (last_end_cycle == g_cycle - 1 && last_end_session != s) starved_pairs++;
-          end
-          last_end_cycle = g_cycle;
-          last_end_session = s;
+      // The input monitor may log this cycle's ends before or after this point, so an end
+      // looks up the state of its own cycle
+      starved_at[g_cycle%4] = stimulus_on && credits_starved();
+      if (starved_at[g_cycle%4]) starved_cycles++;
+      if (stimulus_on && vif.tvalid && !vif.tready) ready_low_cycles++;
+      for (; ops_seen < env.op_log.size(); ops_seen++) begin
+        alb_rx_msg m = env.op_log[ops_seen];
+        if (m.dir != DIR_CLIENT) continue;
+        if (starved_at[m.cycle%4]) begin
+          starved_ends++;
+          if (last_end_cycle == m.cycle - 1 && last_end_session != m.session) starved_pairs++;
         end
+        last_end_cycle = m.cycle;
+        last_end_session = m.session;
       end
     end
   endtask
@@ -103,8 +106,16 @@ class alb_test_credit_starve extends alb_test;
     return padded(m, length);
   endfunction
 
+  // Reports of this ExecType that the model applied to a known order
+  function int report_count(string exec_type);
+    string point = {"report 150=", exec_type, " by 11"};
+    return env.model.cover_count.exists(point) ? env.model.cover_count[point] : 0;
+  endfunction
+
   virtual task run();
     longint lost;
+    int acked;
+    int expired;
     void'($value$plusargs("MESSAGES=%d", rounds));
     lanes = sessions < 16 ? sessions : 16;
     env.wait_init();
@@ -116,6 +127,8 @@ class alb_test_credit_starve extends alb_test;
       env.segment_min[d] = 8;
       env.segment_max[d] = 8;
     end
+    env.keep_ops = 1;
+    env.sb.watch_exchange = 1;
     env.exchange_auto = 1;
     env.fill_percent = 0;
     env.expire_percent = 100;
@@ -143,7 +156,8 @@ class alb_test_credit_starve extends alb_test;
         int s = (first + k) % lanes;
         int extra = shift > 0 && k % (shift + 1) == shift ? 1 : 0;
         env.send(DIR_CLIENT, s, client_message(s, round, 8 * (beats + extra) - short_bytes));
-        if ($urandom_range(1)) begin
+        // Heartbeats on about a quarter of the lanes, as acks and expiries load exchange in too
+        if ($urandom_range(3) == 0) begin
           alb_fix_msg x = header(DIR_EXCHANGE, s, "0");
           env.send(DIR_EXCHANGE, s, padded(x, 8 * $urandom_range(12, 5)));
         end
@@ -172,6 +186,12 @@ class alb_test_credit_starve extends alb_test;
     alb_log::check(lost == 0, $sformatf("credit_starve: %0d messages without a decision", lost));
     alb_log::check(env.sb.outstanding() == 0, $sformatf(
                    "credit_starve: %0d expected messages never left the gate", env.sb.outstanding()));
+    // The exchange acks and then expires every order, so none stays open
+    acked = report_count("0");
+    expired = report_count("C");
+    alb_log::check(expired > 0 && expired == acked && env.book_leaves.size() == 0, $sformatf(
+                   "credit_starve: %0d orders acked and %0d expired, %0d still open at the exchange",
+                   acked, expired, env.book_leaves.size()));
     alb_log::check(env.model.open_notional[3] == 0, $sformatf(
                    "credit_starve: open notional of account 3 in the model is %0d after every order ended",
                    env.model.open_notional[3]));
