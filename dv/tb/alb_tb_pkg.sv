@@ -20,5 +20,6 @@ package alb_tb_pkg;
   `include "alb_tests_sched.svh"
   `include "alb_tests_race.svh"
   `include "alb_tests_credit.svh"
+  `include "alb_tests_quanta.svh"
   `include "alb_test_list.svh"
 endpackage

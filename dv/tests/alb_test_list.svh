@@ -64,6 +64,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_out_seq_race out_seq_race;
   alb_test_insert_end_race insert_end_race;
   alb_test_credit_starve credit_starve;
+  alb_test_sched_ahead_quanta sched_ahead_quanta;
   case (name)
     "copy_stream": begin
       copy_stream = new(env);
@@ -316,6 +317,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "credit_starve": begin
       credit_starve = new(env);
       return credit_starve;
+    end
+    "sched_ahead_quanta": begin
+      sched_ahead_quanta = new(env);
+      return sched_ahead_quanta;
     end
     default: return null;
   endcase
