@@ -470,11 +470,13 @@ task automatic test_multiplier_write_race();
 endtask
 
 // Inserts at W into an index that an end returned within the last eight
-// cycles, while a report whose probe found the insert's claim is at R6
+// cycles, while a report whose probe found the insert's claim is at R6.
+// Sampled at the falling edge, where the registers read hold this cycle's
+// values in every simulator
 int unsigned reused_index_at_r6;
 longint pushed_at[int];
 
-always @(posedge clk) begin
+always @(negedge clk) begin
   if (rst_n) begin
     if (u_risk.free_pop && u_risk.u_forward.own_w_r != '0 && u_risk.stage_r[5].valid &&
         pushed_at.exists(int'(u_risk.free_head)) &&
@@ -488,10 +490,12 @@ always @(posedge clk) begin
 end
 
 // A fill with 151=0 ends order Y, a D of a new key K right behind it takes
-// Y's index from the prefetch buffer, and a fill of K issues five or six
+// Y's index from the prefetch buffer, and a fill of K issues five to seven
 // cycles behind the D. The fill must find K present at Y's old index. Short
 // orders ahead of the pair drain the buffer so the returned index goes to
-// its head.
+// its head. The end of Y is swept from three cycles before the first client
+// op to the last pad, since the order in which the two directions' ops
+// issue decides whether Y's index is free before K takes one.
 task automatic test_insert_into_freed_index();
   localparam int SESSION = 3;
   localparam int ACCOUNT = 2;
@@ -501,7 +505,7 @@ task automatic test_insert_into_freed_index();
   gap[DIR_EXCHANGE] = 1;
   hits_before = reused_index_at_r6;
   for (int lead = 0; lead <= 4; lead++) begin
-    for (int fill_at = lead - 2; fill_at <= lead; fill_at++) begin
+    for (int fill_at = -3; fill_at <= lead; fill_at++) begin
       for (int behind = 5; behind <= 7; behind++) begin
         string y;
         string k;
@@ -515,6 +519,7 @@ task automatic test_insert_into_freed_index();
         check(open_in_model(SESSION, y), "Y was not accepted");
         fork
           begin
+            if (fill_at < 0) repeat (-fill_at) @(negedge clk);
             for (int pad = 0; pad < lead; pad++) begin
               pads.push_back(next_id("FP"));
               send(order(SESSION, pads[$], "ACC2", "FREE", 1, LOT, PRICE_ONE));
@@ -524,7 +529,7 @@ task automatic test_insert_into_freed_index();
           begin
             if (fill_at > 0) repeat (fill_at) @(negedge clk);
             send(report(SESSION, y, "", "F", 0, 10 * LOT, 100 * PRICE_ONE));
-            repeat (lead - (fill_at > 0 ? fill_at : 0) + behind) @(negedge clk);
+            repeat (lead - fill_at + behind) @(negedge clk);
             send(report(SESSION, k, "", "F", 6 * LOT, 4 * LOT, 100 * PRICE_ONE));
           end
         join
