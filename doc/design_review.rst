@@ -1377,6 +1377,19 @@ built.
      - editor unit test, ``split_checksum``; the output monitor's quanta
        check with the gains of 9 and 34 taken from the model, in
        ``exchange_quanta``, ``sched_host`` and the tests that run it
+   * - Beats of different sessions end messages in consecutive cycles
+       while the client op queue is nearly full. Up to five ops are then in
+       flight between the decoders and the queue behind one report of
+       space, one more than the queue still held, and an order is lost with
+       its exposure.
+     - high
+     - Each op queue reports space only while it can take every op that
+       the path from input to queue may still deliver: the margin is the
+       path's depth plus one, so space is reported at three ops or fewer of
+       its eight. An assertion on the queue's write fires on any overflow.
+     - ``op_burst`` (fails without the fix), ``credit_starve``; the
+       pipeline unit test's refusal burst; ``make exposure-long``, whose
+       run at seed 108 first showed the loss
 
 Review of the scheduler's release fixes
 ---------------------------------------
@@ -1442,4 +1455,45 @@ ports with a top-level test written from the specification.
      - low
      - The architecture's Cut-in section states that the cut goes in and
        the interrupted message's first quantum goes on after the cut beat.
+     - document
+
+Review of the pick-order and decision-pipeline changes
+------------------------------------------------------
+
+The exchange-out pick order with its deferred run, the R5 and R6 changes of
+the order forwarding and the op queue margin were reviewed from a design note,
+the requirements and the specification, after they were built. The review
+worked concrete cases through the documents and reported the faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - An end in the window, older than the owner of a key inserted at W,
+       returns the owner's index; the insert resolved from the stale base
+       leaves its key absent from the table.
+     - high
+     - An owner at W in the R5 cycle takes its entry from the W record, not
+       from the base read before W.
+     - pipeline unit test, ``test_insert_into_freed_index``;
+       ``insert_end_race``
+   * - Several short new messages without a follower each take a quantum
+       ahead of an urgent line that has started, so the urgent line's
+       follower may pass its bound. The review's worked case put the
+       follower's first byte at 1,138 to 1,150 against a bound of 1,145.
+     - medium
+     - None in the design. A top-level test sets the case up at the ports,
+       six short orders ending around a follower's completion, and 12 to 14
+       followers a run pass the specification's bound, by up to 8 cycles
+       with 8 messages waiting.
+     - ``sched_ahead_quanta`` (listed)
+   * - The architecture did not state where an owner at W takes its R5 base,
+       nor that a deferred line starts its run when it is urgent.
+     - low
+     - Both are stated in the architecture, under the order forwarding and
+       the pick order.
      - document
