@@ -276,31 +276,31 @@ requirements' figures.
 | segments that exchange out ends inside a message, away from a cut-in | end where a quantum ends | all 2,679 checked segment ends in 22 runs end on a quantum; 11,223 more were next to a new message's first beat and not checked | `make test TEST=exchange_quanta`, `TEST=throughput`, `TEST=refusal_load`, `TEST=line_rate_burst`, `TEST=target_start`, `TEST=in_phase`, `TEST=sched_stall`, `TEST=sched_runs`, `TEST=sched_host` |
 | input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 43 cycles at the burst's end, where the output still owes about 1,475 beats (known issue 3) | `make test TEST=line_rate_burst` |
 | order table filled with random ClOrdIDs | no table full below 90% of ORDERS | none at 1,024 and 8,192 orders; only the test's two forced stash overflows are refused | `make test TEST=order_occupancy` |
-| synthesis at 2,560 ps, slow corner, default build | no negative slack | netlist as written -636 ps (a leaf product of the order's notional multiplier); with the layout buffering that synthesis estimates, missed by 198 ps in the exposure unit's sums formed at L0 (known issue 8) | `make synth` |
-| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | netlist as written -287 ps (a leaf product of a notional multiplier); with the layout buffering that synthesis estimates, met with 1 ps to spare (known issue 8) | `make synth` |
-| cells, default build | | 1,084,995 cells (2,161 macros), 195,961 registers, 768,428 um2 | `make synth` |
+| synthesis at 2,560 ps, slow corner, default build | no negative slack | with the layout buffering that synthesis estimates, met with 30 ps to spare (latest path into the exposure unit's L1 sums of the op ahead); the reset from the block's pin meets with 340 ps to spare. The netlist as written, with no buffers on its high-fanout nets, misses by 435 ps in a leaf product of a notional multiplier (known issue 8) | `make synth` |
+| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | with the layout buffering that synthesis estimates, met with 37 ps to spare; the netlist as written misses by 287 ps in a leaf product of a notional multiplier (known issue 8) | `make synth` |
+| cells, default build | | 1,099,316 cells (2,161 macros), 196,906 registers, 769,656 um2 | `make synth` |
 | cells and registers of one hold buffer, default build, synthesized alone | | client direction 183,259 cells and 35,788 registers, exchange direction 156,053 cells and 31,938 registers. With the reset timed from 600 ps, the netlist as written misses by 335 ps (client) and 332 ps (exchange), and with the layout buffering that synthesis estimates both meet 2,560 ps, with 39 ps and 2 ps to spare | `make synth-hold` |
-| cells, smallest build | | 939,583 cells (320 macros), 187,527 registers, 243,052 um2 | `make synth` |
+| cells, smallest build | | 924,255 cells (320 macros), 186,798 registers, 241,484 um2 | `make synth` |
 | layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | Every unit of `syn/pnr/units.mk` has a layout with its final constraints and the reset timed from 600 ps (table below). The port delays were measured again on this tree (`make pnr-ports`), and every unit whose RTL or delays changed was laid out again on this tree; the other 12 units keep the layouts of the previous tree, whose RTL and delays they share. 35 of the 39 units meet every target and all 39 are proven equal. The R6 stage misses setup by 302.2 ps and the egress of each direction by 0.4 and 16.9 ps at the slow corner, on port delays shared along paths through two units (known issue 14), and the order index ends with 6 router violations (known issue 7). The units that another laid-out unit holds are signed off by its layout | `make pnr-UNIT` |
 | equivalence of each routed netlist with its RTL | proven | proven for every unit that was laid out, those that miss a target included; the issue stage with the x values of its RTL taken as don't care (known issue 7) | `make pnr-UNIT` |
 | gate-level test of the smallest build, from X | passes, control outputs known after reset | `gap_fill` passes on the netlist (165 checks); every control output known in the 5,981 cycles after reset, tkeep and tuser known on 108 exchange-out, 144 client-out, 144 copy and 124 admin beats, bresp and rresp on 65 write and 595 read responses | `make gates` |
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
-| mutants | all killed or proved equal, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
+| mutants (deliberate test bugs) | all killed or proved equal, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
 | line and branch coverage of the RTL | 90% | 97.2% lines, 94.2% branches; every unit at least 95.0% lines and 90.6% branches (hold buffer and editors); 59 of 59 cover points of the test plan | `make coverage` |
-| exposure against the model over 2 million messages | equal at every drained point | equal at all 200 drained points of 2,000,000 messages (8 seeds, 101 to 108) on an earlier tree; not run again after the decision pipeline's last changes, whose exposure cases `dup_report_burst` runs (seeds 1 to 8 at both builds) | `make exposure-long EXPOSURE_SEEDS=8 SEED=101` |
+| exposure against the model over 2 million messages | equal at every drained point | equal at all 200 drained points of 2,000,000 messages (8 seeds, 101 to 108, all passed), on the decision pipeline of this release | `make exposure-long EXPOSURE_SEEDS=8 SEED=101` |
 
 Cells and registers by unit, from `make synth`:
 
 | Unit | Cells, default | Registers, default | Macros, default | Cells, smallest | Registers, smallest | Macros, smallest |
 |---|---|---|---|---|---|---|
-| lookup | 302,568 | 42,518 | 1,484 | 270,483 | 45,615 | 166 |
-| risk | 280,643 | 60,558 | 542 | 235,719 | 50,765 | 86 |
-| hold, client direction | 182,826 | 35,791 | 19 | 131,852 | 28,011 | 11 |
-| hold, exchange direction | 156,202 | 31,939 | 20 | 121,640 | 27,337 | 11 |
-| host | 55,029 | 11,059 | 16 | 59,307 | 13,252 | 12 |
-| decimal (each) | 23,286 to 23,345 | 2,947 | 9 | 31,801 to 31,964 | 7,289 to 7,292 | 0 |
-| field decoder (each) | 24,442 to 25,693 | 3,403 to 3,558 | 15 | 24,249 to 25,238 | 3,344 to 3,499 | 15 |
-| framer (each) | 1,259 to 1,265 | 260 | 0 | 827 to 831 | 204 | 0 |
+| lookup | 303,857 | 42,518 | 1,484 | 259,774 | 45,615 | 166 |
+| risk | 288,033 | 61,361 | 542 | 229,189 | 50,004 | 86 |
+| hold, client direction | 187,067 | 35,870 | 19 | 132,034 | 28,034 | 11 |
+| hold, exchange direction | 157,608 | 32,003 | 20 | 123,086 | 27,345 | 11 |
+| host | 55,267 | 11,059 | 16 | 59,567 | 13,252 | 12 |
+| decimal (each) | 22,949 to 23,368 | 2,946 to 2,947 | 9 | 31,824 to 31,838 | 7,290 to 7,292 | 0 |
+| field decoder (each) | 24,361 to 25,818 | 3,403 to 3,558 | 15 | 23,987 to 25,656 | 3,344 to 3,499 | 15 |
+| framer (each) | 1,248 to 1,306 | 260 | 0 | 819 to 828 | 204 | 0 |
 | RefSeqNum map | 717 | 717 | 32 | 711 | 711 | 4 |
 
 The risk engine carries the per-tag place record of inserts, and the lookup a second copy of the instrument multipliers (32
@@ -437,22 +437,17 @@ that it does not fail CI while any other failure does.
    stage's equivalence check decides only where the x values of its RTL may
    take any value: its seven-entry record queue can be read past its end
    (never reached, because the count holds the read back).
-8. Synthesis of the netlist as written misses 2,560 ps by 636 ps at the
+8. Synthesis of the netlist as written misses 2,560 ps by 435 ps at the
    default build and 287 ps at the smallest (`make synth`), both in leaf
-   products of the notional multipliers. With the buffering that layout
-   adds, the estimate misses the default build by 198 ps, on four 133-bit
-   sums that the exposure unit forms at L0, and meets the smallest with 1 ps
-   to spare. The reset, timed from the block's pin, misses the default
-   build by 72.7 ps into the host registers' read data register. On the
-   tree before this round's changes, none of which touched
-   the exposure unit, the same estimate met both builds (44 and 34 ps). A
-   trial on this tree that took the reset out of the host registers'
-   handshakes, not kept, cut that reset miss to 37 ps but moved the
-   smallest build to a miss of 224 ps. The estimate therefore moves by
-   hundreds of picoseconds with small changes elsewhere. The L0 to L2
-   stages, which hold the exposure unit, meet setup laid out whole
-   (`make pnr-risk_l0_l2`). An earlier change made the position sum at L0
-   add two operands, when it was the worst estimated path, and the
+   products of the notional multipliers, whose high-fanout nets synthesis
+   leaves unbuffered for layout. With the buffering that layout adds, the
+   estimate meets both builds, with 30 and 37 ps to spare; the latest path
+   of the default build runs into the exposure unit's L1 sums of the op
+   ahead, which the unit now forms in 34-bit parts over L0 and L1. The reset,
+   timed from the block's pin, meets with 340 ps to spare. The estimate has
+   moved by hundreds of picoseconds with small changes elsewhere in earlier
+   builds, so its margin is thin. The L0 to L2 stages, which hold the
+   exposure unit, meet setup laid out whole (`make pnr-risk_l0_l2`), and the
    notional multipliers keep their four stages of 16-bit partial products.
 9. The editors' 34 counters are still held in registers (2,560 bits per
    editor), because the session of a message's first beat on client out is
