@@ -425,15 +425,10 @@ that it does not fail CI while any other failure does.
    one layout serves both. The order index is laid out at 256 orders, below
    the smallest build, because its claim, window and stash logic does not
    shrink with ORDERS. Its probe outputs leave through about 1.9 ns of
-   logic. With an unbounded clock tree their launching registers sat at the
-   late end of 293 ps of skew (584 ps of latency), and `o_probe_a` missed
-   setup by 239.6 ps at the slow corner. With the tree's skew bounded to 100
-   ps (latency 326 to 397 ps) the order index met every target with the
-   port delays of the previous tree. With the delays measured again on this
-   tree it meets setup with 34.3 ps to spare but ends with 6 router
-   violations, end-of-line spacing on M5 at two places. Placed at a density
-   of 0.60 instead of 0.62, it routed clean but missed setup by 51.3 ps at
-   the slow corner, so the setting stays at 0.62. The issue
+   logic, so its clock tree's skew is bounded to 100 ps; with an unbounded
+   tree their launching registers sat at the late end of 293 ps of skew and
+   `o_probe_a` missed setup. With the bound it meets every target on this
+   tree with no router violation, at a placement density of 0.62. The issue
    stage's equivalence check decides only where the x values of its RTL may
    take any value: its seven-entry record queue can be read past its end
    (never reached, because the count holds the read back).
@@ -487,35 +482,20 @@ that it does not fail CI while any other failure does.
     as the limit 203 of the 270 passes of `random_orders` at seed 1 would
     have failed. The pipeline unit test checks every issue against the
     design's own credit count.
-14. Three unit layouts miss setup at the slow corner with the port delays
-    of this tree: the R6 stage and the egress of each direction. The R6
-    stage misses by 302.2 ps (201.4 ps to spare at the fast corner). Its
-    worst path runs from `i_entry[388]` through 44 cells into
-    `b_slot_r[634]` and takes 1,593 ps, where the order forwarding's 1,250
-    ps of input delay leaves it about 1,310 ps. That input is part of the
-    longest path between two units (4,161 ps through both as written). A
-    second path, from `i_stage[3063]` through a carry chain (27 full adders
-    among 54 cells) to `o_r7[383]`, misses by 284.8 ps with the common 200
-    ps at both ports, so the stage would miss without the shared period too.
-    Its die is sized by its 18,880 pins (472 um square, 1.7% of it used by
-    cells), and its logic is spread across it. Hold is met at both corners
-    (15.8 ps slow, 17.8 ps fast) with 42 hold buffers, because the stage
-    counts its port delays from the clock at one of its registers. Counted
-    from the port, hold repair after the clock tree stopped at its buffer
-    limit (34,425 buffers) and the layout did not finish. With the minimum
-    alone counted from the register, the timer read each delay that names
-    one bound as both, so the inputs still needed 17,568 hold buffers and
-    setup missed by 408.7 ps. The client direction's egress misses by 0.4
-    ps and the exchange direction's by 16.9 ps (221.6 and 216.1 ps to spare
-    at the fast corner), both on the path from the scheduler's `o_busy`
-    (`i_busy[0]`, 480 ps of input delay) through 13 and 12 cells to
-    `o_new_desc[394]`, whose 1,640 ps of output delay is the egress's share
-    of its path into the scheduler. Pairs are timed one at a time, so a path
-    that crosses a unit through logic alone carries the delays of both
-    neighbours, and here they leave the egress 440 ps. The scheduler and the
-    egress sit in the hold buffer, which is in no layout, so no layout times
-    this path whole. The scheduler, laid out with the same delays, meets
-    setup with 85 ps to spare.
+14. Every unit meets setup and hold at both corners with the port delays of
+    this tree, but each pair of neighbours is timed one unit at a time, so
+    a path that crosses a unit through logic alone carries the delays of
+    both neighbours and is timed whole in no layout. The longest such paths
+    were cut by registers in the RTL: the order forwarding resolves the R6
+    entries at R5, with only the op at W bypassed at R6, so the R6 stage
+    now meets setup with 120.2 ps to spare, and the egress chooses its offer
+    from the busy sessions registered a cycle earlier, so the path from the
+    scheduler's `o_busy` ends at a register (65 and 54.1 ps to spare, client
+    and exchange direction). The R6 stage counts its port delays from the
+    clock at one of its registers; counted from the port, hold repair ran
+    past its buffer limit on the stage's 12,456 pins and the layout did not
+    finish. Its hold slack is 5.4 ps at the slow corner and 4.8 ps at the
+    fast one.
 15. `target_start` (every session's first order of 100 to 400 bytes, then
     equal 100-byte orders, at the target load) leaves one order 24 cycles
     past the ideal schedule plus 24 at 64 sessions (seed 1) and none at 8
