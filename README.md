@@ -428,7 +428,7 @@ that it does not fail CI while any other failure does.
    logic, so its clock tree's skew is bounded to 100 ps; with an unbounded
    tree their launching registers sat at the late end of 293 ps of skew and
    `o_probe_a` missed setup. With the bound it meets every target on this
-   tree with no router violation, at a placement density of 0.62. The issue
+   tree with no router violation, at a placement density of 0.60. The issue
    stage's equivalence check decides only where the x values of its RTL may
    take any value: its seven-entry record queue can be read past its end
    (never reached, because the count holds the read back).
