@@ -155,43 +155,42 @@ the latest output bit, and the longest path through both units, in ps):
 
 | Driving unit | Outputs | Reading unit | Arrival | Both paths |
 |---|---|---|---|---|
+| editor | `o_sent_client`, `o_sent_number`, `o_sent_seq_text`, `o_sent_session`, `o_sent_valid` | RefSeqNum map | 554 | 891 |
+| field decoder | `o_hold`, `o_ref` | RefSeqNum map | 967 | 1,441 |
+| field decoder | `o_hold_valid` | hold writer, RefSeqNum map | 360 | 929 |
 | field decoder | `o_num`, `o_num_valid` | decimal | 787 | 3,043 |
-| field decoder | `o_op` | issue stage | 1,621 | 1,853 |
-| field decoder | `o_hold`, `o_hold_valid`, `o_ref` | RefSeqNum map | 967 | 1,441 |
-| field decoder | `o_hold_valid` | hold writer | 360 | 929 |
-| RefSeqNum map | `o_ref` | issue stage | 1,063 | 1,268 |
-| editor | `o_sent_client`, `o_sent_number`, `o_sent_seq_text`, `o_sent_session`, `o_sent_valid` | RefSeqNum map | 945 | 1,123 |
-| editor | `m_tvalid` | copy port | 241 | 368 |
-| copy port | `s_tready` | editor | 219 | 751 |
-| hold writer | `o_desc`, `o_desc_valid` | egress | 761 | 2,052 |
-| hold writer | `o_alloc_count` | page pool | 738 | 1,810 |
+| field decoder | `o_op` | issue stage | 1,621 | 1,807 |
+| free list | `o_avail_next` | L0 to L2 stages | 1,194 | 2,342 |
+| egress | `o_desc_pop` | hold writer | 901 | 1,662 |
+| egress | `o_new_deadline`, `o_new_desc`, `o_new_has_follower`, `o_new_line`, `o_new_valid`, `o_wanted` | scheduler | 1,486 | 3,913 |
 | page pool | `o_alloc_page` | hold writer | 946 | 1,192 |
-| page pool | `o_read_next` | egress, scheduler | 990 | 1,150 |
-| egress | `o_new_desc`, `o_new_deadline`, `o_new_valid`, `o_new_has_follower`, `o_new_line`, `o_wanted` | scheduler | 1,586 | 3,713 |
-| egress | `o_desc_pop` | hold writer | 935 | 1,696 |
-| scheduler | `o_busy`, `o_new_ready` | egress | 1,985 | 2,115 |
-| scheduler | `o_link_page` | page pool | 543 | 1,533 |
-| host admin | `o_ready` | egress | 636 | 1,216 |
+| page pool | `o_read_next` | egress, scheduler | 990 | 1,147 |
+| scheduler | `o_busy`, `o_freeing`, `o_new_ready` | egress | 1,934 | 2,125 |
+| scheduler | `o_link_page` | page pool | 561 | 1,551 |
+| hold writer | `o_alloc_count` | page pool | 738 | 1,810 |
+| hold writer | `o_desc`, `o_desc_valid` | egress | 761 | 2,082 |
 | host admin | `o_not_empty` | host registers | 247 | 500 |
+| host admin | `o_ready` | egress | 636 | 1,147 |
+| copy port | `s_tready` | editor | 219 | 850 |
 | host counters | `o_read_value` | host registers | 950 | 1,177 |
 | reject queue | `o_report` | reject report emitter | 338 | 400 |
 | reject report emitter | `o_report_take` | reject queue | 410 | 498 |
-| host transmit | `o_x` | scheduler | 581 | 2,862 |
-| issue stage | `o_cmd` | key table | 271 | 471 |
-| issue stage | `o_mover_go` | order index | 1,446 | 1,720 |
-| order index | `o_mover_want` | issue stage | 701 | 2,239 |
-| order index | `o_place` | order forwarding | 1,434 | 1,459 |
-| order index | `o_place_found` | L0 to L2 stages | 1,241 | 2,315 |
-| free list | `o_avail_next` | L0 to L2 stages | 1,194 | 2,269 |
-| order forwarding | `o_l2_index`, `o_l2_present` | L0 to L2 stages | 1,539 | 2,567 |
-| order forwarding | `o_r6_entry`, `o_r6_index`, `o_r6_present` | R6 stage | 1,914 | 4,161 |
+| host transmit | `o_x` | scheduler | 581 | 2,703 |
+| issue stage | `o_cmd` | key table | 270 | 470 |
+| issue stage | `o_mover_go` | order index | 1,417 | 1,724 |
+| order forwarding | `o_l2_index`, `o_l2_present` | L0 to L2 stages | 1,648 | 2,723 |
+| order forwarding | `o_r6_entry`, `o_r6_index`, `o_r6_present` | R6 stage | 1,035 | 3,488 |
+| order index | `o_mover_want` | issue stage | 574 | 1,861 |
+| order index | `o_place` | order forwarding | 1,342 | 1,367 |
+| order index | `o_place_found` | L0 to L2 stages | 1,222 | 2,372 |
+| RefSeqNum map | `o_ref` | issue stage | 1,063 | 1,268 |
 
 Five of these pass the period as written, and there the period is shared:
 the decoder's `o_num` into the decimal converter, the egress outputs into
 the scheduler, the host transmit unit's `o_x` into the scheduler, and the
 order forwarding's outputs into the L0 to L2 stages and into the R6 stage.
-The last is the longest by far, and it leaves the R6 stage as little as
-640 ps of the cycle behind some bits of `i_entry`.
+The longest are the egress outputs into the scheduler (3,913 ps) and the
+order forwarding's into the R6 stage (3,488 ps).
 
 An output that leaves a register keeps 200 ps even where the path behind it
 in the neighbour is long (the framer's beats into the decoder, 2,396 ps as
@@ -244,19 +243,13 @@ the block's `i_rst_n` no later than 200 ps after the rising edge of `i_clk`
 next to the block. Every unit times its reset from 600 ps after the edge, in
 synthesis and in layout (`syn/pnr/constraint.sdc`), which leaves 400 ps for
 the reset tree that carries it from the block's pin to the units. That tree
-is in no layout, and `make synth` times it with its estimate of the buffers.
-At the smallest build its worst path, into `s_axil_rvalid`, has 428 ps to
-spare. At the default build it misses by 72.7 ps into the host registers'
-read data register, because synthesis placed that register's reset gate
-ahead of the read address decode, behind about 900 ps of reset buffers
-(known issue 8), and every output that the reset holds low has at least
-240 ps to spare. In the unit
-layouts (`make pnr-UNIT`) every unit meets its reset timing from 600 ps at
-both corners. The R6 and L0 to L2 stages count it from the clock at their
-reference register, like their other ports, and had 459.8 ps and 836.3 ps
-to spare at the slow corner (the L0 to L2 stages on the RTL before the
-decision's last change). The other units had more than 300 ps in their
-layouts before the port delays were measured again.
+is in no layout, and `make synth` times it with its estimate of the buffers:
+its worst path has 340 ps to spare at the default build (into the host
+registers' `s_axil_wready`) and 331 ps at the smallest (into a register of
+the risk engine's output). In the unit layouts (`make pnr-UNIT`) every unit
+meets its reset timing from 600 ps at both corners; the R6 and L0 to L2
+stages count it from the clock at their reference register, like their
+other ports.
 
 ## Measured results
 
