@@ -1497,3 +1497,64 @@ worked concrete cases through the documents and reported the faults below.
      - Both are stated in the architecture, under the order forwarding and
        the pick order.
      - document
+
+A yield for every new message, tried and not kept
+-------------------------------------------------
+
+For the case of ``sched_ahead_quanta`` a change was designed, reviewed from
+its design note, the requirements and the specification before it was
+built, and then built and run: every new message longer than one line, not
+only one with a follower, yields to a buffered urgent line that is ahead of
+it. The review worked the rule through the documents and found the faults
+below. The first two were fixed in the trial, and a top-level test,
+``sched_yield_handover``, was written from the first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A short order yields through the whole rest of an urgent line, and
+       the line's follower, older than the order and with a follower of its
+       own, is then offered in its place and starts a run of about 50
+       beats.
+     - medium
+     - In the trial, a message that yielded is noted until it is taken, and
+       while it waits no message of another session starts a run. The
+       orders late in the test were not the noted one: they were younger
+       short orders that the egress had not yet offered, because it offers
+       the oldest message first, so the follower still started its run ahead
+       of them. Not kept.
+     - ``sched_yield_handover`` (on the trial)
+   * - A message due exactly at a boundary yields and can then no longer
+       cut in, while the same message due a cycle later cuts in.
+     - low
+     - In the trial, no message yields in the cycle of its deadline. The
+       test's boundary rounds never set the case up: the order's first
+       beat left one or two cycles before its due cycle in all 32 rounds.
+       Not kept.
+     - ``sched_yield_handover`` (case not reached)
+   * - The architecture's yield rules had to be rewritten with the change.
+     - low
+     - Written for the trial; the architecture keeps the rules of the built
+       design.
+     - document
+
+Measured on the trial against the built design, late orders against the
+specification's bound with at most 8 messages waiting: ``sched_ahead_quanta``
+fell from 12 to 14 followers a run (worst 8 cycles) to 3 and 5 short orders
+(worst 4), and ``sched_runs`` and ``sched_cutin`` each lost one late order;
+``sched_yield_handover`` rose from one to three late followers a run (worst
+9 cycles, with neither of its cases set up) to 3 to 18 short orders (worst
+49), and ``in_phase`` had 503 orders past
+the testbench's follower bound against 500. Because the worst lateness grew
+from 9 to 49 cycles, the built design keeps its yield for messages with a
+follower only, and ``sched_ahead_quanta`` stays a known issue. The test of
+the trial is not in the regression, since the built design never sets up
+either of its cases. A short
+message waits behind an older message's run because the egress offers the
+oldest message and the scheduler sees no other deadline; choosing the offer
+by deadline would change the egress and its timing path into the scheduler.
