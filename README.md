@@ -264,7 +264,7 @@ requirements' figures.
 | decision latency under the target load with 782 exchange refusals that end their orders | 24 cycles | 21 client, 21 exchange, 21 for every refusal | `make test TEST=refusal_load` |
 | first forwarded byte, maximum under the target load | 28 cycles | 27 with equal 100-byte orders (3,072 orders, two seeds). With mixed lengths the maximum depends on where the sessions' messages end, and what holds for the load is the specification's bound of the ideal schedule plus 24. The worst of the runs named here is 35 (34 at seed 1, 33 at seed 3, 34 at 8 sessions, 34 and 35 with host polling), and 36 at 8 sessions in the coverage build, whose stimulus differs, missed, known issue 2 | `make test TEST=throughput_same`, `TEST=throughput`, `TEST=throughput_host` |
 | first forwarded byte with all sessions completing in phase | 28 cycles or the follower bound | 112 cycles at seed 1 and 67 at seed 2; 493 and 112 orders past their follower bound, missed, known issue 1 | `make test TEST=in_phase` |
-| first forwarded byte against the ideal schedule of the specification plus its allowance of 24 cycles, at least 3,000 orders per direction on two seeds | the specification's bound | none in `throughput`, `throughput_host`, `throughput_same` and `in_phase`; one order by 24 cycles in `target_start` at 64 sessions (30 in the coverage build) and none at 8; orders past it in `sched_runs` and `sched_host` (known issues 15 to 17) | `make test TEST=in_phase`, `TEST=throughput`, `TEST=throughput_host`, `TEST=throughput_same`, `TEST=target_start`, `TEST=sched_runs`, `TEST=sched_host` |
+| first forwarded byte against the ideal schedule of the specification plus its allowance of 24 cycles, at least 3,000 orders per direction on two seeds | the specification's bound | none in `throughput`, `throughput_host`, `throughput_same`, `in_phase` and `target_start`; orders past it in `sched_runs`, `sched_cutin`, `sched_host` and `sched_ahead_quanta` (known issues 16, 17 and 19) | `make test TEST=in_phase`, `TEST=throughput`, `TEST=throughput_host`, `TEST=throughput_same`, `TEST=target_start`, `TEST=sched_runs`, `TEST=sched_cutin`, `TEST=sched_host`, `TEST=sched_ahead_quanta` |
 | segments on exchange out and client out | end only at a message end or a switch of session | no segment ends inside a message that goes on, in every top-level test and in `sched_stall` (exchange out stalled 1 to 8 cycles at a time) | `make test` |
 | segments that exchange out ends inside a message, away from a cut-in | end where a quantum ends | all 2,679 checked segment ends in 22 runs end on a quantum; 11,223 more were next to a new message's first beat and not checked | `make test TEST=exchange_quanta`, `TEST=throughput`, `TEST=refusal_load`, `TEST=line_rate_burst`, `TEST=target_start`, `TEST=in_phase`, `TEST=sched_stall`, `TEST=sched_runs`, `TEST=sched_host` |
 | input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 43 cycles at the burst's end, where the output still owes about 1,475 beats (known issue 3) | `make test TEST=line_rate_burst` |
@@ -272,10 +272,10 @@ requirements' figures.
 | synthesis at 2,560 ps, slow corner, default build | no negative slack | with the layout buffering that synthesis estimates, met with 30 ps to spare (latest path into the exposure unit's L1 sums of the op ahead); the reset from the block's pin meets with 340 ps to spare. The netlist as written, with no buffers on its high-fanout nets, misses by 435 ps in a leaf product of a notional multiplier (known issue 8) | `make synth` |
 | synthesis at 2,560 ps, slow corner, smallest build | no negative slack | with the layout buffering that synthesis estimates, met with 37 ps to spare; the netlist as written misses by 287 ps in a leaf product of a notional multiplier (known issue 8) | `make synth` |
 | cells, default build | | 1,099,316 cells (2,161 macros), 196,906 registers, 769,656 um2 | `make synth` |
-| cells and registers of one hold buffer, default build, synthesized alone | | client direction 183,259 cells and 35,788 registers, exchange direction 156,053 cells and 31,938 registers. With the reset timed from 600 ps, the netlist as written misses by 335 ps (client) and 332 ps (exchange), and with the layout buffering that synthesis estimates both meet 2,560 ps, with 39 ps and 2 ps to spare | `make synth-hold` |
+| cells and registers of one hold buffer, default build, synthesized alone | | client direction 184,303 cells and 35,867 registers, exchange direction 157,010 cells and 32,002 registers. With the reset timed from 600 ps, the netlist as written misses by 232 ps (client) and 234 ps (exchange), and with the layout buffering that synthesis estimates both meet 2,560 ps, with 57 ps and 4 ps to spare | `make synth-hold` |
 | cells, smallest build | | 924,255 cells (320 macros), 186,798 registers, 241,484 um2 | `make synth` |
-| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | Every unit of `syn/pnr/units.mk` has a layout with its final constraints and the reset timed from 600 ps (table below). The port delays were measured again on this tree (`make pnr-ports`), and every unit whose RTL or delays changed was laid out again on this tree; the other 12 units keep the layouts of the previous tree, whose RTL and delays they share. 35 of the 39 units meet every target and all 39 are proven equal. The R6 stage misses setup by 302.2 ps and the egress of each direction by 0.4 and 16.9 ps at the slow corner, on port delays shared along paths through two units (known issue 14), and the order index ends with 6 router violations (known issue 7). The units that another laid-out unit holds are signed off by its layout | `make pnr-UNIT` |
-| equivalence of each routed netlist with its RTL | proven | proven for every unit that was laid out, those that miss a target included; the issue stage with the x values of its RTL taken as don't care (known issue 7) | `make pnr-UNIT` |
+| layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | Every unit of `syn/pnr/units.mk` was laid out on this tree with the port delays measured on it (`make pnr-ports`) and the reset timed from 600 ps (table below). All 39 units route every net with no router violation, meet setup and hold at both corners, and are proven equal to their RTL. Paths that cross a unit through logic alone are timed pair by pair, never whole (known issue 14). The units that another laid-out unit holds are signed off by its layout | `make pnr-UNIT` |
+| equivalence of each routed netlist with its RTL | proven | proven for all 39 units; the issue stage with the x values of its RTL taken as don't care (known issue 7) | `make pnr-UNIT` |
 | gate-level test of the smallest build, from X | passes, control outputs known after reset | `gap_fill` passes on the netlist (165 checks); every control output known in the 5,981 cycles after reset, tkeep and tuser known on 108 exchange-out, 144 client-out, 144 copy and 124 admin beats, bresp and rresp on 65 write and 595 read responses | `make gates` |
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
 | mutants (deliberate test bugs) | all killed or proved equal, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
@@ -307,44 +307,44 @@ the slow and fast corners; every net is routed in each):
 | Unit | Cells | Setup slow | Setup fast | Hold slow | Hold fast | Router violations | Equivalence |
 |---|---|---|---|---|---|---|---|
 | `framer` | 838 | 1579.4 | 1715.8 | 36.7 | 20.9 | 0 | proven |
-| `field_decoder` | 23,805 | 40.4 | 381.6 | 73.9 | 33.4 | 0 | proven |
-| `decimal` | 31,964 | 250.4 | 1132 | 63 | 27.1 | 0 | proven |
-| `refseq_map` | 3,916 | 912.7 | 1256.4 | 67 | 22.7 | 0 | proven |
-| `hold_writer` | 23,174 | 488.1 | 636.4 | 74.1 | 33.6 | 0 | proven |
-| `hold_pages` | 26,393 | 940.9 | 1410 | 102 | 47.4 | 0 | proven |
-| `hold_sched` | 15,650 | 85 | 655.9 | 65 | 29.2 | 0 | proven |
-| `hold_sched_x` | 8,350 | 289.3 | 790.4 | 60.1 | 26.7 | 0 | proven |
-| `hold_egress` | 42,159 | -0.4 | 221.6 | 76.1 | 33.4 | 0 | proven |
-| `hold_egress_x` | 42,034 | -16.9 | 216.1 | 75.7 | 34.9 | 0 | proven |
-| `editor` | 21,657 | 599.7 | 1500.6 | 76.4 | 33 | 0 | proven |
-| `host_regs` | 8,942 | 1457.6 | 1552.7 | 59.9 | 24.9 | 0 | proven |
-| `host_reject` | 15,234 | 629.5 | 1554.2 | 53.5 | 27.1 | 0 | proven |
-| `host_tx` | 5,949 | 27 | 247.1 | 74.2 | 33.7 | 0 | proven |
-| `host_admin` | 1,689 | 1000.6 | 1233.3 | 78.6 | 25.4 | 0 | proven |
-| `host_merger` | 1,718 | 1507.6 | 1651.9 | 52 | 22.8 | 0 | proven |
-| `host_report` | 13,353 | 1148.5 | 1643.5 | 66.1 | 25.4 | 0 | proven |
-| `host_counters` | 13,679 | 501.7 | 1516.3 | 84.2 | 37.3 | 0 | proven |
-| `host_hash` | 3,331 | 1508.5 | 1775 | 50.8 | 25.9 | 0 | proven |
-| `host_copy` | 179 | 1650 | 1739.1 | 34.1 | 25.9 | 0 | proven |
-| `issue` | 69,080 | 374.3 | 709.1 | 71.1 | 31.3 | 0 | proven |
-| `order_index` | 162,731 | 34.3 | 549 | 75.2 | 34 | 6 | proven |
-| `key_table` | 1,159 | 1245 | 1684.7 | 80.3 | 28.5 | 0 | proven |
-| `order_mover` | 34,885 | 391.3 | 1370.1 | 95.6 | 43.7 | 0 | proven |
 | `collar_check` | 3,412 | 217.6 | 1414.4 | 62.7 | 29.2 | 0 | proven |
 | `token_refill` | 2,409 | 286.2 | 1427.7 | 47.3 | 23.9 | 0 | proven |
 | `recip_div` | 845 | 528.1 | 1558.6 | 42.3 | 21.6 | 0 | proven |
 | `notional_mul` | 9,892 | 201.7 | 1421.4 | 56.9 | 26 | 0 | proven |
 | `mod_check` | 13,805 | 186 | 1403.7 | 47.8 | 18 | 0 | proven |
-| `risk_arith` | 64,687 | 192.5 | 1336.2 | 50.1 | 20.4 | 0 | proven |
-| `risk_numbers` | 50,761 | 152.3 | 1353.1 | 81.9 | 34.8 | 0 | proven |
-| `exposure` | 35,193 | 77.5 | 1234.7 | 30.1 | 22.1 | 0 | proven |
-| `free_list` | 628 | 428.1 | 871.7 | 87.9 | 40.5 | 0 | proven |
+| `decimal` | 31,964 | 250.4 | 1132 | 63 | 27.1 | 0 | proven |
+| `field_decoder` | 23,796 | 41.2 | 369.2 | 74.9 | 34.3 | 0 | proven |
+| `refseq_map` | 3,915 | 1040 | 1318.8 | 64.8 | 17.7 | 0 | proven |
+| `editor` | 21,657 | 604.2 | 1521.5 | 77.8 | 31.4 | 0 | proven |
+| `hold_writer` | 23,172 | 389 | 599.6 | 74.3 | 33.7 | 0 | proven |
+| `hold_sched` | 15,925 | 42.7 | 664.8 | 62.4 | 27.3 | 0 | proven |
+| `hold_egress` | 42,399 | 65 | 267.9 | 77.5 | 35 | 0 | proven |
+| `hold_sched_x` | 8,363 | 386 | 860.9 | 56.3 | 19.9 | 0 | proven |
+| `hold_egress_x` | 42,367 | 54.1 | 267.7 | 76.1 | 34.6 | 0 | proven |
+| `hold_pages` | 26,391 | 872.3 | 1361.5 | 100.8 | 47 | 0 | proven |
+| `host_regs` | 8,942 | 1457.6 | 1552.7 | 59.9 | 24.9 | 0 | proven |
+| `host_reject` | 15,234 | 629.5 | 1554.2 | 53.5 | 27.1 | 0 | proven |
+| `host_tx` | 5,945 | 65 | 277.6 | 74 | 33.6 | 0 | proven |
+| `host_admin` | 1,689 | 844.3 | 1205.4 | 78.9 | 18.8 | 0 | proven |
+| `host_merger` | 1,718 | 1507.6 | 1651.9 | 52 | 22.8 | 0 | proven |
+| `host_report` | 13,353 | 1148.5 | 1643.5 | 66.1 | 25.4 | 0 | proven |
+| `host_counters` | 13,679 | 501.7 | 1516.3 | 84.2 | 37.3 | 0 | proven |
+| `host_hash` | 3,331 | 1508.5 | 1775 | 50.8 | 25.9 | 0 | proven |
+| `host_copy` | 179 | 1559.5 | 1644.1 | 33.9 | 25.8 | 0 | proven |
+| `exposure` | 36,440 | 45.6 | 1281.6 | 32.4 | 32 | 0 | proven |
+| `free_list` | 627 | 290.2 | 772.7 | 103.8 | 45.7 | 0 | proven |
 | `session_state` | 10,170 | 364 | 1418.2 | 58.5 | 22.5 | 0 | proven |
-| `risk_decide` | 1,261 | 713.4 | 1460.3 | 40 | 40 | 0 | proven |
-| `risk_l0_l2` | 52,358 | 61.5 | 473.9 | 14.9 | 19.9 | 0 | proven |
-| `risk_r6` | 20,687 | -302.2 | 201.4 | 15.8 | 17.8 | 0 | proven |
-| `order_forward` | 23,402 | 39.6 | 221.3 | 75.7 | 34.2 | 0 | proven |
+| `risk_l0_l2` | 53,502 | 86.6 | 522.6 | 16.2 | 12.9 | 0 | proven |
+| `risk_r6` | 20,327 | 120.2 | 741.6 | 5.4 | 4.8 | 0 | proven |
 | `order_update` | 4,338 | 381 | 1281.7 | 40 | 40 | 0 | proven |
+| `risk_numbers` | 50,761 | 152.3 | 1353.1 | 81.9 | 34.8 | 0 | proven |
+| `risk_arith` | 64,687 | 192.5 | 1336.2 | 50.1 | 20.4 | 0 | proven |
+| `issue` | 69,181 | 407.1 | 722.3 | 77.8 | 35.6 | 0 | proven |
+| `order_index` | 156,021 | 126.3 | 706.2 | 75.9 | 34.2 | 0 | proven |
+| `key_table` | 1,159 | 1233.1 | 1642.7 | 72 | 36.7 | 0 | proven |
+| `order_mover` | 34,885 | 391.3 | 1370.1 | 95.6 | 43.7 | 0 | proven |
+| `order_forward` | 23,894 | 60.7 | 250.4 | 76.9 | 33.1 | 0 | proven |
+| `risk_decide` | 1,261 | 713.4 | 1460.3 | 40 | 40 | 0 | proven |
 
 ## Known issues
 
@@ -490,33 +490,49 @@ that it does not fail CI while any other failure does.
     finish. Its hold slack is 5.4 ps at the slow corner and 4.8 ps at the
     fast one.
 15. `target_start` (every session's first order of 100 to 400 bytes, then
-    equal 100-byte orders, at the target load) leaves one order 24 cycles
-    past the ideal schedule plus 24 at 64 sessions (seed 1) and none at 8
-    sessions. Its first bytes reach 170 and 61 cycles, because the first
-    rounds put exchange out far behind, in the ideal schedule too. In the
-    coverage build, whose stimulus differs, the same run reaches 302 cycles
-    with one order 30 cycles past the ideal plus 24.
-16. `sched_runs` (long orders with followers ending one slot of the round
-    apart in paired sessions) leaves 2 orders past the ideal schedule plus 24
-    at seed 4 at each build, by up to 62 cycles at 8 sessions and 87 at 64,
-    and up to 183 over other seeds. A short order cuts in with its first
-    beat, and the rest of it waits behind other sessions' runs while the
-    order behind it on its session is past due. Two changes were tried: one
-    that lets no new message start a run while a buffered urgent line is
-    too late for its follower cut the worst miss to about 60, but made more
-    orders late, `in_phase` worse and `flush_line_rate` stall client in for
-    138 cycles; one that starts no run from a cut into a message's last
-    quantum never fired. Neither was kept.
+    equal 100-byte orders, at the target load) leaves no order past the
+    ideal schedule plus 24 on this tree (83 and 61 cycles of first byte at
+    64 and 8 sessions, because the first rounds put exchange out far
+    behind, in the ideal schedule too). Its entry for the coverage build,
+    whose stimulus differs and which once left one order 30 cycles past the
+    ideal plus 24, stays listed until a coverage run passes without it.
+16. The scheduler's runs still hold a short order behind other sessions'
+    messages in the scheduler tests at the target load, against the
+    specification's bound with at most 8 messages waiting: `sched_runs`
+    leaves one order 13 cycles past at seed 4 at 8 sessions (none at 64),
+    `sched_cutin` one by 24 cycles at seed 12 at 8 sessions and one by 1
+    cycle at seed 2 at 64, and the hold unit test one by 7 cycles at 64
+    sessions. A short order cuts in with its first beat, and its rest then
+    waits for other sessions' urgent messages whose keys are a cycle or two
+    earlier, because those sessions are further behind the ideal than it
+    is. Changes tried and not kept: no new run while a buffered urgent line
+    is too late for its follower (worst miss down to about 60 from 183 over
+    seeds, but more orders late, `in_phase` worse and `flush_line_rate`
+    stalling client in for 138 cycles); no run from a cut into a message's
+    last quantum (never fired); and a yield of every new message to an
+    urgent line that is ahead (known issue 19).
 17. `sched_host` (host messages of 160 to 1,024 bytes on exchange out among
-    the `sched_runs` load) leaves orders past the ideal schedule plus 24: one
-    by 86 cycles at seed 2 at 8 sessions and three by up to 17 at seed 3 at
-    64 sessions, and up to about 560 over ten seeds per build on the tree
-    before the last two scheduler changes. Most of them wait for a host message of their
-    own session that started before their decision. The specification's
-    ideal schedule does not keep session order around host messages, so an
-    order behind a long host message of its session cannot meet the bound
-    in any design.
+    the `sched_runs` load) leaves one order 87 cycles past the ideal
+    schedule plus 24 at seed 2 at 8 sessions, and none at seed 3 at 64
+    sessions. The order waits for a host message of its own session that
+    started before its decision. The specification's ideal schedule does
+    not keep session order around host messages, so an order behind a long
+    host message of its session cannot meet the bound in any design.
 18. Bursts of short messages on both inputs, faster than the target load,
     reach a decision latency of 26 cycles on client in and 30 on exchange in
     (`dup_report_burst`, 27 and 30 in the coverage build). The specification's 24 holds under the target
     load, and no test checks the latency above it.
+19. `sched_ahead_quanta`: an order U that has started and whose follower is
+    seen waits while up to six short orders of other sessions, without
+    followers, each take a quantum at a boundary ahead of its urgent
+    buffered line, because the pick order serves the offered new message
+    first and only a message with a follower yields. The follower then
+    misses the specification's bound with 8 messages waiting: 12 followers
+    (worst by 6 cycles) at seed 1 at 64 sessions and 13 (worst by 6) at seed
+    2 at 8 sessions. A yield of every new message was designed, reviewed,
+    built and measured: it brought this test to 3 and 5 short orders late by
+    up to 4 cycles, but a test of the review's case left short orders up to
+    49 cycles past the bound behind an older follower's run, because the
+    egress offers the oldest message and the scheduler sees no other
+    message's deadline. The trial was not kept; the design review records
+    it under "A yield for every new message, tried and not kept".
