@@ -263,7 +263,7 @@ requirements' figures.
 | decision latency with ClOrdID matches in flight, and under host table writes | 24 cycles | 24 client, 22 exchange (`hash_match_flight`); 20 and 23 (`register_order`) | `make test TEST=hash_match_flight`, `TEST=register_order` |
 | decision latency under the target load with 782 exchange refusals that end their orders | 24 cycles | 21 client, 21 exchange, 21 for every refusal | `make test TEST=refusal_load` |
 | first forwarded byte, maximum under the target load | 28 cycles | 27 with equal 100-byte orders (3,072 orders, two seeds). With mixed lengths the maximum depends on where the sessions' messages end, and what holds for the load is the specification's bound of the ideal schedule plus 24. The worst of the runs named here is 35 (34 at seed 1, 33 at seed 3, 34 at 8 sessions, 34 and 35 with host polling), and 36 at 8 sessions in the coverage build, whose stimulus differs, missed, known issue 2 | `make test TEST=throughput_same`, `TEST=throughput`, `TEST=throughput_host` |
-| first forwarded byte with all sessions completing in phase | 28 cycles or the follower bound | 112 cycles at seed 1 and 67 at seed 2; 493 and 112 orders past their follower bound, missed, known issue 1 | `make test TEST=in_phase` |
+| first forwarded byte with all sessions completing in phase | 28 cycles or the follower bound | 112 cycles at seed 1 and 67 at seed 2; 500 and 112 orders past their follower bound, missed, known issue 1 | `make test TEST=in_phase` |
 | first forwarded byte against the ideal schedule of the specification plus its allowance of 24 cycles, at least 3,000 orders per direction on two seeds | the specification's bound | none in `throughput`, `throughput_host`, `throughput_same`, `in_phase` and `target_start`; orders past it in `sched_runs`, `sched_cutin`, `sched_host` and `sched_ahead_quanta` (known issues 16, 17 and 19) | `make test TEST=in_phase`, `TEST=throughput`, `TEST=throughput_host`, `TEST=throughput_same`, `TEST=target_start`, `TEST=sched_runs`, `TEST=sched_cutin`, `TEST=sched_host`, `TEST=sched_ahead_quanta` |
 | segments on exchange out and client out | end only at a message end or a switch of session | no segment ends inside a message that goes on, in every top-level test and in `sched_stall` (exchange out stalled 1 to 8 cycles at a time) | `make test` |
 | segments that exchange out ends inside a message, away from a cut-in | end where a quantum ends | all 2,679 checked segment ends in 22 runs end on a quantum; 11,223 more were next to a new message's first beat and not checked | `make test TEST=exchange_quanta`, `TEST=throughput`, `TEST=refusal_load`, `TEST=line_rate_burst`, `TEST=target_start`, `TEST=in_phase`, `TEST=sched_stall`, `TEST=sched_runs`, `TEST=sched_host` |
@@ -355,7 +355,7 @@ that it does not fail CI while any other failure does.
 1. The first forwarded byte misses its bound when sessions complete in
    phase (`in_phase`). With sessions alternating 400 and 100-byte orders the
    testbench's follower bound T_A + 28 + N_A + C_A + 4 cannot always be met,
-   and the scheduler leaves 493 orders past it at seed 1 (worst 75 cycles
+   and the scheduler leaves 500 orders past it at seed 1 (worst 71 cycles
    past, first byte up to 112, 618 orders past 28, 614 of them also past 28
    in the ideal schedule of the specification) and 112 at seed 2
    (worst 18 past, first byte up to 67). No order is later than the ideal
