@@ -46,7 +46,9 @@ class alb_test_credit_starve extends alb_test;
 
   // A whole message around a body of this many bytes
   function int framed_length(int body);
-    return body + $sformatf("%0d", body).len() + 20;
+    string digits;
+    digits = $sformatf("%0d", body);
+    return body + digits.len() + 20;
   endfunction
 
   function bit credits_starved();
