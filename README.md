@@ -114,8 +114,8 @@ make exposure-long  # exposure at every drained point of 2 million messages
 
 `bash .ci/run` runs what CI runs: lint, test, elab, coverage with the proofs
 beside it, and mutants, and prints each step's time. On 8 cores shared
-with layout runs, a clean run of this build took 1,276 s: lint 46 s, test
-162 s, elab 1 s, coverage 967 s with the proofs beside it, mutants 100 s. Known issues live in `dv/known_issues.list`,
+with other simulations, a run of this build took 2,773 s: lint 105 s, test
+546 s, elab 2 s, coverage 1,968 s with the proofs beside it, mutants 152 s. Known issues live in `dv/known_issues.list`,
 one line per expected failure line (`name | ERE | reason`). The commands of the simulator, synthesis, the router and the
 equivalence checker are defined in `tools/`, whose README says which tool runs
 each step. The top-level testbench is described in `dv/tb/README.rst`, with
