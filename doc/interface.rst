@@ -1284,7 +1284,11 @@ decision pipeline, seen at the same point as the decision latency. It sends
 one beat on exchange out in every cycle that has one to send, with no
 pipeline between a decision and the port. Host messages are not scheduled by
 it. A cycle t of the ideal is taken by a host message when exchange out
-carried a beat of one in cycle t + 4, and no order is sent in it.
+carried a beat of one in cycle t + 4, and no order is sent in it. An order
+also waits for every host message of its session whose first beat exchange
+out carried by the order's cycle T + 4. When exchange out carried the last
+beat of such a host message in cycle L, the ideal sends no beat of the order
+before cycle L - 3.
 
 .. list-table::
    :header-rows: 1
