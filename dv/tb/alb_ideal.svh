@@ -23,6 +23,14 @@ class alb_ideal;
   // Cycles in which a host message holds exchange out
   bit host_taken[longint];
 
+  // Session and first and last port beat of every host message on exchange out
+  int host_session[$];
+  longint host_first[$];
+  longint host_last[$];
+
+  // Cycle from which each message can be sent
+  longint ready[$];
+
   // Each session's queue, its head, and the beats of the head sent so far
   int queue[64][$];
   int position[64];
@@ -40,6 +48,9 @@ class alb_ideal;
     beats.delete();
     first.delete();
     host_taken.delete();
+    host_session.delete();
+    host_first.delete();
+    host_last.delete();
   endfunction
 
   function int add(int session, longint last_beat, longint decided);
@@ -54,6 +65,23 @@ class alb_ideal;
   // A host beat on exchange out takes the ideal's cycle four before it
   function void host_beat(longint cycle);
     host_taken[cycle - 4] = 1;
+  endfunction
+
+  function void host_message(int session, longint first, longint last);
+    host_session.push_back(session);
+    host_first.push_back(first);
+    host_last.push_back(last);
+  endfunction
+
+  // Its decision, or three cycles before the last beat of a host message of its session whose
+  // first beat the port carried by T + 4, whichever is later
+  function longint earliest(int index);
+    longint cycle = decided[index];
+    foreach (host_session[h])
+      if (host_session[h] == session[index] && host_first[h] <= last_beat[index] + 4 &&
+          host_last[h] - 3 > cycle)
+        cycle = host_last[h] - 3;
+    return cycle;
   endfunction
 
   // The stored bytes in whole beats, and a beat for every started 8 bytes that 9 gains and that
@@ -135,16 +163,18 @@ class alb_ideal;
   endfunction
 
   // One beat per cycle, none where a host message holds the output, no pipeline, and a head no
-  // earlier than its decision
+  // earlier than its decision or the host messages of its session that it waits for
   function void run();
     int left = 0;
     int previous = -1;
     longint now;
 
     first.delete();
+    ready.delete();
     foreach (queue[s]) queue[s].delete();
     foreach (session[i]) begin
       first.push_back(-1);
+      ready.push_back(earliest(i));
       queue[session[i]].push_back(i);
       if (!leaves_at_decision(i)) left++;
       if (i == 0 || last_beat[i] < now) now = last_beat[i];
@@ -172,7 +202,7 @@ class alb_ideal;
         settle(s, now);
         if (position[s] >= queue[s].size()) continue;
         index = queue[s][position[s]];
-        if (leaves_at_decision(index) || decided[index] > now) continue;
+        if (leaves_at_decision(index) || ready[index] > now) continue;
         candidate = deadline(s, now);
         if (pick < 0 || candidate < best || (candidate == best && s == previous)) begin
           pick = s;

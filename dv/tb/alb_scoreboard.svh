@@ -299,8 +299,10 @@ class alb_scoreboard;
           first_byte_count++;
           check_first_byte(item, session, first_cycle, beats, cuts, text);
         end
-        if (out == OUT_EXCHANGE && source == SRC_HOST)
+        if (out == OUT_EXCHANGE && source == SRC_HOST) begin
           foreach (exchange_beats[session][k]) ideal.host_beat(exchange_beats[session][k]);
+          ideal.host_message(session, exchange_beats[session][0], exchange_beats[session][$]);
+        end
         if (out == OUT_EXCHANGE && item.renumber) begin
           alb_sent_entry entry = new();
           entry.number = next_seq[out][session] - 1;

@@ -583,6 +583,11 @@ class alb_test_tb_selftest extends alb_test;
     ideal.beats[index] = beats;
   endfunction
 
+  function void ideal_host(alb_ideal ideal, int session, longint port_beats[$]);
+    foreach (port_beats[k]) ideal.host_beat(port_beats[k]);
+    ideal.host_message(session, port_beats[0], port_beats[port_beats.size()-1]);
+  endfunction
+
   // A message framed around the fields given, with a padding field of the length given last
   function string framed(string fields[$], int padding);
     string body = "";
@@ -702,6 +707,15 @@ class alb_test_tb_selftest extends alb_test;
     for (longint cycle = 325; cycle < 328; cycle++) ideal.host_beat(cycle);
     ideal_message(ideal, 6, 301, 322, 2);
     ideal_case("cycles taken by a host message", ideal, '{320, 324});
+
+    // An order waits for the last beat of a host message of its session that started on the
+    // port by its T + 4, and not for one that started a cycle later
+    ideal = new(IDEAL_ALLOWANCE);
+    ideal_message(ideal, 5, 326, 328, 2);
+    ideal_message(ideal, 7, 328, 329, 2);
+    ideal_host(ideal, 5, '{330, 331, 340, 341});
+    ideal_host(ideal, 7, '{333, 345});
+    ideal_case("an order behind a host message of its session", ideal, '{338, 330});
 
     // Messages waiting for exchange out. A message joins at T + 1 and stays through its last
     // beat at the port, a rejected one leaves in its decision cycle, and one never seen stays.
