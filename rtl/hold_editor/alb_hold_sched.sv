@@ -111,11 +111,22 @@ module alb_hold_sched
   logic deferred_valid_r;
   logic [CTX_W-1:0] deferred_session_r;
 
-  // Urgent line buffered or being read that is due before the offered message
+  // Urgent open messages of other sessions than the run's that are due
+  // before the offered message: the line buffered or being read, and the
+  // tree's choice
   logic lead_urgent;
   logic [TIME_W-1:0] lead_latest;
+  logic [CTX_W-1:0] lead_session;
+  logic first_urgent;
+  logic [TIME_W-1:0] first_latest;
+  logic [CTX_W-1:0] first_session;
+  logic lead_waits;
+  logic first_waits;
   logic [TIME_W-1:0] lead_gap;
+  logic [TIME_W-1:0] first_gap;
+  logic [TIME_W-1:0] buf_gap;
   logic line_ahead;
+  logic buf_behind;
   logic new_long;
   logic new_yields;
   logic handover_own;
@@ -277,9 +288,10 @@ module alb_hold_sched
   // while it waits, because the cut beat may have left without tlast. While
   // a run is on, only its own lines are picked, after the rest of a quantum
   // that its cut-in set aside. A new message that would start a run yields
-  // to a buffered urgent line that is due before it. That line takes the
-  // quantum without a run, and the offer is compared again at the next
-  // boundary with the line's key, which has grown by the beats sent.
+  // to an urgent open message that is due before it, buffered or not. A
+  // buffered line takes the quantum without a run, and the offer is
+  // compared again at the next boundary with the keys, which have grown by
+  // the beats sent.
   always_comb begin
     pick = PICK_NONE;
     if (INTERLEAVE) begin
@@ -383,7 +395,9 @@ module alb_hold_sched
   // deadline, which it can still meet, and no run is on. Otherwise cutting in
   // would only split the quantum in progress, or take a beat from the run
   // while the rest of the line waits for it, so it waits for the quantum's
-  // end.
+  // end. A message with a follower does not cut in ahead of a started
+  // urgent message of another session than the run's that is due before
+  // it, because once started its own key would pass that message's.
   assign new_slack = i_new_deadline - i_now;
   assign own_slack = i_new_desc.deadline - i_now;
   assign new_late = new_slack[TIME_W-1] || ({1'b0, new_slack} < wait_cycles);
@@ -391,7 +405,8 @@ module alb_hold_sched
   assign patch_needed = out_valid_r && !out_r.seg_end;
   assign cut_ask = INTERLEAVE && i_new_valid && (i_new_desc.length > MSG_LEN_W'(KEEP_W))
       && (q_active_r || run_valid_r || cut_owed_r)
-      && ((new_late && !new_slack[TIME_W-1]) || own_late || cut_owed_r)
+      && ((((new_late && !new_slack[TIME_W-1]) || own_late) && !(i_new_has_follower && line_ahead))
+      || cut_owed_r)
       && !(patch_needed && stalled_r)
       && !(q_active_r && (CTX_W'(q_r.session) == new_session || q_r.first))
       && (new_grow[0] == '0);
@@ -467,13 +482,14 @@ module alb_hold_sched
 
   // Runs: a new message with a follower, whether picked or cut in, or an
   // urgent buffered line, starts one when none is on, and it ends with the
-  // message's last line. Neither starts one while an urgent line due before
-  // the new message is buffered or being read.
+  // message's last line. A new message starts none while an urgent message
+  // due before it is open, and a buffered line none while the tree's choice
+  // is due before it.
   assign run_start = INTERLEAVE && !run_valid_r
       && ((cut_now && run_new)
       || (choosing && (pick == PICK_NEW_LINE) && new_continues && run_new)
       || (choosing && (pick == PICK_OPEN_LINE) && buf_urgent && !open_finishes
-      && !handover_late && !new_yields && !cut_no_run_r));
+      && !handover_late && !new_yields && !cut_no_run_r && !buf_behind));
   assign run_end = run_valid_r && ((choosing && (pick == PICK_OPEN_LINE) && open_finishes)
       || !busy[run_session_r]);
 
@@ -513,14 +529,25 @@ module alb_hold_sched
   assign handover_first = handover_valid_r && handover_gap[TIME_W-1];
   assign handover_wait = handover_due_r - i_now;
   assign handover_late = handover_valid_r && handover_wait[TIME_W-1];
-  // The hand-over's own follower never yields, so it still gets the next
-  // quantum
+  // An urgent message is ahead of the offer when its key is earlier than
+  // the offer's own deadline, the deadline by which the ideal schedule ranks
+  // a message that has not started. The run's message is left out, since
+  // it is being served. The hand-over's own follower never yields, so it
+  // still gets the next quantum.
+  assign lead_waits = lead_urgent && !(run_valid_r && lead_session == run_session_r);
+  assign first_waits = first_urgent && !(run_valid_r && first_session == run_session_r);
   assign lead_gap = lead_latest - i_new_desc.deadline;
-  assign line_ahead = lead_urgent && lead_gap[TIME_W-1];
+  assign first_gap = first_latest - i_new_desc.deadline;
+  assign line_ahead = (lead_waits && lead_gap[TIME_W-1]) || (first_waits && first_gap[TIME_W-1]);
   assign handover_own = handover_valid_r && (new_session == handover_session_r);
   assign run_new = i_new_has_follower && !handover_first && (!line_ahead || handover_own);
-  assign new_yields = i_new_valid && new_long && i_new_has_follower && !handover_first
-      && line_ahead && open_line_ok && !handover_own;
+  assign new_yields = i_new_valid && new_long && i_new_has_follower && line_ahead
+      && !handover_own;
+
+  // The buffered line's key is the lead key while the line sits in the buffer
+  assign buf_gap = first_latest - lead_latest;
+  assign buf_behind = first_urgent && first_session != buf_session
+      && lead_session == buf_session && buf_gap[TIME_W-1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -613,6 +640,10 @@ module alb_hold_sched
       .o_cut_line        (cut_line),
       .o_lead_urgent     (lead_urgent),
       .o_lead_latest     (lead_latest),
+      .o_lead_session    (lead_session),
+      .o_first_urgent    (first_urgent),
+      .o_first_latest    (first_latest),
+      .o_first_session   (first_session),
       .i_run_valid       (run_valid_r),
       .i_run_session     (run_session_r),
       .o_open            (open_sessions),

@@ -43,9 +43,14 @@ module alb_hold_sched_open
     output line_grow_t o_buf_grow,
     output logic o_cut_line,
 
-    // Key of the line buffered or being read, when that line is urgent
+    // Keys of the line buffered or being read and of the tree's choice,
+    // when urgent
     output logic o_lead_urgent,
     output logic [TIME_W-1:0] o_lead_latest,
+    output logic [$clog2(SESSIONS)-1:0] o_lead_session,
+    output logic o_first_urgent,
+    output logic [TIME_W-1:0] o_first_latest,
+    output logic [$clog2(SESSIONS)-1:0] o_first_session,
 
     // Run in progress in the scheduler
     input logic i_run_valid,
@@ -161,6 +166,10 @@ module alb_hold_sched_open
   logic lead_urgent_r;
   logic [TIME_W-1:0] lead_latest_r;
   logic [CTX_W-1:0] lead_session;
+  logic [CTX_W-1:0] lead_session_r;
+  logic first_urgent_r;
+  logic [TIME_W-1:0] first_latest_r;
+  logic [CTX_W-1:0] first_session_r;
   logic read_issue;
   logic [$bits(edit_marks_t)+WMARK_W+TIME_W+1:0] unused_desc_bits;
 
@@ -280,14 +289,18 @@ module alb_hold_sched_open
   // Keys: an urgent message by its follower's deadline less its own beats
   // and a cycle for the hand-over, the earliest first, then the message of
   // the session streaming in, which is the likeliest to get a follower soon,
-  // then the others by age, the oldest first
+  // then the others by age, the oldest first. The run's own message is read
+  // by the run rule, so the tree leaves it out and names the most urgent
+  // message that waits behind it.
   always_comb begin
     for (int s = 0; s < SESSIONS; s++) begin
+      logic in_run;
+      in_run = i_run_valid && (i_run_session == CTX_W'(s));
       latest[s] = i_follow_deadline[s] - TIME_W'(beats_of_length(open_remaining_r[s])) - TIME_W'(1);
       slack[s] = latest[s] - i_now;
       urgent[s] = readable[s] && i_follow_valid[s];
       streaming[s] = i_stream_valid && (i_stream_session == SESSION_W'(s));
-      key[s] = {
+      key[s] = in_run ? '0 : {
         readable[s],
         urgent[s],
         streaming[s],
@@ -345,6 +358,22 @@ module alb_hold_sched_open
 
   assign current_open = current_valid_r && target_open[current_r];
   assign tree_urgent = tree_valid && urgent[tree_index] && target_open[tree_index];
+
+  // The tree's choice with its key of this cycle. The choice is three
+  // cycles old, so a message that became urgent since, or whose key has
+  // passed another's since, is not seen for those cycles.
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_urgent_r  <= 1'b0;
+      first_latest_r  <= '0;
+      first_session_r <= '0;
+    end else begin
+      first_urgent_r  <= tree_urgent;
+      first_latest_r  <= latest[tree_index];
+      first_session_r <= tree_index;
+    end
+  end
 
   // Which open message to read next: the run, else the tree's choice, which
   // is three cycles old, or the message started last. When these have
@@ -526,9 +555,11 @@ module alb_hold_sched_open
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lead_urgent_r <= 1'b0;
-      lead_latest_r <= '0;
+      lead_urgent_r  <= 1'b0;
+      lead_latest_r  <= '0;
+      lead_session_r <= '0;
     end else begin
+      lead_session_r <= lead_session;
       lead_urgent_r <= urgent[lead_session] && !read_early && !i_cut_load && (read_issue
           || (!buf_taken && !buf_drop && (rd_req_r || buf_state_r != BUF_EMPTY)));
       lead_latest_r <= latest[lead_session];
@@ -596,6 +627,10 @@ module alb_hold_sched_open
   assign o_cut_line = cut_line_r;
   assign o_lead_urgent = lead_urgent_r;
   assign o_lead_latest = lead_latest_r;
+  assign o_lead_session = lead_session_r;
+  assign o_first_urgent = first_urgent_r;
+  assign o_first_latest = first_latest_r;
+  assign o_first_session = first_session_r;
   assign o_open = open_r;
 
   // Open messages that close at this edge
