@@ -923,8 +923,8 @@ that the line is in when its first quantum ends.
 
 A run is a message that goes on to its end. It starts when a new message
 with a follower is picked or cuts in, or when an urgent buffered line is
-picked, unless an earlier urgent line is ahead (below), and while it lasts only its own lines are picked, so its key is
-frozen in effect. At the end of every quantum the scheduler picks, in this
+picked, unless an earlier key is open (below), and while it lasts only its
+own lines are picked, so its key is frozen in effect. At the end of every quantum the scheduler picks, in this
 order:
 
 #. the rest of the first line of a message that has just cut in, or nothing
@@ -940,34 +940,56 @@ order:
 #. any other buffered line.
 
 A run holds exchange out for the whole message, so a new message must not
-start one ahead of an urgent message that is due first. The open unit keeps
-the key of the line that is buffered or being read (``lead_urgent_r``,
-``lead_latest_r``). The key is loaded from the read's own target in the
-cycle the read is issued and refreshed every cycle after that, so a pick in
-the first full cycle of the buffer already sees it. When that line is
-urgent and its key is earlier than the offered message's own deadline, we
-say the line is ahead. Then:
+start one ahead of an urgent message that is due first. Worse, a long
+message with a follower that has started at all ranks by its follower's
+deadline less its own beats, which is often far earlier than its own
+deadline, so once started it passes every older urgent message for good.
+The ideal schedule ranks a message that has not started by its own
+deadline, so the scheduler compares the offered message's own deadline
+with the earliest key of the urgent open messages of other sessions than
+the run's. It takes that key from two places:
 
-- A new message that would start a run yields when the line is ahead and
-  buffered. The line is picked instead and takes its quantum without a run.
-  At the next boundary the offer is compared again with the line's key,
-  which has grown by the beats just sent, so the line goes on only while it
-  is due first, much as in the ideal schedule. Because no run is on, the
-  new message can still cut in if it cannot wait.
-- A new message picked while the line is ahead but still being read starts
-  no run, and neither does a cut-in. The urgent line then takes the next
-  boundary. A message that cut in without a run does not start one with the
-  rest of its first line either.
-- The hand-over's own follower does not yield, so it still gets the next
-  quantum (below).
+- the line that is buffered or being read (``lead_urgent_r``,
+  ``lead_latest_r``), loaded from the read's own target in the cycle the
+  read is issued and refreshed every cycle after that;
+- the comparison tree's choice, which leaves the run's own session out
+  while a run is on, with the key it was chosen by (``first_urgent_r``,
+  ``first_latest_r``). That key is three cycles old, and keys only grow as
+  beats leave, so it is never later than the key of any message that was
+  urgent then. A message that became urgent in the last four cycles is
+  not seen yet.
 
-For example, session 7's order A cuts into session 6's run with 12 beats
-left, and its follower B is due at scheduler cycle 3385, so A's key is
-3385 - 12 - 1 = 3372. At the end of session 6's run A's line is read and
-buffered. Session 0's 400-byte order X, due at 3423 and with a follower, is
-offered at the boundary. A is ahead, so A's three quanta go first, its key
-reaching 3384, and the hand-over then hands the next quantum to B. X cuts in
-with its first beat if it cannot wait for A, and starts its run after B.
+When one of these keys is earlier than the offered message's deadline, we
+say the line is ahead. Then a new message with a follower:
+
+- does not cut in (below), unless a stalled beat already owes it the cut;
+- when longer than one line, yields: it is not picked, whether or not the
+  urgent line is buffered yet and whether or not a hand-over is waiting. A
+  buffered line takes the quantum without a run, and with none buffered
+  the pick falls to host messages, any other buffered line, or nothing
+  until the urgent line arrives. At the next boundary the offer is
+  compared again with the keys, which have grown by the beats sent, so the
+  urgent message goes on only while it is due first, much as in the ideal
+  schedule.
+
+A new message without a follower is picked and cuts in as before, because
+its key does not drop when it starts. The hand-over's own follower does not
+yield, so it still gets the next quantum (below).
+
+A new message picked or cutting in while a line is ahead starts no run,
+and a message that cut in without a run does not start one with the rest
+of its first line either. An urgent buffered line starts no run while the
+tree's choice of another session has an earlier key than the line's own.
+It still takes its quantum, and the next read goes to the tree's choice.
+
+For example, session 7's order A cut into session 6's run with its first
+beat, and its follower B makes its key 6717. Session 0's 400-byte order W,
+due at 6749 and with a follower, is offered while session 6's run ends. A
+is ahead of W, so W does not cut in for its own deadline and yields at the
+boundary. A's line is read as the tree's choice and taken quantum by
+quantum, session 6's follower takes its quantum from the hand-over, and A's
+key passes 6749 only after its last beat. B then gets the next quantum
+from the hand-over, and W starts after it.
 
 The last beat of a quantum that does not end its message waits in the
 scheduler while nothing is picked, and it leaves with ``tlast`` only when the
@@ -1017,7 +1039,8 @@ split the quantum in progress, so it waits for the next quantum boundary. The
 exception is a message that would then miss its own deadline, which it can
 still meet, while no run is on. Nor does a message cut into a quantum of its
 own session, or into a message whose first beat has not left, because that
-one was picked by deadline. A message whose last quantum is in progress no
+one was picked by deadline, and a message with a follower does not cut in
+while an urgent line is ahead of it (above). A message whose last quantum is in progress no
 longer counts as busy, so the next message of its session can be offered
 while that quantum runs.
 
@@ -1136,7 +1159,9 @@ on exchange out, for a message whose session has nothing before it.
      - 22 to 28
 
 The scheduler waits only while the new message's deadline allows it, so the
-total stays at 28 whenever the first beat can leave by its deadline at all. A
+total stays at 28 whenever the first beat can leave by its deadline at all,
+unless an urgent message of another session is due before it and the new
+message has a follower, which then waits as it does in the ideal schedule. A
 cut-in leaves in the decision cycle, so that holds for decisions up to cycle
 23. Two messages decided in the same few cycles share this slack, because the
 egress offers one at a time.
