@@ -1558,3 +1558,71 @@ either of its cases. A short
 message waits behind an older message's run because the egress offers the
 oldest message and the scheduler sees no other deadline; choosing the offer
 by deadline would change the egress and its timing path into the scheduler.
+
+Yield to every earlier urgent started message
+---------------------------------------------
+
+A new message with a follower compared its own deadline only with the key of
+the line buffered or being read, so it could cut in or be picked while
+another session's started urgent message waited elsewhere, and once started
+its own key passed that message for good. The change compares the deadline
+with the earliest key of the urgent open messages of other sessions than the
+run's (the lead line, and the comparison tree's choice with the key it was
+chosen by), and a message with a follower that has such a message ahead of it
+neither cuts in nor is picked. It was reviewed from its design note, the
+requirements and the specification before its RTL, and the findings were
+then run at the ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A short order without a follower cannot cut into a run while another
+       session's started message is ahead of it, although that message cannot
+       be served during the run either, so the order waits for the whole
+       run.
+     - high
+     - The yield and the cut-in rule apply to messages with a follower only,
+       whose key drops when they start. Built that way from the note's first
+       version, which blocked every cut-in and left 29 and 31 followers past
+       the bound in ``sched_ahead_quanta`` against 12 and 13.
+     - ``sched_ahead_quanta``, ``sched_cutin``
+   * - The message that yielded starts a run once the urgent message's key
+       has passed its deadline, and passes it again, one quantum later.
+     - medium
+     - Tried: a new message, the hand-over's own follower included, started
+       no run while a key was earlier than its effective deadline. It left
+       ``sched_cutin`` at seeds 1, 9 and 12 at 8 sessions and seed 2 at 64
+       with 1 to 3 orders up to 32 cycles past the bound, where the built
+       change leaves none, so it was not kept.
+     - ``sched_cutin``
+   * - The tree's choice is three cycles old. With its key of the current
+       cycle, a message that was chosen and has since sent a quantum can
+       hide a second one whose key is now earlier.
+     - medium
+     - The key is the one the tree compared, three cycles old. Keys only
+       grow as beats leave, so it is never later than the key of any message
+       that was urgent then (an assertion checks it against the chosen
+       session's key every cycle). A message that turned urgent in the last
+       four cycles is still not seen.
+     - assertion in the open-message unit; every scheduler test
+   * - The hand-over's own follower, long and with a follower of its own,
+       starts a run while another session's started message is ahead of it.
+     - medium
+     - Tried with the second row and not kept, for the same figures.
+     - ``sched_cutin``
+   * - The run's session leaves the tree with a key of zero, which near the
+       counter's wrap could rank before every other key.
+     - low
+     - No fault: the whole key is zero, its open bit included, so the entry
+       ranks below every open message whatever the counter.
+     - none needed
+   * - The architecture's yield rules, its example and the first-byte budget
+       contradicted the change.
+     - low
+     - Rewritten with the change.
+     - document
