@@ -953,11 +953,10 @@ the run's. It takes that key from two places:
   ``lead_latest_r``), loaded from the read's own target in the cycle the
   read is issued and refreshed every cycle after that;
 - the comparison tree's choice, which leaves the run's own session out
-  while a run is on, with the key it was chosen by (``first_urgent_r``,
-  ``first_latest_r``). That key is three cycles old, and keys only grow as
-  beats leave, so it is never later than the key of any message that was
-  urgent then. A message that became urgent in the last four cycles is
-  not seen yet.
+  while a run is on, with its key of the cycle (``first_urgent_r``,
+  ``first_latest_r``). The choice is three cycles old, so a message that
+  became urgent since, or whose key has since passed the chosen one's, is
+  not seen for those cycles.
 
 When one of these keys is earlier than the offered message's deadline, we
 say the line is ahead. Then a new message with a follower:

@@ -1604,12 +1604,15 @@ then run at the ports.
        cycle, a message that was chosen and has since sent a quantum can
        hide a second one whose key is now earlier.
      - medium
-     - The key is the one the tree compared, three cycles old. Keys only
-       grow as beats leave, so it is never later than the key of any message
-       that was urgent then (an assertion checks it against the chosen
-       session's key every cycle). A message that turned urgent in the last
-       four cycles is still not seen.
-     - assertion in the open-message unit; every scheduler test
+     - Tried: the key the tree compared, taken from the tree with its
+       choice, on the grounds that keys only grow as beats leave. An
+       assertion of that showed it false: a message's key drops when its
+       follower is replaced by an older message of the session (the hold
+       unit test, and ``refusal_random`` and ``refusal_load``), so the old
+       key could be later than the true one. Not kept, since the scheduler
+       tests gave the same figures with the key of the cycle. The case
+       remains for the three cycles of the tree's latency.
+     - not covered; listed as a known weakness
    * - The hand-over's own follower, long and with a follower of its own,
        starts a run while another session's started message is ahead of it.
      - medium
