@@ -1606,10 +1606,11 @@ then run at the ports.
      - medium
      - Tried: the key the tree compared, taken from the tree with its
        choice, on the grounds that keys only grow as beats leave. An
-       assertion of that showed it false: a message's key drops when its
-       follower is replaced by an older message of the session (the hold
-       unit test, and ``refusal_random`` and ``refusal_load``), so the old
-       key could be later than the true one. Not kept, since the scheduler
+       assertion of that showed it false: the deadline of a message's
+       follower can move earlier (from scheduler cycle 1041 to 972 in one
+       cycle in the hold unit test at seed 1, and the assertion also fired
+       in ``refusal_random`` and ``refusal_load``), so the old key could be
+       later than the true one. The cause of the move was not traced. Not kept, since the scheduler
        tests gave the same figures with the key of the cycle. The case
        remains for the three cycles of the tree's latency.
      - not covered; listed as a known weakness
