@@ -65,6 +65,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_insert_end_race insert_end_race;
   alb_test_credit_starve credit_starve;
   alb_test_sched_ahead_quanta sched_ahead_quanta;
+  alb_test_sched_started_ahead sched_started_ahead;
   case (name)
     "copy_stream": begin
       copy_stream = new(env);
@@ -321,6 +322,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "sched_ahead_quanta": begin
       sched_ahead_quanta = new(env);
       return sched_ahead_quanta;
+    end
+    "sched_started_ahead": begin
+      sched_started_ahead = new(env);
+      return sched_started_ahead;
     end
     default: return null;
   endcase

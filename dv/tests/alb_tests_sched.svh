@@ -453,3 +453,160 @@ class alb_test_sched_host extends alb_test_sched_base;
     alb_log::check(host_messages > 0, "cover: no host message sent");
   endtask
 endclass
+
+// Target load in blocks of eight sessions, each block in alternate rounds. The first three
+// sessions of a block end a long order and its follower in their slots, each long order's run
+// holding back the next. The fourth ends a short order A and its follower B, and A cuts in while
+// the last run is sent. The fifth ends a long order W early in its slot and its follower, so that
+// W is decided while that run still goes on, with B due before W. The rest send short orders.
+// Lengths vary by period, and W's end drifts through the first 14 beats of its slot.
+class alb_test_sched_started_ahead extends alb_test_sched_base;
+  localparam int PERIOD = 512;
+  localparam int RUNS = 3;
+
+  int next_order[64];
+
+  // Order numbers of every A and W
+  int pair_orders[64][$];
+  int new_orders[64][$];
+
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  function void send_order(int s, int length);
+    env.send(DIR_CLIENT, s, client_order(s, next_order[s], length));
+    env.send(DIR_EXCHANGE, s, exchange_report(s, next_order[s], length));
+    next_order[s]++;
+    orders++;
+  endfunction
+
+  // Orders of 100 to 400 bytes that fill this many bytes of the stream, none of 122 bytes,
+  // which sized() would make 123
+  function void fill(int s, int bytes);
+    int count;
+    if (bytes == 0) return;
+    if (bytes < 100) bytes += PERIOD;
+    count = (bytes + 399) / 400;
+    for (int k = 0; k < count; k++) begin
+      int length = k == count - 1 ? bytes : bytes / count;
+      if (length == 122) length = k == count - 1 ? 121 : 123;
+      send_order(s, length);
+      bytes -= length;
+    end
+  endfunction
+
+  function int draw(int low, int high);
+    int length;
+    do length = $urandom_range(high, low); while (length == 122);
+    return length;
+  endfunction
+
+  // Every session sends 512 bytes in two rounds, and base is the stream offset of its block's
+  // segment in the block's round
+  task queue_roles(int volume);
+    for (int s = 0; s < sessions; s++) begin
+      int place = s % 8;
+      int base = (s / 8) % 2 * 256;
+      int sent = 0;
+      if (place > RUNS + 1) begin
+        kind[s] = SHORT;
+        while (sent < volume) begin
+          int length = draw(100, 140);
+          send_order(s, length);
+          sent += length;
+        end
+        continue;
+      end
+
+      kind[s] = place == RUNS ? SHORT : PAIR;
+
+      // W ends 32 to 112 bytes into the segment
+      if (place == RUNS + 1) begin
+        int position = (base + 168) % PERIOD;
+        fill(s, position);
+        for (int start = base + PERIOD; position < volume; start += PERIOD) begin
+          int low = start + 32 - position;
+          int high = start + 112 - position;
+          int length = draw(low > 384 ? low : 384, high < 412 ? high : 412);
+          int follower = draw(100, 112);
+          new_orders[s].push_back(next_order[s]);
+          send_order(s, length);
+          send_order(s, follower);
+          position += length + follower;
+        end
+        continue;
+      end
+
+      fill(s, place < RUNS ? (base + 256) % PERIOD : base);
+      for (; sent < volume; sent += PERIOD) begin
+        if (place == RUNS) begin
+          int first = draw(100, 112);
+          int second = draw(124, 140);
+          pair_orders[s].push_back(next_order[s]);
+          send_order(s, first);
+          send_order(s, second);
+          send_order(s, PERIOD - first - second);
+        end else begin
+          int second = draw(100, 127);
+          send_order(s, PERIOD - second);
+          send_order(s, second);
+        end
+      end
+    end
+  endtask
+
+  // W meets the case when, at its decision, A has started and not ended, and B ended up to 40
+  // cycles before W. With A's first beat sent, A's effective deadline and B's due cycle are both
+  // before W's due cycle.
+  function int count_setups();
+    alb_ideal ideal = env.sb.ideal;
+    int index[64][$];
+    int setups = 0;
+    foreach (ideal.session[i]) if (ideal.forwarded[i]) index[ideal.session[i]].push_back(i);
+    for (int s = 1; s < sessions; s++)
+    for (int k = 0; k < new_orders[s].size(); k++) begin
+      int w;
+      if (new_orders[s][k] >= index[s].size()) continue;
+      w = index[s][new_orders[s][k]];
+      for (int j = 0; j < pair_orders[s-1].size(); j++) begin
+        int a;
+        int b;
+        if (pair_orders[s-1][j] + 1 >= index[s-1].size()) continue;
+        a = index[s-1][pair_orders[s-1][j]];
+        b = index[s-1][pair_orders[s-1][j] + 1];
+        if (ideal.last_beat[b] < ideal.last_beat[w] &&
+            ideal.last_beat[b] >= ideal.last_beat[w] - 40 &&
+            env.sb.ideal_seen[a] >= 0 && env.sb.ideal_seen[a] < ideal.decided[w] &&
+            env.sb.ideal_done[a] > ideal.decided[w] &&
+            ideal.due(b) - (ideal.beats[a] - 1) < ideal.due(w) && ideal.due(b) < ideal.due(w))
+          setups++;
+      end
+    end
+    return setups;
+  endfunction
+
+  virtual task run();
+    int setups;
+    int volume = sessions < 16 ? 12000 : 4000;
+    void'($value$plusargs("VOLUME=%d", volume));
+    env.wait_init();
+    setup_load(sessions);
+    env.exchange_out.check_quanta = 1;
+    fork
+      watch_segments();
+    join_none
+    queue_roles(volume);
+    target_load();
+    env.drain();
+    report_load("sched started ahead");
+    env.sb.check_ideal(orders);
+    explain_late(20);
+    setups = count_setups();
+    $display("sched started ahead: %0d long orders decided while a started short order with an earlier follower waited",
+             setups);
+    alb_log::check(setups > 0, $sformatf(
+                   "cover: %0d long orders decided while a started short order with an earlier follower waited",
+                   setups));
+  endtask
+endclass
