@@ -262,9 +262,9 @@ requirements' figures.
 | decision latency, maximum under the target load, 3,008 orders per direction on two seeds | 24 cycles | 20 client in, 21 exchange in (also at 8 sessions); 20 with exchange traffic only; 20 and 21 with host polling | `make test TEST=throughput`, `TEST=throughput_xonly`, `TEST=throughput_host` |
 | decision latency with ClOrdID matches in flight, and under host table writes | 24 cycles | 24 client, 22 exchange (`hash_match_flight`); 20 and 23 (`register_order`) | `make test TEST=hash_match_flight`, `TEST=register_order` |
 | decision latency under the target load with 782 exchange refusals that end their orders | 24 cycles | 21 client, 21 exchange, 21 for every refusal | `make test TEST=refusal_load` |
-| first forwarded byte, maximum under the target load | 28 cycles | 27 with equal 100-byte orders (3,072 orders, two seeds). With mixed lengths the maximum depends on where the sessions' messages end, and what holds for the load is the specification's bound of the ideal schedule plus 24. The worst of the runs named here is 35 (34 at seed 1, 33 at seed 3, 34 at 8 sessions, 34 and 35 with host polling), and 36 at 8 sessions in the coverage build, whose stimulus differs, missed, known issue 2 | `make test TEST=throughput_same`, `TEST=throughput`, `TEST=throughput_host` |
-| first forwarded byte with all sessions completing in phase | 28 cycles or the follower bound | 112 cycles at seed 1 and 67 at seed 2; 500 and 112 orders past their follower bound, missed, known issue 1 | `make test TEST=in_phase` |
-| first forwarded byte against the ideal schedule of the specification plus its allowance of 24 cycles, at least 3,000 orders per direction on two seeds | the specification's bound | none in `throughput`, `throughput_host`, `throughput_same`, `in_phase` and `target_start`; orders past it in `sched_runs`, `sched_cutin`, `sched_host` and `sched_ahead_quanta` (known issues 16, 17 and 19) | `make test TEST=in_phase`, `TEST=throughput`, `TEST=throughput_host`, `TEST=throughput_same`, `TEST=target_start`, `TEST=sched_runs`, `TEST=sched_cutin`, `TEST=sched_host`, `TEST=sched_ahead_quanta` |
+| first forwarded byte, maximum under the target load | 28 cycles | 27 with equal 100-byte orders (3,072 orders, two seeds). With mixed lengths the maximum depends on where the sessions' messages end, and what holds for the load is the specification's bound of the ideal schedule plus 24. The worst of the runs named here is 35 (34 at seed 1, 33 at seed 3, 34 at 8 sessions, 34 and 35 with host polling), and 35 at 8 sessions in the coverage build, whose stimulus differs, missed, known issue 2 | `make test TEST=throughput_same`, `TEST=throughput`, `TEST=throughput_host` |
+| first forwarded byte with all sessions completing in phase | 28 cycles or the follower bound | 112 cycles at seed 1 and 67 at seed 2; 519 and 112 orders past their follower bound, missed, known issue 1 | `make test TEST=in_phase` |
+| first forwarded byte against the ideal schedule of the specification plus its allowance of 24 cycles, at least 3,000 orders per direction on two seeds | the specification's bound | none in `throughput`, `throughput_host`, `throughput_same`, `in_phase`, `target_start`, `sched_runs`, `sched_cutin`, `sched_host` and `sched_started_ahead`; orders past it in `sched_ahead_quanta` (known issue 17) | `make test TEST=in_phase`, `TEST=throughput`, `TEST=throughput_host`, `TEST=throughput_same`, `TEST=target_start`, `TEST=sched_runs`, `TEST=sched_cutin`, `TEST=sched_host`, `TEST=sched_started_ahead`, `TEST=sched_ahead_quanta` |
 | segments on exchange out and client out | end only at a message end or a switch of session | no segment ends inside a message that goes on, in every top-level test and in `sched_stall` (exchange out stalled 1 to 8 cycles at a time) | `make test` |
 | segments that exchange out ends inside a message, away from a cut-in | end where a quantum ends | all 2,679 checked segment ends in 22 runs end on a quantum; 11,223 more were next to a new message's first beat and not checked | `make test TEST=exchange_quanta`, `TEST=throughput`, `TEST=refusal_load`, `TEST=line_rate_burst`, `TEST=target_start`, `TEST=in_phase`, `TEST=sched_stall`, `TEST=sched_runs`, `TEST=sched_host` |
 | input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 43 cycles at the burst's end, where the output still owes about 1,475 beats (known issue 3) | `make test TEST=line_rate_burst` |
@@ -355,8 +355,8 @@ that it does not fail CI while any other failure does.
 1. The first forwarded byte misses its bound when sessions complete in
    phase (`in_phase`). With sessions alternating 400 and 100-byte orders the
    testbench's follower bound T_A + 28 + N_A + C_A + 4 cannot always be met,
-   and the scheduler leaves 500 orders past it at seed 1 (worst 71 cycles
-   past, first byte up to 112, 618 orders past 28, 614 of them also past 28
+   and the scheduler leaves 519 orders past it at seed 1 (worst 69 cycles
+   past, first byte up to 112, 626 orders past 28, 622 of them also past 28
    in the ideal schedule of the specification) and 112 at seed 2
    (worst 18 past, first byte up to 67). No order is later than the ideal
    schedule plus its allowance of 24 cycles. The cause is that a message
@@ -370,10 +370,10 @@ that it does not fail CI while any other failure does.
    of a run holds for that run only. The worst of the runs named here is 35
    cycles: 34 at seed 1, 33 at seed 3 and 34 at 8 sessions (`throughput`),
    and 34 and 35 with host polling (`throughput_host`). The coverage build,
-   whose stimulus differs, reaches 36 at 8 sessions. The bound that holds
+   whose stimulus differs, reaches 35 at 8 sessions. The bound that holds
    for the load is the specification's, max(T + 28, F_ideal + 24), and no
-   order in these runs is later than it. Of the 107 orders past 28 at seed 1
-   the ideal schedule also leaves 75 past 28, so session order and the other
+   order in these runs is later than it. Of the 109 orders past 28 at seed 1
+   the ideal schedule also leaves 76 past 28, so session order and the other
    sessions force about two in three of them. With equal 100-byte orders (`throughput_same`)
    the 28 is met with 27.
 3. Exchange in drops tready for 43 cycles at the end of a line-rate burst of
@@ -493,36 +493,13 @@ that it does not fail CI while any other failure does.
     equal 100-byte orders, at the target load) leaves no order past the
     ideal schedule plus 24 on this tree (83 and 61 cycles of first byte at
     64 and 8 sessions, because the first rounds put exchange out far
-    behind, in the ideal schedule too). Its entry for the coverage build,
-    whose stimulus differs and which once left one order 30 cycles past the
-    ideal plus 24, stays listed until a coverage run passes without it.
-16. The scheduler's runs still hold a short order behind other sessions'
-    messages in the scheduler tests at the target load, against the
-    specification's bound with at most 8 messages waiting: `sched_runs`
-    leaves one order 13 cycles past at seed 4 at 8 sessions (none at 64),
-    `sched_cutin` one by 24 cycles at seed 12 at 8 sessions and one by 1
-    cycle at seed 2 at 64, and the hold unit test one by 7 cycles at 64
-    sessions. A short order cuts in with its first beat, and its rest then
-    waits for other sessions' urgent messages whose keys are a cycle or two
-    earlier, because those sessions are further behind the ideal than it
-    is. Changes tried and not kept: no new run while a buffered urgent line
-    is too late for its follower (worst miss down to about 60 from 183 over
-    seeds, but more orders late, `in_phase` worse and `flush_line_rate`
-    stalling client in for 138 cycles); no run from a cut into a message's
-    last quantum (never fired); and a yield of every new message to an
-    urgent line that is ahead (known issue 19).
-17. `sched_host` (host messages of 160 to 1,024 bytes on exchange out among
-    the `sched_runs` load) leaves one order 87 cycles past the ideal
-    schedule plus 24 at seed 2 at 8 sessions, and none at seed 3 at 64
-    sessions. The order waits for a host message of its own session that
-    started before its decision. The specification's ideal schedule does
-    not keep session order around host messages, so an order behind a long
-    host message of its session cannot meet the bound in any design.
-18. Bursts of short messages on both inputs, faster than the target load,
+    behind, in the ideal schedule too), nor in the coverage build, whose
+    stimulus differs.
+16. Bursts of short messages on both inputs, faster than the target load,
     reach a decision latency of 26 cycles on client in and 30 on exchange in
     (`dup_report_burst`, 27 and 30 in the coverage build). The specification's 24 holds under the target
     load, and no test checks the latency above it.
-19. `sched_ahead_quanta`: an order U that has started and whose follower is
+17. `sched_ahead_quanta`: an order U that has started and whose follower is
     seen waits while up to six short orders of other sessions, without
     followers, each take a quantum at a boundary ahead of its urgent
     buffered line, because the pick order serves the offered new message
@@ -536,3 +513,16 @@ that it does not fail CI while any other failure does.
     egress offers the oldest message and the scheduler sees no other
     message's deadline. The trial was not kept; the design review records
     it under "A yield for every new message, tried and not kept".
+18. A new message with a follower waits while an urgent started message of
+    another session is due before its own deadline, but the scheduler sees
+    that message only through the line buffered or being read and the
+    comparison tree's choice, which is three cycles old. A message that
+    became urgent in those cycles, or whose key has just passed the chosen
+    one's, is not seen for them. Once the waiting message's deadline has
+    passed the urgent message's key, it is picked and may start a run,
+    after which its own key can again be earlier than the other's, and the
+    hand-over's own follower starts its run whatever other key is open.
+    The design review found these cases by reasoning; a change that held
+    both back was measured worse (`sched_cutin` at four of five seeds with
+    orders up to 32 cycles past the specification's bound) and was not
+    kept, and no test now shows either case past the bound.
