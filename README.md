@@ -525,4 +525,9 @@ that it does not fail CI while any other failure does.
     The design review found these cases by reasoning; a change that held
     both back was measured worse (`sched_cutin` at four of five seeds with
     orders up to 32 cycles past the specification's bound) and was not
-    kept, and no test now shows either case past the bound.
+    kept, and no top-level test now shows either case past the bound. The
+    hold unit test's runs of long orders, whose checker does not count the
+    messages waiting, still leave 3 orders past its ideal bound at seed 4
+    at 64 sessions and 2 at seed 7 at 8 sessions; seeds 1 to 3, 5, 6 and 8
+    to 10 pass, and the regression runs seed 1. Their causes were not
+    traced one by one.
