@@ -166,6 +166,7 @@ module alb_hold_sched_open
   logic lead_urgent_r;
   logic [TIME_W-1:0] lead_latest_r;
   logic [CTX_W-1:0] lead_session;
+  logic [CTX_W-1:0] lead_held;
   logic [CTX_W-1:0] lead_session_r;
   logic first_urgent_r;
   logic [TIME_W-1:0] first_latest_r;
@@ -548,10 +549,12 @@ module alb_hold_sched_open
 
   // Key of the line in the buffer or on its way. It is taken from the read's
   // own target in the cycle the read is issued, so that a pick in the first
-  // full cycle already sees it, and refreshed every cycle after that.
+  // full cycle already sees it, and refreshed every cycle after that. The
+  // pick decides read_issue late in the cycle, so it selects between the
+  // two keys rather than the session they are looked up by.
   assign read_issue = read_want && !read_early;
-  assign lead_session = read_issue ? target :
-      ((buf_state_r == BUF_EMPTY) ? target_r : buf_session);
+  assign lead_held = (buf_state_r == BUF_EMPTY) ? target_r : buf_session;
+  assign lead_session = read_issue ? target : lead_held;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -560,9 +563,10 @@ module alb_hold_sched_open
       lead_session_r <= '0;
     end else begin
       lead_session_r <= lead_session;
-      lead_urgent_r <= urgent[lead_session] && !read_early && !i_cut_load && (read_issue
+      lead_urgent_r <= (read_issue ? urgent[target] : urgent[lead_held]) && !read_early
+          && !i_cut_load && (read_issue
           || (!buf_taken && !buf_drop && (rd_req_r || buf_state_r != BUF_EMPTY)));
-      lead_latest_r <= latest[lead_session];
+      lead_latest_r <= read_issue ? latest[target] : latest[lead_held];
     end
   end
 
