@@ -162,11 +162,11 @@ the latest output bit, and the longest path through both units, in ps):
 | field decoder | `o_op` | issue stage | 1,621 | 1,807 |
 | free list | `o_avail_next` | L0 to L2 stages | 1,194 | 2,342 |
 | egress | `o_desc_pop` | hold writer | 901 | 1,662 |
-| egress | `o_new_deadline`, `o_new_desc`, `o_new_has_follower`, `o_new_line`, `o_new_valid`, `o_wanted` | scheduler | 1,486 | 3,913 |
+| egress | `o_new_deadline`, `o_new_desc`, `o_new_has_follower`, `o_new_line`, `o_new_valid`, `o_wanted` | scheduler | 1,486 | 3,849 |
 | page pool | `o_alloc_page` | hold writer | 946 | 1,192 |
 | page pool | `o_read_next` | egress, scheduler | 990 | 1,147 |
-| scheduler | `o_busy`, `o_freeing`, `o_new_ready` | egress | 1,934 | 2,125 |
-| scheduler | `o_link_page` | page pool | 561 | 1,551 |
+| scheduler | `o_busy`, `o_freeing`, `o_new_ready` | egress | 1,963 | 2,154 |
+| scheduler | `o_link_page` | page pool | 517 | 1,507 |
 | hold writer | `o_alloc_count` | page pool | 738 | 1,810 |
 | hold writer | `o_desc`, `o_desc_valid` | egress | 761 | 2,082 |
 | host admin | `o_not_empty` | host registers | 247 | 500 |
@@ -175,7 +175,7 @@ the latest output bit, and the longest path through both units, in ps):
 | host counters | `o_read_value` | host registers | 950 | 1,177 |
 | reject queue | `o_report` | reject report emitter | 338 | 400 |
 | reject report emitter | `o_report_take` | reject queue | 410 | 498 |
-| host transmit | `o_x` | scheduler | 581 | 2,703 |
+| host transmit | `o_x` | scheduler | 581 | 2,753 |
 | issue stage | `o_cmd` | key table | 270 | 470 |
 | issue stage | `o_mover_go` | order index | 1,417 | 1,724 |
 | order forwarding | `o_l2_index`, `o_l2_present` | L0 to L2 stages | 1,648 | 2,723 |
@@ -189,7 +189,7 @@ Five of these pass the period as written, and there the period is shared:
 the decoder's `o_num` into the decimal converter, the egress outputs into
 the scheduler, the host transmit unit's `o_x` into the scheduler, and the
 order forwarding's outputs into the L0 to L2 stages and into the R6 stage.
-The longest are the egress outputs into the scheduler (3,913 ps) and the
+The longest are the egress outputs into the scheduler (3,849 ps) and the
 order forwarding's into the R6 stage (3,488 ps).
 
 An output that leaves a register keeps 200 ps even where the path behind it
@@ -244,9 +244,8 @@ next to the block. Every unit times its reset from 600 ps after the edge, in
 synthesis and in layout (`syn/pnr/constraint.sdc`), which leaves 400 ps for
 the reset tree that carries it from the block's pin to the units. That tree
 is in no layout, and `make synth` times it with its estimate of the buffers:
-its worst path has 340 ps to spare at the default build (into the host
-registers' `s_axil_wready`) and 331 ps at the smallest (into a register of
-the risk engine's output). In the unit layouts (`make pnr-UNIT`) every unit
+its worst path has 178 ps to spare at the default build and 124 ps at the
+smallest, both into the host registers' `s_axil_rvalid`. In the unit layouts (`make pnr-UNIT`) every unit
 meets its reset timing from 600 ps at both corners; the R6 and L0 to L2
 stages count it from the clock at their reference register, like their
 other ports.
@@ -269,11 +268,11 @@ requirements' figures.
 | segments that exchange out ends inside a message, away from a cut-in | end where a quantum ends | all 2,679 checked segment ends in 22 runs end on a quantum; 11,223 more were next to a new message's first beat and not checked | `make test TEST=exchange_quanta`, `TEST=throughput`, `TEST=refusal_load`, `TEST=line_rate_burst`, `TEST=target_start`, `TEST=in_phase`, `TEST=sched_stall`, `TEST=sched_runs`, `TEST=sched_host` |
 | input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 43 cycles at the burst's end, where the output still owes about 1,475 beats (known issue 3) | `make test TEST=line_rate_burst` |
 | order table filled with random ClOrdIDs | no table full below 90% of ORDERS | none at 1,024 and 8,192 orders; only the test's two forced stash overflows are refused | `make test TEST=order_occupancy` |
-| synthesis at 2,560 ps, slow corner, default build | no negative slack | with the layout buffering that synthesis estimates, met with 30 ps to spare (latest path into the exposure unit's L1 sums of the op ahead); the reset from the block's pin meets with 340 ps to spare. The netlist as written, with no buffers on its high-fanout nets, misses by 435 ps in a leaf product of a notional multiplier (known issue 8) | `make synth` |
-| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | with the layout buffering that synthesis estimates, met with 37 ps to spare; the netlist as written misses by 287 ps in a leaf product of a notional multiplier (known issue 8) | `make synth` |
-| cells, default build | | 1,099,316 cells (2,161 macros), 196,906 registers, 769,656 um2 | `make synth` |
-| cells and registers of one hold buffer, default build, synthesized alone | | client direction 184,303 cells and 35,867 registers, exchange direction 157,010 cells and 32,002 registers. With the reset timed from 600 ps, the netlist as written misses by 232 ps (client) and 234 ps (exchange), and with the layout buffering that synthesis estimates both meet 2,560 ps, with 57 ps and 4 ps to spare | `make synth-hold` |
-| cells, smallest build | | 924,255 cells (320 macros), 186,798 registers, 241,484 um2 | `make synth` |
+| synthesis at 2,560 ps, slow corner, default build | no negative slack | with the layout buffering that synthesis estimates, met with 57 ps to spare (latest path into the tick check's `back_r`); the reset from the block's pin meets with 178 ps to spare. The netlist as written, with no buffers on its high-fanout nets, misses by 369 ps in a leaf product of a notional multiplier (known issue 8) | `make synth` |
+| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | with the layout buffering that synthesis estimates, met with 4 ps to spare (latest path into the exposure unit's L2 candidates); the netlist as written misses by 327 ps in a leaf product of a notional multiplier (known issue 8) | `make synth` |
+| cells, default build | | 1,089,643 cells (2,161 macros), 196,455 registers, 768,882 um2 | `make synth` |
+| cells and registers of one hold buffer, default build, synthesized alone | | client direction 186,020 cells and 35,893 registers, exchange direction 157,010 cells and 32,002 registers. With the reset timed from 600 ps, the netlist as written misses by 224 ps (client, into the scheduler's lead key) and 234 ps (exchange), and with the layout buffering that synthesis estimates both meet 2,560 ps, with 0 ps and 4 ps to spare | `make synth-hold` |
+| cells, smallest build | | 926,743 cells (320 macros), 186,817 registers, 241,396 um2 | `make synth` |
 | layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | Every unit of `syn/pnr/units.mk` was laid out on this tree with the port delays measured on it (`make pnr-ports`) and the reset timed from 600 ps (table below). All 39 units route every net with no router violation, meet setup and hold at both corners, and are proven equal to their RTL. Paths that cross a unit through logic alone are timed pair by pair, never whole (known issue 14). The units that another laid-out unit holds are signed off by its layout | `make pnr-UNIT` |
 | equivalence of each routed netlist with its RTL | proven | proven for all 39 units; the issue stage with the x values of its RTL taken as don't care (known issue 7) | `make pnr-UNIT` |
 | gate-level test of the smallest build, from X | passes, control outputs known after reset | `gap_fill` passes on the netlist (165 checks); every control output known in the 5,981 cycles after reset, tkeep and tuser known on 108 exchange-out, 144 client-out, 144 copy and 124 admin beats, bresp and rresp on 65 write and 595 read responses | `make gates` |
@@ -286,14 +285,14 @@ Cells and registers by unit, from `make synth`:
 
 | Unit | Cells, default | Registers, default | Macros, default | Cells, smallest | Registers, smallest | Macros, smallest |
 |---|---|---|---|---|---|---|
-| lookup | 303,857 | 42,518 | 1,484 | 259,774 | 45,615 | 166 |
-| risk | 288,033 | 61,361 | 542 | 229,189 | 50,004 | 86 |
-| hold, client direction | 187,067 | 35,870 | 19 | 132,034 | 28,034 | 11 |
-| hold, exchange direction | 157,608 | 32,003 | 20 | 123,086 | 27,345 | 11 |
-| host | 55,267 | 11,059 | 16 | 59,567 | 13,252 | 12 |
-| decimal (each) | 22,949 to 23,368 | 2,946 to 2,947 | 9 | 31,824 to 31,838 | 7,290 to 7,292 | 0 |
-| field decoder (each) | 24,361 to 25,818 | 3,403 to 3,558 | 15 | 23,987 to 25,656 | 3,344 to 3,499 | 15 |
-| framer (each) | 1,248 to 1,306 | 260 | 0 | 819 to 828 | 204 | 0 |
+| lookup | 299,102 | 42,518 | 1,484 | 260,080 | 45,615 | 166 |
+| risk | 285,374 | 60,885 | 542 | 228,335 | 50,004 | 86 |
+| hold, client direction | 185,778 | 35,896 | 19 | 132,827 | 28,054 | 11 |
+| hold, exchange direction | 157,305 | 32,003 | 20 | 123,599 | 27,345 | 11 |
+| host | 55,129 | 11,059 | 16 | 61,872 | 13,252 | 12 |
+| decimal (each) | 22,648 to 23,251 | 2,946 | 9 | 31,761 to 31,844 | 7,289 to 7,292 | 0 |
+| field decoder (each) | 24,376 to 25,743 | 3,403 to 3,558 | 15 | 23,877 to 25,229 | 3,344 to 3,499 | 15 |
+| framer (each) | 1,266 to 1,279 | 260 | 0 | 824 to 826 | 204 | 0 |
 | RefSeqNum map | 717 | 717 | 32 | 711 | 711 | 4 |
 
 The risk engine carries the per-tag place record of inserts, and the lookup a second copy of the instrument multipliers (32
@@ -317,14 +316,14 @@ the slow and fast corners; every net is routed in each):
 | `refseq_map` | 3,915 | 1040 | 1318.8 | 64.8 | 17.7 | 0 | proven |
 | `editor` | 21,657 | 604.2 | 1521.5 | 77.8 | 31.4 | 0 | proven |
 | `hold_writer` | 23,172 | 389 | 599.6 | 74.3 | 33.7 | 0 | proven |
-| `hold_sched` | 15,925 | 42.7 | 664.8 | 62.4 | 27.3 | 0 | proven |
-| `hold_egress` | 42,399 | 65 | 267.9 | 77.5 | 35 | 0 | proven |
-| `hold_sched_x` | 8,363 | 386 | 860.9 | 56.3 | 19.9 | 0 | proven |
-| `hold_egress_x` | 42,367 | 54.1 | 267.7 | 76.1 | 34.6 | 0 | proven |
-| `hold_pages` | 26,391 | 872.3 | 1361.5 | 100.8 | 47 | 0 | proven |
+| `hold_sched` | 16,070 | 51.5 | 688.9 | 66 | 29.7 | 0 | proven |
+| `hold_egress` | 42,500 | 45.1 | 242.9 | 75.4 | 34.2 | 0 | proven |
+| `hold_sched_x` | 8,365 | 408.3 | 851.2 | 58.4 | 24.5 | 0 | proven |
+| `hold_egress_x` | 42,182 | 46.5 | 242.1 | 74.4 | 32.5 | 0 | proven |
+| `hold_pages` | 26,399 | 934.3 | 1422 | 103.1 | 48.2 | 0 | proven |
 | `host_regs` | 8,942 | 1457.6 | 1552.7 | 59.9 | 24.9 | 0 | proven |
 | `host_reject` | 15,234 | 629.5 | 1554.2 | 53.5 | 27.1 | 0 | proven |
-| `host_tx` | 5,945 | 65 | 277.6 | 74 | 33.6 | 0 | proven |
+| `host_tx` | 5,997 | 55.1 | 269.9 | 73.7 | 23.6 | 0 | proven |
 | `host_admin` | 1,689 | 844.3 | 1205.4 | 78.9 | 18.8 | 0 | proven |
 | `host_merger` | 1,718 | 1507.6 | 1651.9 | 52 | 22.8 | 0 | proven |
 | `host_report` | 13,353 | 1148.5 | 1643.5 | 66.1 | 25.4 | 0 | proven |
@@ -425,16 +424,16 @@ that it does not fail CI while any other failure does.
    stage's equivalence check decides only where the x values of its RTL may
    take any value: its seven-entry record queue can be read past its end
    (never reached, because the count holds the read back).
-8. Synthesis of the netlist as written misses 2,560 ps by 435 ps at the
-   default build and 287 ps at the smallest (`make synth`), both in leaf
+8. Synthesis of the netlist as written misses 2,560 ps by 369 ps at the
+   default build and 327 ps at the smallest (`make synth`), both in leaf
    products of the notional multipliers, whose high-fanout nets synthesis
    leaves unbuffered for layout. With the buffering that layout adds, the
-   estimate meets both builds, with 30 and 37 ps to spare; the latest path
-   of the default build runs into the exposure unit's L1 sums of the op
-   ahead, which the unit now forms in 34-bit parts over L0 and L1. The reset,
-   timed from the block's pin, meets with 340 ps to spare. The estimate has
-   moved by hundreds of picoseconds with small changes elsewhere in earlier
-   builds, so its margin is thin. The L0 to L2 stages, which hold the
+   estimate meets both builds, with 57 and 4 ps to spare; the latest path
+   of the default build runs into the tick check's `back_r`, and
+   that of the smallest into the exposure unit's L2 candidates. The reset,
+   timed from the block's pin, meets with 178 ps to spare. The estimate has
+   moved by hundreds of picoseconds with small changes elsewhere, so its
+   margin is thin. The L0 to L2 stages, which hold the
    exposure unit, meet setup laid out whole (`make pnr-risk_l0_l2`), and the
    notional multipliers keep their four stages of 16-bit partial products.
 9. The editors' 34 counters are still held in registers (2,560 bits per
@@ -483,7 +482,7 @@ that it does not fail CI while any other failure does.
     entries at R5, with only the op at W bypassed at R6, so the R6 stage
     now meets setup with 120.2 ps to spare, and the egress chooses its offer
     from the busy sessions registered a cycle earlier, so the path from the
-    scheduler's `o_busy` ends at a register (65 and 54.1 ps to spare, client
+    scheduler's `o_busy` ends at a register (45.1 and 46.5 ps to spare, client
     and exchange direction). The R6 stage counts its port delays from the
     clock at one of its registers; counted from the port, hold repair ran
     past its buffer limit on the stage's 12,456 pins and the layout did not
