@@ -528,5 +528,6 @@ that it does not fail CI while any other failure does.
     hold unit test's runs of long orders, whose checker does not count the
     messages waiting, still leave 3 orders past its ideal bound at seed 4
     at 64 sessions and 2 at seed 7 at 8 sessions; seeds 1 to 3, 5, 6 and 8
-    to 10 pass, and the regression runs seed 1. Their causes were not
-    traced one by one.
+    to 10 pass, and the regression runs seed 1, which in the coverage
+    build, whose stimulus differs, leaves 1 order at 8 sessions. Their
+    causes were not traced one by one.
