@@ -971,7 +971,7 @@ say the line is ahead. Then a new message with a follower:
   urgent message goes on only while it is due first, much as in the ideal
   schedule.
 
-A new message without a follower is picked and cuts in as before, because
+A new message without a follower is picked and cuts in, because
 its key does not drop when it starts. The hand-over's own follower does not
 yield, so it still gets the next quantum (below).
 
@@ -1118,8 +1118,9 @@ six.
 
 A host command that writes a session's outbound counter between a message's
 start and the editor's read of the counter, four cycles at most, makes that
-one message's count wrong by the change in digits. No test writes a counter
-under traffic.
+one message's count wrong by the change in digits. Only the count is wrong,
+and it times the scheduler's choices alone, so every byte stays right
+(``out_seq_race``).
 
 A message of one line frees its session when it is picked, before the editor
 has advanced the session's counter. Its session therefore stays busy until

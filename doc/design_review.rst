@@ -121,8 +121,9 @@ Second reading of the plan
        outbound number, which the client and the host cannot map back to the
        order, so its exposure is never released.
      - high
-     - Specified (RefSeqNum translation) but not built.
-     - ``refseq_translation``, a listed known issue
+     - The RefSeqNum map translates the exchange's reference back to the
+       client's number (specification, RefSeqNum translation).
+     - ``refseq_translation``
    * - A gap fill with a live order behind it in the same segment: the order
        reaches the pipeline before the host can write the new expected
        number, and the session cycles through stops while it trades.
@@ -566,15 +567,15 @@ cycle 17 and its 100-byte follower B at 30, and session 2's segment ending a
        under any schedule, and the bound from A's start rewards holding A
        back.
      - high
-     - The specification counts the follower's bound from the earlier
-       message's own target, T_A + 28 + N_A + C_A + 4, and gives layout L as
-       a case that cannot be met (at least 8 cycles late).
+     - The follower's bound counted from the earlier message's own target,
+       T_A + 28 + N_A + C_A + 4, was later replaced in the specification by
+       the ideal schedule plus 24, which layout L meets.
      - ``in_phase`` (bound per order, listed as a known issue)
    * - A follower behind a 400-byte order cannot meet the requirement's 28
        cycles whatever the design does.
      - medium
-     - The specification calls the same-session bound the design's own and
-       keeps 28 as the target, so followers past 28 count as misses.
+     - 28 stays the target, so followers past 28 count as misses, and the
+       specification's bound is max(T + 28, F_ideal + 24).
      - ``throughput``, ``throughput_host`` (flat 28, listed)
    * - Earliest due first, rules 3 to 6 and the worked cases of the note.
      - medium
@@ -1032,8 +1033,8 @@ Review of the third scheduler note
 ----------------------------------
 
 The third note served every line by earliest effective deadline, with no
-runs, and held the design to an ideal schedule plus a pipeline allowance. A
-fresh reviewer had the requirements, the specification and the note, and
+runs, and held the design to an ideal schedule plus a pipeline allowance. The
+review had the requirements, the specification and the note, and
 checked the in-phase case with a model of the ideal written from the
 specification. The specification's ideal schedule and the exact count of
 added beats were kept. The selection itself was built and measured slower
@@ -1068,7 +1069,7 @@ than the scheduler with runs, so it was not merged (after the table).
      - high
      - The ideal gives no order a cycle in which the design sent a host
        beat (four cycles later at the port).
-     - ``throughput_host`` (no host messages on exchange out yet)
+     - ``sched_host``
    * - A second decision one cycle after a cut-in must cut in as well, while
        the first message's rest is buffered and a quantum is put aside.
      - high
@@ -1125,9 +1126,9 @@ than the scheduler with runs, so it was not merged (after the table).
    * - A host write of an outbound counter between a message's start and the
        editor's read makes its count wrong.
      - low
-     - Not fixed, and stated in the note. No test writes a counter under
-       traffic.
-     - none
+     - Not fixed, and stated in the note. Only the count is wrong, and it
+       times the scheduler's choices alone.
+     - ``out_seq_race`` (every forwarded 34, 9 and 10 under counter writes)
 
 The selection of the note was built as described: keys from the follower's
 deadline less the remaining beats or from the end key, no runs, the buffered
@@ -1412,29 +1413,29 @@ ports with a top-level test written from the specification.
      - A cut into a message's last quantum that starts no run was tried and
        never fired: the hand-over already denies that run. The late orders
        come from a short order that cut in and whose rest waits behind
-       other sessions' runs. Listed as a known issue after two attempts.
-     - ``sched_runs`` (listed)
+       other sessions' runs. The yield to every earlier urgent started
+       message (below) removed them.
+     - ``sched_runs`` (passes)
    * - Two sessions end messages a cycle apart while their next messages
        are past due. Only one hand-over is kept, so a run of the first
        keeps the second waiting.
      - medium
-     - None. Same family and same test as the row above.
-     - ``sched_runs`` (listed)
+     - None of its own. Same family and same test as the row above.
+     - ``sched_runs`` (passes)
    * - The message denied its run goes first after the hand-over whatever
        its key, so an open message with an earlier effective deadline waits
        for it.
      - medium
-     - None. Same family and same test as the first row.
-     - ``sched_runs`` (listed)
+     - None of its own. Same family and same test as the first row.
+     - ``sched_runs`` (passes)
    * - A host message starts on a session whose next message is past due
        and not yet offered, and the message waits for all of it.
      - medium
      - Not seen at the ports: no late order waited for a host message of
-       its session that started after its decision. Late orders behind a
-       host message that started before their decision remain, because the
-       specification's ideal schedule does not keep session order around
-       host messages.
-     - ``sched_host`` (checks the case; listed for the other lateness)
+       its session that started after its decision. The ideal schedule
+       holds an order behind each host message of its session that exchange
+       out started by the order's T + 4, so it keeps session order there.
+     - ``sched_host`` (passes)
    * - A cut kept wanted through a stalled beat follows another message
        than the one it was made for, splitting a segment or interleaving a
        session.
@@ -1599,7 +1600,7 @@ then run at the ports.
        ``sched_cutin`` at seeds 1, 9 and 12 at 8 sessions and seed 2 at 64
        with 1 to 3 orders up to 32 cycles past the bound, where the built
        change leaves none, so it was not kept.
-     - ``sched_cutin``
+     - no test sets up the case; ``sched_cutin`` measured the trial
    * - The tree's choice is three cycles old. With its key of the current
        cycle, a message that was chosen and has since sent a quantum can
        hide a second one whose key is now earlier.
@@ -1610,15 +1611,15 @@ then run at the ports.
        follower can move earlier (from scheduler cycle 1041 to 972 in one
        cycle in the hold unit test at seed 1, and the assertion also fired
        in ``refusal_random`` and ``refusal_load``), so the old key could be
-       later than the true one. The cause of the move was not traced. Not kept, since the scheduler
-       tests gave the same figures with the key of the cycle. The case
+       later than the true one. The cause of the move was not traced. Not
+       kept, since the scheduler tests gave the same figures with the key of the cycle. The case
        remains for the three cycles of the tree's latency.
      - not covered; listed as a known weakness
    * - The hand-over's own follower, long and with a follower of its own,
        starts a run while another session's started message is ahead of it.
      - medium
      - Tried with the second row and not kept, for the same figures.
-     - ``sched_cutin``
+     - no test sets up the case; ``sched_cutin`` measured the trial
    * - The run's session leaves the tree with a key of zero, which near the
        counter's wrap could rank before every other key.
      - low

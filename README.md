@@ -362,8 +362,9 @@ that it does not fail CI while any other failure does.
    that cuts into a run waits for the whole run. Three designs were tried.
    The third, earliest effective deadline at every line without runs, was
    built twice and measured slower (`in_phase` 299 and 290 cycles at seed 1,
-   `throughput_same` 33 against 28), so the scheduler keeps its runs, and
-   the specification's section on the third design records the trial.
+   `throughput_same` 33 against 28), so the scheduler keeps its runs. The
+   design review records the trial under "Review of the third scheduler
+   note".
 2. Under the mixed target load the first byte misses the flat 28 by an
    amount that depends on where the sessions' messages end, so the maximum
    of a run holds for that run only. The worst of the runs named here is 35
