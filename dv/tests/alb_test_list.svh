@@ -60,6 +60,7 @@ function automatic alb_test create_test(string name, alb_env env);
   alb_test_sched_runs sched_runs;
   alb_test_sched_cutin sched_cutin;
   alb_test_sched_host sched_host;
+  alb_test_host_wait_cap host_wait_cap;
   alb_test_host_write_race host_write_race;
   alb_test_out_seq_race out_seq_race;
   alb_test_insert_end_race insert_end_race;
@@ -302,6 +303,10 @@ function automatic alb_test create_test(string name, alb_env env);
     "sched_host": begin
       sched_host = new(env);
       return sched_host;
+    end
+    "host_wait_cap": begin
+      host_wait_cap = new(env);
+      return host_wait_cap;
     end
     "host_write_race": begin
       host_write_race = new(env);

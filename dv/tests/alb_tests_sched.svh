@@ -610,3 +610,185 @@ class alb_test_sched_started_ahead extends alb_test_sched_base;
                    setups));
   endtask
 endclass
+
+// One session sends short orders back to back at line rate on client in, so that exchange out
+// always holds one of its orders waiting, and two host messages on exchange out queue on that
+// session. Neither can wait for the session to drain, so each must leave through the wait limit.
+class alb_test_host_wait_cap extends alb_test_sched_host;
+  localparam int BUSY = 2;
+  localparam int WAIT_LIMIT = 511;
+
+  // Neither the specification nor the testbench gives the path from the host port to the
+  // scheduler, so the bound allows 32 cycles for it
+  localparam int HOST_PIPELINE = 32;
+
+  // The specification lets an order whose last beat arrived about 4 cycles before the host
+  // message's start go unseen; we count an order as waiting only from 8 cycles after its last beat
+  localparam int UNSEEN_MARGIN = 8;
+
+  longint host_in[$];
+  longint stream_start = -1;
+
+  function new(alb_env env);
+    super.new(env);
+  endfunction
+
+  // Last s_host beat of every host message, and the first client-in beat
+  task watch_inputs();
+    forever begin
+      @(posedge env.host_vif.clk);
+      if (env.in_reset) continue;
+      if (env.host_vif.tvalid && env.host_vif.tready && env.host_vif.tlast) host_in.push_back(g_cycle);
+      if (stream_start < 0 && env.client_in_vif.tvalid && env.client_in_vif.tready)
+        stream_start = g_cycle;
+    end
+  endtask
+
+  // The first message renumbered 200 cycles into the stream, the second unchanged 100 cycles
+  // after the first has left
+  task send_pair();
+    while (stream_start < 0) @(posedge env.ctrl_vif.clk);
+    repeat (200) @(posedge env.ctrl_vif.clk);
+    env.send_host(1, BUSY, 1, sized(host_news(BUSY), $urandom_range(320, 160)));
+    host_messages++;
+    while (host_session.size() == 0 && g_cycle < stream_start + 1500) @(posedge env.ctrl_vif.clk);
+    repeat (100) @(posedge env.ctrl_vif.clk);
+    env.send_host(1, BUSY, 0, sized(host_news(BUSY), $urandom_range(320, 160)));
+    host_messages++;
+  endtask
+
+  // Orders of the session waiting for exchange out in this cycle: complete, not rejected and
+  // not started
+  function int waiting_at(longint cycle, int margin);
+    alb_ideal ideal = env.sb.ideal;
+    int count = 0;
+    foreach (ideal.session[i]) begin
+      longint last_beat = ideal.last_beat[i];
+      longint decided = ideal.decided[i];
+      longint seen = env.sb.ideal_seen[i];
+      if (ideal.session[i] != BUSY || last_beat + margin > cycle) continue;
+      if (decided <= cycle && !ideal.forwarded[i]) continue;
+      if (seen >= 0 && seen <= cycle) continue;
+      count++;
+    end
+    return count;
+  endfunction
+
+  // Beats left after this cycle of the session's order on exchange out, 0 when none is open
+  function longint open_beats_after(longint cycle);
+    foreach (env.sb.ideal_seen[i]) begin
+      longint seen = env.sb.ideal_seen[i];
+      longint done = env.sb.ideal_done[i];
+      if (env.sb.ideal.session[i] == BUSY && seen >= 0 && seen <= cycle && done > cycle)
+        return done - cycle;
+    end
+    return 0;
+  endfunction
+
+  function void check_host(int h, longint host_end, longint first, longint last);
+    alb_ideal ideal = env.sb.ideal;
+    longint wait_cycles = first - host_end;
+    longint expiry = host_end + WAIT_LIMIT + HOST_PIPELINE;
+    longint open_beats = open_beats_after(expiry);
+    longint bound = expiry + open_beats;
+    int waiting = waiting_at(first, UNSEEN_MARGIN);
+    int idle_cycles = 0;
+    int passed = 0;
+    int passed_late = 0;
+
+    for (longint cycle = host_end + 1; cycle < first; cycle++)
+      if (waiting_at(cycle, 1) == 0) idle_cycles++;
+
+    // Orders that had completed when the host message started and left after it
+    foreach (ideal.session[i]) begin
+      longint limit = ideal.first[i] + ideal.allowance;
+      if (ideal.session[i] != BUSY || !ideal.forwarded[i] || env.sb.ideal_seen[i] < 0) continue;
+      if (ideal.last_beat[i] >= first || env.sb.ideal_seen[i] <= first) continue;
+      passed++;
+      if (ideal.due(i) > limit) limit = ideal.due(i);
+      if (env.sb.ideal_seen[i] > limit) passed_late++;
+    end
+
+    $display("host wait cap: host message %0d, last s_host beat %0d, first beat %0d, last beat %0d, waited %0d cycles, bound %0d (%0d beats of the open order after %0d), %0d orders waiting at its start, %0d cycles with none waiting, %0d orders passed, %0d of them past their first-byte bound",
+             h, host_end, first, last, wait_cycles, bound, open_beats, expiry, waiting,
+             idle_cycles, passed, passed_late);
+
+    alb_log::check(first <= bound, $sformatf(
+                   "host message %0d on session %0d: first beat at %0d, bound %0d (last s_host beat %0d + %0d + %0d + %0d beats of the open order)",
+                   h, BUSY, first, bound, host_end, WAIT_LIMIT, HOST_PIPELINE, open_beats));
+    alb_log::check(wait_cycles >= WAIT_LIMIT || waiting == 0, $sformatf(
+                   "host message %0d on session %0d: first beat at %0d, %0d cycles after its last s_host beat %0d, with %0d orders of the session waiting",
+                   h, BUSY, first, wait_cycles, host_end, waiting));
+    alb_log::check(wait_cycles >= WAIT_LIMIT, $sformatf(
+                   "cover: host message %0d waited %0d cycles, %0d of them with no order of the session waiting",
+                   h, wait_cycles, idle_cycles));
+  endfunction
+
+  virtual task run();
+    int volume = 19200;
+    int sent = 0;
+    int segment = 256;
+    int gap = 0;
+    int counter = 0;
+    int shortest = 100;
+    int longest = 140;
+    string stream = "";
+    alb_ideal ideal = env.sb.ideal;
+    void'($value$plusargs("SEGMENT=%d", segment));
+    void'($value$plusargs("GAP=%d", gap));
+    void'($value$plusargs("COUNTER=%d", counter));
+    void'($value$plusargs("SHORTEST=%d", shortest));
+    void'($value$plusargs("LONGEST=%d", longest));
+    void'($value$plusargs("VOLUME=%d", volume));
+    env.wait_init();
+    setup_load(sessions);
+    env.exchange_out.check_quanta = 1;
+    fork
+      watch_segments();
+      watch_inputs();
+      send_pair();
+    join_none
+
+    // A long exchange-out counter adds a beat to every order, so +GAP can still keep orders waiting
+    if (counter > 0) begin
+      bit [31:0] data[16];
+      data[0] = 0;
+      data[1] = 32'(counter);
+      env.sb.counter_write(OUT_EXCHANGE, BUSY, counter, g_cycle);
+      env.command_expect(CMD_OUT_SEQ_WRITE, BUSY, data, 2, CST_OK, "exchange-out counter");
+      env.sb.counter_write_until[OUT_EXCHANGE][BUSY] = g_cycle;
+    end
+
+    // Segments back to back on client in unless +GAP is given
+    while (sent < volume) begin
+      int length;
+      do length = $urandom_range(longest, shortest); while (length == 122);
+      stream = {stream, client_order(BUSY, orders, length)};
+      sent += length;
+      orders++;
+    end
+    for (int k = 0; k < stream.len(); k += segment)
+      env.driver[DIR_CLIENT].push_segment(BUSY, stream.substr(k, (k + segment < stream.len() ?
+                                          k + segment : stream.len()) - 1), gap);
+
+    env.wait_inputs_idle();
+    while (host_messages < 2) @(posedge env.ctrl_vif.clk);
+    env.drain();
+    traffic_done = 1;
+    report_load("host wait cap");
+    env.sb.check_ideal(orders);
+    explain_late(20);
+
+    alb_log::check(host_in.size() == 2, $sformatf("%0d host messages taken on s_host, 2 sent",
+                                                  host_in.size()));
+    for (int h = 0; h < host_in.size(); h++) begin
+      if (h >= ideal.host_first.size()) begin
+        alb_log::check(0, $sformatf(
+                       "host message %0d on session %0d, last s_host beat %0d, never left exchange out",
+                       h, BUSY, host_in[h]));
+        continue;
+      end
+      check_host(h, host_in[h], ideal.host_first[h], ideal.host_last[h]);
+    end
+  endtask
+endclass
