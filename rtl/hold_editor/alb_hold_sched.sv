@@ -68,6 +68,7 @@ module alb_hold_sched
   localparam int unsigned CTX_W = $clog2(SESSIONS);
   localparam int unsigned BEAT_W = $clog2(BEATS_PER_LINE);
   localparam int unsigned MSG_BEATS_W = MSG_LEN_W - 3;
+  localparam int unsigned HOST_WAIT_W = 9;
 
   typedef struct packed {
     logic host;
@@ -146,6 +147,15 @@ module alb_hold_sched
   logic free_slot_ok;
   logic new_ok;
   logic host_new_ok;
+  logic host_waiting;
+  logic host_streaming;
+  logic host_behind_r;
+  logic host_aged_r;
+  logic host_overdue_r;
+  logic new_held;
+  logic [2:0] host_quiet_r;
+  logic [HOST_WAIT_W-1:0] host_wait_r;
+  logic [HOST_WAIT_W-1:0] host_behind_wait_r;
   logic host_ok;
   logic open_line_ok;
   logic host_ending;
@@ -276,11 +286,11 @@ module alb_hold_sched
 
   // Candidates for the next quantum. The egress offers only messages of
   // sessions that are not busy, so that lookup stays off the pick path.
-  assign new_ok = i_new_valid
+  assign new_ok = i_new_valid && !new_held
       && (free_slot_ok || (i_new_desc.length > MSG_LEN_W'(LINE_BYTES)))
       && (INTERLEAVE || ((open_sessions == '0) && !pend_valid));
-  assign host_new_ok = INTERLEAVE && i_src_valid && i_src.first && !host_open_r
-      && !busy[CTX_W'(i_src.desc.session)];
+  assign host_new_ok = host_waiting && !busy[CTX_W'(i_src.desc.session)]
+      && (!host_behind_r || host_overdue_r);
   assign host_ok = INTERLEAVE && host_open_r && !host_ending;
   assign open_line_ok = buf_full && (free_slot_ok || !buf_last);
 
@@ -304,6 +314,8 @@ module alb_hold_sched
       else if (open_line_ok && deferred_valid_r && !handover_valid_r
           && buf_session == deferred_session_r)
         pick = PICK_OPEN_LINE;
+      else if (host_aged_r && host_new_ok) pick = PICK_NEW_HOST;
+      else if (host_aged_r && host_ok) pick = PICK_HOST;
       else if (new_ok && !new_yields) pick = PICK_NEW_LINE;
       else if (open_line_ok && (buf_urgent || new_yields)) pick = PICK_OPEN_LINE;
       else if (host_new_ok) pick = PICK_NEW_HOST;
@@ -403,7 +415,8 @@ module alb_hold_sched
   assign new_late = new_slack[TIME_W-1] || ({1'b0, new_slack} < wait_cycles);
   assign own_late = !run_valid_r && !own_slack[TIME_W-1] && ({1'b0, own_slack} < wait_cycles);
   assign patch_needed = out_valid_r && !out_r.seg_end;
-  assign cut_ask = INTERLEAVE && i_new_valid && (i_new_desc.length > MSG_LEN_W'(KEEP_W))
+  assign cut_ask = INTERLEAVE && i_new_valid && (!new_held || cut_owed_r)
+      && (i_new_desc.length > MSG_LEN_W'(KEEP_W))
       && (q_active_r || run_valid_r || cut_owed_r)
       && ((((new_late && !new_slack[TIME_W-1]) || own_late) && !(i_new_has_follower && line_ahead))
       || cut_owed_r)
@@ -590,6 +603,52 @@ module alb_hold_sched
       end
       if (emit && cur.host && beat_last) begin
         host_open_r <= 1'b0;
+      end
+    end
+  end
+
+  // A host message waits while a message of its session sits in the slots,
+  // decided or not, because that message completed first and the ideal
+  // schedule sends it first. A message reaches its slot some cycles after
+  // its last beat was written, so the host message also waits while its
+  // session streams in and for 7 cycles after. Once it has waited 511 cycles
+  // at the head it is aged, and its quanta go ahead of new messages. Once it
+  // has waited 511 cycles for its session's messages it is overdue: it
+  // waits only for its session to be free, and no new message of its session
+  // starts. So no flow of messages holds it for good.
+  assign host_waiting = INTERLEAVE && i_src_valid && i_src.first && !host_open_r;
+  assign host_streaming = i_stream_valid && (i_stream_session == i_src.desc.session);
+  assign new_held = host_overdue_r && host_waiting && (new_session == CTX_W'(i_src.desc.session));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_behind_r <= 1'b1;
+      host_aged_r        <= 1'b0;
+      host_overdue_r     <= 1'b0;
+      host_quiet_r       <= '0;
+      host_wait_r        <= '0;
+      host_behind_wait_r <= '0;
+    end else begin
+      host_behind_r <= !host_waiting || i_wanted[CTX_W'(i_src.desc.session)] || host_streaming
+          || !(&host_quiet_r);
+      if (!host_waiting || host_streaming) begin
+        host_quiet_r <= '0;
+      end else if (!(&host_quiet_r)) begin
+        host_quiet_r <= host_quiet_r + 1'b1;
+      end
+      if (!host_waiting || (choosing && pick == PICK_NEW_HOST)) begin
+        host_wait_r        <= '0;
+        host_behind_wait_r <= '0;
+      end else begin
+        if (!(&host_wait_r)) host_wait_r <= host_wait_r + 1'b1;
+        if (host_behind_r && !(&host_behind_wait_r)) host_behind_wait_r <= host_behind_wait_r + 1'b1;
+      end
+      if (emit && cur.host && beat_last) begin
+        host_aged_r    <= 1'b0;
+        host_overdue_r <= 1'b0;
+      end else if (host_waiting) begin
+        if (&host_wait_r) host_aged_r <= 1'b1;
+        if (&host_behind_wait_r) host_overdue_r <= 1'b1;
       end
     end
   end
