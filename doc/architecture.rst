@@ -871,6 +871,27 @@ deadline. A host message likewise starts only on a session with nothing open,
 and no message is offered on a session while a host message is open on it,
 so every session has at most one message in progress on exchange out.
 
+A host message also waits while a message of its session sits in a slot,
+decided or not (``o_wanted``), since that message completed first and the
+ideal schedule sends it first. A descriptor reaches its slot a few cycles
+after the writer took the message's last beat, so the host message also
+waits while the writer streams a segment of its session and for 7 cycles
+after (``host_quiet_r``), which also makes every host message wait 8 cycles
+at the head of its queue. The scheduler registers the result
+(``host_behind_r``) and counts the cycles that the host message waits at
+the head, and among them the cycles it waits for the slots. After 511 of
+the latter it is overdue (``host_overdue_r``) until its last beat: it no
+longer waits for the slots, and the offered message of its session is
+neither picked nor cut in. After 511 cycles at the head for any reason it is
+aged (``host_aged_r``), and its quanta rank above the offered new message.
+Without these a session whose messages never drain, or new messages of
+other sessions, which rank above host messages, could hold a host message
+for good. The two counts are kept apart so that a host message that the
+pick order held still waits for an order of its session decided just
+before it would start. A message behind 8 others, which has
+no slot, is not seen, and neither is one whose last beat is the first of a
+new segment of its session and reaches the writer after the pick.
+
 The egress chooses its offer from the busy sessions as they stood at the
 start of the cycle, so that the scheduler's ``o_busy`` does not run through
 the egress's age order and descriptor mux into the scheduler's pick in one
@@ -934,6 +955,7 @@ order:
 #. a quantum put aside by a cut-in;
 #. the buffered line of a message that was denied its run, once the
    hand-over is done, which starts the run when the line is urgent;
+#. the first quantum of an aged host message (above), then its next quanta;
 #. the first quantum of the offered new message, unless it yields (below);
 #. the buffered line, when it is urgent;
 #. the first quantum of a host message, then its next quanta;

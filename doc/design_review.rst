@@ -1612,8 +1612,9 @@ then run at the ports.
        cycle in the hold unit test at seed 1, and the assertion also fired
        in ``refusal_random`` and ``refusal_load``), so the old key could be
        later than the true one. The cause of the move was not traced. Not
-       kept, since the scheduler tests gave the same figures with the key of the cycle. The case
-       remains for the three cycles of the tree's latency.
+       kept, since the scheduler tests gave the same figures with the key of
+       the cycle. The case remains for the three cycles of the tree's
+       latency.
      - not covered; listed as a known weakness
    * - The hand-over's own follower, long and with a follower of its own,
        starts a run while another session's started message is ahead of it.
@@ -1631,3 +1632,82 @@ then run at the ports.
      - low
      - Rewritten with the change.
      - document
+
+Host messages behind orders of their session
+--------------------------------------------
+
+A host message on exchange out started as soon as its session had nothing
+open, so an order of the session that was still undecided, or decided and
+waiting behind other messages, waited for the whole host message. In
+``sched_host`` at seed 3 on the smallest build, session 1's order 1_46 (last
+input beat 15473, decided 15493) waited for a host message that started at
+15494 and, interleaved with 8 waiting messages, ran to 15788. Its first byte
+left 176 cycles past its bound, and the next order of the session 172 past.
+The ideal schedule sends both first, because the host message started after
+their T + 4. The change makes a host message wait while a message of its
+session sits in one of the egress's slots, for at most 511 cycles. It was
+reviewed from its design note, the requirements and the specification
+before it was merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - A descriptor reaches its slot about 7 cycles after the order's last
+       beat, so an order that ends just before the host message is picked
+       is not yet seen, and waits for the whole host message.
+     - high
+     - The host message also waits while the writer streams a segment of
+       its session and for 7 cycles after, so every host message waits at
+       least 8 cycles at the head. Only an order whose last beat opens a new
+       segment of its session and reaches the writer after the pick is
+       still missed, which the specification states.
+     - ``sched_host`` at seeds 1, 2, 3 and 5 (default) and 2 to 7
+       (smallest), no late order; no
+       test sets up the remaining case
+   * - Orders of a stopped session are rejected and wait in their slots for
+       reject credits, so a host message of that session waits for them,
+       up to the 511 cycles.
+     - medium
+     - Not changed. The wait is bounded, and the specification states it.
+     - ``host_wait_cap`` (the limit)
+   * - With 8 messages waiting an order can wait over 511 cycles. The host
+       message then passes it, and the order misses its bound.
+     - medium
+     - Not changed. Before the change the host message passed such an order
+       at once. The limit keeps a session that never drains from holding
+       its host messages for good.
+     - ``host_wait_cap`` (the limit; its passed orders met their bound)
+   * - The first wording of the specification was untrue at the ports: it
+       omitted missed orders and said the host message starts after the
+       limit, where it only stops waiting for the orders.
+     - high
+     - Reworded under Host transmit queue. The rule that an order waits for
+       a host message started by its T + 4 stays in Ideal schedule, since
+       it bounds the orders, while the host message's own wait is the host
+       queue's behaviour.
+     - document
+   * - A held exchange-out host message holds host messages bound for
+       client out behind it.
+     - low
+     - Not changed. The host transmit queue has one head for both outputs,
+       and its messages leave in the order the host sent them, as before.
+       The extra wait is bounded by the limit, and the specification states
+       it.
+     - ``host_wait_cap`` (the limit)
+   * - The 511-cycle limit did not release a host message: after it, new
+       messages of its session, which rank above host messages, were picked
+       at every boundary, and the host message left only when the session
+       had sent its last order (``host_wait_cap`` at every seed, about
+       2,300 cycles).
+     - high
+     - After 511 cycles of waiting for its session's messages the host
+       message is overdue, and no new message of its session starts or cuts
+       in. After 511 cycles at the head for any reason it is aged, and its
+       quanta rank above new messages. Found by the test after the review.
+       A first version with one count of every cycle passed an order that
+       had just been decided, behind a host message that the pick order had
+       held (``sched_host`` at seed 2 on the smallest build, 21 cycles past
+       the bound), so the two counts are kept apart.
+     - ``host_wait_cap``, and ``sched_host`` at seeds 1, 2, 3 and 5 on the
+       default build and 2 to 7 on the smallest

@@ -800,6 +800,19 @@ a session of ``SESSIONS`` or more, or with the renumber bit but without 9, 34
 or 10, is dropped and counted. This is how the host logs a session on at the
 exchange, answers the client's Logon and answers a ResendRequest.
 
+On exchange out a host message waits while a message of its session that
+client in has completed is undecided, or decided and not yet started, so
+that the order, which came first, leaves first. Only the 8 oldest messages
+that wait in the client direction's hold are looked at, and an order whose
+last beat opens a new segment of its session within about 4 cycles of the
+host message's start can be missed. Once it has waited 511 cycles for such
+orders, it waits only for its session to have nothing open, and no new
+message of its session starts until it has started. Once it has waited 511
+cycles at the head of the queue, whatever held it, its quanta go ahead of
+new messages. So no flow of orders can hold it for good.
+Host messages leave in the order the host sent them, whatever their output,
+so a host message for client out also waits behind one that waits so.
+
 Registers
 ---------
 
