@@ -162,11 +162,11 @@ the latest output bit, and the longest path through both units, in ps):
 | field decoder | `o_op` | issue stage | 1,621 | 1,807 |
 | free list | `o_avail_next` | L0 to L2 stages | 1,194 | 2,342 |
 | egress | `o_desc_pop` | hold writer | 901 | 1,662 |
-| egress | `o_new_deadline`, `o_new_desc`, `o_new_has_follower`, `o_new_line`, `o_new_valid`, `o_wanted` | scheduler | 1,486 | 3,849 |
+| egress | `o_new_deadline`, `o_new_desc`, `o_new_has_follower`, `o_new_line`, `o_new_valid`, `o_wanted` | scheduler | 1,486 | 3,839 |
 | page pool | `o_alloc_page` | hold writer | 946 | 1,192 |
 | page pool | `o_read_next` | egress, scheduler | 990 | 1,147 |
-| scheduler | `o_busy`, `o_freeing`, `o_new_ready` | egress | 1,963 | 2,154 |
-| scheduler | `o_link_page` | page pool | 517 | 1,507 |
+| scheduler | `o_busy`, `o_freeing`, `o_new_ready` | egress | 2,022 | 2,213 |
+| scheduler | `o_link_page` | page pool | 535 | 1,525 |
 | hold writer | `o_alloc_count` | page pool | 738 | 1,810 |
 | hold writer | `o_desc`, `o_desc_valid` | egress | 761 | 2,082 |
 | host admin | `o_not_empty` | host registers | 247 | 500 |
@@ -175,7 +175,7 @@ the latest output bit, and the longest path through both units, in ps):
 | host counters | `o_read_value` | host registers | 950 | 1,177 |
 | reject queue | `o_report` | reject report emitter | 338 | 400 |
 | reject report emitter | `o_report_take` | reject queue | 410 | 498 |
-| host transmit | `o_x` | scheduler | 581 | 2,753 |
+| host transmit | `o_x` | scheduler | 581 | 2,738 |
 | issue stage | `o_cmd` | key table | 270 | 470 |
 | issue stage | `o_mover_go` | order index | 1,417 | 1,724 |
 | order forwarding | `o_l2_index`, `o_l2_present` | L0 to L2 stages | 1,648 | 2,723 |
@@ -189,7 +189,7 @@ Five of these pass the period as written, and there the period is shared:
 the decoder's `o_num` into the decimal converter, the egress outputs into
 the scheduler, the host transmit unit's `o_x` into the scheduler, and the
 order forwarding's outputs into the L0 to L2 stages and into the R6 stage.
-The longest are the egress outputs into the scheduler (3,849 ps) and the
+The longest are the egress outputs into the scheduler (3,839 ps) and the
 order forwarding's into the R6 stage (3,488 ps).
 
 An output that leaves a register keeps 200 ps even where the path behind it
@@ -263,7 +263,8 @@ requirements' figures.
 | decision latency under the target load with 782 exchange refusals that end their orders | 24 cycles | 21 client, 21 exchange, 21 for every refusal | `make test TEST=refusal_load` |
 | first forwarded byte, maximum under the target load | 28 cycles | 27 with equal 100-byte orders (3,072 orders, two seeds). With mixed lengths the maximum depends on where the sessions' messages end, and what holds for the load is the specification's bound of the ideal schedule plus 24. The worst of the runs named here is 35 (34 at seed 1, 33 at seed 3, 34 at 8 sessions, 34 and 35 with host polling), and 35 at 8 sessions in the coverage build, whose stimulus differs, missed, known issue 2 | `make test TEST=throughput_same`, `TEST=throughput`, `TEST=throughput_host` |
 | first forwarded byte with all sessions completing in phase | 28 cycles or the follower bound | 112 cycles at seed 1 and 67 at seed 2; 519 and 112 orders past their follower bound, missed, known issue 1 | `make test TEST=in_phase` |
-| first forwarded byte against the ideal schedule of the specification plus its allowance of 24 cycles, at least 3,000 orders per direction on two seeds | the specification's bound | none in `throughput`, `throughput_host`, `throughput_same`, `in_phase`, `target_start`, `sched_runs`, `sched_cutin`, `sched_host` and `sched_started_ahead`; orders past it in `sched_ahead_quanta` (known issue 17) | `make test TEST=in_phase`, `TEST=throughput`, `TEST=throughput_host`, `TEST=throughput_same`, `TEST=target_start`, `TEST=sched_runs`, `TEST=sched_cutin`, `TEST=sched_host`, `TEST=sched_started_ahead`, `TEST=sched_ahead_quanta` |
+| first forwarded byte against the ideal schedule of the specification plus its allowance of 24 cycles, at least 3,000 orders per direction on two seeds | the specification's bound | none in `throughput`, `throughput_host`, `throughput_same`, `in_phase`, `target_start`, `sched_runs`, `sched_cutin`, `sched_host`, `sched_started_ahead` and `host_wait_cap`; orders past it in `sched_ahead_quanta` (known issue 17) | `make test TEST=in_phase`, `TEST=throughput`, `TEST=throughput_host`, `TEST=throughput_same`, `TEST=target_start`, `TEST=sched_runs`, `TEST=sched_cutin`, `TEST=sched_host`, `TEST=sched_started_ahead`, `TEST=sched_ahead_quanta`, `TEST=host_wait_cap` |
+| host message on exchange out while its session's orders never drain | stops waiting for its session's orders after 511 cycles of that wait, and starts once its session has nothing open (specification, Host transmit queue) | waited 525 to 537 cycles in 4 runs, and every order it passed met its bound | `make test TEST=host_wait_cap` |
 | segments on exchange out and client out | end only at a message end or a switch of session | no segment ends inside a message that goes on, in every top-level test and in `sched_stall` (exchange out stalled 1 to 8 cycles at a time) | `make test` |
 | segments that exchange out ends inside a message, away from a cut-in | end where a quantum ends | all 2,679 checked segment ends in 22 runs end on a quantum; 11,223 more were next to a new message's first beat and not checked | `make test TEST=exchange_quanta`, `TEST=throughput`, `TEST=refusal_load`, `TEST=line_rate_burst`, `TEST=target_start`, `TEST=in_phase`, `TEST=sched_stall`, `TEST=sched_runs`, `TEST=sched_host` |
 | input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 43 cycles at the burst's end, where the output still owes about 1,475 beats (known issue 3) | `make test TEST=line_rate_burst` |
@@ -532,3 +533,17 @@ that it does not fail CI while any other failure does.
     to 10 pass, and the regression runs seed 1, which in the coverage
     build, whose stimulus differs, leaves 1 order at 8 sessions. Their
     causes were not traced one by one.
+19. A host message on exchange out waits while a message of its session
+    sits in one of the 8 slots of the client direction's hold, decided or
+    not, for at most 511 cycles of that wait. A message behind 8 others has
+    no slot and is not seen, and neither is an order whose last beat opens a
+    new segment of its session and reaches the hold after the host message
+    is picked. Such an order waits for the whole host message and can miss
+    its bound. After the 511 cycles the host message passes the session's
+    orders that still wait, which can then miss theirs, and the orders of a
+    stopped session, which wait for reject credits, hold its host messages
+    for up to the 511 cycles. The host transmit queue has one head for both
+    outputs, so a host message for client out waits behind such a host
+    message too. The design review found these by reasoning. `host_wait_cap`
+    runs the limit, where every order the host message passed met its
+    bound, and no test sets up the other cases.
