@@ -317,14 +317,14 @@ the slow and fast corners; every net is routed in each):
 | `refseq_map` | 3,915 | 1040 | 1318.8 | 64.8 | 17.7 | 0 | proven |
 | `editor` | 21,657 | 604.2 | 1521.5 | 77.8 | 31.4 | 0 | proven |
 | `hold_writer` | 23,172 | 389 | 599.6 | 74.3 | 33.7 | 0 | proven |
-| `hold_sched` | 16,070 | 51.5 | 688.9 | 66 | 29.7 | 0 | proven |
-| `hold_egress` | 42,500 | 45.1 | 242.9 | 75.4 | 34.2 | 0 | proven |
-| `hold_sched_x` | 8,365 | 408.3 | 851.2 | 58.4 | 24.5 | 0 | proven |
-| `hold_egress_x` | 42,182 | 46.5 | 242.1 | 74.4 | 32.5 | 0 | proven |
-| `hold_pages` | 26,399 | 934.3 | 1422 | 103.1 | 48.2 | 0 | proven |
+| `hold_sched` | 16,531 | 76.2 | 719 | 64.7 | 27.9 | 0 | proven |
+| `hold_egress` | 42,364 | 54.6 | 209.4 | 77.6 | 35 | 0 | proven |
+| `hold_sched_x` | 8,364 | 521.1 | 855.1 | 62.2 | 25.2 | 0 | proven |
+| `hold_egress_x` | 42,378 | 59.8 | 213.9 | 76.5 | 33.4 | 0 | proven |
+| `hold_pages` | 26,398 | 956.8 | 1419.7 | 103.6 | 43.4 | 0 | proven |
 | `host_regs` | 8,942 | 1457.6 | 1552.7 | 59.9 | 24.9 | 0 | proven |
 | `host_reject` | 15,234 | 629.5 | 1554.2 | 53.5 | 27.1 | 0 | proven |
-| `host_tx` | 5,997 | 55.1 | 269.9 | 73.7 | 23.6 | 0 | proven |
+| `host_tx` | 5,946 | 43.2 | 270.3 | 74.3 | 33.7 | 0 | proven |
 | `host_admin` | 1,689 | 844.3 | 1205.4 | 78.9 | 18.8 | 0 | proven |
 | `host_merger` | 1,718 | 1507.6 | 1651.9 | 52 | 22.8 | 0 | proven |
 | `host_report` | 13,353 | 1148.5 | 1643.5 | 66.1 | 25.4 | 0 | proven |
@@ -484,7 +484,7 @@ that it does not fail CI while any other failure does.
     entries at R5, with only the op at W bypassed at R6, so the R6 stage
     now meets setup with 120.2 ps to spare, and the egress chooses its offer
     from the busy sessions registered a cycle earlier, so the path from the
-    scheduler's `o_busy` ends at a register (45.1 and 46.5 ps to spare, client
+    scheduler's `o_busy` ends at a register (54.6 and 59.8 ps to spare, client
     and exchange direction). The R6 stage counts its port delays from the
     clock at one of its registers; counted from the port, hold repair ran
     past its buffer limit on the stage's 12,456 pins and the layout did not
@@ -528,11 +528,19 @@ that it does not fail CI while any other failure does.
     orders up to 32 cycles past the specification's bound) and was not
     kept, and no top-level test now shows either case past the bound. The
     hold unit test's runs of long orders, whose checker does not count the
-    messages waiting, still leave 3 orders past its ideal bound at seed 4
-    at 64 sessions and 2 at seed 7 at 8 sessions; seeds 1 to 3, 5, 6 and 8
-    to 10 pass, and the regression runs seed 1, which in the coverage
-    build, whose stimulus differs, leaves 1 order at 8 sessions. Their
-    causes were not traced one by one.
+    messages waiting, leave orders past its ideal bound at five of seeds 1
+    to 16 (`make test TEST=hold SEED=n`): 3 at seed 4 and 3 at seed 13 at
+    64 sessions, and 2 at seed 7, 3 at seed 12 and 1 at seed 16 at 8
+    sessions. The regression runs seed 1, which passes and in the coverage
+    build, whose stimulus differs, leaves 1 order at 8 sessions. A trace of
+    seeds 4, 7, 12, 13 and 16 with waiting counts added to a copy of the
+    unit testbench, on the tree before the host message's wait (whose runs
+    print the same lines), found more than 8 messages waiting for every
+    late order of seeds 4, 13 and 16, and at most 8 for those of seeds 7
+    and 12. At seed 7 session 5's hand-over follower started its run while
+    session 4's urgent message was due first, and a short order of session
+    5 without a follower then took a quantum ahead of it, the case of
+    known issue 17. The late orders of seed 12 were not traced.
 19. A host message on exchange out waits while a message of its session
     sits in one of the 8 slots of the client direction's hold, decided or
     not, for at most 511 cycles of that wait. A message behind 8 others has
