@@ -244,8 +244,9 @@ next to the block. Every unit times its reset from 600 ps after the edge, in
 synthesis and in layout (`syn/pnr/constraint.sdc`), which leaves 400 ps for
 the reset tree that carries it from the block's pin to the units. That tree
 is in no layout, and `make synth` times it with its estimate of the buffers:
-its worst path has 178 ps to spare at the default build and 124 ps at the
-smallest, both into the host registers' `s_axil_rvalid`. In the unit layouts (`make pnr-UNIT`) every unit
+its worst path has 222 ps to spare at the default build, into the
+exchange-direction editor's record of sent messages, and 165 ps at the
+smallest, into the host registers' read data. In the unit layouts (`make pnr-UNIT`) every unit
 meets its reset timing from 600 ps at both corners; the R6 and L0 to L2
 stages count it from the clock at their reference register, like their
 other ports.
@@ -269,11 +270,11 @@ requirements' figures.
 | segments that exchange out ends inside a message, away from a cut-in | end where a quantum ends | all 2,679 checked segment ends in 22 runs end on a quantum; 11,223 more were next to a new message's first beat and not checked | `make test TEST=exchange_quanta`, `TEST=throughput`, `TEST=refusal_load`, `TEST=line_rate_burst`, `TEST=target_start`, `TEST=in_phase`, `TEST=sched_stall`, `TEST=sched_runs`, `TEST=sched_host` |
 | input tready in a line-rate burst of 64 sessions x 8 segments | never drops | client in never; exchange in 43 cycles at the burst's end, where the output still owes about 1,475 beats (known issue 3) | `make test TEST=line_rate_burst` |
 | order table filled with random ClOrdIDs | no table full below 90% of ORDERS | none at 1,024 and 8,192 orders; only the test's two forced stash overflows are refused | `make test TEST=order_occupancy` |
-| synthesis at 2,560 ps, slow corner, default build | no negative slack | with the layout buffering that synthesis estimates, met with 57 ps to spare (latest path into the tick check's `back_r`); the reset from the block's pin meets with 178 ps to spare. The netlist as written, with no buffers on its high-fanout nets, misses by 369 ps in a leaf product of a notional multiplier (known issue 8) | `make synth` |
-| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | with the layout buffering that synthesis estimates, met with 4 ps to spare (latest path into the exposure unit's L2 candidates); the netlist as written misses by 327 ps in a leaf product of a notional multiplier (known issue 8) | `make synth` |
-| cells, default build | | 1,089,643 cells (2,161 macros), 196,455 registers, 768,882 um2 | `make synth` |
-| cells and registers of one hold buffer, default build, synthesized alone | | client direction 186,020 cells and 35,893 registers, exchange direction 157,010 cells and 32,002 registers. With the reset timed from 600 ps, the netlist as written misses by 224 ps (client, into the scheduler's lead key) and 234 ps (exchange), and with the layout buffering that synthesis estimates both meet 2,560 ps, with 0 ps and 4 ps to spare | `make synth-hold` |
-| cells, smallest build | | 926,743 cells (320 macros), 186,817 registers, 241,396 um2 | `make synth` |
+| synthesis at 2,560 ps, slow corner, default build | no negative slack | with the layout buffering that synthesis estimates, met with 21 ps to spare (latest path in the R6 stage, into its R7 record); the reset from the block's pin meets with 222 ps to spare. The netlist as written, with no buffers on its high-fanout nets, misses by 397 ps from the client-direction egress's slots into the scheduler's lead key (known issue 8) | `make synth` |
+| synthesis at 2,560 ps, slow corner, smallest build | no negative slack | with the layout buffering that synthesis estimates, met with 10 ps to spare (latest path from the decision at W into the R6 stage's record); the reset meets with 165 ps to spare; the netlist as written misses by 319 ps in a leaf product of a notional multiplier (known issue 8) | `make synth` |
+| cells, default build | | 1,097,137 cells (2,161 macros), 196,480 registers, 769,187 um2 | `make synth` |
+| cells and registers of one hold buffer, default build, synthesized alone | | client direction 185,111 cells and 35,917 registers, exchange direction 157,010 cells and 32,002 registers. With the reset timed from 600 ps, the netlist as written misses by 154 ps (client, into the scheduler's lead key) and 234 ps (exchange), and with the layout buffering that synthesis estimates both meet 2,560 ps, with 20 ps and 4 ps to spare | `make synth-hold` |
+| cells, smallest build | | 925,151 cells (320 macros), 186,838 registers, 241,426 um2 | `make synth` |
 | layout of each unit at 390.625 MHz, slow and fast corners | every net routed, no router DRC violation, no negative slack | Every unit of `syn/pnr/units.mk` was laid out on this tree with the port delays measured on it (`make pnr-ports`) and the reset timed from 600 ps (table below). All 39 units route every net with no router violation, meet setup and hold at both corners, and are proven equal to their RTL. Paths that cross a unit through logic alone are timed pair by pair, never whole (known issue 14). The units that another laid-out unit holds are signed off by its layout | `make pnr-UNIT` |
 | equivalence of each routed netlist with its RTL | proven | proven for all 39 units; the issue stage with the x values of its RTL taken as don't care (known issue 7) | `make pnr-UNIT` |
 | gate-level test of the smallest build, from X | passes, control outputs known after reset | `gap_fill` passes on the netlist (165 checks); every control output known in the 5,981 cycles after reset, tkeep and tuser known on 108 exchange-out, 144 client-out, 144 copy and 124 admin beats, bresp and rresp on 65 write and 595 read responses | `make gates` |
@@ -426,14 +427,15 @@ that it does not fail CI while any other failure does.
    stage's equivalence check decides only where the x values of its RTL may
    take any value: its seven-entry record queue can be read past its end
    (never reached, because the count holds the read back).
-8. Synthesis of the netlist as written misses 2,560 ps by 369 ps at the
-   default build and 327 ps at the smallest (`make synth`), both in leaf
-   products of the notional multipliers, whose high-fanout nets synthesis
-   leaves unbuffered for layout. With the buffering that layout adds, the
-   estimate meets both builds, with 57 and 4 ps to spare; the latest path
-   of the default build runs into the tick check's `back_r`, and
-   that of the smallest into the exposure unit's L2 candidates. The reset,
-   timed from the block's pin, meets with 178 ps to spare. The estimate has
+8. Synthesis of the netlist as written misses 2,560 ps by 397 ps at the
+   default build, from the client-direction egress's slots through the
+   scheduler's pick into its lead key, and by 319 ps at the smallest, in a
+   leaf product of a notional multiplier (`make synth`). Synthesis leaves
+   the high-fanout nets of both unbuffered for layout. With the buffering
+   that layout adds, the estimate meets both builds, with 21 and 10 ps to
+   spare, on paths in the R6 stage at both. The scheduler meets setup laid
+   out at 8 sessions (`make pnr-hold_sched`, 76.2 ps). The reset, timed
+   from the block's pin, meets with 222 ps to spare. The estimate has
    moved by hundreds of picoseconds with small changes elsewhere, so its
    margin is thin. The L0 to L2 stages, which hold the
    exposure unit, meet setup laid out whole (`make pnr-risk_l0_l2`), and the
