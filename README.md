@@ -539,10 +539,10 @@ that it does not fail CI while any other failure does.
     unit testbench, on the tree before the host message's wait (whose runs
     print the same lines), found more than 8 messages waiting for every
     late order of seeds 4, 13 and 16, and at most 8 for those of seeds 7
-    and 12. At seed 7 session 5's hand-over follower started its run while
-    session 4's urgent message was due first, and a short order of session
-    5 without a follower then took a quantum ahead of it, the case of
-    known issue 17. The late orders of seed 12 were not traced.
+    and 12. At both, session 5's hand-over followers started their runs
+    while session 4's urgent message was due first, and a short order of
+    session 5 without a follower then took a quantum ahead of it, the case
+    of known issue 17.
 19. A host message on exchange out waits while a message of its session
     sits in one of the 8 slots of the client direction's hold, decided or
     not, for at most 511 cycles of that wait. A message behind 8 others has
