@@ -114,8 +114,8 @@ make exposure-long  # exposure at every drained point of 2 million messages
 
 `bash .ci/run` runs what CI runs: lint, test, elab, coverage with the proofs
 beside it, and mutants, and prints each step's time. On 8 cores shared
-with other simulations, a run of this build took 2,773 s: lint 105 s, test
-546 s, elab 2 s, coverage 1,968 s with the proofs beside it, mutants 152 s. Known issues live in `dv/known_issues.list`,
+with other simulations, a run of this build took 1,390 s: lint 54 s, test
+202 s, elab 1 s, coverage 1,045 s with the proofs beside it, mutants 88 s. Known issues live in `dv/known_issues.list`,
 one line per expected failure line (`name | ERE | reason`). The commands of the simulator, synthesis, the router and the
 equivalence checker are defined in `tools/`, whose README says which tool runs
 each step. The top-level testbench is described in `dv/tb/README.rst`, with
@@ -280,7 +280,7 @@ requirements' figures.
 | gate-level test of the smallest build, from X | passes, control outputs known after reset | `gap_fill` passes on the netlist (165 checks); every control output known in the 5,981 cycles after reset, tkeep and tuser known on 108 exchange-out, 144 client-out, 144 copy and 124 admin beats, bresp and rresp on 65 write and 595 read responses | `make gates` |
 | proofs | all pass | all pass (forwarding, tick check, merger) | `make formal` |
 | mutants (deliberate test bugs) | all killed or proved equal, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
-| line and branch coverage of the RTL | 90% | 97.2% lines, 94.2% branches; every unit at least 94.9% lines and 90.7% branches (hold buffer and editors); 59 of 59 cover points of the test plan | `make coverage` |
+| line and branch coverage of the RTL | 90% | 97.0% lines, 93.8% branches; every unit at least 94.5% lines and 89.8% branches (hold buffer and editors); 59 of 59 cover points of the test plan | `make coverage` |
 | exposure against the model over 2 million messages | equal at every drained point | equal at all 200 drained points of 2,000,000 messages (8 seeds, 101 to 108, all passed), on the decision pipeline of this release | `make exposure-long EXPOSURE_SEEDS=8 SEED=101` |
 
 Cells and registers by unit, from `make synth`:
